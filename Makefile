@@ -1,0 +1,122 @@
+# Lint, tests, elaboration and synthesis of Tabiteuea-T2T. The commands of the
+# team's tools come from tools/tools.mk, and tools/README.rst says which runs each step.
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+# Simulator of make test, with commands SIM_COMPILE_<name> and SIM_RUN_<name>
+SIM ?= $(DEFAULT_SIM)
+
+RUNNER = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS)
+
+# Open tools
+VERILATOR ?= verilator
+SLANG ?= slang
+
+SIM_COMPILE_verilator := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique -Wno-fatal --build-jobs 2 \
+	-f {files} --top-module {top} --Mdir {dir}/obj -o sim
+SIM_RUN_verilator := {dir}/obj/sim +verilator+rand+reset+2 +verilator+seed+{seed} {plusargs}
+
+LINT_VERILATOR := $(VERILATOR) --lint-only -Wall --top-module {top} lint/verilator.vlt -f {files} {opts}
+LINT_SLANG := $(SLANG) --top {top} -Werror -f lint/slang.f -f {files} {opts}
+
+# tbt_top is also linted at the sizes of the formal proofs
+LINT_SMALL_PARAMS := -GNUM_INSTRUMENTS_P=4 -GNUM_PAIRS_P=2 -GNUM_SESSIONS_P=2 -GREPLAY_FRAMES_P=2
+
+MACRO_MODELS := dv/macros/macros.f
+
+ifeq ($(SIM_RUN_$(SIM)),)
+$(error no simulator commands for SIM=$(SIM))
+endif
+
+# Test selection: TESTS is a regular expression on test names, TEST_LIST one tests.txt
+TESTS ?=
+TEST_LIST ?=
+
+# Synthesis at the slow corner
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_MACRO_LIBS := $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TOP ?= tbt_top
+SYNTH_LIST ?= rtl/tbt_top.f
+SYNTH_SDC ?= syn/tbt_top.sdc
+
+.PHONY: all lint test elab model synth ci tools-check clean
+
+all: ci
+
+lint:
+	@$(RUNNER) lint --check '$(LINT_VERILATOR)' --check '$(LINT_SLANG)' \
+		--macros $(MACRO_MODELS) --small '$(LINT_SMALL_PARAMS)'
+
+test:
+	@$(RUNNER) test --sim $(SIM) --compile '$(SIM_COMPILE_$(SIM))' \
+		--run '$(SIM_RUN_$(SIM))' \
+		$(if $(TESTS),--filter '$(TESTS)') $(if $(TEST_LIST),--list $(TEST_LIST))
+
+elab:
+	@$(RUNNER) elab --check '$(ELAB_CHECK)'
+
+model:
+	$(MAKE) -C model
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@$(PYTHON) dv/run_tests.py flatten $(SYNTH_LIST) $(BUILD)/synth/files.f
+	$(SYNTH_RUN) $(SYNTH_TOP) $(BUILD)/synth/files.f $(SYNTH_SDC) $(BUILD)/synth \
+		'$(ASAP7_DONT_USE)' $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) 2>&1 | tee $(BUILD)/synth/synth.log; \
+		exit $${PIPESTATUS[0]}
+
+# Every tool that the checks run must be on PATH
+tools-check:
+	@missing=0; \
+	for tool in $(PYTHON) $(VERILATOR) $(SLANG) $(CI_TEAM_TOOLS); do \
+		if command -v $$tool > /dev/null; then echo "found $$tool"; \
+		else echo "FAIL tools: $$tool is not on PATH"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+# The four CI steps, each counted by its own closing line
+CI_STEPS := lint test:SIM=$(DEFAULT_SIM) test:SIM=verilator elab
+
+ci:
+	@mkdir -p $(BUILD)/ci; \
+	passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+		log=$(BUILD)/ci/$${step//[:=]/_}.log; \
+		echo "=== make $${step//:/ }"; \
+		$(MAKE) --no-print-directory $${step//:/ } 2>&1 | tee $$log; \
+		status=$${PIPESTATUS[0]}; \
+		line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+		if [ -z "$$line" ]; then \
+			echo "FAIL ci $${step//:/ } (exit $$status, no closing line)"; \
+			failed=$$((failed + 1)); \
+			continue; \
+		fi; \
+		step_passed=$${line%% passed*}; \
+		step_failed=$${line#*, }; \
+		step_failed=$${step_failed%% failed}; \
+		passed=$$((passed + step_passed)); \
+		failed=$$((failed + step_failed)); \
+		if [ $$status -ne 0 ] && [ $$step_failed -eq 0 ]; then \
+			echo "FAIL ci $${step//:/ } (exit $$status)"; \
+			failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	grep -h '^known issues:' $(BUILD)/ci/*.log | sed 's/^/ci /'; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/tests $(BUILD)/synth $(BUILD)/ci

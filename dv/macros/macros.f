@@ -1,0 +1,15 @@
+// Simulation models of the ASAP7 macros that the RAM wrappers use under TBT_SYNTH_MACROS
+dv/macros/fakeram7_model.sv
+dv/macros/fakeregfile_model.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_256x32.sv
+dv/macros/fakeram7_256x34.sv
+dv/macros/fakeram7_64x21.sv
+dv/macros/fakeram7_64x25.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram7_64x28.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeregfile_64x64.sv

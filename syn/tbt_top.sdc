@@ -1,0 +1,19 @@
+# Timing constraints of tbt_top, in ps as the ASAP7 libraries count time
+set clock_period 2560
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port delays with separate minimum and maximum values, first for every port
+set_input_delay -clock clk -max [expr {0.30 * $clock_period}] [all_inputs -no_clocks]
+set_input_delay -clock clk -min 20 [all_inputs -no_clocks]
+set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
+set_output_delay -clock clk -min 20 [all_outputs]
+
+# The feed verdict is formed in the cycle its FCS word is on the port, so the
+# receive pins must arrive early in the cycle.
+set feed_inputs [get_ports {feed_a_rxd* feed_a_rxc* feed_b_rxd* feed_b_rxc*}]
+set_input_delay -clock clk -max [expr {0.08 * $clock_period}] $feed_inputs
+set_input_delay -clock clk -min 20 $feed_inputs
+
+# The reset input is asynchronous and released through tbt_reset_sync
+set_false_path -from [get_ports rst_n]
