@@ -8,3 +8,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_ram_1r*_tiles.sv" -match "*row_rdata
 
 // Unit size parameters keep the name of the package default they override
 lint_off -rule VARHIDDEN -file "*rtl/tbt_*.sv" -match "*NUM_*"
+
+// The gate takes the order queue port for the top's wiring; the lanes sample it themselves
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk.sv" -match "*ord_all_queue*"
+// Pair, session and epoch of a finished order do not change a position
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk_pos.sv" -match "*ord_risk_done*"
+// Occupancy of the event queues is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk.sv" -match "*count*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_book.sv" -match "*event_count*"
+// The datapath reads the whole instrument entry; only the limit fan-out uses the limits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_book.sv" -match "*s1_inst*"

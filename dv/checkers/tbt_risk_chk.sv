@@ -1,0 +1,112 @@
+// Bound checks of tbt_risk: budget, legs together, queue space, kill, handshakes
+module tbt_risk_chk
+  import tbt_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = tbt_pkg::NUM_LANES
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input tbt_host_req_t                      host_req,
+    input tbt_host_rsp_t                      host_rsp,
+    input tbt_event_t                         evt,
+    input logic                               evt_valid,
+    input logic                               evt_ready,
+    input tbt_lane_action_t [  NUM_LANES-1:0] lane_risk_action,
+    input logic             [  QUEUE_IDX_W:0] ord_risk_free,
+    input tbt_risk_result_t [  NUM_LANES-1:0] risk_lane_result,
+    input tbt_order_entry_t [2*NUM_LANES-1:0] risk_ord_push,
+    input logic                               risk_ord_kill,
+    input logic             [           15:0] global_level,
+    input logic             [           15:0] global_depth
+);
+
+  logic [2*NUM_LANES-1:0] push_valid;
+
+  always_comb begin
+    for (int slot = 0; slot < 2 * NUM_LANES; slot++) begin
+      push_valid[slot] = risk_ord_push[slot].valid;
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+
+    // Budget: a result answers the lane's action of LAT_RISK cycles before
+    result_budget :
+    assert property (@(posedge clk) disable iff (!rst_n) risk_lane_result[lane].valid |-> $past(
+        lane_risk_action[lane].valid, LAT_RISK
+    ) && risk_lane_result[lane].row == $past(
+        lane_risk_action[lane].pair[PAIR_W-1:LANE_W], LAT_RISK
+    ));
+
+    // Both legs of an action go or neither
+    for (genvar leg = 0; leg < 2; leg++) begin : g_leg
+      push_with_pass :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          risk_ord_push[2*lane+leg].valid |-> risk_lane_result[lane].valid && risk_lane_result[lane].pass);
+
+      legs_together :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          risk_lane_result[lane].valid && risk_lane_result[lane].pass
+              |-> risk_ord_push[2*lane+leg].valid == $past(
+          lane_risk_action[lane].leg[leg].valid, LAT_RISK
+      ));
+    end
+
+    fail_has_reason :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        risk_lane_result[lane].valid |-> risk_lane_result[lane].pass == (risk_lane_result[lane].reason == '0));
+  end
+
+  // Pushes fit in the queue space that was left by the previous cycle's pushes
+  queue_space :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid != '0 |-> $countones(
+      push_valid
+  ) + $past(
+      $countones(push_valid)
+  ) <= $past(
+      ord_risk_free
+  ));
+
+  // Kill and heartbeat lapse stop every new order
+  no_push_when_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_ord_kill |-> push_valid == '0);
+
+  bucket_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> global_level <= $past(
+      global_depth
+  ));
+
+  host_answer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |-> host_req.valid);
+
+  event_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt
+  ));
+
+  control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {evt_valid, host_rsp.ready, push_valid, risk_ord_kill}
+  ));
+
+endmodule
+
+bind tbt_risk tbt_risk_chk #(
+    .NUM_LANES(NUM_LANES)
+) u_tbt_risk_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .host_req        (host_req),
+    .host_rsp        (host_rsp),
+    .evt             (evt),
+    .evt_valid       (evt_valid),
+    .evt_ready       (evt_ready),
+    .lane_risk_action(lane_risk_action),
+    .ord_risk_free   (ord_risk_free),
+    .risk_lane_result(risk_lane_result),
+    .risk_ord_push   (risk_ord_push),
+    .risk_ord_kill   (risk_ord_kill),
+    .global_level    (global_level),
+    .global_depth    (u_host.global_depth)
+);

@@ -1,0 +1,704 @@
+// Unit testbench of tbt_book; +test=NAME picks the sequence
+module tb_book;
+
+  import tbt_pkg::*;
+  import tb_book_model_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  // Host window offsets
+  localparam logic [15:0] INST_CHANNEL = 16'h0000;
+  localparam logic [15:0] INST_SLOTS = 16'h0004;
+  localparam logic [15:0] INST_BAND_LOW = 16'h0008;
+  localparam logic [15:0] INST_BAND_HIGH = 16'h000C;
+  localparam logic [15:0] INST_MAX_QTY = 16'h0010;
+  localparam logic [15:0] INST_MAX_POSITION = 16'h0014;
+  localparam logic [15:0] INST_MAX_NOTIONAL_LO = 16'h0018;
+  localparam logic [15:0] INST_MAX_NOTIONAL_HI = 16'h001C;
+  localparam logic [15:0] INST_COLLAR_LO = 16'h0020;
+  localparam logic [15:0] INST_COLLAR_HI = 16'h0024;
+  localparam logic [15:0] INST_COMMIT = 16'h0030;
+  localparam logic [15:0] INST_READ = 16'h0034;
+  localparam logic [15:0] BOOK_READ = 16'h0040;
+  localparam logic [15:0] BOOK_CLEAR = 16'h0044;
+  localparam logic [15:0] BOOK_FLAGS = 16'h0048;
+  localparam logic [15:0] BOOK_BID_PRICE = 16'h0050;
+  localparam logic [15:0] SPEC_BID_PRICE = 16'h0060;
+  localparam logic [15:0] BAND_COUNT = 16'h0080;
+  localparam logic [15:0] CROSSED_COUNT = 16'h0084;
+  localparam logic [15:0] PARITY_COUNT = 16'h0088;
+
+  logic                           clk;
+  logic                           rst_n;
+  tbt_host_req_t                  host_req;
+  tbt_host_rsp_t                  host_rsp;
+  tbt_event_t                     evt;
+  logic                           evt_valid;
+  logic                           evt_ready;
+  logic                           evt_drop;
+  tbt_msg_token_t                 ext_book_token;
+  tbt_verdict_t                   arb_all_verdict;
+  tbt_book_lane_t [NUM_LANES-1:0] book_lane_msg;
+  tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit;
+
+  longint cycle;
+  int     errors;
+  int     checks;
+  string  test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.28ns clk = !clk;
+  end
+
+  tbt_book #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_LANES      (NUM_LANES)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_req       (host_req),
+      .host_rsp       (host_rsp),
+      .evt            (evt),
+      .evt_valid      (evt_valid),
+      .evt_ready      (evt_ready),
+      .evt_drop       (evt_drop),
+      .ext_book_token (ext_book_token),
+      .arb_all_verdict(arb_all_verdict),
+      .book_lane_msg  (book_lane_msg),
+      .book_lane_limit(book_lane_limit)
+  );
+
+  book_model model;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("FAIL %s: %s (cycle %0d)", test_name, what, cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitor: messages, limits and events against the model
+
+  tbt_msg_token_t      pending_token;
+  tbt_limit_upd_t      expected_limit[$];
+  int                  limit_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Lane messages of this cycle
+      if (book_lane_msg[0].valid) begin
+        expected_msg_t m;
+        if (model.msgs.size() == 0) begin
+          fail($sformatf("unexpected message for instrument %0d", book_lane_msg[0].instrument));
+        end else begin
+          m = model.msgs.pop_front();
+          checks++;
+          if (m.cycle != cycle) begin
+            fail($sformatf("message for %0d in cycle %0d, expected %0d", m.msg.instrument, cycle,
+                           m.cycle));
+          end
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            tbt_book_lane_t want;
+            want = m.msg;
+            want.slot = model.inst[m.msg.instrument].slot[lane];
+            if (book_lane_msg[lane] !== want) begin
+              fail($sformatf("lane %0d message %h, expected %h", lane, book_lane_msg[lane], want));
+            end
+          end
+        end
+      end else if (model.msgs.size() != 0 && model.msgs[0].cycle <= cycle) begin
+        fail($sformatf("missing message for instrument %0d", model.msgs[0].msg.instrument));
+        void'(model.msgs.pop_front());
+      end
+
+      // Events
+      if (evt_valid && evt_ready) begin
+        expected_evt_t e;
+        if (model.evts.size() == 0) begin
+          fail($sformatf("unexpected event %s", evt.code.name()));
+        end else begin
+          e = model.evts.pop_front();
+          checks++;
+          if (evt.code !== e.code || evt.unit !== UNIT_BOOK || evt.id !== e.id || evt.flags !== e.flags
+              || evt.data0 !== e.data0 || evt.data1 !== e.data1) begin
+            fail($sformatf("event %s id %0d flags %b data %h %h, expected %s id %0d flags %b data %h %h",
+                           evt.code.name(), evt.id, evt.flags, evt.data0, evt.data1, e.code.name(), e.id,
+                           e.flags, e.data0, e.data1));
+          end
+        end
+      end
+      if (evt_drop) begin
+        fail("event dropped");
+      end
+
+      // Limit fan-out
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (book_lane_limit[lane].valid) begin
+          limit_seen++;
+          if (expected_limit.size() == 0) begin
+            fail($sformatf("unexpected limit update on lane %0d", lane));
+          end else begin
+            tbt_limit_upd_t want;
+            want = expected_limit.pop_front();
+            checks++;
+            if (book_lane_limit[lane] !== want) begin
+              fail($sformatf("lane %0d limit %h, expected %h", lane, book_lane_limit[lane], want));
+            end
+          end
+        end
+      end
+
+      // Model steps: this cycle's verdict, then last cycle's token
+      model.verdict(arb_all_verdict);
+      model.token(pending_token, cycle);
+      pending_token = ext_book_token;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+
+  task automatic host_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                             output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    host_req.valid = 1'b1;
+    host_req.write = write;
+    host_req.addr  = addr;
+    host_req.wdata = wdata;
+    do begin
+      @(posedge clk);
+    end while (!host_rsp.ready);
+    rdata = host_rsp.rdata;
+    error = host_rsp.error;
+    @(negedge clk);
+    host_req = '0;
+  endtask
+
+  task automatic host_write(input logic [15:0] addr, input logic [31:0] wdata, input bit expect_error = 0);
+    logic [31:0] rdata;
+    bit          error;
+    host_access(1'b1, addr, wdata, rdata, error);
+    if (error != expect_error) begin
+      fail($sformatf("write %h error %0d", addr, error));
+    end
+  endtask
+
+  task automatic host_read(input logic [15:0] addr, output logic [31:0] rdata);
+    bit error;
+    host_access(1'b0, addr, '0, rdata, error);
+    if (error) begin
+      fail($sformatf("read %h error", addr));
+    end
+  endtask
+
+  function automatic logic [31:0] slot_bits(model_inst_t entry);
+    logic [31:0] bits;
+    for (int lane = 0; lane < 4; lane++) begin
+      bits[8*lane+:8] = {entry.slot[lane].valid, entry.slot[lane].row, entry.slot[lane].leg};
+    end
+    return bits;
+  endfunction
+
+  // Full commit of an instrument entry; the fan-out goes to every valid slot
+  task automatic commit_instrument(input int instrument, input model_inst_t entry,
+                                   input bit expect_error = 0);
+    host_write(INST_CHANNEL, 32'({entry.session, 2'b00, entry.channel}));
+    host_write(INST_SLOTS, slot_bits(entry));
+    host_write(INST_BAND_LOW, entry.band_low);
+    host_write(INST_BAND_HIGH, entry.band_high);
+    host_write(INST_MAX_QTY, entry.limits.max_qty);
+    host_write(INST_MAX_POSITION, entry.limits.max_position);
+    host_write(INST_MAX_NOTIONAL_LO, entry.limits.max_notional[31:0]);
+    host_write(INST_MAX_NOTIONAL_HI, entry.limits.max_notional[63:32]);
+    host_write(INST_COLLAR_LO, entry.limits.collar[31:0]);
+    host_write(INST_COLLAR_HI, 32'(entry.limits.collar[32]));
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (entry.slot[lane].valid) begin
+        expected_limit.push_back('{valid: 1'b1, row: entry.slot[lane].row, leg: entry.slot[lane].leg,
+                                   limits: entry.limits});
+      end
+    end
+    host_write(INST_COMMIT, 32'h007F_0000 | 32'(instrument), expect_error);
+    model.commit(instrument, entry);
+  endtask
+
+  function automatic model_inst_t random_entry();
+    model_inst_t entry;
+    entry.channel = CHANNEL_W'($urandom);
+    entry.session = SESSION_W'($urandom);
+    for (int lane = 0; lane < 4; lane++) begin
+      entry.slot[lane].valid = 1'($urandom);
+      entry.slot[lane].row = ROW_W'($urandom);
+      entry.slot[lane].leg = tbt_leg_e'($urandom);
+    end
+    entry.band_low = 32'd1000;
+    entry.band_high = 32'd9000;
+    entry.limits.max_qty = $urandom;
+    entry.limits.max_position = $urandom;
+    entry.limits.max_notional = {$urandom, $urandom};
+    entry.limits.collar = {1'($urandom), $urandom};
+    return entry;
+  endfunction
+
+  // One token in the next cycle
+  task automatic send(input tbt_msg_token_t tok);
+    @(negedge clk);
+    ext_book_token = tok;
+    @(negedge clk);
+    ext_book_token = '0;
+  endtask
+
+  function automatic tbt_msg_token_t make_token(int instrument, logic [EPOCH_W-1:0] epoch,
+                                                tbt_token_kind_e kind, tbt_side_e side,
+                                                int bid, int ask, bit bid_size_valid = 0,
+                                                int bid_size = 0, bit ask_size_valid = 0,
+                                                int ask_size = 0);
+    tbt_msg_token_t tok;
+    tok = '0;
+    tok.valid = 1'b1;
+    tok.kind = kind;
+    tok.side = side;
+    tok.epoch = epoch;
+    tok.channel = CHANNEL_W'($urandom);
+    tok.replay = 1'($urandom);
+    tok.template_id = TEMPLATE_W'($urandom);
+    tok.stamp = STAMP_W'($urandom);
+    tok.instrument = INST_W'(instrument);
+    tok.bid_price = bid;
+    tok.ask_price = ask;
+    tok.bid_size_valid = bid_size_valid;
+    tok.bid_size = bid_size;
+    tok.ask_size_valid = ask_size_valid;
+    tok.ask_size = ask_size;
+    return tok;
+  endfunction
+
+  task automatic verdict(input logic [EPOCH_W-1:0] epoch, input bit good);
+    @(negedge clk);
+    arb_all_verdict = '{valid: 1'b1, good: good, epoch: epoch};
+    @(negedge clk);
+    arb_all_verdict = '0;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Host read of a row, against the model
+  task automatic check_row(input int instrument);
+    logic [31:0] data;
+    tbt_top_t    want_committed;
+    tbt_top_t    want_view;
+    want_committed = model.get_committed(instrument);
+    want_view = model.get_view(instrument);
+    host_write(BOOK_READ, 32'(instrument));
+    for (int word = 0; word < 4; word++) begin
+      host_read(BOOK_BID_PRICE + 16'(4 * word), data);
+      checks++;
+      if (data !== want_committed[127-32*word-:32]) begin
+        fail($sformatf("row %0d committed word %0d = %0d, expected %0d", instrument, word, data,
+                       want_committed[127-32*word-:32]));
+      end
+      host_read(SPEC_BID_PRICE + 16'(4 * word), data);
+      checks++;
+      if (data !== want_view[127-32*word-:32]) begin
+        fail($sformatf("row %0d view word %0d = %0d, expected %0d", instrument, word, data,
+                       want_view[127-32*word-:32]));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+
+  logic [EPOCH_W-1:0] epoch;
+
+  task automatic setup_instruments(input int count);
+    for (int i = 0; i < count; i++) begin
+      commit_instrument(i, random_entry());
+    end
+  endtask
+
+  // Tokens on one instrument in consecutive cycles, every kind
+  task automatic test_forward_back_to_back();
+    tbt_msg_token_t tokens[$];
+    setup_instruments(4);
+    epoch = 8'd10;
+    for (int round = 0; round < 20; round++) begin
+      tokens = {};
+      tokens.push_back(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2000 + round, 0));
+      tokens.push_back(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 3000 + round));
+      tokens.push_back(make_token(1, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 1, 10 + round, 0, 0));
+      tokens.push_back(make_token(1, epoch, TOK_SIZE_ONLY, SIDE_ASK, 0, 0, 0, 0, 1, 20 + round));
+      tokens.push_back(make_token(2, epoch, TOK_TWO_SIDED, SIDE_BID, 1500, 1600, 1, 5, 1, 6));
+      tokens.push_back(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2100 + round, 2200 + round));
+      tokens.push_back(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2050 + round, 0, 1, 7, 0, 0));
+      @(negedge clk);
+      foreach (tokens[t]) begin
+        ext_book_token = tokens[t];
+        @(negedge clk);
+      end
+      ext_book_token = '0;
+      idle(round % 3);
+      verdict(epoch, (round % 4) != 3);
+      epoch++;
+      idle(3);
+      check_row(1);
+      check_row(2);
+    end
+  endtask
+
+  // Open epoch writes the speculative slot; verdicts in every cycle after the last token
+  task automatic test_speculative_verdicts();
+    setup_instruments(4);
+    epoch = 8'd40;
+    for (int gap = 0; gap < 6; gap++) begin
+      for (int good = 0; good < 2; good++) begin
+        send(make_token(0, epoch, TOK_TWO_SIDED, SIDE_BID, 3000 + gap, 3500 + good, 1, gap, 1, good));
+        @(negedge clk);
+        ext_book_token = make_token(0, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 3600 + gap);
+        @(negedge clk);
+        ext_book_token = '0;
+        idle(gap);
+        arb_all_verdict = '{valid: 1'b1, good: 1'(good), epoch: epoch};
+        @(negedge clk);
+        arb_all_verdict = '0;
+        // A token of the next epoch reads in F+2 and must see the committed row
+        ext_book_token = make_token(0, epoch + 1, TOK_ONE_SIDED, SIDE_BID, 3100 + gap, 0);
+        @(negedge clk);
+        ext_book_token = '0;
+        epoch++;
+        verdict(epoch, 1'b1);
+        epoch++;
+        idle(3);
+        check_row(0);
+      end
+    end
+    // Rows read by the host while an epoch is open show both slots
+    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 4000, 4100));
+    idle(3);
+    check_row(3);
+    verdict(epoch, 1'b0);
+    idle(2);
+    check_row(3);
+  endtask
+
+  // Size tokens of an epoch that has already closed good go to the committed slot
+  task automatic test_late_size();
+    setup_instruments(4);
+    epoch = 8'd70;
+    for (int round = 0; round < 8; round++) begin
+      send(make_token(2, epoch, TOK_TWO_SIDED, SIDE_BID, 5000, 5100 + round));
+      fork
+        verdict(epoch, 1'b1);
+        begin
+          idle(round % 3);
+          @(negedge clk);
+          ext_book_token = make_token(2, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 1, 100 + round, 1, 200);
+          @(negedge clk);
+          ext_book_token = make_token(2, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 0, 0, 1, 300 + round);
+          @(negedge clk);
+          ext_book_token = '0;
+        end
+      join
+      epoch++;
+      idle(3);
+      check_row(2);
+      // Replayed frame: verdict first, every token late
+      verdict(epoch, 1'b1);
+      send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 5200 + round, 0, 0, 1, 7));
+      epoch++;
+      idle(3);
+      check_row(2);
+    end
+  endtask
+
+  task automatic test_band();
+    logic [31:0] count;
+    setup_instruments(4);
+    epoch = 8'd90;
+    send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 999, 0));
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 9001));
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 1000, 0));
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 9000));
+    send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 90000));
+    // A side the token does not carry is not checked
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 1500, 1));
+    verdict(epoch, 1'b1);
+    idle(4);
+    check_row(1);
+    host_read(BAND_COUNT, count);
+    if (count != 3) fail($sformatf("band count %0d", count));
+  endtask
+
+  task automatic test_crossed();
+    logic [31:0] count;
+    setup_instruments(4);
+    epoch = 8'd100;
+    send(make_token(0, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2100, 0));
+    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2150, 0));
+    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
+    send(make_token(0, epoch, TOK_TWO_SIDED, SIDE_BID, 3000, 2000));
+    verdict(epoch, 1'b1);
+    idle(4);
+    host_read(CROSSED_COUNT, count);
+    if (count != 2) fail($sformatf("crossed count %0d", count));
+  endtask
+
+  // Parity errors are made by flipping a stored bit in the RAM models
+  task automatic test_parity();
+    logic [31:0] data;
+    model_inst_t entry;
+    setup_instruments(4);
+    epoch = 8'd120;
+    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    dut.u_book_ram.g_flops.mem[3][17] = !dut.u_book_ram.g_flops.mem[3][17];
+    model.book_corrupt[3] = 1;
+    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2050, 0));
+    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2070));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    host_read(BOOK_FLAGS, data);
+    check_row(3);
+    host_write(BOOK_READ, 32'd3);
+    host_read(BOOK_FLAGS, data);
+    if (data[3] !== 1'b1) fail("parity inhibit not set");
+    host_write(BOOK_CLEAR, 32'd3);
+    model.clear_row(3);
+    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2080));
+    idle(3);
+
+    // Instrument table
+    dut.u_inst_ram.g_flops.mem[2][5] = !dut.u_inst_ram.g_flops.mem[2][5];
+    model.inst_corrupt[2] = 1;
+    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_BID, 2000, 0));
+    idle(3);
+    host_write(INST_READ, 32'd2, 1'b1);
+    entry = random_entry();
+    commit_instrument(2, entry, 1'b1);
+    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_BID, 2000, 0));
+    verdict(epoch, 1'b1);
+    idle(3);
+    host_read(PARITY_COUNT, data);
+    if (data != 2) fail($sformatf("parity count %0d", data));
+  endtask
+
+  // Field-by-field commits, read-back and the fan-out to the lanes
+  task automatic test_limit_fanout();
+    model_inst_t entry;
+    model_inst_t update;
+    logic [31:0] data;
+    entry = random_entry();
+    entry.slot[0].valid = 1;
+    entry.slot[2].valid = 1;
+    commit_instrument(5, entry);
+    idle(2);
+    // New max_qty only; everything else stays
+    update = entry;
+    update.limits.max_qty = 32'd777;
+    host_write(INST_MAX_QTY, 32'd777);
+    host_write(INST_MAX_POSITION, 32'hDEAD);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (update.slot[lane].valid) begin
+        expected_limit.push_back('{valid: 1'b1, row: update.slot[lane].row, leg: update.slot[lane].leg,
+                                   limits: update.limits});
+      end
+    end
+    host_write(INST_COMMIT, 32'h0008_0005);
+    model.commit(5, update);
+    // A pair leg moves: the slots rewrite fans out the limits to the new slot
+    update.slot[1] = '{valid: 1'b1, row: 6'd33, leg: LEG_B};
+    host_write(INST_SLOTS, slot_bits(update));
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (update.slot[lane].valid) begin
+        expected_limit.push_back('{valid: 1'b1, row: update.slot[lane].row, leg: update.slot[lane].leg,
+                                   limits: update.limits});
+      end
+    end
+    host_write(INST_COMMIT, 32'h0002_0005);
+    model.commit(5, update);
+    // Band only: no fan-out
+    host_write(INST_BAND_LOW, 32'd10);
+    host_write(INST_COMMIT, 32'h0004_0005);
+    update.band_low = 32'd10;
+    model.commit(5, update);
+    host_write(INST_READ, 32'd5);
+    host_read(INST_MAX_QTY, data);
+    if (data != 777) fail($sformatf("max_qty read back %0d", data));
+    host_read(INST_MAX_POSITION, data);
+    if (data != entry.limits.max_position) fail($sformatf("max_position read back %h", data));
+    host_read(INST_BAND_LOW, data);
+    if (data != 10) fail($sformatf("band_low read back %0d", data));
+    host_read(INST_SLOTS, data);
+    if (data != slot_bits(update)) fail($sformatf("slots read back %h", data));
+    // Unknown offset and out-of-range instrument
+    host_write(16'h0100, 32'd0, 1'b1);
+    send(make_token(5, 8'd1, TOK_TWO_SIDED, SIDE_BID, 20, 30));
+    verdict(8'd1, 1'b1);
+    idle(4);
+  endtask
+
+  // Reset with tokens in flight, then an access in the first cycle after it
+  task automatic test_reset_mid_traffic();
+    logic [31:0] data;
+    setup_instruments(4);
+    epoch = 8'd30;
+    for (int round = 0; round < 3; round++) begin
+      @(negedge clk);
+      for (int t = 0; t < 5 + round; t++) begin
+        ext_book_token = make_token(t % 4, epoch, TOK_TWO_SIDED, SIDE_BID, 2000 + t, 2100 + t, 1, t, 1, t);
+        @(negedge clk);
+      end
+      // Reset lands with the last tokens in cycles 6 and 7, in an open or a closing epoch
+      if (round == 1) begin
+        arb_all_verdict = '{valid: 1'b1, good: 1'b1, epoch: epoch};
+        @(negedge clk);
+      end
+      rst_n = 1'b0;
+      ext_book_token = '0;
+      arb_all_verdict = '0;
+      model = new();
+      expected_limit = {};
+      pending_token = '0;
+      idle(3);
+      // First cycle out of reset: a register read
+      rst_n = 1'b1;
+      host_req = '{valid: 1'b1, write: 1'b0, addr: BAND_COUNT, wdata: '0};
+      do begin
+        @(posedge clk);
+      end while (!host_rsp.ready);
+      data = host_rsp.rdata;
+      @(negedge clk);
+      host_req = '0;
+      checks++;
+      if (data !== 0 || host_rsp.error) fail($sformatf("band count %0d after reset", data));
+      // Entries are gone: tokens are dropped until the host commits again
+      send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+      idle(3);
+      setup_instruments(4);
+      for (int i = 0; i < 4; i++) check_row(i);
+      send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 3000));
+      verdict(epoch, 1'b1);
+      epoch++;
+      idle(3);
+      check_row(2);
+    end
+  endtask
+
+  // Random traffic on few instruments with good and bad verdicts and late tokens
+  task automatic test_random();
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 300;
+    setup_instruments(6);
+    epoch = 8'($urandom);
+    for (int round = 0; round < rounds; round++) begin
+      int tokens;
+      bit good;
+      tokens = 1 + $urandom_range(0, 12);
+      good = $urandom_range(0, 4) != 0;
+      model.epoch_status.delete(epoch);
+      @(negedge clk);
+      for (int t = 0; t < tokens; t++) begin
+        int kind;
+        int instrument;
+        kind = $urandom_range(0, 2);
+        instrument = $urandom_range(0, 5);
+        ext_book_token = make_token(instrument, epoch, tbt_token_kind_e'(kind), tbt_side_e'($urandom),
+                                    $urandom_range(900, 9100), $urandom_range(900, 9100),
+                                    1'($urandom), $urandom_range(1, 99), 1'($urandom),
+                                    $urandom_range(1, 99));
+        if ($urandom_range(0, 3) == 0) begin
+          @(negedge clk);
+          ext_book_token = '0;
+        end
+        @(negedge clk);
+      end
+      ext_book_token = '0;
+      arb_all_verdict = '{valid: 1'b1, good: good, epoch: epoch};
+      // Tokens of the frame still in flight reach the book after its verdict
+      if ($urandom_range(0, 1) == 1) begin
+        @(negedge clk);
+        arb_all_verdict = '0;
+        for (int t = 0; t < $urandom_range(1, 3); t++) begin
+          ext_book_token = make_token($urandom_range(0, 5), epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0,
+                                      1'($urandom), $urandom_range(1, 99), 1'($urandom),
+                                      $urandom_range(1, 99));
+          @(negedge clk);
+        end
+        ext_book_token = '0;
+      end
+      @(negedge clk);
+      arb_all_verdict = '0;
+      epoch++;
+      idle($urandom_range(1, 3));
+      if (round % 25 == 0) begin
+        idle(3);
+        check_row($urandom_range(0, 5));
+      end
+    end
+    idle(4);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    model = new();
+    errors = 0;
+    checks = 0;
+    limit_seen = 0;
+    cycle = 0;
+    pending_token = '0;
+    host_req = '0;
+    ext_book_token = '0;
+    arb_all_verdict = '0;
+    evt_ready = 1'b1;
+    rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    case (test_name)
+      "forward_back_to_back": test_forward_back_to_back();
+      "speculative_verdicts": test_speculative_verdicts();
+      "late_size": test_late_size();
+      "band": test_band();
+      "crossed": test_crossed();
+      "parity": test_parity();
+      "limit_fanout": test_limit_fanout();
+      "random": test_random();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    idle(8);
+    if (model.msgs.size() != 0) fail($sformatf("%0d messages never came", model.msgs.size()));
+    if (model.evts.size() != 0) fail($sformatf("%0d events never came", model.evts.size()));
+    if (expected_limit.size() != 0) fail($sformatf("%0d limit updates never came", expected_limit.size()));
+    if (errors != 0) begin
+      $display("FAIL %s: %0d errors, %0d checks", test_name, errors, checks);
+      $fatal(1, "tb_book failed");
+    end
+    $display("PASS %s: %0d checks, %0d limit updates", test_name, checks, limit_seen);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL %s: watchdog after %0d cycles", test_name, WATCHDOG_CYCLES);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,619 @@
+// Speculative top of book. A token reads its instrument row and book row in
+// its first cycle, merges into the newest view of the row in the second, and
+// shows the result to every lane while the merged row is written back. Each
+// book row keeps a committed and a speculative slot; the per-row pointer and
+// flag live in flops so a verdict swaps or drops every flagged row at once.
+module tbt_book
+  import tbt_pkg::*;
+  import tbt_book_pkg::*;
+#(
+    parameter int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter int unsigned NUM_LANES       = tbt_pkg::NUM_LANES
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  tbt_host_req_t                  host_req,
+    output tbt_host_rsp_t                  host_rsp,
+    output tbt_event_t                     evt,
+    output logic                           evt_valid,
+    input  logic                           evt_ready,
+    output logic                           evt_drop,
+    input  tbt_msg_token_t                 ext_book_token,
+    input  tbt_verdict_t                   arb_all_verdict,
+    output tbt_book_lane_t [NUM_LANES-1:0] book_lane_msg,
+    output tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit
+);
+
+  localparam int unsigned ADDR_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+
+  // One forwarded row write, as the row looks after it and its verdict
+  typedef struct packed {
+    logic              valid;
+    logic [ADDR_W-1:0] addr;
+    logic              flagged;
+    tbt_top_t          view;
+    tbt_top_t          committed;
+  } book_fwd_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               good;
+    logic [EPOCH_W-1:0] epoch;
+  } verdict_rec_t;
+
+  // Host side of the window, defined in tbt_book_host
+  logic                                 host_inst_re;
+  logic           [         ADDR_W-1:0] host_inst_raddr;
+  logic                                 host_book_re;
+  logic           [         ADDR_W-1:0] host_book_raddr;
+  logic                                 host_book_clear;
+  logic           [         ADDR_W-1:0] host_book_clear_addr;
+  logic                                 host_inst_we;
+  logic           [         ADDR_W-1:0] host_inst_waddr;
+  tbt_book_inst_t                       host_inst_wdata;
+  logic                                 host_fanout;
+
+  // Per-row state
+  logic           [NUM_INSTRUMENTS-1:0] row_valid;
+  logic           [NUM_INSTRUMENTS-1:0] row_pointer;
+  logic           [NUM_INSTRUMENTS-1:0] row_flag;
+  logic           [NUM_INSTRUMENTS-1:0] row_parity_inhibit;
+  logic           [NUM_INSTRUMENTS-1:0] inst_valid;
+
+  verdict_rec_t   [                1:0] verdict_history;
+
+  function automatic logic epoch_bad(input logic [EPOCH_W-1:0] epoch, input tbt_verdict_t now,
+                                     input verdict_rec_t [1:0] history);
+    logic bad;
+    bad = now.valid && !now.good && (now.epoch == epoch);
+    for (int i = 0; i < 2; i++) begin
+      bad |= history[i].valid && !history[i].good && (history[i].epoch == epoch);
+    end
+    return bad;
+  endfunction
+
+  function automatic logic epoch_closed_good(input logic [EPOCH_W-1:0] epoch,
+                                             input verdict_rec_t [1:0] history);
+    logic good;
+    good = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      good |= history[i].valid && history[i].good && (history[i].epoch == epoch);
+    end
+    return good;
+  endfunction
+
+  function automatic logic top_crossed(input logic [PRICE_W-1:0] bid,
+                                       input logic [PRICE_W-1:0] ask);
+    return (bid != '0) && (ask != '0) && (bid >= ask);
+  endfunction
+
+  // Last two verdicts, to class late tokens
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_history <= '0;
+    end else if (arb_all_verdict.valid) begin
+      verdict_history[1] <= verdict_history[0];
+      verdict_history[0] <= '{
+          valid: 1'b1,
+          good: arb_all_verdict.good,
+          epoch: arb_all_verdict.epoch
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle 5: table reads
+
+  logic                             token_in_range;
+  logic                             token_take;
+  logic                             inst_re;
+  logic                [ADDR_W-1:0] inst_raddr;
+  logic                             book_re;
+  logic                [ADDR_W-1:0] book_raddr;
+  tbt_book_inst_word_t              inst_rdata;
+  tbt_book_word_t                   book_rdata;
+
+  assign token_in_range = {1'b0, ext_book_token.instrument} < (INST_W + 1)'(NUM_INSTRUMENTS);
+  assign token_take     = ext_book_token.valid && token_in_range;
+
+  assign inst_re        = token_take || host_inst_re;
+  assign inst_raddr     = token_take ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
+  assign book_re        = token_take || host_book_re;
+  assign book_raddr     = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
+
+  tbt_book_inst_word_t host_inst_wword;
+
+  assign host_inst_wword.entry  = host_inst_wdata;
+  assign host_inst_wword.parity = parity_of(512'(host_inst_wdata));
+
+  tbt_ram_1r1w #(
+      .DEPTH(NUM_INSTRUMENTS),
+      .WIDTH($bits(tbt_book_inst_word_t))
+  ) u_inst_ram (
+      .clk  (clk),
+      .we   (host_inst_we),
+      .waddr(host_inst_waddr),
+      .wdata(host_inst_wword),
+      .re   (inst_re),
+      .raddr(inst_raddr),
+      .rdata(inst_rdata)
+  );
+
+  logic                        book_we;
+  logic           [ADDR_W-1:0] book_waddr;
+  tbt_book_word_t              book_wdata;
+
+  tbt_ram_1r1w #(
+      .DEPTH(NUM_INSTRUMENTS),
+      .WIDTH($bits(tbt_book_word_t))
+  ) u_book_ram (
+      .clk  (clk),
+      .we   (book_we),
+      .waddr(book_waddr),
+      .wdata(book_wdata),
+      .re   (book_re),
+      .raddr(book_raddr),
+      .rdata(book_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cycle 6: merge
+
+  tbt_msg_token_t s1_token;
+  tbt_msg_token_t s1_token_body;
+  logic           s1_token_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_token_valid <= 1'b0;
+    end else begin
+      s1_token_valid <= token_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_take) begin
+      s1_token_body <= ext_book_token;
+    end
+  end
+
+  always_comb begin
+    s1_token       = s1_token_body;
+    s1_token.valid = s1_token_valid;
+  end
+
+  logic [ADDR_W-1:0] s1_addr;
+  assign s1_addr = ADDR_W'(s1_token.instrument);
+
+  // Instrument entry, with the host write of the read cycle forwarded
+  logic                        inst_fwd_valid;
+  logic           [ADDR_W-1:0] inst_fwd_addr;
+  tbt_book_inst_t              inst_fwd_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inst_fwd_valid <= 1'b0;
+    end else begin
+      inst_fwd_valid <= host_inst_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_inst_we) begin
+      inst_fwd_addr  <= host_inst_waddr;
+      inst_fwd_entry <= host_inst_wdata;
+    end
+  end
+
+  logic           s1_inst_forwarded;
+  tbt_book_inst_t s1_inst;
+  logic           s1_inst_parity_error;
+  logic           s1_inst_ok;
+
+  assign s1_inst_forwarded = inst_fwd_valid && (inst_fwd_addr == s1_addr);
+  assign s1_inst = s1_inst_forwarded ? inst_fwd_entry : inst_rdata.entry;
+  assign s1_inst_parity_error = !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
+      512'(inst_rdata.entry)
+  ) != inst_rdata.parity);
+  assign s1_inst_ok = inst_valid[s1_addr] && !s1_inst_parity_error;
+
+  // Newest view of the book row: the write in cycle 7, then last cycle's write, then the RAM
+  book_fwd_t s2_fwd;
+  book_fwd_t last_fwd;
+  logic      good_now;
+  logic      bad_now;
+
+  assign good_now = arb_all_verdict.valid && arb_all_verdict.good;
+  assign bad_now  = arb_all_verdict.valid && !arb_all_verdict.good;
+
+  logic     s1_book_parity_error;
+  tbt_top_t ram_committed;
+  tbt_top_t ram_view;
+  tbt_top_t base_view;
+  tbt_top_t base_committed;
+
+  logic     s1_book_forwarded;
+
+  assign s1_book_forwarded    = (s2_fwd.valid && s2_fwd.addr == s1_addr)
+      || (last_fwd.valid && last_fwd.addr == s1_addr);
+  assign s1_book_parity_error = !s1_book_forwarded && row_valid[s1_addr] && (parity_of(
+      512'({book_rdata.slot1, book_rdata.slot0})
+  ) != book_rdata.parity);
+
+  always_comb begin
+    ram_committed = row_pointer[s1_addr] ? book_rdata.slot1 : book_rdata.slot0;
+    ram_view      = row_flag[s1_addr] ? (row_pointer[s1_addr] ? book_rdata.slot0 : book_rdata.slot1)
+                                      : ram_committed;
+    if (row_flag[s1_addr] && good_now) begin
+      ram_committed = ram_view;
+    end
+    if (row_flag[s1_addr] && bad_now) begin
+      ram_view = ram_committed;
+    end
+    if (!row_valid[s1_addr] || s1_book_parity_error) begin
+      ram_view      = '0;
+      ram_committed = '0;
+    end
+
+    base_view      = ram_view;
+    base_committed = ram_committed;
+    if (last_fwd.valid && last_fwd.addr == s1_addr) begin
+      base_view      = (last_fwd.flagged && bad_now) ? last_fwd.committed : last_fwd.view;
+      base_committed = (last_fwd.flagged && good_now) ? last_fwd.view : last_fwd.committed;
+    end
+    if (s2_fwd.valid && s2_fwd.addr == s1_addr) begin
+      base_view      = s2_fwd.view;
+      base_committed = s2_fwd.committed;
+    end
+  end
+
+  // Merge the token into the row
+  tbt_top_t s1_new;
+  logic     s1_band_fail;
+  logic     s1_size_only;
+  logic     s1_bid_priced;
+  logic     s1_ask_priced;
+
+  assign s1_size_only = s1_token.kind == TOK_SIZE_ONLY;
+  assign s1_bid_priced = (s1_token.kind == TOK_TWO_SIDED)
+      || (s1_token.kind == TOK_ONE_SIDED && s1_token.side == SIDE_BID);
+  assign s1_ask_priced = (s1_token.kind == TOK_TWO_SIDED)
+      || (s1_token.kind == TOK_ONE_SIDED && s1_token.side == SIDE_ASK);
+
+  always_comb begin
+    s1_new = base_view;
+    if (s1_bid_priced) begin
+      s1_new.bid_price = s1_token.bid_price;
+    end
+    if (s1_ask_priced) begin
+      s1_new.ask_price = s1_token.ask_price;
+    end
+    if (s1_token.bid_size_valid) begin
+      s1_new.bid_size = s1_token.bid_size;
+    end
+    if (s1_token.ask_size_valid) begin
+      s1_new.ask_size = s1_token.ask_size;
+    end
+  end
+
+  assign s1_band_fail =
+      (s1_bid_priced && (s1_token.bid_price < s1_inst.band_low || s1_token.bid_price > s1_inst.band_high))
+      || (s1_ask_priced && (s1_token.ask_price < s1_inst.band_low || s1_token.ask_price > s1_inst.band_high));
+
+  // Outcome of the token
+  logic s1_squash;
+  logic s1_closed;
+  logic s1_apply;
+  logic s1_crossed;
+  logic s1_newly_crossed;
+
+  assign s1_squash = epoch_bad(s1_token.epoch, arb_all_verdict, verdict_history);
+  assign s1_closed = epoch_closed_good(
+      s1_token.epoch, verdict_history
+  ) || (good_now && arb_all_verdict.epoch == s1_token.epoch);
+  assign s1_apply = s1_token.valid && !s1_squash && s1_inst_ok && !s1_band_fail;
+  assign s1_crossed = top_crossed(s1_new.bid_price, s1_new.ask_price);
+  assign s1_newly_crossed = s1_crossed && !top_crossed(base_view.bid_price, base_view.ask_price);
+
+  // ---------------------------------------------------------------------------
+  // Cycle 7: lane messages and the row write
+
+  logic                   s2_valid;
+  logic     [ ADDR_W-1:0] s2_addr;
+  logic     [EPOCH_W-1:0] s2_epoch;
+  tbt_top_t               s2_view;
+  tbt_top_t               s2_committed;
+  logic                   s2_parity_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid        <= 1'b0;
+      s2_parity_error <= 1'b0;
+    end else begin
+      s2_valid        <= s1_apply;
+      s2_parity_error <= s1_token.valid && s1_book_parity_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_token.valid) begin
+      s2_addr      <= s1_addr;
+      s2_epoch     <= s1_token.epoch;
+      s2_view      <= s1_new;
+      s2_committed <= base_committed;
+    end
+  end
+
+  logic                           msg_valid;
+  tbt_book_lane_t [NUM_LANES-1:0] msg_body;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_valid <= 1'b0;
+    end else begin
+      msg_valid <= s1_apply;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_token.valid) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        msg_body[lane].valid <= 1'b1;
+        msg_body[lane].size_only <= s1_size_only;
+        msg_body[lane].epoch <= s1_token.epoch;
+        msg_body[lane].channel <= s1_inst.channel;
+        msg_body[lane].replay <= s1_token.replay;
+        msg_body[lane].stamp <= s1_token.stamp;
+        msg_body[lane].instrument <= s1_token.instrument;
+        msg_body[lane].session <= s1_inst.session;
+        msg_body[lane].slot <= s1_inst.slot[lane];
+        msg_body[lane].inhibit <= s1_crossed || row_parity_inhibit[s1_addr] || s1_book_parity_error;
+        msg_body[lane].top <= s1_new;
+        msg_body[lane].committed <= s1_closed ? s1_new : base_committed;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      book_lane_msg[lane]       = msg_body[lane];
+      book_lane_msg[lane].valid = msg_valid;
+    end
+  end
+
+  // Where the write lands: a closed epoch writes the committed slot, an open
+  // one the other slot. A verdict for its own epoch in this cycle is applied
+  // to the write directly.
+  logic s2_squash;
+  logic s2_closed_before;
+  logic s2_closing_now;
+  logic s2_write;
+  logic s2_target;
+
+  assign s2_squash        = epoch_bad(s2_epoch, arb_all_verdict, verdict_history);
+  assign s2_closed_before = epoch_closed_good(s2_epoch, verdict_history);
+  assign s2_closing_now   = good_now && arb_all_verdict.epoch == s2_epoch && !s2_closed_before;
+  assign s2_write         = s2_valid && !s2_squash;
+  assign s2_target        = s2_closed_before ? row_pointer[s2_addr] : !row_pointer[s2_addr];
+
+  assign book_we          = s2_write;
+  assign book_waddr       = s2_addr;
+
+  always_comb begin
+    book_wdata.slot0  = s2_target ? s2_committed : s2_view;
+    book_wdata.slot1  = s2_target ? s2_view : s2_committed;
+    book_wdata.parity = parity_of(512'({book_wdata.slot1, book_wdata.slot0}));
+  end
+
+  always_comb begin
+    s2_fwd.valid     = s2_write;
+    s2_fwd.addr      = s2_addr;
+    s2_fwd.flagged   = !s2_closed_before && !s2_closing_now;
+    s2_fwd.view      = s2_view;
+    s2_fwd.committed = s2_fwd.flagged ? s2_committed : s2_view;
+  end
+
+  logic      last_fwd_valid;
+  book_fwd_t last_fwd_body;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_fwd_valid <= 1'b0;
+    end else begin
+      last_fwd_valid <= s2_fwd.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_fwd.valid) begin
+      last_fwd_body <= s2_fwd;
+    end
+  end
+
+  always_comb begin
+    last_fwd       = last_fwd_body;
+    last_fwd.valid = last_fwd_valid;
+  end
+
+  // Row flags: the write first, then the verdict on every other flagged row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid          <= '0;
+      row_pointer        <= '0;
+      row_flag           <= '0;
+      row_parity_inhibit <= '0;
+    end else begin
+      for (int row = 0; row < NUM_INSTRUMENTS; row++) begin
+        if (s2_write && s2_addr == ADDR_W'(row)) begin
+          row_valid[row] <= 1'b1;
+          if (s2_closing_now) begin
+            row_pointer[row] <= s2_target;
+            row_flag[row]    <= 1'b0;
+          end else if (!s2_closed_before) begin
+            row_flag[row] <= 1'b1;
+          end
+        end else if (host_book_clear && host_book_clear_addr == ADDR_W'(row)) begin
+          row_valid[row] <= 1'b0;
+          row_flag[row]  <= 1'b0;
+        end else if (good_now && row_flag[row]) begin
+          row_pointer[row] <= !row_pointer[row];
+          row_flag[row]    <= 1'b0;
+        end else if (bad_now) begin
+          row_flag[row] <= 1'b0;
+        end
+
+        if (s2_parity_error && s2_addr == ADDR_W'(row)) begin
+          row_parity_inhibit[row] <= 1'b1;
+        end else if (host_book_clear && host_book_clear_addr == ADDR_W'(row)) begin
+          row_parity_inhibit[row] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+
+  tbt_event_t       s2_event;
+  logic             s2_event_valid;
+  logic       [3:0] s1_event_flags;
+
+  assign s1_event_flags = {2'b00, s1_inst_parity_error, s1_book_parity_error};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_event_valid <= 1'b0;
+    end else begin
+      s2_event_valid <= s1_token.valid && !s1_squash
+          && (s1_inst_parity_error || s1_book_parity_error
+              || (s1_inst_ok && (s1_band_fail || s1_newly_crossed)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_token.valid) begin
+      s2_event.unit <= UNIT_BOOK;
+      s2_event.flags <= s1_event_flags;
+      s2_event.id <= 16'(s1_token.instrument);
+      s2_event.aux <= {
+        s1_token.stamp, 2'd0, s1_token.template_id, s1_token.channel, s1_token.epoch
+      };
+      if (s1_inst_parity_error || s1_book_parity_error) begin
+        s2_event.code  <= EVT_PARITY;
+        s2_event.data0 <= '0;
+        s2_event.data1 <= '0;
+      end else if (s1_band_fail) begin
+        s2_event.code  <= EVT_BAND;
+        s2_event.data0 <= {s1_token.bid_price, s1_token.ask_price};
+        s2_event.data1 <= {s1_inst.band_low, s1_inst.band_high};
+      end else begin
+        s2_event.code  <= EVT_CROSSED;
+        s2_event.data0 <= {s1_new.bid_price, s1_new.ask_price};
+        s2_event.data1 <= {s1_new.bid_size, s1_new.ask_size};
+      end
+    end
+  end
+
+  logic       event_push_ready;
+  logic [2:0] event_count;
+
+  tbt_fifo #(
+      .DEPTH(4),
+      .WIDTH($bits(tbt_event_t))
+  ) u_event_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(s2_event_valid),
+      .push_ready(event_push_ready),
+      .push_data (s2_event),
+      .pop_valid (evt_valid),
+      .pop_ready (evt_ready),
+      .pop_data  (evt),
+      .count     (event_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_drop <= 1'b0;
+    end else begin
+      evt_drop <= s2_event_valid && !event_push_ready;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host window
+
+  tbt_book_host #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_LANES      (NUM_LANES)
+  ) u_host (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .host_req            (host_req),
+      .host_rsp            (host_rsp),
+      .token_busy          (ext_book_token.valid),
+      .pipe_busy           (s1_token.valid || s2_valid),
+      .host_inst_re        (host_inst_re),
+      .host_inst_raddr     (host_inst_raddr),
+      .host_book_re        (host_book_re),
+      .host_book_raddr     (host_book_raddr),
+      .inst_rdata          (inst_rdata),
+      .inst_valid          (inst_valid),
+      .book_rdata          (book_rdata),
+      .row_valid           (row_valid),
+      .row_pointer         (row_pointer),
+      .row_flag            (row_flag),
+      .row_parity_inhibit  (row_parity_inhibit),
+      .host_book_clear     (host_book_clear),
+      .host_book_clear_addr(host_book_clear_addr),
+      .host_inst_we        (host_inst_we),
+      .host_inst_waddr     (host_inst_waddr),
+      .host_inst_wdata     (host_inst_wdata),
+      .host_fanout         (host_fanout),
+      .count_band          (s2_event_valid && s2_event.code == EVT_BAND),
+      .count_crossed       (s2_event_valid && s2_event.code == EVT_CROSSED),
+      .count_parity        (s2_event_valid && s2_event.code == EVT_PARITY)
+  );
+
+  // Instrument valid bits: a commit makes the entry whole
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inst_valid <= '0;
+    end else if (host_inst_we) begin
+      inst_valid[host_inst_waddr] <= 1'b1;
+    end
+  end
+
+  // Limit fan-out to the lanes that hold a slot of the instrument
+  logic           [NUM_LANES-1:0] limit_valid;
+  tbt_limit_upd_t [NUM_LANES-1:0] limit_body;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_valid <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        limit_valid[lane] <= host_inst_we && host_fanout && host_inst_wdata.slot[lane].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_inst_we) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        limit_body[lane].valid  <= 1'b1;
+        limit_body[lane].row    <= host_inst_wdata.slot[lane].row;
+        limit_body[lane].leg    <= host_inst_wdata.slot[lane].leg;
+        limit_body[lane].limits <= host_inst_wdata.limits;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      book_lane_limit[lane]       = limit_body[lane];
+      book_lane_limit[lane].valid = limit_valid[lane];
+    end
+  end
+
+endmodule

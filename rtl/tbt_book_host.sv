@@ -1,0 +1,377 @@
+// Host window of the book: instrument staging and commit, row read-back and
+// clear, counters. Table reads take the RAM read port only in a cycle with no
+// token, and row reads and clears also wait for an empty pipeline, so the
+// datapath always goes first.
+module tbt_book_host
+  import tbt_pkg::*;
+  import tbt_book_pkg::*;
+#(
+    parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
+    localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  tbt_host_req_t                             host_req,
+    output tbt_host_rsp_t                             host_rsp,
+    input  logic                                      token_busy,
+    input  logic                                      pipe_busy,
+    output logic                                      host_inst_re,
+    output logic                [         ADDR_W-1:0] host_inst_raddr,
+    output logic                                      host_book_re,
+    output logic                [         ADDR_W-1:0] host_book_raddr,
+    input  tbt_book_inst_word_t                       inst_rdata,
+    input  logic                [NUM_INSTRUMENTS-1:0] inst_valid,
+    input  tbt_book_word_t                            book_rdata,
+    input  logic                [NUM_INSTRUMENTS-1:0] row_valid,
+    input  logic                [NUM_INSTRUMENTS-1:0] row_pointer,
+    input  logic                [NUM_INSTRUMENTS-1:0] row_flag,
+    input  logic                [NUM_INSTRUMENTS-1:0] row_parity_inhibit,
+    output logic                                      host_book_clear,
+    output logic                [         ADDR_W-1:0] host_book_clear_addr,
+    output logic                                      host_inst_we,
+    output logic                [         ADDR_W-1:0] host_inst_waddr,
+    output tbt_book_inst_t                            host_inst_wdata,
+    output logic                                      host_fanout,
+    input  logic                                      count_band,
+    input  logic                                      count_crossed,
+    input  logic                                      count_parity
+);
+
+  // Register offsets
+  localparam logic [HOST_ADDR_W-1:0] INST_CHANNEL = 16'h0000;
+  localparam logic [HOST_ADDR_W-1:0] INST_SLOTS = 16'h0004;
+  localparam logic [HOST_ADDR_W-1:0] INST_BAND_LOW = 16'h0008;
+  localparam logic [HOST_ADDR_W-1:0] INST_BAND_HIGH = 16'h000C;
+  localparam logic [HOST_ADDR_W-1:0] INST_MAX_QTY = 16'h0010;
+  localparam logic [HOST_ADDR_W-1:0] INST_MAX_POSITION = 16'h0014;
+  localparam logic [HOST_ADDR_W-1:0] INST_MAX_NOTIONAL_LO = 16'h0018;
+  localparam logic [HOST_ADDR_W-1:0] INST_MAX_NOTIONAL_HI = 16'h001C;
+  localparam logic [HOST_ADDR_W-1:0] INST_COLLAR_LO = 16'h0020;
+  localparam logic [HOST_ADDR_W-1:0] INST_COLLAR_HI = 16'h0024;
+  localparam logic [HOST_ADDR_W-1:0] INST_COMMIT = 16'h0030;
+  localparam logic [HOST_ADDR_W-1:0] INST_READ = 16'h0034;
+  localparam logic [HOST_ADDR_W-1:0] BOOK_READ = 16'h0040;
+  localparam logic [HOST_ADDR_W-1:0] BOOK_CLEAR = 16'h0044;
+  localparam logic [HOST_ADDR_W-1:0] BOOK_FLAGS = 16'h0048;
+  localparam logic [HOST_ADDR_W-1:0] BOOK_BID_PRICE = 16'h0050;
+  localparam logic [HOST_ADDR_W-1:0] BOOK_ASK_PRICE = 16'h0054;
+  localparam logic [HOST_ADDR_W-1:0] BOOK_BID_SIZE = 16'h0058;
+  localparam logic [HOST_ADDR_W-1:0] BOOK_ASK_SIZE = 16'h005C;
+  localparam logic [HOST_ADDR_W-1:0] SPEC_BID_PRICE = 16'h0060;
+  localparam logic [HOST_ADDR_W-1:0] SPEC_ASK_PRICE = 16'h0064;
+  localparam logic [HOST_ADDR_W-1:0] SPEC_BID_SIZE = 16'h0068;
+  localparam logic [HOST_ADDR_W-1:0] SPEC_ASK_SIZE = 16'h006C;
+  localparam logic [HOST_ADDR_W-1:0] BAND_COUNT = 16'h0080;
+  localparam logic [HOST_ADDR_W-1:0] CROSSED_COUNT = 16'h0084;
+  localparam logic [HOST_ADDR_W-1:0] PARITY_COUNT = 16'h0088;
+
+  typedef enum logic [3:0] {
+    HOST_IDLE,
+    HOST_INST_WAIT,
+    HOST_INST_DATA,
+    HOST_BOOK_WAIT,
+    HOST_BOOK_DATA,
+    HOST_BOOK_SELECT,
+    HOST_CLEAR_WAIT,
+    HOST_INST_WRITE,
+    HOST_ANSWER
+  } host_state_e;
+
+  host_state_e                        state;
+  tbt_book_inst_t                     staging;
+  logic                  [ADDR_W-1:0] target;
+  logic                               target_in_range;
+  logic                               commit;
+  tbt_book_commit_mask_t              mask;
+  logic                               answer_error;
+  logic                  [      31:0] answer_data;
+  tbt_top_t                           read_committed;
+  tbt_top_t                           read_view;
+  logic                  [       3:0] read_flags;
+  logic                  [      31:0] band_count;
+  logic                  [      31:0] crossed_count;
+  logic                  [      31:0] parity_count;
+
+  assign target_in_range      = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
+
+  // Table accesses
+  assign host_inst_re         = (state == HOST_INST_WAIT) && !token_busy;
+  assign host_inst_raddr      = target;
+  assign host_book_re         = (state == HOST_BOOK_WAIT) && !token_busy && !pipe_busy;
+  assign host_book_raddr      = target;
+  assign host_book_clear      = (state == HOST_CLEAR_WAIT) && !token_busy && !pipe_busy;
+  assign host_book_clear_addr = target;
+
+  // Commit merge
+  logic           inst_old_bad;
+  tbt_book_inst_t inst_old;
+
+  assign inst_old_bad = inst_valid[target] && (parity_of(
+      512'(inst_rdata.entry)
+  ) != inst_rdata.parity);
+
+  tbt_book_inst_t merged;
+
+  always_comb begin
+    inst_old = (inst_valid[target] && !inst_old_bad) ? inst_rdata.entry : '0;
+    merged   = inst_old;
+    if (mask.channel) begin
+      merged.channel = staging.channel;
+      merged.session = staging.session;
+    end
+    if (mask.slots) begin
+      merged.slot = staging.slot;
+    end
+    if (mask.band) begin
+      merged.band_low  = staging.band_low;
+      merged.band_high = staging.band_high;
+    end
+    if (mask.max_qty) begin
+      merged.limits.max_qty = staging.limits.max_qty;
+    end
+    if (mask.max_position) begin
+      merged.limits.max_position = staging.limits.max_position;
+    end
+    if (mask.max_notional) begin
+      merged.limits.max_notional = staging.limits.max_notional;
+    end
+    if (mask.collar) begin
+      merged.limits.collar = staging.limits.collar;
+    end
+  end
+
+  assign host_inst_we = state == HOST_INST_WRITE;
+  assign host_inst_waddr = target;
+  assign host_fanout     = mask.slots || mask.max_qty || mask.max_position || mask.max_notional
+      || mask.collar;
+
+  // The merged entry is written one cycle after the read, which keeps the
+  // parity tree off the RAM read path
+  always_ff @(posedge clk) begin
+    if (state == HOST_INST_DATA) begin
+      host_inst_wdata <= merged;
+    end
+  end
+
+  // Row read-back: the word and the row's flags are held for a cycle before
+  // the slot select and the parity check
+  tbt_book_word_t       book_word;
+  logic           [3:0] book_word_flags;
+  logic                 book_bad;
+
+  always_ff @(posedge clk) begin
+    if (state == HOST_BOOK_DATA) begin
+      book_word <= book_rdata;
+      book_word_flags <= {
+        row_parity_inhibit[target], row_pointer[target], row_flag[target], row_valid[target]
+      };
+    end
+  end
+
+  assign book_bad = book_word_flags[0] && (parity_of(
+      512'({book_word.slot1, book_word.slot0})
+  ) != book_word.parity);
+
+  // Register reads
+  function automatic logic [31:0] slot_bits(input tbt_pair_slot_t [NUM_LANES-1:0] slots);
+    logic [31:0] bits;
+    bits = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      bits[8*lane+:8] = {slots[lane].valid, slots[lane].row, slots[lane].leg};
+    end
+    return bits;
+  endfunction
+
+  logic        read_hit;
+  logic [31:0] read_data;
+
+  always_comb begin
+    read_hit  = 1'b1;
+    read_data = '0;
+    case (host_req.addr)
+      INST_CHANNEL: read_data = 32'({staging.session, 2'b00, staging.channel});
+      INST_SLOTS: read_data = slot_bits(staging.slot);
+      INST_BAND_LOW: read_data = staging.band_low;
+      INST_BAND_HIGH: read_data = staging.band_high;
+      INST_MAX_QTY: read_data = staging.limits.max_qty;
+      INST_MAX_POSITION: read_data = staging.limits.max_position;
+      INST_MAX_NOTIONAL_LO: read_data = staging.limits.max_notional[31:0];
+      INST_MAX_NOTIONAL_HI: read_data = staging.limits.max_notional[63:32];
+      INST_COLLAR_LO: read_data = staging.limits.collar[31:0];
+      INST_COLLAR_HI: read_data = 32'(staging.limits.collar[HPRICE_W-1:32]);
+      BOOK_FLAGS: read_data = 32'(read_flags);
+      BOOK_BID_PRICE: read_data = read_committed.bid_price;
+      BOOK_ASK_PRICE: read_data = read_committed.ask_price;
+      BOOK_BID_SIZE: read_data = read_committed.bid_size;
+      BOOK_ASK_SIZE: read_data = read_committed.ask_size;
+      SPEC_BID_PRICE: read_data = read_view.bid_price;
+      SPEC_ASK_PRICE: read_data = read_view.ask_price;
+      SPEC_BID_SIZE: read_data = read_view.bid_size;
+      SPEC_ASK_SIZE: read_data = read_view.ask_size;
+      BAND_COUNT: read_data = band_count;
+      CROSSED_COUNT: read_data = crossed_count;
+      PARITY_COUNT: read_data = parity_count;
+      default: read_hit = 1'b0;
+    endcase
+  end
+
+  // Request handling
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= HOST_IDLE;
+      commit       <= 1'b0;
+      mask         <= '0;
+      target       <= '0;
+      answer_error <= 1'b0;
+      answer_data  <= '0;
+    end else begin
+      case (state)
+        HOST_IDLE: begin
+          if (host_req.valid) begin
+            answer_error <= 1'b0;
+            answer_data  <= '0;
+            target       <= ADDR_W'(host_req.wdata[INST_W-1:0]);
+            state        <= HOST_ANSWER;
+            if (host_req.write) begin
+              case (host_req.addr)
+                INST_CHANNEL, INST_SLOTS, INST_BAND_LOW, INST_BAND_HIGH, INST_MAX_QTY,
+                INST_MAX_POSITION, INST_MAX_NOTIONAL_LO, INST_MAX_NOTIONAL_HI, INST_COLLAR_LO,
+                INST_COLLAR_HI:
+                ;
+                INST_COMMIT, INST_READ: begin
+                  commit <= host_req.addr == INST_COMMIT;
+                  mask   <= (host_req.addr == INST_COMMIT) ? host_req.wdata[22:16] : '0;
+                  if (target_in_range) begin
+                    state <= HOST_INST_WAIT;
+                  end else begin
+                    answer_error <= 1'b1;
+                  end
+                end
+                BOOK_READ, BOOK_CLEAR: begin
+                  if (target_in_range) begin
+                    state <= (host_req.addr == BOOK_READ) ? HOST_BOOK_WAIT : HOST_CLEAR_WAIT;
+                  end else begin
+                    answer_error <= 1'b1;
+                  end
+                end
+                default: answer_error <= 1'b1;
+              endcase
+            end else begin
+              answer_data  <= read_data;
+              answer_error <= !read_hit;
+            end
+          end
+        end
+        HOST_INST_WAIT: begin
+          if (host_inst_re) begin
+            state <= HOST_INST_DATA;
+          end
+        end
+        HOST_INST_DATA: begin
+          answer_error <= inst_old_bad;
+          state        <= commit ? HOST_INST_WRITE : HOST_ANSWER;
+        end
+        HOST_INST_WRITE: begin
+          state <= HOST_ANSWER;
+        end
+        HOST_BOOK_WAIT: begin
+          if (host_book_re) begin
+            state <= HOST_BOOK_DATA;
+          end
+        end
+        HOST_BOOK_DATA: begin
+          state <= HOST_BOOK_SELECT;
+        end
+        HOST_BOOK_SELECT: begin
+          answer_error <= book_bad;
+          state        <= HOST_ANSWER;
+        end
+        HOST_CLEAR_WAIT: begin
+          if (host_book_clear) begin
+            state <= HOST_ANSWER;
+          end
+        end
+        default: begin
+          state <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign host_rsp.ready = state == HOST_ANSWER;
+  assign host_rsp.error = answer_error;
+  assign host_rsp.rdata = answer_data;
+
+  // Staging registers, also loaded by INST_READ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staging <= '0;
+    end else if (state == HOST_INST_DATA && !commit && !inst_old_bad) begin
+      staging <= inst_old;
+    end else if (state == HOST_IDLE && host_req.valid && host_req.write) begin
+      case (host_req.addr)
+        INST_CHANNEL: begin
+          staging.channel <= host_req.wdata[CHANNEL_W-1:0];
+          staging.session <= host_req.wdata[4+:SESSION_W];
+        end
+        INST_SLOTS: begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            staging.slot[lane] <= host_req.wdata[8*lane+:8];
+          end
+        end
+        INST_BAND_LOW: staging.band_low <= host_req.wdata;
+        INST_BAND_HIGH: staging.band_high <= host_req.wdata;
+        INST_MAX_QTY: staging.limits.max_qty <= host_req.wdata;
+        INST_MAX_POSITION: staging.limits.max_position <= host_req.wdata;
+        INST_MAX_NOTIONAL_LO: staging.limits.max_notional[31:0] <= host_req.wdata;
+        INST_MAX_NOTIONAL_HI: staging.limits.max_notional[63:32] <= host_req.wdata;
+        INST_COLLAR_LO: staging.limits.collar[31:0] <= host_req.wdata;
+        INST_COLLAR_HI: staging.limits.collar[HPRICE_W-1:32] <= host_req.wdata[HPRICE_W-33:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Row read-back registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_committed <= '0;
+      read_view      <= '0;
+      read_flags     <= '0;
+    end else if (state == HOST_BOOK_SELECT) begin
+      read_flags <= book_word_flags;
+      if (!book_word_flags[0] || book_bad) begin
+        read_committed <= '0;
+        read_view      <= '0;
+      end else begin
+        read_committed <= book_word_flags[2] ? book_word.slot1 : book_word.slot0;
+        if (book_word_flags[1]) begin
+          read_view <= book_word_flags[2] ? book_word.slot0 : book_word.slot1;
+        end else begin
+          read_view <= book_word_flags[2] ? book_word.slot1 : book_word.slot0;
+        end
+      end
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_count    <= '0;
+      crossed_count <= '0;
+      parity_count  <= '0;
+    end else begin
+      if (count_band) begin
+        band_count <= band_count + 1'b1;
+      end
+      if (count_crossed) begin
+        crossed_count <= crossed_count + 1'b1;
+      end
+      if (count_parity) begin
+        parity_count <= parity_count + 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,387 @@
+// Committed positions: a per-instrument table, the instrument's pair slots,
+// and one mirror per lane holding the position of every leg of its pairs. All
+// of them change through one update stage (order done, host adjust, slot
+// write). Lane reads forward the update stage so that an order leaves the
+// queue and enters the position in the same cycle as the lane sees it.
+module tbt_risk_pos
+  import tbt_pkg::*;
+#(
+    parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
+    localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  tbt_order_done_t                 ord_risk_done,
+    input  tbt_pos_read_t   [NUM_LANES-1:0] lane_risk_pos_rd,
+    output tbt_pos_pair_t   [NUM_LANES-1:0] risk_lane_pos,
+    // Host operations, held until accepted
+    input  logic                            host_op_valid,
+    input  logic            [          1:0] host_op_kind,
+    input  logic            [   ADDR_W-1:0] host_op_instrument,
+    input  logic signed     [    POS_W-1:0] host_op_qty,
+    input  tbt_pair_slot_t  [NUM_LANES-1:0] host_op_slots,
+    output logic                            host_op_ready,
+    output logic                            host_op_done,
+    output logic                            host_op_error,
+    output logic signed     [    POS_W-1:0] host_op_pos,
+    output tbt_pair_slot_t  [NUM_LANES-1:0] host_op_slots_read,
+    output logic                            parity_error
+);
+
+  localparam int unsigned ROWS = 2 ** ROW_W;
+
+  // Operation kinds
+  localparam logic [1:0] OP_ADD = 2'd0;
+  localparam logic [1:0] OP_REMAP = 2'd1;
+  localparam logic [1:0] OP_READ = 2'd2;
+
+  typedef struct packed {
+    logic                           parity;
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+  } slot_word_t;
+
+  typedef struct packed {
+    logic                    parity;
+    logic signed [POS_W-1:0] pos;
+  } pos_word_t;
+
+  typedef struct packed {
+    logic                           valid;
+    logic                           host;
+    logic [1:0]                     kind;
+    logic [ADDR_W-1:0]              instrument;
+    logic signed [POS_W-1:0]        qty;
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+  } op_t;
+
+  // One write of the update stage as it reaches the tables
+  typedef struct packed {
+    logic                           valid;
+    logic [1:0]                     kind;
+    logic [ADDR_W-1:0]              instrument;
+    logic signed [POS_W-1:0]        pos;
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+  } upd_t;
+
+  function automatic logic upd_hits(input logic valid, input logic [1:0] kind,
+                                    input tbt_pair_slot_t slot, input logic [ROW_W-1:0] row,
+                                    input tbt_leg_e leg);
+    return valid && (kind != OP_READ) && slot.valid && (slot.row == row) && (slot.leg == leg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Select: an order done goes first
+
+  op_t op0;
+
+  assign host_op_ready = host_op_valid && !(ord_risk_done.valid && !ord_risk_done.aborted);
+
+  always_comb begin
+    op0 = '0;
+    if (ord_risk_done.valid && !ord_risk_done.aborted) begin
+      op0.valid      = 1'b1;
+      op0.kind       = OP_ADD;
+      op0.instrument = ADDR_W'(ord_risk_done.instrument);
+      op0.qty        = ord_risk_done.qty;
+    end else if (host_op_valid) begin
+      op0.valid      = 1'b1;
+      op0.host       = 1'b1;
+      op0.kind       = host_op_kind;
+      op0.instrument = host_op_instrument;
+      op0.qty        = host_op_qty;
+      op0.slots      = host_op_slots;
+    end
+  end
+
+  // Tables
+  pos_word_t                        pos_rdata;
+  slot_word_t                       slot_rdata;
+  upd_t                             u2;
+  pos_word_t                        pos_wdata;
+  slot_word_t                       slot_wdata;
+
+  logic       [NUM_INSTRUMENTS-1:0] pos_valid;
+  logic       [NUM_INSTRUMENTS-1:0] slot_valid;
+
+  assign pos_wdata.pos     = u2.pos;
+  assign pos_wdata.parity  = parity_of(512'(u2.pos));
+  assign slot_wdata.slots  = u2.slots;
+  assign slot_wdata.parity = parity_of(512'(u2.slots));
+
+  tbt_ram_1r1w #(
+      .DEPTH(NUM_INSTRUMENTS),
+      .WIDTH($bits(pos_word_t))
+  ) u_pos_ram (
+      .clk  (clk),
+      .we   (u2.valid && u2.kind == OP_ADD),
+      .waddr(u2.instrument),
+      .wdata(pos_wdata),
+      .re   (op0.valid),
+      .raddr(op0.instrument),
+      .rdata(pos_rdata)
+  );
+
+  tbt_ram_1r1w #(
+      .DEPTH(NUM_INSTRUMENTS),
+      .WIDTH($bits(slot_word_t))
+  ) u_slot_ram (
+      .clk  (clk),
+      .we   (u2.valid && u2.kind == OP_REMAP),
+      .waddr(u2.instrument),
+      .wdata(slot_wdata),
+      .re   (op0.valid),
+      .raddr(op0.instrument),
+      .rdata(slot_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Compute: newest position and slots, then the new position
+
+  op_t                            u1;
+  op_t                            u1_body;
+  logic                           u1_valid;
+  logic                           last_valid;
+  logic           [          1:0] last_kind;
+  logic signed    [    POS_W-1:0] last_pos;
+  tbt_pair_slot_t [NUM_LANES-1:0] last_slots;
+  upd_t                           u2_body;
+  logic                           u2_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u1_valid <= 1'b0;
+    end else begin
+      u1_valid <= op0.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op0.valid) begin
+      u1_body <= op0;
+    end
+  end
+
+  always_comb begin
+    u1       = u1_body;
+    u1.valid = u1_valid;
+    u2       = u2_body;
+    u2.valid = u2_valid;
+  end
+
+  logic                           u1_pos_bad;
+  logic                           u1_slot_bad;
+  logic signed    [    POS_W-1:0] u1_old_pos;
+  tbt_pair_slot_t [NUM_LANES-1:0] u1_old_slots;
+  upd_t                           u1_upd;
+
+  // Forward selects and valid bits are looked up while the RAMs are read, so
+  // the cycle after holds only the muxes and the add
+  logic                           u1_pos_from_u2;
+  logic                           u1_pos_from_last;
+  logic                           u1_pos_valid;
+  logic                           u1_slot_from_u2;
+  logic                           u1_slot_from_last;
+  logic                           u1_slot_valid;
+
+  always_ff @(posedge clk) begin
+    if (op0.valid) begin
+      u1_pos_from_u2    <= u1.valid && u1.kind == OP_ADD && u1.instrument == op0.instrument;
+      u1_pos_from_last  <= u2.valid && u2.kind == OP_ADD && u2.instrument == op0.instrument;
+      u1_pos_valid      <= pos_valid[op0.instrument];
+      u1_slot_from_u2   <= u1.valid && u1.kind == OP_REMAP && u1.instrument == op0.instrument;
+      u1_slot_from_last <= u2.valid && u2.kind == OP_REMAP && u2.instrument == op0.instrument;
+      u1_slot_valid     <= slot_valid[op0.instrument];
+    end
+  end
+
+  // Only a word taken from the RAM is checked. After a parity error the word
+  // is used as read, and the fault stops every action until the host clears it.
+  assign u1_pos_bad = !u1_pos_from_u2 && !u1_pos_from_last && u1_pos_valid && (parity_of(
+      512'(pos_rdata.pos)
+  ) != pos_rdata.parity);
+  assign u1_slot_bad = !u1_slot_from_u2 && !u1_slot_from_last && u1_slot_valid && (parity_of(
+      512'(slot_rdata.slots)
+  ) != slot_rdata.parity);
+
+  always_comb begin
+    if (u1_pos_from_u2) begin
+      u1_old_pos = u2.pos;
+    end else if (u1_pos_from_last) begin
+      u1_old_pos = last_pos;
+    end else begin
+      u1_old_pos = u1_pos_valid ? pos_rdata.pos : '0;
+    end
+    if (u1_slot_from_u2) begin
+      u1_old_slots = u2.slots;
+    end else if (u1_slot_from_last) begin
+      u1_old_slots = last_slots;
+    end else begin
+      u1_old_slots = u1_slot_valid ? slot_rdata.slots : '0;
+    end
+
+    u1_upd.valid      = u1.valid;
+    u1_upd.kind       = u1.kind;
+    u1_upd.instrument = u1.instrument;
+    u1_upd.pos        = (u1.kind == OP_ADD) ? u1_old_pos + u1.qty : u1_old_pos;
+    u1_upd.slots      = (u1.kind == OP_REMAP) ? u1.slots : u1_old_slots;
+  end
+
+  logic [NUM_LANES-1:0][1:0] mirror_bad;
+
+  // Removed slots of a remap drop their mirror rows
+  tbt_pair_slot_t [NUM_LANES-1:0] u2_old_slots;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u2_valid      <= 1'b0;
+      last_valid    <= 1'b0;
+      parity_error  <= 1'b0;
+      host_op_done  <= 1'b0;
+      host_op_error <= 1'b0;
+    end else begin
+      u2_valid      <= u1.valid;
+      last_valid    <= u2.valid;
+      parity_error  <= (u1.valid && (u1_pos_bad || u1_slot_bad)) || (|mirror_bad);
+      host_op_done  <= u1.valid && u1.host;
+      host_op_error <= u1.valid && u1.host && (u1_pos_bad || u1_slot_bad);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u1.valid) begin
+      u2_body      <= u1_upd;
+      u2_old_slots <= u1_old_slots;
+    end
+    if (u1.valid && u1.host) begin
+      host_op_pos        <= u1_upd.pos;
+      host_op_slots_read <= u1_upd.slots;
+    end
+    if (u2.valid) begin
+      last_kind  <= u2.kind;
+      last_pos   <= u2.pos;
+      last_slots <= u2.slots;
+    end
+  end
+
+  // Table valid bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_valid  <= '0;
+      slot_valid <= '0;
+    end else if (u2.valid) begin
+      if (u2.kind == OP_ADD) begin
+        pos_valid[u2.instrument] <= 1'b1;
+      end
+      if (u2.kind == OP_REMAP) begin
+        slot_valid[u2.instrument] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane mirrors, one RAM per leg
+
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+
+    logic      [      1:0][ROWS-1:0] mirror_valid;
+    logic      [ROW_W-1:0]           read_row;
+    logic                            mirror_we;
+    pos_word_t                       mirror_wdata;
+    pos_word_t [      1:0]           mirror_rdata;
+
+    assign mirror_we           = u2.valid && (u2.kind != OP_READ) && u2.slots[lane].valid;
+    assign mirror_wdata.pos    = u2.pos;
+    assign mirror_wdata.parity = parity_of(512'(u2.pos));
+
+    for (genvar leg = 0; leg < 2; leg++) begin : g_leg
+
+      tbt_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH($bits(pos_word_t))
+      ) u_mirror_ram (
+          .clk  (clk),
+          .we   (mirror_we && u2.slots[lane].leg == tbt_leg_e'(leg)),
+          .waddr(u2.slots[lane].row),
+          .wdata(mirror_wdata),
+          .re   (lane_risk_pos_rd[lane].valid),
+          .raddr(lane_risk_pos_rd[lane].row),
+          .rdata(mirror_rdata[leg])
+      );
+
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mirror_valid <= '0;
+      end else if (u2.valid && u2.kind == OP_REMAP) begin
+        if (u2_old_slots[lane].valid) begin
+          mirror_valid[u2_old_slots[lane].leg][u2_old_slots[lane].row] <= 1'b0;
+        end
+        if (u2.slots[lane].valid) begin
+          mirror_valid[u2.slots[lane].leg][u2.slots[lane].row] <= 1'b1;
+        end
+      end else if (mirror_we) begin
+        mirror_valid[u2.slots[lane].leg][u2.slots[lane].row] <= 1'b1;
+      end
+    end
+
+    logic read_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_valid <= 1'b0;
+      end else begin
+        read_valid <= lane_risk_pos_rd[lane].valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_risk_pos_rd[lane].valid) begin
+        read_row <= lane_risk_pos_rd[lane].row;
+      end
+    end
+
+    logic [1:0] forwarded;
+
+    for (genvar leg = 0; leg < 2; leg++) begin : g_check
+      assign forwarded[leg] = upd_hits(
+          last_valid, last_kind, last_slots[lane], read_row, tbt_leg_e'(leg)
+      ) || upd_hits(
+          u2.valid, u2.kind, u2.slots[lane], read_row, tbt_leg_e'(leg)
+      ) || upd_hits(
+          u1_upd.valid, u1_upd.kind, u1_upd.slots[lane], read_row, tbt_leg_e'(leg)
+      );
+      assign mirror_bad[lane][leg] = read_valid && !forwarded[leg] && mirror_valid[leg][read_row]
+          && (parity_of(
+          512'(mirror_rdata[leg].pos)
+      ) != mirror_rdata[leg].parity);
+    end
+
+    // Read data, newest update first
+    logic signed [1:0][POS_W-1:0] leg_pos;
+
+    always_comb begin
+      for (int leg = 0; leg < 2; leg++) begin
+        leg_pos[leg] = mirror_valid[leg][read_row] ? mirror_rdata[leg].pos : '0;
+        if (upd_hits(last_valid, last_kind, last_slots[lane], read_row, tbt_leg_e'(leg))) begin
+          leg_pos[leg] = last_pos;
+        end
+        if (upd_hits(u2.valid, u2.kind, u2.slots[lane], read_row, tbt_leg_e'(leg))) begin
+          leg_pos[leg] = u2.pos;
+        end
+        if (upd_hits(
+                u1_upd.valid, u1_upd.kind, u1_upd.slots[lane], read_row, tbt_leg_e'(leg)
+            )) begin
+          leg_pos[leg] = u1_upd.pos;
+        end
+      end
+    end
+
+    assign risk_lane_pos[lane].leg_a = leg_pos[0];
+    assign risk_lane_pos[lane].leg_b = leg_pos[1];
+
+  end
+
+endmodule
