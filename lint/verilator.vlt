@@ -8,6 +8,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_ram_1r*_tiles.sv" -match "*row_rdata
 
 // Unit size parameters keep the name of the package default they override
 lint_off -rule VARHIDDEN -file "*rtl/tbt_*.sv" -match "*NUM_*"
+lint_off -rule VARHIDDEN -file "*rtl/tbt_*.sv" -match "*REPLAY_*"
 
 // The gate takes the order queue port for the top's wiring; the lanes sample it themselves
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk.sv" -match "*ord_all_queue*"
@@ -18,3 +19,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk.sv" -match "*count*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_book.sv" -match "*event_count*"
 // The datapath reads the whole instrument entry; only the limit fan-out uses the limits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_book.sv" -match "*s1_inst*"
+
+// The synchronizer's last flop is the block's asynchronous reset by design
+lint_off -rule SYNCASYNCNET -file "*rtl/tbt_reset_sync.sv"
+
+// The event valid and ready vectors carry one bit per unit. Taken whole they look like a loop
+// through the round-robin grant, which no single bit closes.
+lint_off -rule UNOPTFLAT -file "*rtl/tbt_top.sv"
+lint_off -rule UNOPTFLAT -file "*rtl/tbt_risk.sv" -match "*evt_valid*"

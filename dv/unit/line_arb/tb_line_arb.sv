@@ -1,0 +1,745 @@
+// Unit testbench of the line arbiter and its replay buffers
+module tb_line_arb;
+  import tbt_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 120000;
+  localparam int unsigned MAX_PAYLOAD = 2048;
+  localparam int unsigned FRAME_OVERHEAD = 66;
+
+  logic clk;
+  logic rst_n;
+  tbt_host_req_t host_req;
+  tbt_host_rsp_t host_rsp;
+  tbt_event_t evt;
+  logic evt_valid;
+  logic evt_ready;
+  logic evt_drop;
+  tbt_rx_beat_t beat_in[2];
+  tbt_rx_seq_t seq_in[2];
+  tbt_rx_verdict_t verdict_in[2];
+  logic [1:0] start_in;
+  logic ext_ready;
+  tbt_mrg_beat_t merged;
+  tbt_verdict_t verdict_out;
+  tbt_chan_status_t status[NUM_CHANNELS];
+
+  tbt_line_arb u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .host_req             (host_req),
+      .host_rsp             (host_rsp),
+      .evt                  (evt),
+      .evt_valid            (evt_valid),
+      .evt_ready            (evt_ready),
+      .evt_drop             (evt_drop),
+      .mac_arb_beat_a_c2    (beat_in[0]),
+      .mac_arb_beat_b_c2    (beat_in[1]),
+      .mac_arb_seq_a        (seq_in[0]),
+      .mac_arb_seq_b        (seq_in[1]),
+      .mac_arb_verdict_a    (verdict_in[0]),
+      .mac_arb_verdict_b    (verdict_in[1]),
+      .mac_arb_frame_start_a(start_in[0]),
+      .mac_arb_frame_start_b(start_in[1]),
+      .ext_arb_ready        (ext_ready),
+      .arb_ext_beat_c3      (merged),
+      .arb_all_verdict      (verdict_out),
+      .arb_all_chan_status  (status)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Line schedules, one entry per cycle
+  tbt_rx_beat_t sched_beat[2][MAX_CYCLES];
+  tbt_rx_seq_t sched_seq[2][MAX_CYCLES];
+  tbt_rx_verdict_t sched_verdict[2][MAX_CYCLES];
+  logic sched_start[2][MAX_CYCLES];
+  int line_free[2];
+  int last_cycle;
+
+  // Publication record of the reference model
+  logic [31:0] published[NUM_CHANNELS][$];
+  int frame_len[logic [33:0]];
+  bit good_copy[logic [33:0]];
+  int bad_copies;
+  int failures;
+  string scenario;
+  int gap_window;
+  bit replay_backpressure;
+  logic [31:0] start_seq[NUM_CHANNELS];
+  bit lossy;
+  int silence_window;
+  int reset_cycle;
+  logic [31:0] phase_two[$];
+  int early_gap_events;
+  int stale_events[NUM_CHANNELS];
+  int cycle;
+  bit running;
+  logic stall;
+
+  function automatic logic [33:0] key(int channel, logic [31:0] seq);
+    return {2'(channel), seq};
+  endfunction
+
+  function automatic logic [7:0] payload_byte(int channel, logic [31:0] seq, int index);
+    logic [31:0] h;
+    if (index < 4) return seq[8*(3-index)+:8];
+    if (index == 4) return 8'(channel);
+    h = (seq * 32'h9E37_79B1) ^ (32'(index) * 32'h85EB_CA77) ^ (32'(channel) << 24);
+    h = h ^ (h >> 15);
+    h = h * 32'h2C1B_3C6D;
+    return h[7:0] ^ h[23:16];
+  endfunction
+
+  task automatic fail(string message);
+    failures++;
+    $display("FAIL %s at cycle %0d", message, cycle);
+  endtask
+
+  // One copy of a datagram on one line. Its payload starts in lane 2, or 6 after a lane-4 start.
+  task automatic place(int line, int channel, logic [31:0] seq, int len, int start, bit good,
+                       bit corrupt_seq, bit lane4);
+    int t;
+    int first_offset;
+    int words;
+    int seq_word;
+    int fcs_word;
+    int spoiled;
+    logic [31:0] wire_seq;
+    tbt_rx_beat_t b;
+    t = (start > line_free[line]) ? start : line_free[line];
+    first_offset = lane4 ? -6 : -2;
+    words = (len - 1 - first_offset) / 8 + 1;
+    seq_word = (3 - first_offset) / 8;
+    fcs_word = (len + 3 - first_offset) / 8;
+    wire_seq = corrupt_seq ? seq + 32'h4000_0000 : seq;
+    spoiled = good ? -1 : 5 + int'($urandom % 32'(len - 5));
+    if (t + fcs_word + 2 >= int'(MAX_CYCLES)) begin
+      fail("schedule past the end of the test");
+      return;
+    end
+    for (int k = 0; k < words; k++) begin
+      b = '0;
+      b.valid = 1'b1;
+      b.offset = 16'(first_offset + 8 * k);
+      b.sof = (k == 0);
+      b.eof = (k == words - 1);
+      b.channel = 2'(channel);
+      for (int i = 0; i < 8; i++) begin
+        int offset;
+        offset = first_offset + 8 * k + i;
+        if ((offset >= 0) && (offset < len)) begin
+          b.keep[i] = 1'b1;
+          b.data[8*i+:8] = payload_byte(channel, wire_seq, offset);
+          if (offset == spoiled) b.data[8*i+:8] = ~b.data[8*i+:8];
+        end else begin
+          b.data[8*i+:8] = 8'($urandom);
+        end
+      end
+      sched_beat[line][t+k] = b;
+    end
+    sched_seq[line][t+seq_word] = '{valid: 1'b1, channel: 2'(channel), seq: wire_seq};
+    sched_verdict[line][t+fcs_word-1] = '{valid: 1'b1, good: good, reason: good ? 8'h00 : 8'h80};
+    sched_start[line][t] = 1'b1;
+    line_free[line] = t + (len + FRAME_OVERHEAD + 7) / 8;
+    if (t + words > last_cycle) last_cycle = t + words;
+    frame_len[key(channel, seq)] = len;
+    if (good) good_copy[key(channel, seq)] = 1'b1;
+    else bad_copies++;
+  endtask
+
+  function automatic int random_len();
+    return 24 + int'($urandom % 32'd400);
+  endfunction
+
+  // Output monitor
+  logic [7:0] got_byte[MAX_PAYLOAD];
+  bit got_seen[MAX_PAYLOAD];
+  bit frame_open;
+  bit frame_eof;
+  bit frame_verdict;
+  bit frame_good;
+  bit frame_replay;
+  int frame_verdict_cycle;
+  logic [EPOCH_W-1:0] frame_epoch;
+  logic [CHANNEL_W-1:0] frame_channel;
+  logic [31:0] delivered[NUM_CHANNELS][$];
+  int live_frames;
+  int replay_frames;
+  tbt_rx_beat_t previous_beat[2];
+  int gap_events[NUM_CHANNELS];
+  int bad_events;
+  int replay_events;
+  int dropped_events;
+
+  function automatic logic [63:0] keep_mask(logic [7:0] keep);
+    logic [63:0] mask;
+    for (int i = 0; i < 8; i++) mask[8*i+:8] = {8{keep[i]}};
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] delivered_next_gap(tbt_event_t record);
+    if (good_copy.exists(key(int'(record.id[CHANNEL_W-1:0]), record.data1[31:0]))) begin
+      return record.data1[31:0];
+    end
+    return ~record.data1[31:0];
+  endfunction
+
+  task automatic host_expect_error(input bit write, input logic [15:0] address);
+    @(negedge clk);
+    host_req = '{valid: 1'b1, write: write, addr: address, wdata: 32'hFFFF_FFFF};
+    forever begin
+      @(negedge clk);
+      if (host_rsp.ready) break;
+    end
+    if (!host_rsp.error) fail($sformatf("host access to %04x answered no error", address));
+    host_req = '0;
+  endtask
+
+  task automatic commit_frame();
+    logic [31:0] seq;
+    int len;
+    if (!frame_good) return;
+    for (int i = 0; i < 4; i++) begin
+      if (!got_seen[i]) begin
+        fail("committed frame without its sequence bytes");
+        return;
+      end
+    end
+    seq = {got_byte[0], got_byte[1], got_byte[2], got_byte[3]};
+    if (!frame_len.exists(key(frame_channel, seq))) begin
+      fail($sformatf("committed unknown frame channel %0d seq %08x", frame_channel, seq));
+      return;
+    end
+    len = frame_len[key(frame_channel, seq)];
+    for (int i = 0; i < int'(MAX_PAYLOAD); i++) begin
+      if ((i < len) && (!got_seen[i] || (got_byte[i] != payload_byte(frame_channel, seq, i)))) begin
+        fail($sformatf("payload byte %0d of channel %0d seq %08x", i, frame_channel, seq));
+        return;
+      end
+      if ((i >= len) && got_seen[i]) begin
+        fail($sformatf("byte %0d past the end of channel %0d seq %08x", i, frame_channel, seq));
+        return;
+      end
+    end
+    delivered[frame_channel].push_back(seq);
+    if (frame_replay) replay_frames++;
+    else live_frames++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+    end else begin
+      if (merged.valid && ext_ready) begin
+        if (merged.sof) begin
+          if (frame_open && (!frame_eof || !frame_verdict))
+            fail("frame started while another is open");
+          if (frame_open && frame_verdict && (frame_verdict_cycle >= cycle)) begin
+            fail("frame started in the cycle of the previous verdict");
+          end
+          frame_open = 1'b1;
+          frame_eof = 1'b0;
+          frame_verdict = 1'b0;
+          frame_epoch = merged.epoch;
+          frame_channel = merged.channel;
+          frame_replay = merged.replay;
+          for (int i = 0; i < int'(MAX_PAYLOAD); i++) got_seen[i] = 1'b0;
+        end
+        if (!frame_open || (merged.epoch != frame_epoch) || frame_eof) begin
+          fail("beat outside its frame");
+        end
+        if (frame_verdict && !frame_good && (merged.keep != '0)) begin
+          fail("payload of a bad epoch after its verdict");
+        end
+        for (int b = 0; b < MRG_BYTES; b++) begin
+          int offset;
+          offset = int'(16'(merged.offset + 16'(b)));
+          if (merged.keep[b]) begin
+            if (offset >= int'(MAX_PAYLOAD)) fail("offset out of range");
+            else begin
+              got_byte[offset] = merged.data[8*b+:8];
+              got_seen[offset] = 1'b1;
+            end
+          end
+        end
+        // A live beat's newest word was on a line one cycle earlier
+        if (!merged.replay && (merged.keep != '0)) begin
+          logic [63:0] newest;
+          logic [15:0] newest_offset;
+          bit matched;
+          newest = (merged.keep[15:8] != '0) ? merged.data[127:64] : merged.data[63:0];
+          newest_offset = (merged.keep[15:8] != '0) ? merged.offset + 16'd8 : merged.offset;
+          matched = 1'b0;
+          for (int l = 0; l < 2; l++) begin
+            if (previous_beat[l].valid && (previous_beat[l].offset == newest_offset)
+                && ((previous_beat[l].data & keep_mask(
+                    previous_beat[l].keep
+                )) == (newest & keep_mask(
+                    previous_beat[l].keep
+                )))) begin
+              matched = 1'b1;
+            end
+          end
+          if (!matched) fail("live beat not one cycle after its input word");
+        end
+        if (merged.eof) begin
+          frame_eof = 1'b1;
+          if (frame_verdict) commit_frame();
+        end
+      end
+      if (verdict_out.valid) begin
+        if (!frame_open || frame_verdict || (verdict_out.epoch != frame_epoch)) begin
+          fail("verdict for no open epoch");
+        end else begin
+          frame_verdict = 1'b1;
+          frame_good = verdict_out.good;
+          frame_verdict_cycle = cycle;
+          if (frame_eof) commit_frame();
+        end
+      end
+      previous_beat[0] = beat_in[0];
+      previous_beat[1] = beat_in[1];
+      if (evt_drop) dropped_events++;
+      if (evt_valid && evt_ready) begin
+        case (evt.code)
+          EVT_GAP: begin
+            gap_events[evt.id[CHANNEL_W-1:0]]++;
+            if (evt.flags[0]) early_gap_events++;
+            if (evt.data1 != 64'(delivered_next_gap(evt)))
+              fail("gap event with a wrong new number");
+          end
+          EVT_STALE: stale_events[evt.id[CHANNEL_W-1:0]]++;
+          EVT_FRAME_BAD: bad_events++;
+          EVT_REPLAY: replay_events++;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Stimulus
+  always @(negedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (rst_n && (cycle >= 0) && (cycle < int'(MAX_CYCLES))) begin
+        beat_in[l] <= sched_beat[l][cycle];
+        seq_in[l] <= sched_seq[l][cycle];
+        verdict_in[l] <= sched_verdict[l][cycle];
+        start_in[l] <= sched_start[l][cycle];
+      end else begin
+        beat_in[l] <= '0;
+        seq_in[l] <= '0;
+        verdict_in[l] <= '0;
+        start_in[l] <= 1'b0;
+      end
+    end
+    evt_ready <= ($urandom % 8) != 0;
+  end
+
+  // The extractor holds back only replay beats, which come at 16 bytes a cycle
+  always_comb begin
+    ext_ready = 1'b1;
+    if (replay_backpressure && merged.valid && merged.replay && stall) ext_ready = 1'b0;
+  end
+  always @(negedge clk) stall <= ($urandom % 3) == 0;
+
+  always @(posedge clk) begin
+    if (!running) cycle <= -1;
+    else cycle <= cycle + 1;
+  end
+
+  task automatic host_access(input bit write, input logic [15:0] address, input logic [31:0] wdata,
+                             output logic [31:0] rdata);
+    @(negedge clk);
+    host_req = '{valid: 1'b1, write: write, addr: address, wdata: wdata};
+    forever begin
+      @(negedge clk);
+      if (host_rsp.ready) break;
+    end
+    rdata = host_rsp.rdata;
+    if (host_rsp.error) fail($sformatf("host access to %04x answered an error", address));
+    host_req = '0;
+  endtask
+
+  // Scenarios
+  task automatic publish_both(int channel, logic [31:0] seq, int len, int time_a, int time_b,
+                              bit good_a, bit good_b);
+    published[channel].push_back(seq);
+    if (time_a >= 0) place(0, channel, seq, len, time_a, good_a, 1'b0, seq[0]);
+    if (time_b >= 0) place(1, channel, seq, len, time_b, good_b, 1'b0, !seq[0]);
+  endtask
+
+  task automatic build_scenario();
+    int t;
+    int skew;
+    logic [31:0] seq[NUM_CHANNELS];
+    for (int c = 0; c < NUM_CHANNELS; c++) seq[c] = start_seq[c];
+    t = 20;
+    case (scenario)
+      "skew": begin
+        for (int n = 0; n < 60; n++) begin
+          publish_both(n % 2, seq[n%2], random_len(), t, t + 17, 1'b1, 1'b1);
+          seq[n%2]++;
+          t += 40 + int'($urandom % 40);
+        end
+      end
+      "a_lags": begin
+        for (int n = 0; n < 60; n++) begin
+          publish_both(n % 3, seq[n%3], random_len(), t + 31, t, 1'b1, 1'b1);
+          seq[n%3]++;
+          t += 30 + int'($urandom % 60);
+        end
+      end
+      "lead_swap": begin
+        for (int n = 0; n < 80; n++) begin
+          skew = int'($urandom % 60) - 30;
+          publish_both(0, seq[0], random_len(), t + ((skew > 0) ? skew : 0),
+                       t + ((skew < 0) ? -skew : 0), 1'b1, 1'b1);
+          seq[0]++;
+          t += 20 + int'($urandom % 50);
+        end
+      end
+      "lost": begin
+        for (int n = 0; n < 80; n++) begin
+          int which;
+          which = int'($urandom % 10);
+          if ((n == 30) || (n == 31) || (n == 55)) begin
+            published[1].push_back(seq[1]);
+            frame_len[key(1, seq[1])] = 100;
+          end else begin
+            publish_both(1, seq[1], random_len(), (which == 0) ? -1 : t, (which == 1) ? -1 : t + 9,
+                         1'b1, 1'b1);
+          end
+          seq[1]++;
+          t += 40 + int'($urandom % 40);
+        end
+      end
+      "duplicates": begin
+        for (int n = 0; n < 60; n++) begin
+          int len;
+          len = random_len();
+          publish_both(2, seq[2], len, t, t + 12, 1'b1, 1'b1);
+          if ((n % 7) == 3) place(0, 2, seq[2], len, t + 200, 1'b1, 1'b0, 1'b0);
+          if ((n % 5) == 4)
+            place(1, 2, seq[2] - 3, frame_len[key(2, seq[2]-3)], t + 60, 1'b1, 1'b0, 1'b1);
+          seq[2]++;
+          t += 50 + int'($urandom % 40);
+        end
+      end
+      "bad_winner", "backpressure": begin
+        for (int n = 0; n < 80; n++) begin
+          bit bad_a;
+          bad_a = (n % 4) == 1;
+          publish_both(0, seq[0], random_len(), t, t + 25 + int'($urandom % 30), !bad_a, 1'b1);
+          seq[0]++;
+          t += 30 + int'($urandom % 40);
+        end
+      end
+      "dr2": begin
+        // A's N fails while B's N is buffered and N+1 arrives on both lines
+        for (int n = 0; n < 40; n++) begin
+          int len;
+          len = 60 + int'($urandom % 200);
+          publish_both(3, seq[3], len, t, t + 6 + int'($urandom % 8), (n % 3) != 1, 1'b1);
+          seq[3]++;
+          t += (len + FRAME_OVERHEAD + 7) / 8;
+        end
+      end
+      "wrap": begin
+        // The frame before the wrap is lost on both lines, and B lags
+        for (int n = 0; n < 30; n++) begin
+          if (seq[0] == 32'hFFFF_FFFF) begin
+            published[0].push_back(seq[0]);
+            frame_len[key(0, seq[0])] = 100;
+          end else begin
+            publish_both(0, seq[0], random_len(), t, t + 45, 1'b1, 1'b1);
+          end
+          if (n == 16)
+            place(1, 0, 32'hFFFF_FFFE, frame_len[key(0, 32'hFFFF_FFFE)], t + 50, 1'b1, 1'b0, 1'b0);
+          seq[0]++;
+          t += 40 + int'($urandom % 40);
+        end
+      end
+      "far_future": begin
+        for (int n = 0; n < 30; n++) begin
+          if (n == 10) begin
+            published[1].push_back(seq[1]);
+            place(0, 1, seq[1], 120, t, 1'b0, 1'b1, 1'b0);
+            place(1, 1, seq[1], 120, t + 20, 1'b1, 1'b0, 1'b0);
+            t += gap_window * 3;
+          end else begin
+            publish_both(1, seq[1], random_len(), t, t + 20, 1'b1, 1'b1);
+          end
+          seq[1]++;
+          t += 40 + int'($urandom % 40);
+        end
+      end
+      "long_gap": begin
+        // Channel 0 loses a frame on both lines while channel 1 runs at full rate
+        for (int n = 0; n < 200; n++) begin
+          int len;
+          len = 200 + int'($urandom % 1000);
+          publish_both(1, seq[1], len, t, t + 10, 1'b1, 1'b1);
+          seq[1]++;
+          if ((n % 40) == 5) begin
+            if (n == 45) begin
+              published[0].push_back(seq[0]);
+              frame_len[key(0, seq[0])] = 100;
+            end else begin
+              publish_both(0, seq[0], 64, t + 1, t + 12, 1'b1, 1'b1);
+            end
+            seq[0]++;
+          end
+          t += (len + FRAME_OVERHEAD + 7) / 8;
+        end
+      end
+      "full_rate": begin
+        // Both lines at full rate, one copy in a hundred bad on a random line
+        for (int n = 0; n < 400; n++) begin
+          int len;
+          int channel;
+          bit bad;
+          bit bad_line;
+          len = 64 + int'($urandom % 1400);
+          channel = int'($urandom % NUM_CHANNELS);
+          bad = ($urandom % 100) == 0;
+          bad_line = 1'($urandom);
+          skew = int'($urandom % 40) - 20;
+          publish_both(channel, seq[channel], len, t + ((skew > 0) ? skew : 0),
+                       t + ((skew < 0) ? -skew : 0), !(bad && !bad_line), !(bad && bad_line));
+          seq[channel]++;
+          t += (len + FRAME_OVERHEAD + 7) / 8;
+        end
+      end
+      "exhaust": begin
+        // A lost frame and a long window: the buffers run out and the gap is declared early
+        for (int n = 0; n < 40; n++) begin
+          if (n == 3) begin
+            published[0].push_back(seq[0]);
+            frame_len[key(0, seq[0])] = 100;
+          end else begin
+            publish_both(0, seq[0], 1400, t, t + 8, 1'b1, 1'b1);
+          end
+          seq[0]++;
+          t += (1400 + FRAME_OVERHEAD + 7) / 8;
+        end
+      end
+      "silence": begin
+        for (int n = 0; n < 20; n++) begin
+          publish_both(2, seq[2], random_len(), t, t + 14, 1'b1, 1'b1);
+          seq[2]++;
+          t += 40 + int'($urandom % 20);
+        end
+      end
+      "reset": begin
+        for (int n = 0; n < 40; n++) begin
+          if (t >= reset_cycle - 40 && t < reset_cycle + 60) t = reset_cycle + 60;
+          if (t >= reset_cycle) phase_two.push_back(seq[0]);
+          publish_both(0, seq[0], random_len(), t, t + 11, 1'b1, 1'b1);
+          seq[0]++;
+          t += 40 + int'($urandom % 20);
+          if ((n == 15) && (t < reset_cycle)) t = reset_cycle - 30;
+        end
+      end
+      "tie": begin
+        // Both lines land the same number in one cycle, or one cycle apart
+        for (int n = 0; n < 60; n++) begin
+          int len;
+          len  = random_len();
+          skew = (n % 3) - 1;
+          published[1].push_back(seq[1]);
+          place(0, 1, seq[1], len, t + ((skew > 0) ? skew : 0), (n % 7) != 3, 1'b0, seq[1][0]);
+          place(1, 1, seq[1], len, t + ((skew < 0) ? -skew : 0), 1'b1, 1'b0, seq[1][0]);
+          seq[1]++;
+          t += 30 + int'($urandom % 40);
+        end
+      end
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+  endtask
+
+  // Reference outcome: every published number with a good copy, once and in order
+  task automatic check_outcome();
+    logic [31:0] expected[$];
+    int expected_gaps;
+    bit missing;
+    if (scenario == "reset") begin
+      // Frames before the reset form an unbroken run, and every frame after it arrives
+      foreach (delivered[0][i]) begin
+        if (i < delivered[0].size() - phase_two.size()) begin
+          if (delivered[0][i] != start_seq[0] + 32'(i))
+            fail("frames before the reset out of order");
+        end else if (delivered[0][i] != phase_two[i-(delivered[0].size()-phase_two.size())]) begin
+          fail($sformatf("frame %0d after the reset is %08x", i, delivered[0][i]));
+        end
+      end
+      if (delivered[0].size() < phase_two.size()) fail("frames lost after the reset");
+      $display("channel 0: %0d frames delivered, %0d after the reset", delivered[0].size(),
+               phase_two.size());
+      return;
+    end
+    if (lossy) begin
+      // Frames may be lost to a full buffer, never duplicated or reordered
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int i = 1; i < delivered[c].size(); i++) begin
+          logic [31:0] step;
+          step = delivered[c][i] - delivered[c][i-1];
+          if ((step == 0) || step[31]) fail($sformatf("channel %0d frame %0d out of order", c, i));
+        end
+        foreach (delivered[c][i]) begin
+          if (!good_copy.exists(key(c, delivered[c][i])))
+            fail("delivered a frame with no good copy");
+        end
+        $display("channel %0d: %0d frames delivered, %0d gaps", c, delivered[c].size(),
+                 gap_events[c]);
+      end
+      if (early_gap_events == 0) fail("no gap was declared early");
+      return;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      expected.delete();
+      expected_gaps = 0;
+      missing = 1'b0;
+      for (int i = 0; i < published[c].size(); i++) begin
+        if (good_copy.exists(key(c, published[c][i]))) begin
+          expected.push_back(published[c][i]);
+          if (missing) expected_gaps++;
+          missing = 1'b0;
+        end else begin
+          missing = 1'b1;
+        end
+      end
+      if (delivered[c].size() != expected.size()) begin
+        fail($sformatf(
+             "channel %0d delivered %0d frames, expected %0d",
+             c,
+             delivered[c].size(),
+             expected.size()
+             ));
+      end
+      foreach (expected[i]) begin
+        if ((i < delivered[c].size()) && (delivered[c][i] != expected[i])) begin
+          fail($sformatf(
+               "channel %0d frame %0d is %08x, expected %08x", c, i, delivered[c][i], expected[i]));
+          break;
+        end
+      end
+      if (gap_events[c] != expected_gaps) begin
+        fail($sformatf(
+             "channel %0d raised %0d gap events, expected %0d", c, gap_events[c], expected_gaps));
+      end
+      $display("channel %0d: %0d frames delivered, %0d gaps", c, delivered[c].size(),
+               gap_events[c]);
+    end
+    if ((dropped_events == 0) && (bad_events != bad_copies)) begin
+      fail($sformatf("%0d bad-frame events for %0d bad copies", bad_events, bad_copies));
+    end
+  endtask
+
+  initial begin
+    logic [31:0] rdata;
+    running = 1'b0;
+    failures = 0;
+    bad_copies = 0;
+    last_cycle = 0;
+    line_free[0] = 0;
+    line_free[1] = 0;
+    host_req = '0;
+    replay_backpressure = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      for (int t = 0; t < int'(MAX_CYCLES); t++) begin
+        sched_beat[l][t] = '0;
+        sched_seq[l][t] = '0;
+        sched_verdict[l][t] = '0;
+        sched_start[l][t] = 1'b0;
+      end
+    end
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "skew";
+    gap_window = 400;
+    for (int c = 0; c < NUM_CHANNELS; c++) start_seq[c] = 32'd1000 * 32'(c + 1);
+    if (scenario == "wrap") start_seq[0] = 32'hFFFF_FFF0;
+    if (scenario == "long_gap") gap_window = 3000;
+    if (scenario == "backpressure") replay_backpressure = 1'b1;
+    lossy = scenario == "exhaust";
+    if (lossy) gap_window = 20000;
+    silence_window = (scenario == "silence") ? 500 : 0;
+    reset_cycle = (scenario == "reset") ? 900 : -1;
+    build_scenario();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      host_access(1'b1, 16'h0104 + 16'(c * 32), start_seq[c], rdata);
+      host_access(1'b1, 16'h0108 + 16'(c * 32), 32'(gap_window), rdata);
+      host_access(1'b0, 16'h0104 + 16'(c * 32), 32'd0, rdata);
+      if (rdata != start_seq[c]) fail("expected number does not read back");
+    end
+    host_access(1'b1, 16'h014C, 32'(silence_window), rdata);
+    running = 1'b1;
+    while (cycle < last_cycle + gap_window + 2000) begin
+      @(posedge clk);
+      if ((reset_cycle > 0) && (cycle == reset_cycle)) begin
+        // Reset in mid-frame, then a host access in the first cycle after it
+        #0.5 rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        #0.5 rst_n = 1'b1;
+        host_access(1'b0, 16'h0104, 32'd0, rdata);
+        if (rdata != 32'd0) fail("expected number not cleared by reset");
+        host_access(1'b1, 16'h0104, phase_two[0], rdata);
+        host_access(1'b1, 16'h0108, 32'(gap_window), rdata);
+      end
+      if (cycle > int'(MAX_CYCLES) - 2) begin
+        $fatal(1, "FAIL watchdog: test did not finish");
+      end
+    end
+    check_outcome();
+
+    // Every held frame must have been released, and no buffer ran out
+    host_access(1'b0, 16'h0010, 32'd0, rdata);
+    if (rdata != {16'(REPLAY_BYTES / 256), 16'(REPLAY_BYTES / 256)}) begin
+      fail($sformatf("replay buffers not empty at the end: free pages %08x", rdata));
+    end
+    host_access(1'b0, 16'h0008, 32'd0, rdata);
+    if (lossy ? (rdata == '0) : (rdata != '0)) begin
+      fail($sformatf("line A buffer ran out %0d times", rdata));
+    end
+    host_access(1'b0, 16'h000C, 32'd0, rdata);
+    if (!lossy && (rdata != '0)) fail($sformatf("line B buffer ran out %0d times", rdata));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      host_access(1'b0, 16'h0110 + 16'(c * 32), 32'd0, rdata);
+      if (rdata[2:1] != 2'b00) fail($sformatf("channel %0d still busy or in a gap", c));
+    end
+
+    // Silence marks the channel stale until the host clears it
+    if (scenario == "silence") begin
+      if (stale_events[2] != 1) fail($sformatf("%0d stale events on channel 2", stale_events[2]));
+      host_access(1'b0, 16'h0150, 32'd0, rdata);
+      if (rdata[0] != 1'b1) fail("channel 2 not stale after its silence window");
+      host_access(1'b1, 16'h0150, 32'd1, rdata);
+      host_access(1'b0, 16'h0150, 32'd0, rdata);
+      if (rdata[0] != 1'b0) fail("stale not cleared by the host");
+      host_expect_error(1'b0, 16'h0014);
+      host_expect_error(1'b1, 16'h0000);
+      host_expect_error(1'b1, 16'h0114);
+      host_expect_error(1'b0, 16'h0180);
+      host_access(1'b1, 16'h0100, 32'd1, rdata);
+      host_access(1'b0, 16'h0100, 32'd0, rdata);
+      if ((rdata != 32'd1) || !status[0].verify_mode) fail("verify mode not set");
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if ((scenario != "silence" || c != 2) && (stale_events[c] != 0))
+        fail("unexpected stale event");
+    end
+    $display("%0d frames live, %0d replayed, %0d replay events, %0d bad copies", live_frames,
+             replay_frames, replay_events, bad_copies);
+    if (failures == 0) begin
+      $display("PASS tbt_line_arb %s", scenario);
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tbt_line_arb %s: %0d checks failed", scenario, failures);
+    end
+  end
+
+endmodule

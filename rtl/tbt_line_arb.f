@@ -1,0 +1,7 @@
+// top: tbt_line_arb
+// top: tbt_line_arb -GREPLAY_BYTES=1024 -GREPLAY_FRAMES=2
+-f rtl/tbt_common.f
+rtl/tbt_replay_buf.sv
+rtl/tbt_line_arb_regs.sv
+rtl/tbt_line_arb_gap.sv
+rtl/tbt_line_arb.sv

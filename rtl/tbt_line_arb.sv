@@ -1,0 +1,1064 @@
+// Line arbiter and sequence tracker.
+// Each channel keeps its next expected sequence number and at most one frame in flight. When a
+// frame's sequence field lands we decide at once: behind is dropped, the expected number goes
+// live (or into the buffer while the merged stream is busy), and standby and ahead copies are
+// held in the line's replay buffer. Every frame on the merged stream opens an epoch, and its
+// verdict closes it.
+module tbt_line_arb
+  import tbt_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS  = tbt_pkg::NUM_CHANNELS,
+    parameter int unsigned REPLAY_BYTES  = tbt_pkg::REPLAY_BYTES,
+    parameter int unsigned REPLAY_FRAMES = tbt_pkg::REPLAY_FRAMES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  tbt_host_req_t host_req,
+    output tbt_host_rsp_t host_rsp,
+
+    output tbt_event_t evt,
+    output logic       evt_valid,
+    input  logic       evt_ready,
+    output logic       evt_drop,
+
+    input tbt_rx_beat_t    mac_arb_beat_a_c2,
+    input tbt_rx_beat_t    mac_arb_beat_b_c2,
+    input tbt_rx_seq_t     mac_arb_seq_a,
+    input tbt_rx_seq_t     mac_arb_seq_b,
+    input tbt_rx_verdict_t mac_arb_verdict_a,
+    input tbt_rx_verdict_t mac_arb_verdict_b,
+    input logic            mac_arb_frame_start_a,
+    input logic            mac_arb_frame_start_b,
+
+    input  logic             ext_arb_ready,
+    output tbt_mrg_beat_t    arb_ext_beat_c3,
+    output tbt_verdict_t     arb_all_verdict,
+    output tbt_chan_status_t arb_all_chan_status[NUM_CHANNELS]
+);
+
+  localparam int unsigned NUM_LINES = 2;
+  localparam int unsigned SLOT_W = (REPLAY_FRAMES > 1) ? $clog2(REPLAY_FRAMES) : 1;
+  localparam int unsigned NUM_PAGES = REPLAY_BYTES / 256;
+  localparam int unsigned PAGE_COUNT_W = $clog2(NUM_PAGES + 1);
+  localparam int unsigned SKID_WORDS = 4;
+  localparam int unsigned SKID_COUNT_W = 3;
+  localparam int unsigned NUM_EVT_KINDS = 4 + NUM_CHANNELS;
+  localparam int unsigned EVT_BAD_A = 0;
+  localparam int unsigned EVT_GAP_SRC = 2;
+  localparam int unsigned EVT_REPLAY_SRC = 3;
+  localparam int unsigned EVT_STALE_SRC = 4;
+  localparam int unsigned NUM_DESC = NUM_LINES * REPLAY_FRAMES;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_PROV   = 2'd1,
+    SLOT_HELD   = 2'd2,
+    SLOT_FLIGHT = 2'd3
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    ROUTE_WAIT  = 2'd0,
+    ROUTE_LIVE  = 2'd1,
+    ROUTE_STORE = 2'd2,
+    ROUTE_DROP  = 2'd3
+  } route_e;
+
+  typedef enum logic [1:0] {
+    OWN_IDLE   = 2'd0,
+    OWN_LIVE   = 2'd1,
+    OWN_REPLAY = 2'd2
+  } owner_e;
+
+  typedef struct packed {
+    logic                 active;
+    logic                 landed;
+    route_e               route;
+    logic                 has_slot;
+    logic [SLOT_W-1:0]    slot;
+    logic [CHANNEL_W-1:0] channel;
+    logic [SEQ_W-1:0]     seq;
+    logic                 eof_seen;
+    logic                 verdict_seen;
+    logic                 good;
+    logic                 live_ok;
+  } line_rec_t;
+
+  typedef struct packed {
+    logic [XGMII_DATA_W-1:0]   data;
+    logic [XGMII_DATA_W/8-1:0] keep;
+    logic [OFFSET_W-1:0]       offset;
+    logic                      sof;
+    logic                      eof;
+  } word_t;
+
+  typedef struct packed {
+    slot_state_e          state;
+    logic [CHANNEL_W-1:0] channel;
+    logic [SEQ_W-1:0]     seq;
+    logic                 known;
+    logic                 good;
+    logic                 second;
+    logic                 started;
+    logic                 ended;
+  } desc_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]  expected;
+    logic              busy;
+    logic              buffered;
+    logic              line;
+    logic [SLOT_W-1:0] slot;
+    logic [SEQ_W-1:0]  flight_seq;
+    logic              resort;
+    logic              stale;
+  } chan_t;
+
+  // Inputs by line
+  tbt_rx_beat_t beat[NUM_LINES];
+  tbt_rx_seq_t seq_in[NUM_LINES];
+  tbt_rx_verdict_t verdict_in[NUM_LINES];
+  logic [NUM_LINES-1:0] frame_start;
+
+  assign beat[0] = mac_arb_beat_a_c2;
+  assign beat[1] = mac_arb_beat_b_c2;
+  assign seq_in[0] = mac_arb_seq_a;
+  assign seq_in[1] = mac_arb_seq_b;
+  assign verdict_in[0] = mac_arb_verdict_a;
+  assign verdict_in[1] = mac_arb_verdict_b;
+  assign frame_start = {mac_arb_frame_start_b, mac_arb_frame_start_a};
+
+  // State
+  line_rec_t line_q[NUM_LINES];
+  line_rec_t line_d[NUM_LINES];
+  word_t skid_q[NUM_LINES][SKID_WORDS+1];
+  word_t skid_d[NUM_LINES][SKID_WORDS+1];
+  logic [SKID_COUNT_W-1:0] skid_count_q[NUM_LINES];
+  logic [SKID_COUNT_W-1:0] skid_count_d[NUM_LINES];
+  desc_t desc_q[NUM_LINES][REPLAY_FRAMES];
+  desc_t desc_d[NUM_LINES][REPLAY_FRAMES];
+  chan_t chan_q[NUM_CHANNELS];
+  chan_t chan_d[NUM_CHANNELS];
+
+  tbt_mrg_beat_t out_q;
+  tbt_mrg_beat_t out_d;
+  owner_e owner_q;
+  owner_e owner_d;
+  logic own_line_q;
+  logic own_line_d;
+  logic [SLOT_W-1:0] own_slot_q;
+  logic [SLOT_W-1:0] own_slot_d;
+  logic [CHANNEL_W-1:0] own_chan_q;
+  logic [CHANNEL_W-1:0] own_chan_d;
+  logic live_bad_q;
+  logic live_bad_d;
+  logic abort_q;
+  logic abort_d;
+  logic own_open_q;
+  logic own_open_d;
+
+  logic epoch_open_q;
+  logic epoch_open_d;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic [EPOCH_W-1:0] epoch_d;
+  logic epoch_live_q;
+  logic epoch_live_d;
+  logic epoch_line_q;
+  logic epoch_line_d;
+  logic [SLOT_W-1:0] epoch_slot_q;
+  logic [SLOT_W-1:0] epoch_slot_d;
+  logic [CHANNEL_W-1:0] epoch_chan_q;
+  logic [CHANNEL_W-1:0] epoch_chan_d;
+  logic close_q;
+  logic close_d;
+
+  // Replay buffer ports
+  logic [NUM_LINES-1:0] wr_start;
+  logic [SLOT_W-1:0] wr_slot[NUM_LINES];
+  logic [NUM_LINES-1:0] wr_valid;
+  logic [NUM_LINES-1:0] page_avail;
+  logic [NUM_LINES-1:0] buf_overflow;
+  logic [PAGE_COUNT_W-1:0] free_pages[NUM_LINES];
+  logic [REPLAY_FRAMES-1:0] free_mask[NUM_LINES];
+  logic [NUM_LINES-1:0] rd_start;
+  logic [SLOT_W-1:0] rd_slot[NUM_LINES];
+  logic [NUM_LINES-1:0] rd_abort;
+  logic [NUM_LINES-1:0] rd_ready;
+  logic [NUM_LINES-1:0] rd_valid;
+  logic [MRG_DATA_W-1:0] rd_data[NUM_LINES];
+  logic [MRG_BYTES-1:0] rd_keep[NUM_LINES];
+  logic [OFFSET_W-1:0] rd_offset[NUM_LINES];
+  logic [NUM_LINES-1:0] rd_sof;
+  logic [NUM_LINES-1:0] rd_eof;
+
+  // Host side
+  logic [NUM_CHANNELS-1:0] cfg_verify;
+  logic [31:0] cfg_gap_window[NUM_CHANNELS];
+  logic [31:0] cfg_silence_window[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] host_expected_write;
+  logic [SEQ_W-1:0] host_expected_value;
+  logic [NUM_CHANNELS-1:0] host_stale_clear;
+  logic [SEQ_W-1:0] status_expected[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] status_stale;
+  logic [NUM_CHANNELS-1:0] status_gap;
+  logic [NUM_CHANNELS-1:0] status_busy;
+  logic [1:0] count_duplicate[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] count_gap;
+  logic [NUM_CHANNELS-1:0] count_replay;
+  logic [NUM_LINES-1:0] count_bad;
+  logic [NUM_LINES-1:0] count_overflow;
+  logic [NUM_EVT_KINDS-1:0] event_valid;
+  tbt_event_t event_record[NUM_EVT_KINDS];
+
+  tbt_verdict_t verdict_out;
+  logic [NUM_LINES-1:0] early_request;
+
+  // Gap windows
+  logic [NUM_DESC-1:0] desc_held;
+  logic [NUM_DESC-1:0] desc_bad;
+  logic [CHANNEL_W-1:0] desc_channel[NUM_DESC];
+  logic [SEQ_W-1:0] desc_seq[NUM_DESC];
+  logic [SEQ_W-1:0] chan_expected[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] chan_busy_q;
+  logic [NUM_CHANNELS-1:0] chan_busy_d;
+  logic [CHANNEL_W-1:0] start_channel[NUM_LINES];
+  logic [NUM_CHANNELS-1:0] gap_status;
+  logic move_valid;
+  logic [CHANNEL_W-1:0] move_channel;
+  logic move_line;
+  logic [SLOT_W-1:0] move_slot;
+  logic [SEQ_W-1:0] move_from;
+  logic [SEQ_W-1:0] move_to;
+  logic move_early;
+  logic move_taken;
+  logic [NUM_CHANNELS-1:0] silence_expired;
+
+  // Registered view of the descriptors and channels for the gap windows
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      for (int s = 0; s < REPLAY_FRAMES; s++) begin
+        desc_held[l*REPLAY_FRAMES+s] = desc_q[l][s].state == SLOT_HELD;
+        desc_bad[l*REPLAY_FRAMES+s] = desc_q[l][s].known && !desc_q[l][s].good;
+        desc_channel[l*REPLAY_FRAMES+s] = desc_q[l][s].channel;
+        desc_seq[l*REPLAY_FRAMES+s] = desc_q[l][s].seq;
+      end
+      start_channel[l] = beat[l].channel;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      chan_expected[c] = chan_q[c].expected;
+      chan_busy_q[c]   = chan_q[c].busy;
+      chan_busy_d[c]   = chan_d[c].busy;
+    end
+  end
+
+  // Next state of the whole arbiter. The steps below see each other's results in this order.
+  always_comb begin
+    logic can_load;
+    logic resort_found;
+    logic [CHANNEL_W-1:0] resort_chan;
+    logic pick_found;
+    logic resort_take;
+    logic [REPLAY_FRAMES-1:0] resort_behind[NUM_LINES];
+    logic first_flight;
+    logic first_store;
+    logic [CHANNEL_W-1:0] first_channel;
+    logic [SEQ_W-1:0] first_seq;
+    logic replay_line;
+    logic [SLOT_W-1:0] replay_slot;
+    logic pick_second;
+    logic pick_line;
+    logic [SLOT_W-1:0] pick_slot;
+    logic [SEQ_W-1:0] diff;
+    logic verdict_now;
+    logic verdict_good;
+    logic apply;
+    logic apply_good;
+    logic [SLOT_W-1:0] apply_slot;
+    slot_state_e entry_state;
+    logic entry_started;
+    logic entry_ended;
+    logic [CHANNEL_W-1:0] channel;
+    logic [SEQ_W-1:0] seq_value;
+    logic dup_held;
+    logic other_held;
+    logic slot_found;
+    logic [SLOT_W-1:0] slot_free;
+    logic stream_free;
+    logic busy;
+    route_e route;
+    logic make_flight;
+    word_t incoming;
+    logic [1:0] take;
+    word_t first_word;
+    logic replay_found;
+    logic [CHANNEL_W-1:0] replay_chan;
+
+    resort_found = 1'b0;
+    resort_chan  = '0;
+    pick_found   = 1'b0;
+    resort_take  = 1'b0;
+    for (int l = 0; l < NUM_LINES; l++) resort_behind[l] = '0;
+    first_flight = 1'b0;
+    first_store = 1'b0;
+    first_channel = '0;
+    first_seq = '0;
+    replay_line = 1'b0;
+    replay_slot = '0;
+    pick_second = 1'b1;
+    pick_line = 1'b0;
+    pick_slot = '0;
+    diff = '0;
+    verdict_now = 1'b0;
+    verdict_good = 1'b0;
+    apply = 1'b0;
+    apply_good = 1'b0;
+    apply_slot = '0;
+    entry_state = SLOT_FREE;
+    entry_started = 1'b0;
+    entry_ended = 1'b0;
+    channel = '0;
+    seq_value = '0;
+    dup_held = 1'b0;
+    other_held = 1'b0;
+    slot_found = 1'b0;
+    slot_free = '0;
+    stream_free = 1'b0;
+    busy = 1'b0;
+    route = ROUTE_WAIT;
+    make_flight = 1'b0;
+    incoming = '0;
+    take = '0;
+    first_word = '0;
+    replay_found = 1'b0;
+    replay_chan = '0;
+
+    line_d = line_q;
+    skid_d = skid_q;
+    skid_count_d = skid_count_q;
+    desc_d = desc_q;
+    chan_d = chan_q;
+    out_d = out_q;
+    owner_d = owner_q;
+    own_line_d = own_line_q;
+    own_slot_d = own_slot_q;
+    own_chan_d = own_chan_q;
+    live_bad_d = live_bad_q;
+    abort_d = abort_q;
+    own_open_d = own_open_q;
+    epoch_open_d = epoch_open_q;
+    epoch_d = epoch_q;
+    epoch_live_d = epoch_live_q;
+    epoch_line_d = epoch_line_q;
+    epoch_slot_d = epoch_slot_q;
+    epoch_chan_d = epoch_chan_q;
+    close_d = 1'b0;
+
+    wr_start = '0;
+    wr_valid = '0;
+    rd_start = '0;
+    rd_abort = '0;
+    rd_ready = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      wr_slot[l]   = line_q[l].slot;
+      rd_slot[l]   = own_slot_q;
+      free_mask[l] = '0;
+    end
+    verdict_out = '0;
+    count_bad = '0;
+    count_overflow = '0;
+    count_gap = '0;
+    count_replay = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) count_duplicate[c] = '0;
+    event_valid = '0;
+    for (int k = 0; k < NUM_EVT_KINDS; k++) event_record[k] = '0;
+    early_request = '0;
+    move_taken = 1'b0;
+
+    can_load = !out_q.valid || ext_arb_ready;
+    if (out_q.valid && ext_arb_ready) out_d.valid = 1'b0;
+
+    // Replay that ended with its verdict known closes its epoch now
+    if (close_q) begin
+      verdict_out  = '{valid: 1'b1, good: 1'b1, epoch: epoch_q};
+      epoch_open_d = 1'b0;
+      if (chan_q[epoch_chan_q].busy && chan_q[epoch_chan_q].buffered
+          && (chan_q[epoch_chan_q].line == epoch_line_q)
+          && (chan_q[epoch_chan_q].slot == epoch_slot_q)) begin
+        chan_d[epoch_chan_q].busy   = 1'b0;
+        chan_d[epoch_chan_q].resort = 1'b1;
+        if (chan_q[epoch_chan_q].expected == chan_q[epoch_chan_q].flight_seq) begin
+          chan_d[epoch_chan_q].expected = chan_q[epoch_chan_q].expected + 1'b1;
+        end
+      end
+      desc_d[epoch_line_q][epoch_slot_q].state = SLOT_FREE;
+      free_mask[epoch_line_q][epoch_slot_q] = 1'b1;
+    end
+
+    // Re-sort candidate of one channel, from the registered descriptors
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (chan_q[c].resort) begin
+        resort_found = 1'b1;
+        resort_chan  = CHANNEL_W'(c);
+      end
+    end
+    if (resort_found) chan_d[resort_chan].resort = 1'b0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      resort_behind[l] = '0;
+      for (int s = 0; s < REPLAY_FRAMES; s++) begin
+        if (resort_found && (desc_q[l][s].state == SLOT_HELD)
+            && (desc_q[l][s].channel == resort_chan)) begin
+          diff = desc_q[l][s].seq - chan_q[resort_chan].expected;
+          if (diff[SEQ_W-1]) begin
+            resort_behind[l][s] = 1'b1;
+          end else if ((diff == '0) && (!pick_found || (pick_second && !desc_q[l][s].second))) begin
+            pick_found  = 1'b1;
+            pick_second = desc_q[l][s].second;
+            pick_line   = 1'(l);
+            pick_slot   = SLOT_W'(s);
+          end
+        end
+      end
+    end
+    resort_take = resort_found && pick_found && !chan_q[resort_chan].busy;
+
+    // Verdicts, and descriptors lost to a full buffer, which count as bad
+    for (int l = 0; l < NUM_LINES; l++) begin
+      verdict_now = (verdict_in[l].valid
+                     || (beat[l].valid && beat[l].sof && line_d[l].active))
+                    && line_d[l].active && !line_d[l].verdict_seen;
+      verdict_good = verdict_in[l].valid && verdict_in[l].good;
+      apply = 1'b0;
+      apply_good = verdict_good;
+      apply_slot = line_d[l].slot;
+      if (verdict_now) begin
+        line_d[l].verdict_seen = 1'b1;
+        line_d[l].good = verdict_good;
+        if (!verdict_good) begin
+          count_bad[l] = 1'b1;
+          event_valid[EVT_BAD_A+l] = 1'b1;
+          event_record[EVT_BAD_A+l] = '{
+              code: EVT_FRAME_BAD,
+              unit: UNIT_ARB,
+              flags: {2'b00, line_d[l].landed, 1'(l)},
+              id: 16'(line_d[l].channel),
+              aux: {24'd0, verdict_in[l].reason},
+              data0: 64'(line_d[l].seq),
+              data1: '0
+          };
+        end
+        if (line_d[l].landed && (line_d[l].route == ROUTE_LIVE)) begin
+          if (epoch_open_q && epoch_live_q && (epoch_line_q == 1'(l))) begin
+            verdict_out  = '{valid: 1'b1, good: verdict_good, epoch: epoch_q};
+            epoch_open_d = 1'b0;
+          end
+          channel = line_d[l].channel;
+          if (chan_q[channel].busy && !chan_q[channel].buffered
+              && (chan_q[channel].line == 1'(l))) begin
+            chan_d[channel].busy   = 1'b0;
+            chan_d[channel].resort = 1'b1;
+            if (verdict_good && (chan_q[channel].expected == chan_q[channel].flight_seq)) begin
+              chan_d[channel].expected = chan_q[channel].expected + 1'b1;
+            end
+          end
+          if (!verdict_good && (owner_q == OWN_LIVE) && (own_line_q == 1'(l))) live_bad_d = 1'b1;
+        end else if (line_d[l].has_slot) begin
+          apply = 1'b1;
+        end
+      end
+      if (buf_overflow[l] && line_d[l].has_slot) begin
+        apply = 1'b1;
+        apply_good = 1'b0;
+        count_overflow[l] = 1'b1;
+        early_request[l] = 1'b1;
+        line_d[l].has_slot = 1'b0;
+      end
+
+      if (apply && (desc_q[l][apply_slot].state != SLOT_FREE)
+          && (!desc_q[l][apply_slot].known || !apply_good)) begin
+        entry_state = desc_q[l][apply_slot].state;
+        entry_started = desc_q[l][apply_slot].started;
+        entry_ended = desc_q[l][apply_slot].ended;
+        channel = desc_q[l][apply_slot].channel;
+        desc_d[l][apply_slot].known = 1'b1;
+        desc_d[l][apply_slot].good = apply_good;
+        if ((entry_state == SLOT_HELD) && !apply_good) begin
+          desc_d[l][apply_slot].state = SLOT_FREE;
+          free_mask[l][apply_slot] = 1'b1;
+        end else if (entry_state == SLOT_PROV && !apply_good && !line_d[l].has_slot) begin
+          desc_d[l][apply_slot].state = SLOT_FREE;
+          free_mask[l][apply_slot] = 1'b1;
+        end else if (entry_state == SLOT_FLIGHT) begin
+          if (entry_started && entry_ended) begin
+            // Replay already sent; its epoch waits for this verdict
+            verdict_out = '{valid: 1'b1, good: apply_good, epoch: epoch_q};
+            epoch_open_d = 1'b0;
+            desc_d[l][apply_slot].state = SLOT_FREE;
+            free_mask[l][apply_slot] = 1'b1;
+          end else if (entry_started && !apply_good) begin
+            abort_d = 1'b1;
+          end else if (!entry_started && !apply_good) begin
+            desc_d[l][apply_slot].state = SLOT_FREE;
+            free_mask[l][apply_slot] = 1'b1;
+          end
+          if ((entry_ended || !apply_good) && chan_q[channel].busy && chan_q[channel].buffered
+              && (chan_q[channel].line == 1'(l)) && (chan_q[channel].slot == apply_slot)) begin
+            chan_d[channel].busy   = 1'b0;
+            chan_d[channel].resort = 1'b1;
+            if (apply_good && (chan_q[channel].expected == chan_q[channel].flight_seq)) begin
+              chan_d[channel].expected = chan_q[channel].expected + 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // Frame starts: close a record that never got its verdict, open the new one with a spare slot
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (line_d[l].active && line_d[l].verdict_seen
+          && (line_d[l].eof_seen || (beat[l].valid && beat[l].sof))) begin
+        if (line_d[l].has_slot && (desc_d[l][line_d[l].slot].state == SLOT_PROV)) begin
+          desc_d[l][line_d[l].slot].state = SLOT_FREE;
+          free_mask[l][line_d[l].slot] = 1'b1;
+        end
+        line_d[l].active = 1'b0;
+      end
+      if (beat[l].valid && beat[l].sof) begin
+        slot_found = 1'b0;
+        slot_free  = '0;
+        for (int s = REPLAY_FRAMES - 1; s >= 0; s--) begin
+          if (desc_q[l][s].state == SLOT_FREE) begin
+            slot_found = 1'b1;
+            slot_free  = SLOT_W'(s);
+          end
+        end
+        line_d[l] = '{
+            active: 1'b1,
+            landed: 1'b0,
+            route: ROUTE_WAIT,
+            has_slot: slot_found && page_avail[l],
+            slot: slot_free,
+            channel: beat[l].channel,
+            seq: '0,
+            eof_seen: 1'b0,
+            verdict_seen: 1'b0,
+            good: 1'b0,
+            live_ok: 1'b1
+        };
+        skid_count_d[l] = '0;
+        if (slot_found && page_avail[l]) begin
+          desc_d[l][slot_free] = '{
+              state: SLOT_PROV,
+              channel: beat[l].channel,
+              seq: '0,
+              known: 1'b0,
+              good: 1'b0,
+              second: 1'b0,
+              started: 1'b0,
+              ended: 1'b0
+          };
+          wr_start[l] = 1'b1;
+          wr_slot[l] = slot_free;
+        end
+      end
+    end
+
+    // Sequence field landings, line A first so that A wins a tie
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (seq_in[l].valid && line_d[l].active && !line_d[l].landed) begin
+        channel = seq_in[l].channel;
+        seq_value = seq_in[l].seq;
+        line_d[l].landed = 1'b1;
+        line_d[l].channel = channel;
+        line_d[l].seq = seq_value;
+        diff = seq_value - chan_q[channel].expected;
+        dup_held = 1'b0;
+        other_held = (l == 1) && first_store && (first_channel == channel)
+            && (first_seq == seq_value);
+        for (int s = 0; s < REPLAY_FRAMES; s++) begin
+          if (((desc_q[l][s].state == SLOT_HELD) || (desc_q[l][s].state == SLOT_FLIGHT))
+              && (desc_q[l][s].channel == channel) && (desc_q[l][s].seq == seq_value)) begin
+            dup_held = 1'b1;
+          end
+          if (((desc_q[1-l][s].state == SLOT_HELD) || (desc_q[1-l][s].state == SLOT_FLIGHT))
+              && (desc_q[1-l][s].channel == channel) && (desc_q[1-l][s].seq == seq_value)) begin
+            other_held = 1'b1;
+          end
+        end
+        // A pending re-sort may take the flight this cycle, and so may line A
+        busy = chan_q[channel].busy || chan_q[channel].resort
+            || ((l == 1) && first_flight && (first_channel == channel));
+        stream_free = (owner_q == OWN_IDLE) && (owner_d == OWN_IDLE) && can_load && !epoch_open_d
+            && !abort_q;
+        make_flight = 1'b0;
+        if (line_d[l].verdict_seen && !line_d[l].good) begin
+          route = ROUTE_DROP;
+        end else if (diff[SEQ_W-1]) begin
+          route = ROUTE_DROP;
+          count_duplicate[channel] = count_duplicate[channel] + 2'd1;
+        end else if ((diff == '0) && !busy) begin
+          make_flight = 1'b1;
+          if (stream_free && line_d[l].live_ok && !line_d[l].verdict_seen) begin
+            route = ROUTE_LIVE;
+          end else if (line_d[l].has_slot) begin
+            route = ROUTE_STORE;
+          end else begin
+            route = ROUTE_DROP;
+            make_flight = 1'b0;
+            count_overflow[l] = 1'b1;
+            early_request[l] = 1'b1;
+          end
+        end else if (dup_held) begin
+          route = ROUTE_DROP;
+          count_duplicate[channel] = count_duplicate[channel] + 2'd1;
+        end else if (line_d[l].has_slot) begin
+          route = ROUTE_STORE;
+        end else begin
+          route = ROUTE_DROP;
+          count_overflow[l] = 1'b1;
+          early_request[l] = 1'b1;
+        end
+        line_d[l].route = route;
+        if ((diff == '0) && (route == ROUTE_STORE) && !make_flight) chan_d[channel].resort = 1'b1;
+
+        if ((route != ROUTE_STORE) && line_d[l].has_slot) begin
+          desc_d[l][line_d[l].slot].state = SLOT_FREE;
+          free_mask[l][line_d[l].slot] = 1'b1;
+          line_d[l].has_slot = 1'b0;
+        end
+        if (route == ROUTE_STORE) begin
+          desc_d[l][line_d[l].slot].state = make_flight ? SLOT_FLIGHT : SLOT_HELD;
+          desc_d[l][line_d[l].slot].channel = channel;
+          desc_d[l][line_d[l].slot].seq = seq_value;
+          desc_d[l][line_d[l].slot].second = other_held;
+        end
+        if (make_flight) begin
+          chan_d[channel].busy = 1'b1;
+          chan_d[channel].buffered = (route == ROUTE_STORE);
+          chan_d[channel].line = 1'(l);
+          chan_d[channel].slot = line_d[l].slot;
+          chan_d[channel].flight_seq = seq_value;
+        end
+        if (route == ROUTE_LIVE) begin
+          owner_d = OWN_LIVE;
+          own_line_d = 1'(l);
+          own_chan_d = channel;
+          live_bad_d = 1'b0;
+          epoch_open_d = 1'b1;
+          epoch_d = epoch_q + 1'b1;
+          epoch_live_d = 1'b1;
+          epoch_line_d = 1'(l);
+          epoch_chan_d = channel;
+        end
+        if (l == 0) begin
+          first_flight  = make_flight;
+          first_store   = route == ROUTE_STORE;
+          first_channel = channel;
+          first_seq     = seq_value;
+        end
+      end
+    end
+
+    // Re-sort apply, unless this cycle changed the channel or freed the pick
+    for (int l = 0; l < NUM_LINES; l++) begin
+      for (int s = 0; s < REPLAY_FRAMES; s++) begin
+        if (resort_behind[l][s] && (desc_d[l][s].state == SLOT_HELD)) begin
+          desc_d[l][s].state = SLOT_FREE;
+          free_mask[l][s] = 1'b1;
+        end
+      end
+    end
+    // No step before this one can take the flight or move the number of a channel waiting for its
+    // re-sort, so only the pick's own verdict can stop it
+    if (resort_take) begin
+      if (desc_d[pick_line][pick_slot].state == SLOT_HELD) begin
+        desc_d[pick_line][pick_slot].state = SLOT_FLIGHT;
+        chan_d[resort_chan].busy = 1'b1;
+        chan_d[resort_chan].buffered = 1'b1;
+        chan_d[resort_chan].line = pick_line;
+        chan_d[resort_chan].slot = pick_slot;
+        chan_d[resort_chan].flight_seq = chan_q[resort_chan].expected;
+      end else begin
+        chan_d[resort_chan].resort = 1'b1;
+      end
+    end
+
+    // Words of open frames: skid before the landing and for a live frame, buffer while kept
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (beat[l].valid && line_d[l].active && !line_d[l].eof_seen) begin
+        incoming = '{
+            data: beat[l].data,
+            keep: beat[l].keep,
+            offset: beat[l].offset,
+            sof: beat[l].sof,
+            eof: beat[l].eof
+        };
+        if ((line_d[l].route == ROUTE_LIVE)
+            || ((line_d[l].route == ROUTE_WAIT) && (skid_count_d[l] < SKID_COUNT_W'(SKID_WORDS))))
+        begin
+          skid_d[l][skid_count_d[l]] = incoming;
+          skid_count_d[l] = skid_count_d[l] + 1'b1;
+        end else if (line_d[l].route == ROUTE_WAIT) begin
+          line_d[l].live_ok = 1'b0;
+        end
+        // The route and slot as they stood before this cycle's landing, to keep the buffer off
+        // this cycle's decisions; a word written for a frame dropped now is freed with its slot
+        if (beat[l].sof) begin
+          wr_valid[l] = wr_start[l];
+        end else if (line_q[l].has_slot && (desc_q[l][line_q[l].slot].state != SLOT_FREE)
+                     && ((line_q[l].route == ROUTE_WAIT) || (line_q[l].route == ROUTE_STORE))) begin
+          wr_valid[l] = 1'b1;
+        end
+        if (beat[l].eof) line_d[l].eof_seen = 1'b1;
+      end
+      if (line_d[l].active && line_d[l].eof_seen && line_d[l].verdict_seen) begin
+        if (line_d[l].has_slot && (desc_d[l][line_d[l].slot].state == SLOT_PROV)) begin
+          desc_d[l][line_d[l].slot].state = SLOT_FREE;
+          free_mask[l][line_d[l].slot] = 1'b1;
+        end
+        line_d[l].active = 1'b0;
+      end
+    end
+
+    // Merged stream
+    if ((owner_d == OWN_LIVE) && can_load && (skid_count_d[own_line_d] != '0)) begin
+      first_word = skid_d[own_line_d][0];
+      take = ((skid_count_d[own_line_d] >= SKID_COUNT_W'(2)) && !first_word.eof) ? 2'd2 : 2'd1;
+      out_d = '{
+          valid: 1'b1,
+          data: {skid_d[own_line_d][1].data, first_word.data},
+          keep: {(take == 2'd2) ? skid_d[own_line_d][1].keep : 8'h00, first_word.keep},
+          offset: first_word.offset,
+          sof: first_word.sof,
+          eof: (take == 2'd2) ? skid_d[own_line_d][1].eof : first_word.eof,
+          channel: own_chan_d,
+          epoch: epoch_d,
+          replay: 1'b0
+      };
+      if (live_bad_d) out_d.keep = '0;
+      if (out_d.eof) owner_d = OWN_IDLE;
+      for (int w = 0; w < SKID_WORDS + 1; w++) begin
+        if (w + int'(take) < SKID_WORDS + 1)
+          skid_d[own_line_d][w] = skid_d[own_line_d][w+int'(take)];
+      end
+      skid_count_d[own_line_d] = skid_count_d[own_line_d] - SKID_COUNT_W'(take);
+    end else if ((owner_d == OWN_REPLAY) && abort_d && !own_open_d) begin
+      // Nothing of the frame was sent, so it leaves no trace on the stream
+      rd_abort[own_line_d] = 1'b1;
+      abort_d = 1'b0;
+      owner_d = OWN_IDLE;
+      desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
+      free_mask[own_line_d][own_slot_d] = 1'b1;
+    end else if ((owner_d == OWN_REPLAY) && can_load && abort_d) begin
+      // A replay cut short by its verdict ends with an empty closing beat. The bad verdict waits
+      // for this cycle so that no payload beat of the epoch is taken after it.
+      verdict_out = '{valid: 1'b1, good: 1'b0, epoch: epoch_q};
+      epoch_open_d = 1'b0;
+      out_d = '{
+          valid: 1'b1,
+          data: '0,
+          keep: '0,
+          offset: rd_offset[own_line_d],
+          sof: 1'b0,
+          eof: 1'b1,
+          channel: own_chan_d,
+          epoch: epoch_d,
+          replay: 1'b1
+      };
+      rd_abort[own_line_d] = 1'b1;
+      abort_d = 1'b0;
+      owner_d = OWN_IDLE;
+      desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
+      free_mask[own_line_d][own_slot_d] = 1'b1;
+    end else if ((owner_d == OWN_REPLAY) && can_load && rd_valid[own_line_d]) begin
+      rd_ready[own_line_d] = 1'b1;
+      if (!own_open_d) begin
+        own_open_d = 1'b1;
+        epoch_open_d = 1'b1;
+        epoch_d = epoch_q + 1'b1;
+        epoch_live_d = 1'b0;
+        epoch_line_d = own_line_d;
+        epoch_slot_d = own_slot_d;
+        epoch_chan_d = own_chan_d;
+        count_replay[own_chan_d] = 1'b1;
+        event_valid[EVT_REPLAY_SRC] = 1'b1;
+        event_record[EVT_REPLAY_SRC] = '{
+            code: EVT_REPLAY,
+            unit: UNIT_ARB,
+            flags: {3'b000, own_line_d},
+            id: 16'(own_chan_d),
+            aux: 32'(epoch_q + 1'b1),
+            data0: 64'(desc_d[own_line_d][own_slot_d].seq),
+            data1: '0
+        };
+      end
+      out_d = '{
+          valid: 1'b1,
+          data: rd_data[own_line_d],
+          keep: rd_keep[own_line_d],
+          offset: rd_offset[own_line_d],
+          sof: rd_sof[own_line_d],
+          eof: rd_eof[own_line_d],
+          channel: own_chan_d,
+          epoch: epoch_d,
+          replay: 1'b1
+      };
+      if (rd_eof[own_line_d]) begin
+        owner_d = OWN_IDLE;
+        desc_d[own_line_d][own_slot_d].ended = 1'b1;
+        if (desc_d[own_line_d][own_slot_d].known) close_d = 1'b1;
+      end
+    end
+
+    // Start a buffered winner when the stream and the epoch are free
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (chan_q[c].busy && chan_q[c].buffered
+          && (desc_q[chan_q[c].line][chan_q[c].slot].state == SLOT_FLIGHT)
+          && !desc_q[chan_q[c].line][chan_q[c].slot].started) begin
+        replay_found = 1'b1;
+        replay_chan  = CHANNEL_W'(c);
+        replay_line  = chan_q[c].line;
+        replay_slot  = chan_q[c].slot;
+      end
+    end
+    // It waits a cycle when a landing could take the stream, or a verdict or a frame start on
+    // its own line could free it, so that no decision of this cycle feeds the start
+    if (replay_found && (owner_q == OWN_IDLE) && !epoch_open_q && !close_q && !abort_q
+        && !seq_in[0].valid && !seq_in[1].valid && !verdict_in[replay_line].valid
+        && !buf_overflow[replay_line] && !(beat[replay_line].valid && beat[replay_line].sof)) begin
+      rd_start[replay_line] = 1'b1;
+      rd_slot[replay_line] = replay_slot;
+      desc_d[replay_line][replay_slot].started = 1'b1;
+      owner_d = OWN_REPLAY;
+      own_line_d = replay_line;
+      own_slot_d = replay_slot;
+      own_chan_d = replay_chan;
+      own_open_d = 1'b0;
+    end
+
+    // A resolved gap moves the expected number to a held frame known good. It stands back for a
+    // cycle in which a landing on its channel, or a verdict or frame start on the frame's line,
+    // could change what it relies on, and the walk then offers it again.
+    if (move_valid && !chan_q[move_channel].busy && !chan_q[move_channel].resort
+        && (chan_q[move_channel].expected == move_from)
+        && (desc_q[move_line][move_slot].state == SLOT_HELD)
+        && (desc_q[move_line][move_slot].seq == move_to)
+        && desc_q[move_line][move_slot].known && desc_q[move_line][move_slot].good
+        && !(seq_in[0].valid && (seq_in[0].channel == move_channel))
+        && !(seq_in[1].valid && (seq_in[1].channel == move_channel))
+        && !verdict_in[move_line].valid && !buf_overflow[move_line]
+        && !(beat[move_line].valid && beat[move_line].sof)) begin
+      move_taken = 1'b1;
+      event_valid[EVT_GAP_SRC] = 1'b1;
+      event_record[EVT_GAP_SRC] = '{
+          code: EVT_GAP,
+          unit: UNIT_ARB,
+          flags: {3'b000, move_early},
+          id: 16'(move_channel),
+          aux: '0,
+          data0: 64'(move_from),
+          data1: 64'(move_to)
+      };
+      count_gap[move_channel] = 1'b1;
+      chan_d[move_channel].expected = move_to;
+      chan_d[move_channel].stale = 1'b1;
+      chan_d[move_channel].resort = 1'b1;
+    end
+
+    // Silence windows
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (silence_expired[c]) begin
+        chan_d[c].stale = 1'b1;
+        event_valid[EVT_STALE_SRC+c] = 1'b1;
+        event_record[EVT_STALE_SRC+c] = '{
+            code: EVT_STALE,
+            unit: UNIT_ARB,
+            flags: '0,
+            id: 16'(c),
+            aux: '0,
+            data0: 64'(chan_q[c].expected),
+            data1: 64'(cfg_silence_window[c])
+        };
+      end
+    end
+
+    // Host writes go last and win over the datapath
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (host_expected_write[c]) begin
+        chan_d[c].expected = host_expected_value;
+        chan_d[c].resort   = 1'b1;
+      end
+      if (host_stale_clear[c]) chan_d[c].stale = 1'b0;
+    end
+  end
+
+  // Registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        line_q[l] <= '0;
+        skid_count_q[l] <= '0;
+        for (int s = 0; s < REPLAY_FRAMES; s++) begin
+          desc_q[l][s] <= '0;
+        end
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) chan_q[c] <= '0;
+      out_q <= '0;
+      owner_q <= OWN_IDLE;
+      own_line_q <= 1'b0;
+      own_slot_q <= '0;
+      own_chan_q <= '0;
+      live_bad_q <= 1'b0;
+      abort_q <= 1'b0;
+      own_open_q <= 1'b0;
+      epoch_open_q <= 1'b0;
+      epoch_q <= '0;
+      epoch_live_q <= 1'b0;
+      epoch_line_q <= 1'b0;
+      epoch_slot_q <= '0;
+      epoch_chan_q <= '0;
+      close_q <= 1'b0;
+    end else begin
+      line_q <= line_d;
+      skid_count_q <= skid_count_d;
+      desc_q <= desc_d;
+      chan_q <= chan_d;
+      out_q <= out_d;
+      owner_q <= owner_d;
+      own_line_q <= own_line_d;
+      own_slot_q <= own_slot_d;
+      own_chan_q <= own_chan_d;
+      live_bad_q <= live_bad_d;
+      abort_q <= abort_d;
+      own_open_q <= own_open_d;
+      epoch_open_q <= epoch_open_d;
+      epoch_q <= epoch_d;
+      epoch_live_q <= epoch_live_d;
+      epoch_line_q <= epoch_line_d;
+      epoch_slot_q <= epoch_slot_d;
+      epoch_chan_q <= epoch_chan_d;
+      close_q <= close_d;
+    end
+  end
+
+  // Skid words carry no control state of their own
+  always_ff @(posedge clk) begin
+    skid_q <= skid_d;
+  end
+
+  assign arb_ext_beat_c3 = out_q;
+  assign arb_all_verdict = verdict_out;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      arb_all_chan_status[c] = '{
+          stale: chan_q[c].stale,
+          gap: gap_status[c],
+          verify_mode: cfg_verify[c]
+      };
+      status_expected[c] = chan_q[c].expected;
+      status_stale[c] = chan_q[c].stale;
+      status_gap[c] = gap_status[c];
+      status_busy[c] = chan_q[c].busy;
+    end
+  end
+
+  // Replay buffers
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_buf
+    tbt_replay_buf #(
+        .REPLAY_BYTES (REPLAY_BYTES),
+        .REPLAY_FRAMES(REPLAY_FRAMES)
+    ) u_buf (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .arb_buf_wr_start  (wr_start[l]),
+        .arb_buf_wr_slot   (wr_slot[l]),
+        .arb_buf_wr_valid  (wr_valid[l]),
+        .arb_buf_wr_data   (beat[l].data),
+        .arb_buf_wr_keep   (beat[l].keep),
+        .arb_buf_wr_offset (beat[l].offset),
+        .arb_buf_wr_last   (beat[l].eof),
+        .buf_arb_page_avail(page_avail[l]),
+        .buf_arb_overflow  (buf_overflow[l]),
+        .buf_arb_free_pages(free_pages[l]),
+        .arb_buf_free      (free_mask[l]),
+        .arb_buf_rd_start  (rd_start[l]),
+        .arb_buf_rd_slot   (rd_slot[l]),
+        .arb_buf_rd_abort  (rd_abort[l]),
+        .arb_buf_rd_ready  (rd_ready[l]),
+        .buf_arb_rd_valid  (rd_valid[l]),
+        .buf_arb_rd_data   (rd_data[l]),
+        .buf_arb_rd_keep   (rd_keep[l]),
+        .buf_arb_rd_offset (rd_offset[l]),
+        .buf_arb_rd_sof    (rd_sof[l]),
+        .buf_arb_rd_eof    (rd_eof[l])
+    );
+  end
+
+  tbt_line_arb_gap #(
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .REPLAY_FRAMES(REPLAY_FRAMES)
+  ) u_gap (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .desc_held          (desc_held),
+      .desc_bad           (desc_bad),
+      .desc_channel       (desc_channel),
+      .desc_seq           (desc_seq),
+      .chan_expected      (chan_expected),
+      .chan_busy_q        (chan_busy_q),
+      .chan_busy_d        (chan_busy_d),
+      .alloc_valid        (wr_start),
+      .alloc_slot         (wr_slot),
+      .early_request      (early_request),
+      .host_expected_write(host_expected_write),
+      .move_taken         (move_taken),
+      .frame_start        (frame_start),
+      .start_channel      (start_channel),
+      .cfg_gap_window     (cfg_gap_window),
+      .cfg_silence_window (cfg_silence_window),
+      .gap_status         (gap_status),
+      .move_valid         (move_valid),
+      .move_channel       (move_channel),
+      .move_line          (move_line),
+      .move_slot          (move_slot),
+      .move_from          (move_from),
+      .move_to            (move_to),
+      .move_early         (move_early),
+      .silence_expired    (silence_expired)
+  );
+
+  tbt_line_arb_regs #(
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .NUM_EVT_KINDS(NUM_EVT_KINDS),
+      .PAGE_COUNT_W (PAGE_COUNT_W)
+  ) u_regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_req           (host_req),
+      .host_rsp           (host_rsp),
+      .evt                (evt),
+      .evt_valid          (evt_valid),
+      .evt_ready          (evt_ready),
+      .evt_drop           (evt_drop),
+      .cfg_verify         (cfg_verify),
+      .cfg_gap_window     (cfg_gap_window),
+      .cfg_silence_window (cfg_silence_window),
+      .host_expected_write(host_expected_write),
+      .host_expected_value(host_expected_value),
+      .host_stale_clear   (host_stale_clear),
+      .status_expected    (status_expected),
+      .status_stale       (status_stale),
+      .status_gap         (status_gap),
+      .status_busy        (status_busy),
+      .free_pages_a       (free_pages[0]),
+      .free_pages_b       (free_pages[1]),
+      .count_duplicate    (count_duplicate),
+      .count_gap          (count_gap),
+      .count_replay       (count_replay),
+      .count_bad          (count_bad),
+      .count_overflow     (count_overflow),
+      .event_valid        (event_valid),
+      .event_record       (event_record)
+  );
+
+endmodule
