@@ -34,7 +34,8 @@ read_rtl -top $top -define TBT_SYNTH_MACROS {*}$sources
 set_reset_inputs rst_n
 read_sdc $sdc
 
-synthesize
+# Speed first: area is not the limit of this block, the 2.56 ns period is
+synthesize -goal speed
 write_netlist $out_dir/$top.v
 
 report_design_area
