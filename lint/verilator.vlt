@@ -27,3 +27,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/tbt_reset_sync.sv"
 // through the round-robin grant, which no single bit closes.
 lint_off -rule UNOPTFLAT -file "*rtl/tbt_top.sv"
 lint_off -rule UNOPTFLAT -file "*rtl/tbt_risk.sv" -match "*evt_valid*"
+
+// The replay bit of a book message means nothing to a lane
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_pair_lane.sv" -match "*book_lane_msg*"
+// Risk fail reasons are reported in the risk gate's own event
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_pair_lane_fsm.sv" -match "*risk_lane_result*"

@@ -1,0 +1,100 @@
+// Port and budget checks for every tbt_pair_lane
+module tbt_pair_lane_chk
+  import tbt_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input tbt_host_req_t    host_req,
+    input tbt_host_rsp_t    host_rsp,
+    input logic             evt_valid,
+    input logic             evt_ready,
+    input tbt_event_t       evt,
+    input logic             evt_drop,
+    input logic             msg_take,
+    input tbt_lane_action_t lane_risk_action,
+    input tbt_pos_read_t    lane_risk_pos_rd,
+    input tbt_risk_result_t risk_lane_result,
+    input tbt_verdict_t     arb_all_verdict
+);
+
+  // Known control after reset
+  control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {host_rsp.ready, evt_valid, evt_drop, lane_risk_action.valid, lane_risk_pos_rd.valid}
+  ));
+
+  // Host port: one answer per request, one cycle long
+  host_answer_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |-> host_req.valid);
+
+  host_answer_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |=> !host_rsp.ready);
+
+  // Event port holds its record until taken
+  event_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt
+  ));
+
+  // Budget: an action leaves exactly LAT_LANE cycles after its message entered
+  action_on_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> $past(
+      msg_take, LAT_LANE
+  ));
+
+  // Position read in cycle 17 of a message that entered in cycle 7
+  position_read_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_risk_pos_rd.valid |-> $past(
+      msg_take, 10
+  ));
+
+  // Both legs of an action belong to one decision
+  action_leg_a_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_risk_action.valid |-> lane_risk_action.leg[0].valid
+          && (lane_risk_action.action != ACT_NONE) && !lane_risk_action.shadow);
+
+  // At most one action per pair in flight: the risk result comes two cycles later
+  one_action_per_pair_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_risk_action.valid |=> !(lane_risk_action.valid
+                                   && (lane_risk_action.pair == $past(
+      lane_risk_action.pair
+  ))));
+
+  one_action_per_pair_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_risk_action.valid |=> ##1 !(lane_risk_action.valid
+                                      && (lane_risk_action.pair == $past(
+      lane_risk_action.pair, 2
+  ))));
+
+  // A verdict and a risk result carry known fields
+  verdict_known :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_all_verdict.valid |-> !$isunknown(
+      arb_all_verdict
+  ));
+
+  risk_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_lane_result.valid |-> !$isunknown(
+      risk_lane_result
+  ));
+
+endmodule
+
+bind tbt_pair_lane tbt_pair_lane_chk u_pair_lane_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .host_req        (host_req),
+    .host_rsp        (host_rsp),
+    .evt_valid       (evt_valid),
+    .evt_ready       (evt_ready),
+    .evt             (evt),
+    .evt_drop        (evt_drop),
+    .msg_take        (msg_take),
+    .lane_risk_action(lane_risk_action),
+    .lane_risk_pos_rd(lane_risk_pos_rd),
+    .risk_lane_result(risk_lane_result),
+    .arb_all_verdict (arb_all_verdict)
+);

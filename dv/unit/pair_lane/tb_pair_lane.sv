@@ -1,0 +1,1010 @@
+// Unit test of tbt_pair_lane: exact math from generated cases, trigger state machines and pre-checks
+module tb_pair_lane;
+
+  import tbt_pkg::*;
+
+  localparam int unsigned LANE = 1;
+  localparam int unsigned NUM_ROWS = 8;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam logic [15:0] LANE_BLOCK = 16'h4000;
+  localparam logic [3:0] REG_CONTROL = 4'd13;
+  localparam logic [3:0] REG_COMMAND = 4'd14;
+  localparam logic [3:0] REG_STATUS = 4'd15;
+  localparam logic [3:0] REG_SWAP = 4'd13;
+  localparam string MATH_CASES = "dv/tests/cases/pair_lane_math.txt";
+
+  logic                                     clk;
+  logic                                     rst_n;
+  tbt_host_req_t                            host_req;
+  tbt_host_rsp_t                            host_rsp;
+  tbt_event_t                               evt;
+  logic                                     evt_valid;
+  logic                                     evt_ready;
+  logic                                     evt_drop;
+  tbt_book_lane_t                           book_lane_msg;
+  tbt_limit_upd_t                           book_lane_limit;
+  tbt_verdict_t                             arb_all_verdict;
+  tbt_chan_status_t [     NUM_CHANNELS-1:0] arb_all_chan_status;
+  tbt_risk_result_t                         risk_lane_result;
+  tbt_pos_pair_t                            risk_lane_pos;
+  tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue;
+  logic                                     ord_lane_halt_valid;
+  logic             [           PAIR_W-1:0] ord_lane_halt_pair;
+  tbt_lane_action_t                         lane_risk_action;
+  tbt_pos_read_t                            lane_risk_pos_rd;
+
+  tbt_pair_lane #(
+      .LANE    (LANE),
+      .NUM_ROWS(NUM_ROWS)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_req           (host_req),
+      .host_rsp           (host_rsp),
+      .evt                (evt),
+      .evt_valid          (evt_valid),
+      .evt_ready          (evt_ready),
+      .evt_drop           (evt_drop),
+      .book_lane_msg      (book_lane_msg),
+      .book_lane_limit    (book_lane_limit),
+      .arb_all_verdict    (arb_all_verdict),
+      .arb_all_chan_status(arb_all_chan_status),
+      .risk_lane_result   (risk_lane_result),
+      .risk_lane_pos      (risk_lane_pos),
+      .ord_all_queue      (ord_all_queue),
+      .ord_lane_halt_valid(ord_lane_halt_valid),
+      .ord_lane_halt_pair (ord_lane_halt_pair),
+      .lane_risk_action   (lane_risk_action),
+      .lane_risk_pos_rd   (lane_risk_pos_rd)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.28ns clk = !clk;
+  end
+
+  // Everything the testbench drives or samples changes on the falling edge
+  int unsigned tick;
+  int          errors;
+  string       test_name;
+
+  // Counted on the rising edge, so that every falling-edge process sees the same value
+  initial tick = 0;
+
+  always @(posedge clk) tick <= tick + 1;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(negedge clk);
+    $fatal(1, "watchdog: test hung after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("mismatch at cycle %0d: %s", tick, what);
+  endfunction
+
+  // Host port
+  task automatic host_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                             output logic [31:0] rdata, output logic error);
+    host_req.valid = 1'b1;
+    host_req.write = write;
+    host_req.addr  = addr;
+    host_req.wdata = wdata;
+    do @(negedge clk); while (!host_rsp.ready);
+    rdata = host_rsp.rdata;
+    error = host_rsp.error;
+    @(posedge clk);
+    host_req <= '0;
+    @(negedge clk);
+  endtask
+
+  task automatic host_write(input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        error;
+    host_access(1'b1, addr, wdata, rdata, error);
+    if (error) fail($sformatf("host write to %h answered with an error", addr));
+  endtask
+
+  task automatic host_read(input logic [15:0] addr, output logic [31:0] rdata);
+    logic error;
+    host_access(1'b0, addr, '0, rdata, error);
+    if (error) fail($sformatf("host read of %h answered with an error", addr));
+  endtask
+
+  function automatic logic [15:0] pair_reg(input int row, input logic [3:0] index);
+    return 16'((row * NUM_LANES + LANE) * 64) + 16'({index, 2'b00});
+  endfunction
+
+  typedef struct {
+    logic [31:0] beta;
+    logic [47:0] mu;
+    logic [31:0] recip;
+    logic [23:0] entry;
+    logic [23:0] exit_level;
+    logic [23:0] hysteresis;
+    logic [31:0] qty_a;
+    logic [31:0] qty_b;
+    logic [15:0] aggression;
+    logic [31:0] cooldown;
+    logic [31:0] timeout;
+    logic [1:0]  mode;
+    logic [1:0]  select_a;
+    logic [1:0]  select_b;
+  } params_t;
+
+  // Stage a bank, commit it to the row's inactive bank and request the swap
+  task automatic load_params(input int row, input params_t p);
+    host_write(LANE_BLOCK + 16'h00, p.beta);
+    host_write(LANE_BLOCK + 16'h04, p.mu[31:0]);
+    host_write(LANE_BLOCK + 16'h08, 32'(p.mu[47:32]));
+    host_write(LANE_BLOCK + 16'h0C, p.recip);
+    host_write(LANE_BLOCK + 16'h10, 32'(p.entry));
+    host_write(LANE_BLOCK + 16'h14, 32'(p.exit_level));
+    host_write(LANE_BLOCK + 16'h18, 32'(p.hysteresis));
+    host_write(LANE_BLOCK + 16'h1C, p.qty_a);
+    host_write(LANE_BLOCK + 16'h20, p.qty_b);
+    host_write(LANE_BLOCK + 16'h24, 32'(p.aggression));
+    host_write(LANE_BLOCK + 16'h28, p.cooldown);
+    host_write(LANE_BLOCK + 16'h2C, p.timeout);
+    host_write(LANE_BLOCK + 16'h30, {22'd0, p.select_b, 2'd0, p.select_a, 2'd0, p.mode});
+    host_write(pair_reg(row, REG_CONTROL), 32'h3);
+  endtask
+
+  task automatic swap_banks();
+    host_write(LANE_BLOCK + {10'd0, REG_SWAP, 2'b00}, 32'h1);
+  endtask
+
+  task automatic command(input int row, input tbt_host_cmd_e cmd, input tbt_pair_state_e state);
+    host_write(pair_reg(row, REG_COMMAND), {25'd0, state, 1'b0, cmd});
+  endtask
+
+  task automatic read_status(input int row, output logic [31:0] status);
+    host_read(pair_reg(row, REG_STATUS), status);
+  endtask
+
+  task automatic expect_state(input int row, input tbt_pair_state_e state, input string where);
+    logic [31:0] status;
+    read_status(row, status);
+    if (status[2:0] != state) begin
+      fail($sformatf("%s: pair row %0d state %0d, expected %0d", where, row, status[2:0], state));
+    end
+  endtask
+
+  // Messages
+  task automatic send(input int row, input tbt_leg_e leg, input logic [31:0] bid,
+                      input logic [31:0] ask, input logic [EPOCH_W-1:0] epoch, input logic inhibit);
+    book_lane_msg                     = '0;
+    book_lane_msg.valid               = 1'b1;
+    book_lane_msg.epoch               = epoch;
+    book_lane_msg.instrument          = INST_W'(row * 2 + int'(leg));
+    book_lane_msg.session             = SESSION_W'(leg);
+    book_lane_msg.slot.valid          = 1'b1;
+    book_lane_msg.slot.row            = ROW_W'(row);
+    book_lane_msg.slot.leg            = leg;
+    book_lane_msg.inhibit             = inhibit;
+    book_lane_msg.top.bid_price       = bid;
+    book_lane_msg.top.ask_price       = ask;
+    book_lane_msg.committed.bid_price = bid;
+    book_lane_msg.committed.ask_price = ask;
+    @(negedge clk);
+    book_lane_msg = '0;
+  endtask
+
+  task automatic verdict(input logic [EPOCH_W-1:0] epoch, input logic good);
+    arb_all_verdict = '{valid: 1'b1, good: good, epoch: epoch};
+    @(negedge clk);
+    arb_all_verdict = '0;
+  endtask
+
+  task automatic set_limits(input int row, input tbt_leg_e leg, input tbt_limits_t limits);
+    book_lane_limit = '{valid: 1'b1, row: ROW_W'(row), leg: leg, limits: limits};
+    @(negedge clk);
+    book_lane_limit = '0;
+  endtask
+
+  // Risk gate stand-in: every action gets its result two cycles later
+  logic                         risk_fail_next;
+  logic                         random_risk;
+  tbt_lane_action_t             action_log     [$];
+  int unsigned                  action_tick    [$];
+  logic             [ROW_W-1:0] result_row     [2];
+  logic             [      1:0] result_due;
+  logic                         result_pass    [2];
+
+  always @(negedge clk) begin
+    risk_lane_result = '0;
+    if (result_due[1]) begin
+      risk_lane_result = '{valid: 1'b1, row: result_row[1], pass: result_pass[1], reason: '0};
+    end
+    result_due[1]  = result_due[0];
+    result_row[1]  = result_row[0];
+    result_pass[1] = result_pass[0];
+    result_due[0]  = 1'b0;
+    if (rst_n && lane_risk_action.valid) begin
+      action_log.push_back(lane_risk_action);
+      action_tick.push_back(tick);
+      result_due[0]  = 1'b1;
+      result_row[0]  = ROW_W'(lane_risk_action.pair >> LANE_W);
+      result_pass[0] = !risk_fail_next && !(random_risk && ($urandom_range(0, 3) == 0));
+      risk_fail_next = 1'b0;
+    end
+  end
+
+  // Position mirror stand-in
+  tbt_pos_pair_t position_table[NUM_ROWS];
+  tbt_pos_read_t position_read;
+
+  always @(negedge clk) begin
+    risk_lane_pos = position_read.valid ? position_table[3'(position_read.row)] : '0;
+    position_read = rst_n ? lane_risk_pos_rd : '0;
+  end
+
+  // Events
+  tbt_event_t event_log     [$];
+  logic       drops_allowed;
+
+  always @(negedge clk) begin
+    if (rst_n && evt_valid && evt_ready) event_log.push_back(evt);
+    if (rst_n && evt_drop && !drops_allowed) fail("event dropped");
+  end
+
+  // Math cases
+  typedef struct {
+    int unsigned    due;
+    logic [R_W-1:0] residual;
+    logic [97:0]    z_exact;
+    logic [4:0]     flags;
+    logic [23:0]    report;
+    logic           saturated;
+  } expect_t;
+
+  expect_t math_expect  [$];
+  int      math_checked;
+
+  always @(negedge clk) begin
+    if (math_expect.size() != 0) begin
+      expect_t head;
+      head = math_expect[0];
+      if (tick == head.due + 7) begin
+        if (dut.u_math.math_residual_s7 !== head.residual) begin
+          fail($sformatf("r %h, expected %h", dut.u_math.math_residual_s7, head.residual));
+        end
+      end
+      if (tick == head.due + 11) begin
+        if (dut.u_math.math_z_exact_s11 !== head.z_exact) begin
+          fail($sformatf("z %h, expected %h", dut.u_math.math_z_exact_s11, head.z_exact));
+        end
+      end
+      if (tick == head.due + 12) begin
+        if (dut.u_math.math_fsm_compare_s12 !== head.flags) begin
+          fail($sformatf("compares %b, expected %b", dut.u_math.math_fsm_compare_s12, head.flags));
+        end
+        if (dut.u_math.math_fsm_z_report_s12 !== head.report
+            || dut.u_math.math_fsm_z_saturated_s12 !== head.saturated) begin
+          fail($sformatf(
+               "report %h/%b, expected %h/%b",
+               dut.u_math.math_fsm_z_report_s12,
+               dut.u_math.math_fsm_z_saturated_s12,
+               head.report,
+               head.saturated
+               ));
+        end
+        math_checked++;
+        void'(math_expect.pop_front());
+      end
+    end
+  end
+
+  task automatic run_math();
+    int             file;
+    int             count;
+    string          kind;
+    string          line;
+    int             row;
+    int             leg;
+    int             delay;
+    int             check;
+    params_t        p;
+    logic    [31:0] bid;
+    logic    [31:0] ask;
+    expect_t        entry;
+    int             lines;
+
+    file = $fopen(MATH_CASES, "r");
+    if (file == 0) $fatal(1, "cannot open %s", MATH_CASES);
+    p = '{default: '0};
+    p.qty_a = 1;
+    p.qty_b = 1;
+    while (!$feof(
+        file
+    )) begin
+      count = $fgets(line, file);
+      if (count <= 1 || line.substr(0, 0) == "#") continue;
+      lines++;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "P") begin
+        count = $sscanf(
+            line,
+            "P %h %h %h %h %h %h %h %h %h",
+            row,
+            p.beta,
+            p.mu,
+            p.recip,
+            p.entry,
+            p.exit_level,
+            p.hysteresis,
+            p.select_a,
+            p.select_b
+        );
+        if (count != 9) $fatal(1, "bad case line: %s", line);
+        p.mode = MODE_OFF;
+        load_params(row, p);
+      end else if (kind == "S") begin
+        swap_banks();
+      end else if (kind == "M") begin
+        count = $sscanf(line, "M %h %h %h %h %h %h", row, leg, bid, ask, delay, check);
+        if (count != 6) $fatal(1, "bad case line: %s", line);
+        if (check != 0) begin
+          count = $sscanf(
+              line,
+              "M %h %h %h %h %h %h %h %h %h %h %h",
+              row,
+              leg,
+              bid,
+              ask,
+              delay,
+              check,
+              entry.residual,
+              entry.z_exact,
+              entry.flags,
+              entry.report,
+              entry.saturated
+          );
+          if (count != 11) $fatal(1, "bad case line: %s", line);
+        end
+        repeat (delay) @(negedge clk);
+        if (check != 0) begin
+          entry.due = tick;
+          math_expect.push_back(entry);
+        end
+        send(row, tbt_leg_e'(leg), bid, ask, '0, 1'b0);
+      end else begin
+        $fatal(1, "bad case line: %s", line);
+      end
+    end
+    $fclose(file);
+    repeat (20) @(negedge clk);
+    if (math_expect.size() != 0) fail("math cases left unchecked");
+    if (math_checked < 100) fail($sformatf("only %0d math cases checked", math_checked));
+    $display("PASS math: %0d lines, %0d results equal to the exact model", lines, math_checked);
+  endtask
+
+  // Trigger state machine scenarios
+  localparam int ROW = 2;
+  localparam logic [PAIR_W-1:0] PAIR = PAIR_W'(ROW * NUM_LANES + LANE);
+  localparam logic [31:0] BASE = 32'd1000;
+
+  function automatic params_t fsm_params(input logic [1:0] mode);
+    params_t p;
+    p.beta       = 32'h0100_0000;
+    p.mu         = '0;
+    p.recip      = 32'h0001_0000;
+    p.entry      = 24'h02_0000;
+    p.exit_level = 24'h00_8000;
+    p.hysteresis = 24'h01_0000;
+    p.qty_a      = 32'd10;
+    p.qty_b      = 32'd20;
+    p.aggression = 16'd1;
+    p.cooldown   = 32'd40;
+    p.timeout    = 32'd200;
+    p.mode       = mode;
+    p.select_a   = PRICE_SEL_MID;
+    p.select_b   = PRICE_SEL_MID;
+    return p;
+  endfunction
+
+  // Epoch whose verdict was the last one, good, so its messages find it closed
+  logic [EPOCH_W-1:0] base_epoch;
+
+  // Leg A at BASE+step gives z = 2*step with leg B at BASE..BASE+2
+  task automatic send_z(input int step, input logic [EPOCH_W-1:0] epoch);
+    send(ROW, LEG_A, BASE + 32'(step), BASE + 32'(step) + 2, epoch, 1'b0);
+  endtask
+
+  task automatic expect_action(input int unsigned sent, input tbt_action_e action,
+                               input logic both_legs, input string where);
+    int unsigned due;
+    due = sent + LAT_LANE;
+    while (tick <= due) @(negedge clk);
+    if (action_tick.size() == 0 || action_tick[action_tick.size()-1] != due) begin
+      fail($sformatf("%s: no action in cycle %0d", where, due));
+    end else begin
+      tbt_lane_action_t seen;
+      seen = action_log[action_log.size()-1];
+      if (seen.action != action || seen.pair != PAIR || seen.leg[1].valid != both_legs) begin
+        fail($sformatf(
+             "%s: action %0d pair %0d legs %b",
+             where,
+             seen.action,
+             seen.pair,
+             {
+               seen.leg[1].valid, seen.leg[0].valid
+             }
+             ));
+      end
+    end
+  endtask
+
+  task automatic expect_quiet(input int unsigned from, input string where);
+    while (tick < from + LAT_LANE + 3) @(negedge clk);
+    for (int k = 0; k < action_tick.size(); k++) begin
+      if (action_tick[k] >= from + LAT_LANE)
+        fail($sformatf("%s: unexpected action in cycle %0d", where, action_tick[k]));
+    end
+  endtask
+
+  task automatic arm_and_enter(input int step, input tbt_action_e action, input logic both_legs,
+                               input string where);
+    int unsigned sent;
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(step, base_epoch);
+    expect_action(sent, action, both_legs, where);
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic check_leg(input tbt_leg_order_t leg, input tbt_order_side_e side,
+                           input logic [31:0] price, input logic [31:0] qty,
+                           input logic [POS_W:0] headroom, input tbt_risk_reason_t reason,
+                           input string where);
+    if (leg.side != side || leg.price != price || leg.qty != qty || leg.headroom != headroom
+        || leg.precheck_fail != reason) begin
+      fail($sformatf(
+           "%s: side %0d price %0d qty %0d headroom %0d reasons %b",
+           where,
+           leg.side,
+           leg.price,
+           leg.qty,
+           $signed(
+               leg.headroom[POS_W:0]
+           ),
+           leg.precheck_fail
+           ));
+    end
+  endtask
+
+  task automatic run_fsm();
+    tbt_limits_t             limits;
+    logic             [31:0] status;
+    int unsigned             sent;
+    int unsigned             first;
+    tbt_lane_action_t        seen;
+    int                      events_before;
+    tbt_risk_reason_t        none;
+
+    none = '0;
+    limits = '{
+        max_qty: 32'd1000,
+        max_position: 32'd1000,
+        max_notional: 64'd1_000_000_000,
+        collar: 33'd100
+    };
+    set_limits(ROW, LEG_A, limits);
+    set_limits(ROW, LEG_B, limits);
+    load_params(ROW, fsm_params(MODE_BOTH_LEGS));
+    swap_banks();
+
+    // Messages of epoch 0 find their epoch closed good
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+
+    // Starts disarmed: no entry until |z| drops inside the rearm window
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_quiet(sent, "disarmed entry");
+    expect_state(ROW, PAIR_FLAT, "disarmed");
+
+    // Entry short, fill, exit, fill
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "enter short");
+    seen = action_log[action_log.size()-1];
+    check_leg(seen.leg[0], ORDER_SELL, BASE, 32'd10, 33'd1000, none, "short leg A");
+    check_leg(seen.leg[1], ORDER_BUY, BASE + 3, 32'd20, 33'd1000, none, "short leg B");
+    if (seen.z_report != 24'h02_0000 || seen.z_saturated) fail("reported z of the entry");
+    expect_state(ROW, PAIR_ENTRY_PENDING, "after short entry");
+    read_status(ROW, status);
+    if (status[5]) fail("action still in flight after its risk pass");
+    command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+    expect_state(ROW, PAIR_SHORT, "short filled");
+
+    sent = tick;
+    send_z(0, base_epoch);
+    expect_action(sent, ACT_EXIT, 1'b1, "exit short");
+    seen = action_log[action_log.size()-1];
+    check_leg(seen.leg[0], ORDER_BUY, BASE + 3, 32'd10, 33'd1000, none, "exit leg A");
+    check_leg(seen.leg[1], ORDER_SELL, BASE - 1, 32'd20, 33'd1000, none, "exit leg B");
+    repeat (3) @(negedge clk);
+    expect_state(ROW, PAIR_EXIT_PENDING, "after exit");
+    command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+    expect_state(ROW, PAIR_FLAT, "exit filled");
+
+    // Cooldown holds a new entry back
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(-1, base_epoch);
+    expect_quiet(sent, "cooldown");
+    repeat (45) @(negedge clk);
+    sent = tick;
+    send_z(-1, base_epoch);
+    expect_action(sent, ACT_ENTER_LONG, 1'b1, "enter long after cooldown");
+    seen = action_log[action_log.size()-1];
+    check_leg(seen.leg[0], ORDER_BUY, BASE + 2, 32'd10, 33'd1000, none, "long leg A");
+    check_leg(seen.leg[1], ORDER_SELL, BASE - 1, 32'd20, 33'd1000, none, "long leg B");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    expect_state(ROW, PAIR_FLAT, "entry rejected");
+
+    // Risk failure returns to FLAT disarmed
+    risk_fail_next = 1'b1;
+    arm_and_enter(-1, ACT_ENTER_LONG, 1'b1, "entry that fails risk");
+    expect_state(ROW, PAIR_FLAT, "risk failed");
+    sent = tick;
+    send_z(-1, base_epoch);
+    expect_quiet(sent, "disarmed after risk failure");
+
+    // Pending timeout halts the pair and raises an event
+    events_before = event_log.size();
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry left pending");
+    repeat (220) @(negedge clk);
+    expect_state(ROW, PAIR_HALTED, "timed out");
+    if (event_log.size() != events_before + 1 || event_log[events_before].code != EVT_PENDING_TIMEOUT
+        || event_log[events_before].id != 16'(PAIR)) begin
+      fail("pending timeout event");
+    end
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_quiet(sent, "halted");
+    command(ROW, HCMD_CLEAR_HALT, PAIR_FLAT);
+    expect_state(ROW, PAIR_FLAT, "halt cleared");
+
+    // Forced states
+    command(ROW, HCMD_FORCE_STATE, PAIR_LONG);
+    expect_state(ROW, PAIR_LONG, "forced long");
+    sent = tick;
+    send_z(0, base_epoch);
+    expect_action(sent, ACT_EXIT, 1'b1, "exit from forced long");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_FORCE_STATE, PAIR_HALTED);
+    expect_state(ROW, PAIR_HALTED, "forced halt");
+    command(ROW, HCMD_CLEAR_HALT, PAIR_FLAT);
+    expect_state(ROW, PAIR_FLAT, "forced halt cleared");
+
+    // Halt from the order builder
+    ord_lane_halt_valid = 1'b1;
+    ord_lane_halt_pair  = PAIR;
+    @(negedge clk);
+    ord_lane_halt_valid = 1'b0;
+    expect_state(ROW, PAIR_HALTED, "order halt");
+    command(ROW, HCMD_CLEAR_HALT, PAIR_FLAT);
+
+    // Inhibits: the instrument, then a stale channel
+    send_z(0, base_epoch);
+    sent = tick;
+    send(ROW, LEG_A, BASE + 1, BASE + 3, base_epoch, 1'b1);
+    expect_quiet(sent, "inhibited instrument");
+    send_z(0, base_epoch);
+    arb_all_chan_status[0].stale = 1'b1;
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_quiet(sent, "stale channel");
+    arb_all_chan_status[0].stale = 1'b0;
+    expect_state(ROW, PAIR_FLAT, "after inhibits");
+
+    // Lead leg only
+    load_params(ROW, fsm_params(MODE_LEAD_LEG));
+    swap_banks();
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b0, "lead leg entry");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // Shadow moves the state as if filled and sends nothing
+    load_params(ROW, fsm_params(MODE_SHADOW));
+    swap_banks();
+    events_before = event_log.size();
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_quiet(sent, "shadow entry");
+    expect_state(ROW, PAIR_SHORT, "shadow entry");
+    sent = tick;
+    send_z(0, base_epoch);
+    expect_quiet(sent, "shadow exit");
+    expect_state(ROW, PAIR_FLAT, "shadow exit");
+    if (event_log.size() != events_before + 2 || event_log[events_before].code != EVT_SHADOW
+        || event_log[events_before].data0[23:0] != 24'h02_0000) begin
+      fail("shadow events");
+    end
+
+    // Off never acts
+    load_params(ROW, fsm_params(MODE_OFF));
+    swap_banks();
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_quiet(sent, "mode off");
+    expect_state(ROW, PAIR_FLAT, "mode off");
+
+    // Risk fails the pair while later messages on it are in flight
+    load_params(ROW, fsm_params(MODE_BOTH_LEGS));
+    swap_banks();
+    repeat (45) @(negedge clk);
+    send_z(0, base_epoch);
+    risk_fail_next = 1'b1;
+    first = tick;
+    for (int k = 0; k < 5; k++) send_z(1, base_epoch);
+    expect_action(first, ACT_ENTER_SHORT, 1'b1, "first of a burst");
+    expect_quiet(first + 1, "burst behind a failing action");
+    expect_state(ROW, PAIR_FLAT, "burst after risk failure");
+    read_status(ROW, status);
+    if (status[5] || status[4]) fail("in flight or armed after the failed burst");
+
+    // Confirm fill in an open epoch, then a good and a bad verdict
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry before open epoch");
+    send_z(0, 8'd1);
+    repeat (15) @(negedge clk);
+    read_status(ROW, status);
+    if (!status[12]) fail("open-epoch message left no speculative flag");
+    command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+    expect_state(ROW, PAIR_SHORT, "confirm in open epoch");
+    verdict(8'd1, 1'b1);
+    base_epoch = 8'd1;
+    expect_state(ROW, PAIR_SHORT, "confirm then good verdict");
+    command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry before bad epoch");
+    send_z(0, 8'd2);
+    repeat (15) @(negedge clk);
+    command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+    verdict(8'd2, 1'b0);
+    expect_state(ROW, PAIR_SHORT, "confirm then bad verdict");
+    read_status(ROW, status);
+    if (status[12]) fail("speculative flag left after the bad verdict");
+
+    // A bad verdict squashes an action of its epoch before the decision
+    command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+    verdict(8'd3, 1'b1);
+    base_epoch = 8'd3;
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(1, 8'd4);
+    repeat (4) @(negedge clk);
+    verdict(8'd4, 1'b0);
+    expect_quiet(sent, "squashed entry");
+    expect_state(ROW, PAIR_FLAT, "squashed entry");
+    $display("PASS fsm: %0d actions, %0d events", action_log.size(), event_log.size());
+  endtask
+
+  // Pre-checks against small limits and a position
+  task automatic run_precheck();
+    tbt_limits_t      limits;
+    tbt_lane_action_t seen;
+    tbt_risk_reason_t expect_a;
+    tbt_risk_reason_t expect_b;
+
+    limits = '{max_qty: 32'd5, max_position: 32'd400, max_notional: 64'd19_000, collar: 33'd3};
+    set_limits(ROW, LEG_A, limits);
+    limits = '{
+        max_qty: 32'd100,
+        max_position: 32'd30,
+        max_notional: 64'd1_000_000,
+        collar: 33'd100
+    };
+    set_limits(ROW, LEG_B, limits);
+    load_params(ROW, fsm_params(MODE_BOTH_LEGS));
+    swap_banks();
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+    position_table[ROW] = '{leg_a: 32'sd300, leg_b: -32'sd5};
+    ord_all_queue[3] = '{valid: 1'b1, instrument: INST_W'(ROW * 2), qty: 32'sd50, default: '0};
+    ord_all_queue[7] = '{
+        valid: 1'b1,
+        instrument: INST_W'(ROW * 2 + 1),
+        qty: 32'sd20,
+        default: '0
+    };
+    ord_all_queue[9] = '{valid: 1'b0, instrument: INST_W'(ROW * 2), qty: 32'sd1000, default: '0};
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry against small limits");
+    seen = action_log[action_log.size()-1];
+
+    // Leg A sells 10 at 1000: qty over 5, notional 10000 fine, collar |2000-2004| over 3
+    expect_a = '0;
+    expect_a.qty = 1'b1;
+    expect_a.collar = 1'b1;
+    check_leg(seen.leg[0], ORDER_SELL, BASE, 32'd10, 33'd750, expect_a, "precheck leg A");
+
+    // Leg B buys 20 at 1003: notional fine, position 30 - (-5 + 20) = 15 under 20
+    expect_b = '0;
+    expect_b.position = 1'b1;
+    check_leg(seen.leg[1], ORDER_BUY, BASE + 3, 32'd20, 33'd15, expect_b, "precheck leg B");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    ord_all_queue = '0;
+    $display("PASS precheck");
+  endtask
+
+  // Random traffic: messages, verdicts, risk results, host commands, halts and event backpressure.
+  // Each action must come from the message 13 cycles earlier, carry its epoch and stamp, and
+  // never from a message whose epoch was already bad at its decision.
+  typedef struct {
+    logic             valid;
+    logic [ROW_W-1:0] row;
+    logic [7:0]       epoch;
+    logic [15:0]      stamp;
+  } sent_t;
+
+  sent_t       sent_by_tick   [int unsigned];
+  int unsigned bad_since      [logic          [7:0]];
+  int          random_actions;
+  logic        random_done;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      sent_t sent;
+      sent.valid = book_lane_msg.valid && book_lane_msg.slot.valid;
+      sent.row   = book_lane_msg.slot.row;
+      sent.epoch = book_lane_msg.epoch;
+      sent.stamp = book_lane_msg.stamp;
+      if (sent.valid) sent_by_tick[tick] = sent;
+      if (arb_all_verdict.valid && !arb_all_verdict.good) bad_since[arb_all_verdict.epoch] = tick;
+      if (lane_risk_action.valid && sent_by_tick.exists(tick - LAT_LANE)) begin
+        sent = sent_by_tick[tick-LAT_LANE];
+        random_actions++;
+        if (lane_risk_action.pair != {sent.row, LANE_W'(LANE)} || lane_risk_action.epoch != sent.epoch
+            || lane_risk_action.stamp != sent.stamp) begin
+          fail($sformatf(
+               "action for pair %0d does not match the message 13 cycles before",
+               lane_risk_action.pair
+               ));
+        end
+        if (bad_since.exists(
+                sent.epoch
+            ) && bad_since[sent.epoch] >= tick - LAT_LANE && bad_since[sent.epoch] < tick) begin
+          fail($sformatf("action of epoch %0d after its bad verdict", sent.epoch));
+        end
+      end else if (lane_risk_action.valid && !random_done && test_name == "random") begin
+        fail("action without a message 13 cycles before");
+      end
+    end
+  end
+
+  task automatic run_random();
+    tbt_limits_t       limits;
+    params_t           p;
+    logic        [7:0] epoch;
+    int unsigned       frame_end;
+
+    drops_allowed = 1'b1;
+    random_risk = 1'b1;
+    limits = '{
+        max_qty: 32'd1000,
+        max_position: 32'd1000,
+        max_notional: 64'd1_000_000_000,
+        collar: 33'd100
+    };
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      set_limits(r, LEG_A, limits);
+      set_limits(r, LEG_B, limits);
+      p = fsm_params(($urandom_range(0, 3) == 0) ? 2'($urandom_range(0, 3)) : MODE_BOTH_LEGS);
+      p.cooldown = 32'($urandom_range(0, 60));
+      p.timeout = 32'($urandom_range(100, 400));
+      load_params(r, p);
+    end
+    swap_banks();
+    epoch = 8'd0;
+    verdict(epoch, 1'b1);
+    fork
+      begin
+        for (int frame = 0; frame < 150; frame++) begin
+          epoch++;
+          frame_end = tick + $urandom_range(4, 40);
+          while (tick < frame_end) begin
+            evt_ready = $urandom_range(0, 3) != 0;
+            if ($urandom_range(0, 2) != 0) begin
+              int row;
+              row                          = $urandom_range(0, NUM_ROWS - 1);
+              book_lane_msg                = '0;
+              book_lane_msg.valid          = 1'b1;
+              book_lane_msg.epoch          = epoch;
+              book_lane_msg.stamp          = 16'(tick);
+              book_lane_msg.size_only      = $urandom_range(0, 15) == 0;
+              book_lane_msg.slot.valid     = $urandom_range(0, 15) != 0;
+              book_lane_msg.slot.row       = ROW_W'(row);
+              book_lane_msg.slot.leg       = tbt_leg_e'($urandom_range(0, 1));
+              book_lane_msg.instrument     = INST_W'(row * 2 + int'(book_lane_msg.slot.leg));
+              book_lane_msg.inhibit        = $urandom_range(0, 31) == 0;
+              book_lane_msg.top.bid_price  = BASE + 32'($urandom_range(0, 6)) - 3;
+              book_lane_msg.top.ask_price  = book_lane_msg.top.bid_price + 2;
+              book_lane_msg.committed      = book_lane_msg.top;
+              arb_all_chan_status[0].stale = $urandom_range(0, 63) == 0;
+              ord_lane_halt_valid          = $urandom_range(0, 200) == 0;
+              ord_lane_halt_pair           = PAIR_W'($urandom_range(0, NUM_ROWS * 4 - 1));
+            end else begin
+              book_lane_msg       = '0;
+              ord_lane_halt_valid = 1'b0;
+            end
+            @(negedge clk);
+          end
+          book_lane_msg       = '0;
+          ord_lane_halt_valid = 1'b0;
+          repeat ($urandom_range(1, 3)) @(negedge clk);
+          verdict(epoch, $urandom_range(0, 9) != 0);
+        end
+        random_done = 1'b1;
+      end
+      begin
+        while (!random_done) begin
+          int          row;
+          logic [31:0] status;
+          row = $urandom_range(0, NUM_ROWS - 1);
+          case ($urandom_range(
+              0, 5
+          ))
+            0: command(row, HCMD_CONFIRM_FILL, PAIR_FLAT);
+            1: command(row, HCMD_REJECT, PAIR_FLAT);
+            2: command(row, HCMD_CLEAR_HALT, PAIR_FLAT);
+            3: command(row, HCMD_FORCE_STATE, tbt_pair_state_e'($urandom_range(0, 5)));
+            default: read_status(row, status);
+          endcase
+          repeat ($urandom_range(0, 30)) @(negedge clk);
+        end
+      end
+    join
+    evt_ready = 1'b1;
+    arb_all_chan_status = '0;
+    repeat (30) @(negedge clk);
+    if (random_actions < 20) fail($sformatf("only %0d actions in the random run", random_actions));
+    drops_allowed = 1'b0;
+    random_risk   = 1'b0;
+    $display("PASS random: %0d actions, %0d events", random_actions, event_log.size());
+  endtask
+
+  // Host window: read-back, errors and parity injected into the RAM models
+  task automatic host_expect_error(input bit write, input logic [15:0] addr, input string where);
+    logic [31:0] rdata;
+    logic        error;
+    host_access(write, addr, 32'h1234_5678, rdata, error);
+    if (!error) fail($sformatf("%s: access to %h answered without an error", where, addr));
+  endtask
+
+  task automatic run_host();
+    params_t            p;
+    logic        [31:0] value;
+    int                 events_before;
+    int                 actions_before;
+    int                 bank;
+    int unsigned        sent;
+
+    p = fsm_params(MODE_BOTH_LEGS);
+    p.mu = 48'h8123_4567_89AB;
+    load_params(ROW, p);
+    host_read(LANE_BLOCK + 16'h08, value);
+    if (value != 32'h0000_8123) fail("staging read-back");
+    host_read(pair_reg(ROW, REG_STATUS), value);
+    if (value[8] != 1'b0 || value[10:9] != 2'b10 || !value[11]) fail("bank status before swap");
+    swap_banks();
+    host_read(pair_reg(ROW, 4'd2), value);
+    if (value != 32'h0000_8123) fail("PAIR_MU_HIGH after swap");
+    host_read(pair_reg(ROW, 4'd12), value);
+    if (value != 32'h0000_0223) fail("PAIR_CONFIG after swap");
+    host_read(pair_reg(ROW, REG_STATUS), value);
+    if (value[8] != 1'b1 || value[11]) fail("bank status after swap");
+
+    host_expect_error(1'b0, 16'h4040, "past the common block");
+    host_expect_error(1'b0, 16'h4038, "unlisted common register");
+    host_expect_error(1'b1, pair_reg(ROW, REG_STATUS), "write to PAIR_STATUS");
+    host_expect_error(1'b1, pair_reg(ROW, 4'd0), "write to PAIR_BETA");
+    host_expect_error(1'b0, pair_reg(NUM_ROWS, REG_STATUS), "row past NUM_ROWS");
+    host_expect_error(1'b0, 16'((ROW * NUM_LANES) * 64 + 60), "pair of another lane");
+
+    // Parameter parity: the read and a command answer with an error, a message does not act
+    bank = 2 * ROW + 1;
+    dut.u_param_ram.g_flops.mem[bank][7] = !dut.u_param_ram.g_flops.mem[bank][7];
+    host_expect_error(1'b0, pair_reg(ROW, 4'd0), "read of a bad bank");
+    host_expect_error(1'b1, pair_reg(ROW, REG_COMMAND), "command on a bad bank");
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    set_limits(ROW, LEG_A, '{default: '1});
+    set_limits(ROW, LEG_B, '{default: '1});
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+    events_before  = event_log.size();
+    actions_before = action_log.size();
+    send_z(0, base_epoch);
+    send_z(1, base_epoch);
+    repeat (LAT_LANE + 3) @(negedge clk);
+    if (action_log.size() != actions_before) fail("action with a bad parameter bank");
+    if (event_log.size() < events_before + 2 || event_log[events_before].code != EVT_PARITY
+        || event_log[events_before].aux[2:0] != 3'b010) begin
+      fail("parameter parity event");
+    end
+    host_read(pair_reg(ROW, REG_STATUS), value);
+    if (value[23:16] == 8'd0) fail("parity count");
+
+    // A commit repairs the bank, and a corrupt mirror leg drops out until its next message
+    p.mu = '0;
+    load_params(ROW, p);
+    swap_banks();
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+    send_z(0, base_epoch);
+    repeat (3) @(negedge clk);
+    dut.u_mirror_ram.g_flops.mem[ROW][3] = !dut.u_mirror_ram.g_flops.mem[ROW][3];
+    dut.u_mirror_ram.g_flops.mem[ROW][300] = !dut.u_mirror_ram.g_flops.mem[ROW][300];
+    events_before = event_log.size();
+    actions_before = action_log.size();
+    send_z(1, base_epoch);
+    repeat (LAT_LANE + 3) @(negedge clk);
+    if (action_log.size() != actions_before) fail("action with a bad mirror leg");
+    if (event_log.size() != events_before + 1 || event_log[events_before].aux[2:0] != 3'b001) begin
+      fail("mirror parity event");
+    end
+
+    // Still armed, so the next message on leg B enters on the repaired leg A price
+    sent = tick;
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+    expect_action(sent, ACT_ENTER_SHORT, 1'b1, "entry after the mirror repair");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    $display("PASS host");
+  endtask
+
+  // Reset between tests, with a host access right behind it
+  task automatic reset_lane();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    expect_state(ROW, PAIR_FLAT, "first access after reset");
+  endtask
+
+  // Reset, then the test named by +test=
+  initial begin
+    errors              = 0;
+    math_checked        = 0;
+    rst_n               = 1'b0;
+    host_req            = '0;
+    evt_ready           = 1'b1;
+    book_lane_msg       = '0;
+    book_lane_limit     = '0;
+    arb_all_verdict     = '0;
+    arb_all_chan_status = '0;
+    risk_lane_result    = '0;
+    risk_lane_pos       = '0;
+    ord_all_queue       = '0;
+    ord_lane_halt_valid = 1'b0;
+    ord_lane_halt_pair  = '0;
+    risk_fail_next      = 1'b0;
+    random_risk         = 1'b0;
+    drops_allowed       = 1'b0;
+    base_epoch          = '0;
+    result_due          = '0;
+    for (int r = 0; r < NUM_ROWS; r++) position_table[r] = '0;
+    random_actions = 0;
+    random_done    = 1'b0;
+    position_read  = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    if (test_name == "math" || test_name == "all") run_math();
+    if (test_name == "all") reset_lane();
+    if (test_name == "fsm" || test_name == "all") run_fsm();
+    if (test_name == "all") reset_lane();
+    if (test_name == "precheck" || test_name == "all") run_precheck();
+    if (test_name == "random") run_random();
+    if (test_name == "host") run_host();
+
+    repeat (10) @(negedge clk);
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

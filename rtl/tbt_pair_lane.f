@@ -1,0 +1,10 @@
+// top: tbt_pair_lane
+// top: tbt_pair_lane -GNUM_ROWS=1 -GLANE=3
+-f rtl/tbt_common.f
+rtl/tbt_pair_lane_pkg.sv
+rtl/tbt_pair_lane_mult.sv
+rtl/tbt_pair_lane_math.sv
+rtl/tbt_pair_lane_check.sv
+rtl/tbt_pair_lane_fsm.sv
+rtl/tbt_pair_lane_host.sv
+rtl/tbt_pair_lane.sv

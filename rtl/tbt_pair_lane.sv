@@ -1,0 +1,706 @@
+// One pair lane: the leg mirrors, the double-buffered parameters, the exact r and z, the
+// risk pre-checks and the trigger state machines of the pairs p with p mod 4 = LANE.
+// A message reads its pair row in cycle 7, merges its own leg into the mirror and writes it
+// back in cycle 8, selects the leg prices in half ticks, and reaches the decision in cycle 19,
+// so its action is on lane_risk_action in cycle 20 whatever it carries.
+module tbt_pair_lane
+  import tbt_pkg::*;
+  import tbt_pair_lane_pkg::*;
+#(
+    parameter int unsigned LANE     = 0,
+    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  tbt_host_req_t                            host_req,
+    output tbt_host_rsp_t                            host_rsp,
+    output tbt_event_t                               evt,
+    output logic                                     evt_valid,
+    input  logic                                     evt_ready,
+    output logic                                     evt_drop,
+    input  tbt_book_lane_t                           book_lane_msg,
+    input  tbt_limit_upd_t                           book_lane_limit,
+    input  tbt_verdict_t                             arb_all_verdict,
+    input  tbt_chan_status_t [     NUM_CHANNELS-1:0] arb_all_chan_status,
+    input  tbt_risk_result_t                         risk_lane_result,
+    input  tbt_pos_pair_t                            risk_lane_pos,
+    input  tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue,
+    input  logic                                     ord_lane_halt_valid,
+    input  logic             [           PAIR_W-1:0] ord_lane_halt_pair,
+    output tbt_lane_action_t                         lane_risk_action,
+    output tbt_pos_read_t                            lane_risk_pos_rd
+);
+
+  localparam int unsigned ROW_ADDR_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
+  localparam int unsigned PARAM_ADDR_W = (NUM_ROWS > 1) ? $clog2(2 * NUM_ROWS) : 1;
+  localparam int unsigned PARAM_ENTRY_W = $bits(tbt_lane_param_entry_t);
+  localparam int unsigned LIMIT_ENTRY_W = $bits(tbt_lane_limit_entry_t);
+  localparam int unsigned MIRROR_W = $bits(tbt_lane_mirror_t);
+  localparam int unsigned EVT_DEPTH = 4;
+  localparam int unsigned EVT_PTR_W = $clog2(EVT_DEPTH);
+  localparam int unsigned COUNT_W = 8;
+
+  // Verdict as seen by a message of one epoch
+  function automatic logic verdict_good_for(input tbt_verdict_t verdict,
+                                            input logic [EPOCH_W-1:0] epoch);
+    return verdict.valid && verdict.good && (verdict.epoch == epoch);
+  endfunction
+
+  function automatic logic verdict_bad_for(input tbt_verdict_t verdict,
+                                           input logic [EPOCH_W-1:0] epoch);
+    return verdict.valid && !verdict.good && (verdict.epoch == epoch);
+  endfunction
+
+  // The mid is added up on entry and kept in the mirror, so the merge cycle only selects
+  function automatic logic [HPRICE_W-1:0] leg_price(
+      input logic [PRICE_W-1:0] bid, input logic [PRICE_W-1:0] ask, input logic [HPRICE_W-1:0] mid,
+      input tbt_price_sel_e select);
+    case (select)
+      PRICE_SEL_BID: return {bid, 1'b0};
+      PRICE_SEL_ASK: return {ask, 1'b0};
+      default:       return mid;
+    endcase
+  endfunction
+
+  // Last verdict, for messages whose epoch closed before they arrived
+  tbt_verdict_t last_verdict;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_verdict <= '0;
+    end else if (arb_all_verdict.valid) begin
+      last_verdict <= arb_all_verdict;
+    end
+  end
+
+  // Per-row flops
+  logic [    NUM_ROWS-1:0]      mirror_committed;
+  logic [    NUM_ROWS-1:0]      mirror_flag;
+  logic [    NUM_ROWS-1:0]      mirror_written;
+  logic [    NUM_ROWS-1:0]      active_bank;
+  logic [    NUM_ROWS-1:0][1:0] bank_valid;
+  logic [    NUM_ROWS-1:0][1:0] limit_valid;
+
+  // Lane entry, cycle 7
+  logic                         msg_take;
+  logic [  ROW_ADDR_W-1:0]      msg_row;
+  logic [PARAM_ADDR_W-1:0]      msg_param_addr;
+
+  assign msg_row = ROW_ADDR_W'(book_lane_msg.slot.row);
+  assign msg_take = book_lane_msg.valid && book_lane_msg.slot.valid && !book_lane_msg.size_only
+      && (32'(book_lane_msg.slot.row) < NUM_ROWS)
+      && !verdict_bad_for(
+      arb_all_verdict, book_lane_msg.epoch
+  ) && !(last_verdict.valid && !last_verdict.good && (last_verdict.epoch == book_lane_msg.epoch));
+  // Row flags of the message, selected by compare so that no index passes the last row
+  logic       msg_active_bank;
+  logic       msg_bank_valid;
+  logic [1:0] msg_limit_valid;
+  logic       msg_written;
+
+  always_comb begin
+    msg_active_bank = 1'b0;
+    msg_bank_valid  = 1'b0;
+    msg_limit_valid = '0;
+    msg_written     = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (msg_row == ROW_ADDR_W'(r)) begin
+        msg_active_bank = active_bank[r];
+        msg_bank_valid  = bank_valid[r][active_bank[r]];
+        msg_limit_valid = limit_valid[r];
+        msg_written     = mirror_written[r];
+      end
+    end
+  end
+
+  assign msg_param_addr = PARAM_ADDR_W'({msg_row, msg_active_bank});
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0]   epoch;
+    logic [CHANNEL_W-1:0] channel;
+    logic [STAMP_W-1:0]   stamp;
+    logic [INST_W-1:0]    instrument;
+    logic [SESSION_W-1:0] session;
+    tbt_pair_slot_t       slot;
+    logic                 inhibit;
+    tbt_top_t             top;
+    tbt_top_t             committed;
+  } lane_msg_t;
+
+  lane_msg_t                  msg_s1;
+  logic        [HPRICE_W-1:0] mid_s1;
+  logic        [NUM_ROWS-1:0] row_hit_s1;
+  logic                       valid_s1;
+  logic                       closed_s1;
+  logic                       bank_valid_s1;
+  logic        [         1:0] limit_valid_s1;
+  logic                       written_s1;
+  tbt_limits_t                limit_forward_s1;
+  logic        [         1:0] limit_forward_hit_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= msg_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msg_take) begin
+      msg_s1 <= '{
+          epoch: book_lane_msg.epoch,
+          channel: book_lane_msg.channel,
+          stamp: book_lane_msg.stamp,
+          instrument: book_lane_msg.instrument,
+          session: book_lane_msg.session,
+          slot: book_lane_msg.slot,
+          inhibit: book_lane_msg.inhibit,
+          top: book_lane_msg.top,
+          committed: book_lane_msg.committed
+      };
+      mid_s1 <= HPRICE_W'(book_lane_msg.top.bid_price) + HPRICE_W'(book_lane_msg.top.ask_price);
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        row_hit_s1[r] <= msg_row == ROW_ADDR_W'(r);
+      end
+      closed_s1 <= verdict_good_for(
+          arb_all_verdict, book_lane_msg.epoch
+      ) || verdict_good_for(
+          last_verdict, book_lane_msg.epoch
+      );
+      bank_valid_s1 <= msg_bank_valid;
+      limit_valid_s1 <= msg_limit_valid;
+      written_s1 <= msg_written;
+      limit_forward_s1 <= book_lane_limit.limits;
+      for (int leg = 0; leg < 2; leg++) begin
+        limit_forward_hit_s1[leg] <= book_lane_limit.valid && (book_lane_limit.row == book_lane_msg.slot.row)
+            && (book_lane_limit.leg == tbt_leg_e'(leg));
+      end
+    end
+  end
+
+  // RAMs
+  logic                                     host_param_read;
+  logic                                     host_param_write;
+  logic                  [PARAM_ADDR_W-1:0] host_param_addr;
+  tbt_lane_param_entry_t                    host_param_entry;
+  tbt_lane_param_entry_t                    param_read_s1;
+  tbt_lane_limit_entry_t [             1:0] limit_read_s1;
+  tbt_lane_mirror_t                         mirror_read_s1;
+  logic                                     mirror_write;
+  logic                  [  ROW_ADDR_W-1:0] mirror_write_row;
+  tbt_lane_mirror_t                         mirror_write_data;
+
+  tbt_ram_1r1w #(
+      .DEPTH(2 * NUM_ROWS),
+      .WIDTH(PARAM_ENTRY_W)
+  ) u_param_ram (
+      .clk  (clk),
+      .we   (host_param_write),
+      .waddr(host_param_addr),
+      .wdata(host_param_entry),
+      .re   (msg_take || host_param_read),
+      .raddr(msg_take ? msg_param_addr : host_param_addr),
+      .rdata(param_read_s1)
+  );
+
+  for (genvar leg = 0; leg < 2; leg++) begin : g_limit
+    tbt_lane_limit_entry_t limit_write_entry;
+
+    assign limit_write_entry = '{
+            limits: book_lane_limit.limits,
+            parity: parity_of(512'(book_lane_limit.limits))
+        };
+
+    tbt_ram_1r1w #(
+        .DEPTH(NUM_ROWS),
+        .WIDTH(LIMIT_ENTRY_W)
+    ) u_limit_ram (
+        .clk(clk),
+        .we   (book_lane_limit.valid && (book_lane_limit.leg == tbt_leg_e'(leg))
+               && (32'(book_lane_limit.row) < NUM_ROWS)),
+        .waddr(ROW_ADDR_W'(book_lane_limit.row)),
+        .wdata(limit_write_entry),
+        .re(msg_take),
+        .raddr(msg_row),
+        .rdata(limit_read_s1[leg])
+    );
+  end
+
+  tbt_ram_1r1w #(
+      .DEPTH(NUM_ROWS),
+      .WIDTH(MIRROR_W)
+  ) u_mirror_ram (
+      .clk  (clk),
+      .we   (mirror_write),
+      .waddr(mirror_write_row),
+      .wdata(mirror_write_data),
+      .re   (msg_take),
+      .raddr(msg_row),
+      .rdata(mirror_read_s1)
+  );
+
+  // Mirror merge, cycle 8
+  logic                              squash_s1;
+  logic                              closed_now_s1;
+  logic             [ROW_ADDR_W-1:0] row_s1;
+  logic                              forward_hit_s1;
+  tbt_lane_mirror_t                  word_s1;
+  logic                              committed_now_s1;
+  logic                              flag_now_s1;
+  logic                              write_slot_s1;
+  tbt_lane_leg_t    [           1:0] view_s1;
+  tbt_lane_leg_t    [           1:0] merged_s1;
+  tbt_lane_leg_t                     own_leg_s1;
+  logic             [           1:0] leg_parity_error_s1;
+  logic                              mirror_valid_s2;
+  logic             [ROW_ADDR_W-1:0] mirror_row_s2;
+  tbt_lane_mirror_t                  mirror_word_s2;
+
+  assign row_s1 = ROW_ADDR_W'(msg_s1.slot.row);
+  assign squash_s1 = verdict_bad_for(arb_all_verdict, msg_s1.epoch);
+  assign closed_now_s1 = closed_s1 || verdict_good_for(arb_all_verdict, msg_s1.epoch);
+  assign forward_hit_s1 = mirror_valid_s2 && (mirror_row_s2 == row_s1);
+
+  always_comb begin
+    if (forward_hit_s1) begin
+      word_s1 = mirror_word_s2;
+    end else if (written_s1) begin
+      word_s1 = mirror_read_s1;
+    end else begin
+      word_s1 = '0;
+    end
+  end
+
+  always_comb begin
+    committed_now_s1 = 1'b0;
+    flag_now_s1      = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (row_hit_s1[r]) begin
+        committed_now_s1 = mirror_committed[r];
+        flag_now_s1      = mirror_flag[r];
+      end
+    end
+    if (arb_all_verdict.valid) begin
+      if (arb_all_verdict.good && flag_now_s1) begin
+        committed_now_s1 = !committed_now_s1;
+      end
+      flag_now_s1 = 1'b0;
+    end
+  end
+
+  always_comb begin
+    own_leg_s1               = '0;
+    own_leg_s1.valid         = 1'b1;
+    own_leg_s1.instrument    = msg_s1.instrument;
+    own_leg_s1.session       = msg_s1.session;
+    own_leg_s1.channel       = msg_s1.channel;
+    own_leg_s1.inhibit       = msg_s1.inhibit;
+    own_leg_s1.bid           = msg_s1.top.bid_price;
+    own_leg_s1.ask           = msg_s1.top.ask_price;
+    own_leg_s1.committed_bid = msg_s1.committed.bid_price;
+    own_leg_s1.committed_ask = msg_s1.committed.ask_price;
+    own_leg_s1.mid           = mid_s1;
+    own_leg_s1.parity        = parity_of(512'(own_leg_s1));
+  end
+
+  // A leg that fails parity is dropped from the view until its instrument updates it again
+  always_comb begin
+    view_s1 = word_s1[committed_now_s1^flag_now_s1];
+    for (int leg = 0; leg < 2; leg++) begin
+      leg_parity_error_s1[leg] = view_s1[leg].valid && parity_of(512'(view_s1[leg]));
+      if (leg_parity_error_s1[leg]) begin
+        view_s1[leg].valid = 1'b0;
+      end
+    end
+    merged_s1 = view_s1;
+    merged_s1[msg_s1.slot.leg] = own_leg_s1;
+  end
+
+  assign write_slot_s1 = closed_now_s1 ? committed_now_s1 : !committed_now_s1;
+  assign mirror_write = valid_s1 && !squash_s1;
+  assign mirror_write_row = row_s1;
+
+  always_comb begin
+    mirror_write_data = word_s1;
+    mirror_write_data[write_slot_s1] = merged_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mirror_valid_s2 <= 1'b0;
+    end else begin
+      mirror_valid_s2 <= mirror_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mirror_write) begin
+      mirror_row_s2  <= row_s1;
+      mirror_word_s2 <= mirror_write_data;
+    end
+  end
+
+  // Mirror slot flops, with the verdict applied before this cycle's write
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_mirror_row
+    logic committed_next;
+    logic flag_next;
+
+    always_comb begin
+      committed_next = mirror_committed[r];
+      flag_next      = mirror_flag[r];
+      if (arb_all_verdict.valid) begin
+        if (arb_all_verdict.good && flag_next) begin
+          committed_next = !committed_next;
+        end
+        flag_next = 1'b0;
+      end
+      if (mirror_write && row_hit_s1[r] && !closed_now_s1) begin
+        flag_next = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mirror_committed[r] <= 1'b0;
+        mirror_flag[r]      <= 1'b0;
+      end else begin
+        mirror_committed[r] <= committed_next;
+        mirror_flag[r]      <= flag_next;
+      end
+    end
+  end
+
+  // Parameters and limits of the message, cycle 8
+  logic                  param_error_s1;
+  logic            [1:0] limit_error_s1;
+  tbt_limits_t     [1:0] limits_s1;
+  logic            [1:0] limits_ok_s1;
+  tbt_lane_param_t       param_s1;
+
+  assign param_s1 = param_read_s1.param;
+  assign param_error_s1 = bank_valid_s1 && parity_of(512'(param_read_s1));
+
+  always_comb begin
+    for (int leg = 0; leg < 2; leg++) begin
+      if (limit_forward_hit_s1[leg]) begin
+        limits_s1[leg]      = limit_forward_s1;
+        limit_error_s1[leg] = 1'b0;
+        limits_ok_s1[leg]   = 1'b1;
+      end else begin
+        limits_s1[leg]      = limit_read_s1[leg].limits;
+        limit_error_s1[leg] = limit_valid_s1[leg] && parity_of(512'(limit_read_s1[leg]));
+        limits_ok_s1[leg]   = limit_valid_s1[leg] && !limit_error_s1[leg];
+      end
+    end
+  end
+
+  // Operands and context, registered into cycle 9
+  logic          [    HPRICE_W-1:0]            price_a_s2;
+  logic          [    HPRICE_W-1:0]            price_b_s2;
+  logic signed   [        NB_W-1:0]            neg_beta_s2;
+  logic signed   [       NMU_W-1:0]            neg_mu_s2;
+  logic          [     RECIP_W-1:0]            recip_s2;
+  logic          [    THRESH_W-1:0]            entry_s2;
+  logic          [    THRESH_W-1:0]            exit_s2;
+  logic          [    THRESH_W-1:0]            hysteresis_s2;
+  logic          [             1:0][QTY_W-1:0] qty_s2;
+  logic          [AGGRESSION_W-1:0]            aggression_s2;
+  tbt_lane_leg_t [             1:0]            legs_s2;
+  tbt_limits_t   [             1:0]            limits_s2;
+  logic          [             1:0]            limits_ok_s2;
+  tbt_lane_ctx_t                               ctx_next_s2;
+
+  always_comb begin
+    ctx_next_s2 = '0;
+    ctx_next_s2.valid = valid_s1 && !squash_s1;
+    ctx_next_s2.closed = closed_now_s1;
+    ctx_next_s2.epoch = msg_s1.epoch;
+    ctx_next_s2.channel = msg_s1.channel;
+    ctx_next_s2.stamp = msg_s1.stamp;
+    ctx_next_s2.row = msg_s1.slot.row;
+    ctx_next_s2.z_valid      = merged_s1[LEG_A].valid && merged_s1[LEG_B].valid && bank_valid_s1
+        && !param_error_s1;
+    ctx_next_s2.inhibit = merged_s1[LEG_A].inhibit || merged_s1[LEG_B].inhibit;
+    ctx_next_s2.channel_a = merged_s1[LEG_A].channel;
+    ctx_next_s2.channel_b = merged_s1[LEG_B].channel;
+    ctx_next_s2.instrument_a = merged_s1[LEG_A].instrument;
+    ctx_next_s2.instrument_b = merged_s1[LEG_B].instrument;
+    ctx_next_s2.session_a = merged_s1[LEG_A].session;
+    ctx_next_s2.session_b = merged_s1[LEG_B].session;
+    ctx_next_s2.mode = bank_valid_s1 ? param_s1.mode : MODE_OFF;
+    ctx_next_s2.qty_a = param_s1.qty_a;
+    ctx_next_s2.qty_b = param_s1.qty_b;
+    ctx_next_s2.parity_error[PERR_MIRROR] = |leg_parity_error_s1;
+    ctx_next_s2.parity_error[PERR_PARAM] = param_error_s1;
+    ctx_next_s2.parity_error[PERR_LIMIT] = |limit_error_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    price_a_s2 <= leg_price(
+        merged_s1[LEG_A].bid, merged_s1[LEG_A].ask, merged_s1[LEG_A].mid, param_s1.select_a
+    );
+    price_b_s2 <= leg_price(
+        merged_s1[LEG_B].bid, merged_s1[LEG_B].ask, merged_s1[LEG_B].mid, param_s1.select_b
+    );
+    neg_beta_s2 <= -NB_W'(param_s1.beta);
+    neg_mu_s2 <= -NMU_W'(param_s1.mu);
+    recip_s2 <= param_s1.recip;
+    entry_s2 <= param_s1.entry;
+    exit_s2 <= param_s1.exit_level;
+    hysteresis_s2 <= param_s1.hysteresis;
+    qty_s2 <= {param_s1.qty_b, param_s1.qty_a};
+    aggression_s2 <= param_s1.aggression;
+    legs_s2 <= merged_s1;
+    limits_s2 <= limits_s1;
+    limits_ok_s2 <= limits_ok_s1;
+  end
+
+  // Context pipeline, cycles 9 to 19, squashed and closed by the verdict on the way
+  tbt_lane_ctx_t ctx_pipe[2:12];
+
+  function automatic tbt_lane_ctx_t ctx_verdict(input tbt_lane_ctx_t ctx,
+                                                input tbt_verdict_t verdict);
+    tbt_lane_ctx_t next;
+    next = ctx;
+    if (verdict_good_for(verdict, ctx.epoch)) begin
+      next.closed = 1'b1;
+    end
+    if (verdict_bad_for(verdict, ctx.epoch)) begin
+      next.valid = 1'b0;
+    end
+    return next;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 2; k <= 12; k++) begin
+        ctx_pipe[k] <= '0;
+      end
+    end else begin
+      ctx_pipe[2] <= ctx_next_s2;
+      for (int k = 3; k <= 12; k++) begin
+        ctx_pipe[k] <= ctx_verdict(ctx_pipe[k-1], arb_all_verdict);
+      end
+    end
+  end
+
+  assign lane_risk_pos_rd = '{valid: ctx_pipe[10].valid, row: ctx_pipe[10].row};
+
+  // Cooldown and timeout ride beside the context up to cycle 18
+  localparam int unsigned DEADLINE_DELAY = 10;
+
+  logic [DEADLINE_W-1:0] cooldown_delay[DEADLINE_DELAY];
+  logic [DEADLINE_W-1:0] timeout_delay [DEADLINE_DELAY];
+
+  always_ff @(posedge clk) begin
+    cooldown_delay[0] <= param_s1.cooldown;
+    timeout_delay[0]  <= param_s1.timeout;
+    for (int k = 1; k < DEADLINE_DELAY; k++) begin
+      cooldown_delay[k] <= cooldown_delay[k-1];
+      timeout_delay[k]  <= timeout_delay[k-1];
+    end
+  end
+
+  // Math and pre-checks
+  tbt_lane_compare_t                                    compare_s12;
+  logic               [ZREP_W-1:0]                      z_report_s12;
+  logic                                                 z_saturated_s12;
+  tbt_lane_precheck_t [       1:0][1:0]                 order_s12;
+  logic signed        [       1:0][1:0][HEADROOM_W-1:0] headroom_s12;
+
+  tbt_pair_lane_math u_math (
+      .clk                     (clk),
+      .operand_price_a_s2      (price_a_s2),
+      .operand_price_b_s2      (price_b_s2),
+      .operand_neg_beta_s2     (neg_beta_s2),
+      .operand_neg_mu_s2       (neg_mu_s2),
+      .operand_recip_s2        (recip_s2),
+      .operand_entry_s2        (entry_s2),
+      .operand_exit_s2         (exit_s2),
+      .operand_hysteresis_s2   (hysteresis_s2),
+      .math_fsm_compare_s12    (compare_s12),
+      .math_fsm_z_report_s12   (z_report_s12),
+      .math_fsm_z_saturated_s12(z_saturated_s12)
+  );
+
+  tbt_pair_lane_check u_check (
+      .clk                   (clk),
+      .row_leg_s2            (legs_s2),
+      .row_limits_s2         (limits_s2),
+      .row_limits_ok_s2      (limits_ok_s2),
+      .row_qty_s2            (qty_s2),
+      .row_aggression_s2     (aggression_s2),
+      .ctx_instrument_a_s11  (ctx_pipe[11].instrument_a),
+      .ctx_instrument_b_s11  (ctx_pipe[11].instrument_b),
+      .risk_lane_pos         (risk_lane_pos),
+      .ord_all_queue         (ord_all_queue),
+      .check_fsm_order_s12   (order_s12),
+      .check_fsm_headroom_s12(headroom_s12)
+  );
+
+  // Host window signals
+  tbt_pair_cmd_t                  host_cmd;
+  logic          [     ROW_W-1:0] host_row;
+  logic                           host_mirror_reset;
+  logic          [DEADLINE_W-1:0] host_cooldown;
+  logic          [DEADLINE_W-1:0] host_timeout;
+  logic          [           7:0] status_slot;
+  logic          [   COUNT_W-1:0] parity_errors;
+  logic          [   COUNT_W-1:0] event_drops;
+  logic                           status_flag;
+
+  logic          [           1:0] host_limit_valid;
+  logic                           host_mirror_written;
+
+  always_comb begin
+    host_limit_valid    = '0;
+    host_mirror_written = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r)) begin
+        host_limit_valid    = limit_valid[r];
+        host_mirror_written = mirror_written[r];
+      end
+    end
+  end
+
+  // Mirror and limit validity
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row_flags
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mirror_written[r] <= 1'b0;
+        limit_valid[r]    <= '0;
+      end else begin
+        if (mirror_write && row_hit_s1[r]) begin
+          mirror_written[r] <= 1'b1;
+        end else if (host_mirror_reset && (ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r))) begin
+          mirror_written[r] <= 1'b0;
+        end
+        for (int leg = 0; leg < 2; leg++) begin
+          if (book_lane_limit.valid && (ROW_ADDR_W'(book_lane_limit.row) == ROW_ADDR_W'(r))
+              && (32'(book_lane_limit.row) < NUM_ROWS) && (book_lane_limit.leg == tbt_leg_e'(leg)))
+          begin
+            limit_valid[r][leg] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Host window
+  tbt_pair_lane_host #(
+      .LANE    (LANE),
+      .NUM_ROWS(NUM_ROWS)
+  ) u_host (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .host_req                (host_req),
+      .host_rsp                (host_rsp),
+      .msg_take                (msg_take),
+      .param_read_s1           (param_read_s1),
+      .fsm_host_status         (status_slot),
+      .fsm_host_status_flag    (status_flag),
+      .lane_host_limit_valid   (host_limit_valid),
+      .lane_host_mirror_written(host_mirror_written),
+      .lane_host_parity_errors (parity_errors),
+      .lane_host_event_drops   (event_drops),
+      .host_lane_param_read    (host_param_read),
+      .host_lane_param_write   (host_param_write),
+      .host_lane_param_addr    (host_param_addr),
+      .host_lane_param_entry   (host_param_entry),
+      .host_lane_active_bank   (active_bank),
+      .host_lane_bank_valid    (bank_valid),
+      .host_lane_cmd           (host_cmd),
+      .host_lane_cooldown      (host_cooldown),
+      .host_lane_timeout       (host_timeout),
+      .host_lane_row           (host_row),
+      .host_lane_mirror_reset  (host_mirror_reset)
+  );
+
+  // Trigger state machines
+  tbt_event_t fsm_evt;
+  logic       fsm_evt_valid;
+
+  tbt_pair_lane_fsm #(
+      .LANE    (LANE),
+      .NUM_ROWS(NUM_ROWS)
+  ) u_fsm (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctx_cooldown_s11        (cooldown_delay[DEADLINE_DELAY-1]),
+      .ctx_timeout_s11         (timeout_delay[DEADLINE_DELAY-1]),
+      .ctx_s12                 (ctx_pipe[12]),
+      .math_fsm_compare_s12    (compare_s12),
+      .math_fsm_z_report_s12   (z_report_s12),
+      .math_fsm_z_saturated_s12(z_saturated_s12),
+      .check_fsm_order_s12     (order_s12),
+      .check_fsm_headroom_s12  (headroom_s12),
+      .arb_all_verdict         (arb_all_verdict),
+      .arb_all_chan_status     (arb_all_chan_status),
+      .risk_lane_result        (risk_lane_result),
+      .ord_lane_halt_valid     (ord_lane_halt_valid),
+      .ord_lane_halt_pair      (ord_lane_halt_pair),
+      .host_fsm_cmd            (host_cmd),
+      .host_fsm_cooldown       (host_cooldown),
+      .host_fsm_timeout        (host_timeout),
+      .host_fsm_status_row     (host_row),
+      .fsm_host_status         (status_slot),
+      .fsm_host_status_flag    (status_flag),
+      .lane_risk_action        (lane_risk_action),
+      .fsm_evt_valid           (fsm_evt_valid),
+      .fsm_evt                 (fsm_evt)
+  );
+
+  // Event queue
+  tbt_event_t                 evt_queue [EVT_DEPTH];
+  logic       [EVT_PTR_W-1:0] evt_head;
+  logic       [EVT_PTR_W-1:0] evt_tail;
+  logic       [  EVT_PTR_W:0] evt_count;
+  logic                       evt_push;
+  logic                       evt_pop;
+
+  assign evt_pop   = evt_valid && evt_ready;
+  assign evt_push  = fsm_evt_valid && ((32'(evt_count) < EVT_DEPTH) || evt_pop);
+  assign evt_valid = evt_count != '0;
+  assign evt       = evt_queue[evt_head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_head  <= '0;
+      evt_tail  <= '0;
+      evt_count <= '0;
+      evt_drop  <= 1'b0;
+    end else begin
+      evt_drop <= fsm_evt_valid && !evt_push;
+      if (evt_push) begin
+        evt_tail <= evt_tail + 1'b1;
+      end
+      if (evt_pop) begin
+        evt_head <= evt_head + 1'b1;
+      end
+      evt_count <= evt_count + (EVT_PTR_W + 1)'(evt_push) - (EVT_PTR_W + 1)'(evt_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_push) begin
+      evt_queue[evt_tail] <= fsm_evt;
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_errors <= '0;
+      event_drops   <= '0;
+    end else begin
+      if (ctx_pipe[2].valid && (ctx_pipe[2].parity_error != '0) && (parity_errors != '1)) begin
+        parity_errors <= parity_errors + 1'b1;
+      end
+      if (evt_drop && (event_drops != '1)) begin
+        event_drops <= event_drops + 1'b1;
+      end
+    end
+  end
+
+endmodule

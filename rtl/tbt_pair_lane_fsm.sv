@@ -1,0 +1,472 @@
+// Trigger state machines of the lane's pairs and the decision in cycle 19.
+// Every pair keeps two slots of its trigger state in flops with a committed pointer and a
+// speculative flag. In one cycle the timeout scan, the verdict, the decision, the risk result,
+// a host command and an order halt can all touch the state, and we apply them in that order,
+// each on the result of the one before. Open-epoch updates go to the speculative slot, every
+// other update goes to the committed slot and, when the flag is set, to the speculative one too.
+module tbt_pair_lane_fsm
+  import tbt_pkg::*;
+  import tbt_pair_lane_pkg::*;
+#(
+    parameter int unsigned LANE     = 0,
+    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic               [  DEADLINE_W-1:0]                      ctx_cooldown_s11,
+    input  logic               [  DEADLINE_W-1:0]                      ctx_timeout_s11,
+    input  tbt_lane_ctx_t                                              ctx_s12,
+    input  tbt_lane_compare_t                                          math_fsm_compare_s12,
+    input  logic               [      ZREP_W-1:0]                      math_fsm_z_report_s12,
+    input  logic                                                       math_fsm_z_saturated_s12,
+    input  tbt_lane_precheck_t [             1:0][1:0]                 check_fsm_order_s12,
+    input  logic signed        [             1:0][1:0][HEADROOM_W-1:0] check_fsm_headroom_s12,
+    input  tbt_verdict_t                                               arb_all_verdict,
+    input  tbt_chan_status_t   [NUM_CHANNELS-1:0]                      arb_all_chan_status,
+    input  tbt_risk_result_t                                           risk_lane_result,
+    input  logic                                                       ord_lane_halt_valid,
+    input  logic               [      PAIR_W-1:0]                      ord_lane_halt_pair,
+    input  tbt_pair_cmd_t                                              host_fsm_cmd,
+    input  logic               [  DEADLINE_W-1:0]                      host_fsm_cooldown,
+    input  logic               [  DEADLINE_W-1:0]                      host_fsm_timeout,
+    input  logic               [       ROW_W-1:0]                      host_fsm_status_row,
+    output logic               [             7:0]                      fsm_host_status,
+    output logic                                                       fsm_host_status_flag,
+    output tbt_lane_action_t                                           lane_risk_action,
+    output logic                                                       fsm_evt_valid,
+    output tbt_event_t                                                 fsm_evt
+);
+
+  localparam int unsigned NUM_UPDATES = 4;
+  localparam int unsigned SCAN_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
+
+  // Per-pair state flops
+  tbt_lane_pair_t [           1:0] pair_slot     [NUM_ROWS];
+  logic                            pair_committed[NUM_ROWS];
+  logic                            pair_flag     [NUM_ROWS];
+  logic           [DEADLINE_W-1:0] now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  // Deadlines are added up a cycle ahead, since now moves by one a cycle
+  logic [DEADLINE_W-1:0] cooldown_end_s12;
+  logic [DEADLINE_W-1:0] timeout_end_s12;
+
+  always_ff @(posedge clk) begin
+    cooldown_end_s12 <= now + 1'b1 + ctx_cooldown_s11;
+    timeout_end_s12  <= now + 1'b1 + ctx_timeout_s11;
+  end
+
+  // Decision
+  tbt_pair_state_e view_state;
+  logic            view_short;
+  logic            view_armed;
+  logic            view_halt;
+  logic            view_in_flight;
+  logic            view_active;
+  logic            valid_now;
+  logic            closed_now;
+  logic            inhibit;
+  logic            halted;
+  logic            can_act;
+  logic            cooling;
+  logic            enter_short;
+  logic            enter_long;
+  logic            leave;
+  logic            act;
+  logic            shadow;
+  logic            rearm;
+  tbt_action_e     action;
+  tbt_order_side_e side_a;
+  tbt_order_side_e side_b;
+
+  // The decision needs no deadline, only whether one is running
+  always_comb begin
+    view_state     = PAIR_FLAT;
+    view_short     = 1'b0;
+    view_armed     = 1'b0;
+    view_halt      = 1'b0;
+    view_in_flight = 1'b0;
+    view_active    = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (ctx_s12.row == ROW_W'(r)) begin
+        view_state     = pair_slot[r][pair_flag[r]^pair_committed[r]].state;
+        view_short     = pair_slot[r][pair_flag[r]^pair_committed[r]].short_side;
+        view_armed     = pair_slot[r][pair_flag[r]^pair_committed[r]].armed;
+        view_halt      = pair_slot[r][pair_flag[r]^pair_committed[r]].halt;
+        view_in_flight = pair_slot[r][pair_flag[r]^pair_committed[r]].in_flight;
+        view_active    = pair_slot[r][pair_flag[r]^pair_committed[r]].deadline_active;
+      end
+    end
+  end
+
+  assign valid_now = ctx_s12.valid && !(arb_all_verdict.valid && !arb_all_verdict.good
+                                        && (arb_all_verdict.epoch == ctx_s12.epoch));
+  assign closed_now = ctx_s12.closed || (arb_all_verdict.valid && arb_all_verdict.good
+                                         && (arb_all_verdict.epoch == ctx_s12.epoch));
+  assign inhibit = ctx_s12.inhibit || !ctx_s12.z_valid || (ctx_s12.parity_error != '0)
+      || arb_all_chan_status[ctx_s12.channel_a].stale || arb_all_chan_status[ctx_s12.channel_a].gap
+      || arb_all_chan_status[ctx_s12.channel_b].stale || arb_all_chan_status[ctx_s12.channel_b].gap;
+  assign halted = view_halt || (view_state == PAIR_HALTED);
+  assign can_act = valid_now && !inhibit && (ctx_s12.mode != MODE_OFF) && !view_in_flight && !halted;
+  // The scan clears a cooldown once its deadline has passed, so the decision needs no compare
+  assign cooling = view_active;
+  assign enter_short = (view_state == PAIR_FLAT) && view_armed && !cooling
+      && math_fsm_compare_s12.at_or_above_entry;
+  assign enter_long = (view_state == PAIR_FLAT) && view_armed && !cooling
+      && !math_fsm_compare_s12.at_or_above_entry && math_fsm_compare_s12.at_or_below_minus_entry;
+  assign leave = ((view_state == PAIR_LONG) && math_fsm_compare_s12.at_or_above_minus_exit)
+      || ((view_state == PAIR_SHORT) && math_fsm_compare_s12.at_or_below_exit);
+  assign act = can_act && (enter_short || enter_long || leave);
+  assign shadow = ctx_s12.mode == MODE_SHADOW;
+  assign rearm = valid_now && ctx_s12.z_valid && math_fsm_compare_s12.inside_rearm;
+
+  always_comb begin
+    if (enter_short) begin
+      action = ACT_ENTER_SHORT;
+    end else if (enter_long) begin
+      action = ACT_ENTER_LONG;
+    end else begin
+      action = ACT_EXIT;
+    end
+  end
+
+  // Leg A buys when entering long or leaving short
+  assign side_a = ((action == ACT_ENTER_LONG) || ((action == ACT_EXIT) && view_short))
+      ? ORDER_BUY : ORDER_SELL;
+  assign side_b = (side_a == ORDER_BUY) ? ORDER_SELL : ORDER_BUY;
+
+  tbt_lane_update_t decision_update;
+
+  always_comb begin
+    decision_update      = '0;
+    decision_update.row  = ctx_s12.row;
+    decision_update.open = !closed_now;
+    if (act) begin
+      decision_update.op.kind = OP_ACT;
+      if (shadow) begin
+        if (action == ACT_EXIT) begin
+          decision_update.op.state           = PAIR_FLAT;
+          decision_update.op.deadline_active = 1'b1;
+          decision_update.op.deadline        = cooldown_end_s12;
+        end else begin
+          decision_update.op.state      = enter_short ? PAIR_SHORT : PAIR_LONG;
+          decision_update.op.short_side = enter_short;
+        end
+      end else begin
+        decision_update.op.state = (action == ACT_EXIT) ? PAIR_EXIT_PENDING : PAIR_ENTRY_PENDING;
+        decision_update.op.short_side = (action == ACT_EXIT) ? view_short : enter_short;
+        decision_update.op.in_flight = 1'b1;
+        decision_update.op.deadline_active = 1'b1;
+        decision_update.op.deadline = timeout_end_s12;
+      end
+    end else if (rearm) begin
+      decision_update.op.kind  = OP_ARM;
+      decision_update.op.armed = 1'b1;
+    end
+  end
+
+  // Action to the risk gate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_risk_action <= '0;
+    end else begin
+      lane_risk_action.valid                <= act && !shadow;
+      lane_risk_action.epoch                <= ctx_s12.epoch;
+      lane_risk_action.channel              <= ctx_s12.channel;
+      lane_risk_action.stamp                <= ctx_s12.stamp;
+      lane_risk_action.pair                 <= {ctx_s12.row, LANE_W'(LANE)};
+      lane_risk_action.action               <= act ? action : ACT_NONE;
+      lane_risk_action.shadow               <= 1'b0;
+      lane_risk_action.z_report             <= math_fsm_z_report_s12;
+      lane_risk_action.z_saturated          <= math_fsm_z_saturated_s12;
+      lane_risk_action.leg[0].valid         <= act && !shadow;
+      lane_risk_action.leg[0].instrument    <= ctx_s12.instrument_a;
+      lane_risk_action.leg[0].session       <= ctx_s12.session_a;
+      lane_risk_action.leg[0].side          <= side_a;
+      lane_risk_action.leg[0].qty           <= ctx_s12.qty_a;
+      lane_risk_action.leg[0].price         <= check_fsm_order_s12[0][side_a].price;
+      lane_risk_action.leg[0].headroom      <= check_fsm_headroom_s12[0][side_a];
+      lane_risk_action.leg[0].precheck_fail <= check_fsm_order_s12[0][side_a].fail;
+      lane_risk_action.leg[1].valid         <= act && !shadow && (ctx_s12.mode == MODE_BOTH_LEGS);
+      lane_risk_action.leg[1].instrument    <= ctx_s12.instrument_b;
+      lane_risk_action.leg[1].session       <= ctx_s12.session_b;
+      lane_risk_action.leg[1].side          <= side_b;
+      lane_risk_action.leg[1].qty           <= ctx_s12.qty_b;
+      lane_risk_action.leg[1].price         <= check_fsm_order_s12[1][side_b].price;
+      lane_risk_action.leg[1].headroom      <= check_fsm_headroom_s12[1][side_b];
+      lane_risk_action.leg[1].precheck_fail <= check_fsm_order_s12[1][side_b].fail;
+    end
+  end
+
+  // Actions waiting for their risk result in cycle 22
+  typedef struct packed {
+    logic               valid;
+    logic               closed;
+    logic [EPOCH_W-1:0] epoch;
+    logic [ROW_W-1:0]   row;
+  } track_t;
+
+  track_t track_s13;
+  track_t track_s14;
+  track_t track_s15;
+  track_t track_next_s13;
+  track_t track_next_s14;
+  track_t track_next_s15;
+
+  function automatic track_t track_verdict(input track_t track, input tbt_verdict_t verdict);
+    track_t next;
+    next = track;
+    if (verdict.valid && (verdict.epoch == track.epoch)) begin
+      if (verdict.good) begin
+        next.closed = 1'b1;
+      end else begin
+        next.valid = 1'b0;
+      end
+    end
+    return next;
+  endfunction
+
+  assign track_next_s13 = '{
+          valid: act && !shadow,
+          closed: closed_now,
+          epoch: ctx_s12.epoch,
+          row: ctx_s12.row
+      };
+  assign track_next_s14 = track_verdict(track_s13, arb_all_verdict);
+  assign track_next_s15 = track_verdict(track_s14, arb_all_verdict);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_s13 <= '0;
+      track_s14 <= '0;
+      track_s15 <= '0;
+    end else begin
+      track_s13 <= track_next_s13;
+      track_s14 <= track_next_s14;
+      track_s15 <= track_next_s15;
+    end
+  end
+
+  logic             track_valid_now;
+  logic             track_closed_now;
+  tbt_lane_update_t risk_update;
+
+  assign track_valid_now = track_s15.valid && !(arb_all_verdict.valid && !arb_all_verdict.good
+                                                && (arb_all_verdict.epoch == track_s15.epoch));
+  assign track_closed_now = track_s15.closed || (arb_all_verdict.valid && arb_all_verdict.good
+                                                 && (arb_all_verdict.epoch == track_s15.epoch));
+
+  always_comb begin
+    risk_update      = '0;
+    risk_update.row  = track_s15.row;
+    risk_update.open = !track_closed_now;
+    if (risk_lane_result.valid && track_valid_now && (risk_lane_result.row == track_s15.row)) begin
+      risk_update.op.kind = risk_lane_result.pass ? OP_RISK_PASS : OP_RISK_FAIL;
+    end
+  end
+
+  // Host command, written to both slots one cycle after it arrives
+  tbt_pair_cmd_t                     host_cmd_q;
+  logic             [DEADLINE_W-1:0] host_cooldown_end_q;
+  logic             [DEADLINE_W-1:0] host_timeout_end_q;
+  tbt_lane_update_t                  host_update;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_cmd_q <= '0;
+    end else begin
+      host_cmd_q <= host_fsm_cmd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    host_cooldown_end_q <= now + 1'b1 + host_fsm_cooldown;
+    host_timeout_end_q  <= now + 1'b1 + host_fsm_timeout;
+  end
+
+  always_comb begin
+    host_update = '0;
+    host_update.row = host_cmd_q.row;
+    host_update.op.state = host_cmd_q.force_state;
+    host_update.op.cooldown_end = host_cooldown_end_q;
+    host_update.op.deadline = host_timeout_end_q;
+    host_update.op.deadline_active = (host_cmd_q.force_state == PAIR_ENTRY_PENDING)
+        || (host_cmd_q.force_state == PAIR_EXIT_PENDING);
+    if (host_cmd_q.valid) begin
+      case (host_cmd_q.cmd)
+        HCMD_CONFIRM_FILL: host_update.op.kind = OP_CONFIRM;
+        HCMD_REJECT:       host_update.op.kind = OP_REJECT;
+        HCMD_CLEAR_HALT:   host_update.op.kind = OP_CLEAR_HALT;
+        HCMD_FORCE_STATE:  host_update.op.kind = OP_FORCE;
+        default:           host_update.op.kind = OP_NONE;
+      endcase
+    end
+  end
+
+  // Halt from the order builder
+  tbt_lane_update_t halt_update;
+
+  always_comb begin
+    halt_update     = '0;
+    halt_update.row = ROW_W'(ord_lane_halt_pair >> LANE_W);
+    if (ord_lane_halt_valid && (ord_lane_halt_pair[LANE_W-1:0] == LANE_W'(LANE))) begin
+      halt_update.op.kind = OP_HALT;
+    end
+  end
+
+  // Timeout scan, one row a cycle, waiting while the decision raises an event
+  logic           [SCAN_W-1:0] scan_row;
+  logic                        scan_enable;
+  logic                        decision_event;
+  logic                        timeout_event;
+  tbt_lane_pair_t [       1:0] scan_slot;
+  logic                        scan_view_index;
+  logic           [       1:0] scan_expired;
+  logic           [       1:0] scan_halts;
+
+  assign decision_event = (act && shadow) || (valid_now && (ctx_s12.parity_error != '0));
+  assign scan_enable = !decision_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_row <= '0;
+    end else if (scan_enable) begin
+      scan_row <= (32'(scan_row) == NUM_ROWS - 1) ? '0 : scan_row + 1'b1;
+    end
+  end
+
+  always_comb begin
+    scan_slot       = '0;
+    scan_view_index = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (32'(scan_row) == r) begin
+        scan_slot       = pair_slot[r];
+        scan_view_index = pair_flag[r] ^ pair_committed[r];
+      end
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      scan_expired[slot] = scan_enable && scan_slot[slot].deadline_active &&
+          deadline_reached(now, scan_slot[slot].deadline);
+      scan_halts[slot] = scan_expired[slot] && !scan_slot[slot].halt
+          && ((scan_slot[slot].state == PAIR_ENTRY_PENDING)
+              || (scan_slot[slot].state == PAIR_EXIT_PENDING));
+    end
+  end
+
+  assign timeout_event = scan_halts[scan_view_index];
+
+  // Apply every update of the cycle
+  tbt_lane_update_t [NUM_UPDATES-1:0] updates;
+
+  assign updates = {halt_update, host_update, risk_update, decision_update};
+
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
+    tbt_lane_pair_t [1:0] slot_next;
+    logic                 committed_next;
+    logic                 flag_next;
+
+    always_comb begin
+      slot_next      = pair_slot[r];
+      committed_next = pair_committed[r];
+      flag_next      = pair_flag[r];
+      if (32'(scan_row) == r) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (scan_expired[slot]) begin
+            slot_next[slot].deadline_active = 1'b0;
+          end
+          if (scan_halts[slot]) begin
+            slot_next[slot].halt = 1'b1;
+          end
+        end
+      end
+      if (arb_all_verdict.valid) begin
+        if (arb_all_verdict.good && flag_next) begin
+          committed_next = !committed_next;
+        end
+        flag_next = 1'b0;
+      end
+      for (int u = 0; u < NUM_UPDATES; u++) begin
+        if ((updates[u].op.kind != OP_NONE) && (updates[u].row == ROW_W'(r))) begin
+          if (updates[u].open) begin
+            slot_next[!committed_next] =
+                apply_update(slot_next[committed_next^flag_next], updates[u].op);
+            flag_next = 1'b1;
+          end else begin
+            slot_next[committed_next] = apply_update(slot_next[committed_next], updates[u].op);
+            if (flag_next) begin
+              slot_next[!committed_next] = apply_update(slot_next[!committed_next], updates[u].op);
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pair_slot[r]      <= '0;
+        pair_committed[r] <= 1'b0;
+        pair_flag[r]      <= 1'b0;
+      end else begin
+        pair_slot[r]      <= slot_next;
+        pair_committed[r] <= committed_next;
+        pair_flag[r]      <= flag_next;
+      end
+    end
+  end
+
+  // Host status, committed slot
+  always_comb begin
+    fsm_host_status      = '0;
+    fsm_host_status_flag = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (host_fsm_status_row == ROW_W'(r)) begin
+        fsm_host_status = {
+          pair_slot[r][pair_committed[r]].deadline_active,
+          pair_slot[r][pair_committed[r]].halt,
+          pair_slot[r][pair_committed[r]].in_flight,
+          pair_slot[r][pair_committed[r]].armed,
+          pair_slot[r][pair_committed[r]].short_side,
+          pair_slot[r][pair_committed[r]].halt ? PAIR_HALTED : pair_slot[r][pair_committed[r]].state
+        };
+        fsm_host_status_flag = pair_flag[r];
+      end
+    end
+  end
+
+  // Events
+  always_comb begin
+    fsm_evt       = '0;
+    fsm_evt.unit  = UNIT_LANE;
+    fsm_evt_valid = 1'b0;
+    if (act && shadow) begin
+      fsm_evt_valid = 1'b1;
+      fsm_evt.code  = EVT_SHADOW;
+      fsm_evt.flags = {3'b000, math_fsm_z_saturated_s12};
+      fsm_evt.id    = 16'({ctx_s12.row, LANE_W'(LANE)});
+      fsm_evt.aux   = {25'd0, decision_update.op.state, 2'd0, action};
+      fsm_evt.data0 = 64'(signed'(math_fsm_z_report_s12));
+      fsm_evt.data1 = {32'd0, ctx_s12.epoch, 6'd0, ctx_s12.channel, ctx_s12.stamp};
+    end else if (valid_now && (ctx_s12.parity_error != '0)) begin
+      fsm_evt_valid = 1'b1;
+      fsm_evt.code  = EVT_PARITY;
+      fsm_evt.id    = 16'({ctx_s12.row, LANE_W'(LANE)});
+      fsm_evt.aux   = {29'd0, ctx_s12.parity_error};
+      fsm_evt.data1 = {32'd0, ctx_s12.epoch, 6'd0, ctx_s12.channel, ctx_s12.stamp};
+    end else if (timeout_event) begin
+      fsm_evt_valid = 1'b1;
+      fsm_evt.code  = EVT_PENDING_TIMEOUT;
+      fsm_evt.id    = 16'({ROW_W'(scan_row), LANE_W'(LANE)});
+      fsm_evt.aux   = {29'd0, scan_slot[scan_view_index].state};
+      fsm_evt.data0 = 64'(scan_slot[scan_view_index].deadline);
+      fsm_evt.data1 = 64'(now);
+    end
+  end
+
+endmodule
