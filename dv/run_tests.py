@@ -156,6 +156,13 @@ class Test:
         for word in rest:
             if not word.startswith("+"):
                 raise ListError(f"{source}:{number}: {word} is not a plusarg or 'known'")
+        # +post=SCRIPT runs "python3 SCRIPT RUN_DIR" after the simulator; the run passes only if
+        # it exits 0. Every run gets +run_dir=FOLDER for its outputs.
+        self.post = None
+        for word in list(rest):
+            if word.startswith("+post="):
+                self.post = word[len("+post="):]
+                rest.remove(word)
         self.plusargs = rest
         try:
             self.seeds = [int(seed) for seed in seeds.split(",")]
@@ -226,8 +233,11 @@ def command_test(args):
         if test.error:
             return test, seed, False, test.error, None
         log_path = test.folder / f"seed{seed}.log"
+        run_dir = (test.folder / f"seed{seed}").resolve()
+        run_dir.mkdir(parents=True, exist_ok=True)
+        plusargs = test.plusargs + [f"+run_dir={run_dir}"]
         command = fill(args.run, files=test.files, top=test.top, dir=test.build_dir,
-                       name=test.name, seed=seed, plusargs=" ".join(test.plusargs))
+                       name=test.name, seed=seed, plusargs=" ".join(plusargs))
         code, seconds = run_command(command, log_path, args.timeout)
         if code is None:
             return test, seed, False, f"timed out after {args.timeout} s", log_path
@@ -244,6 +254,14 @@ def command_test(args):
             return test, seed, False, failure, log_path
         if not passed:
             return test, seed, False, "no TEST PASSED line", log_path
+        if test.post:
+            post_log = test.folder / f"seed{seed}.post.log"
+            post_command = f"{shlex.quote(sys.executable)} {shlex.quote(test.post)} {shlex.quote(str(run_dir))}"
+            post_code, _ = run_command(post_command, post_log, args.timeout)
+            if post_code is None:
+                return test, seed, False, f"post-check timed out after {args.timeout} s", post_log
+            if post_code != 0:
+                return test, seed, False, f"post-check exit {post_code}", post_log
         return test, seed, True, f"{seconds:.1f} s", log_path
 
     counts = {"pass": 0, "fail": 0, "known_pass": 0, "known_fail": 0}

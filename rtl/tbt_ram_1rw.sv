@@ -51,10 +51,11 @@ module tbt_ram_1rw #(
       end
     end
 
-    // Read data after a write is undefined. X makes a testbench that relies on it fail.
+    // Read data holds through a write cycle. The macro leaves it undefined there, so no user
+    // may rely on it (the checkers of the units that share a port assert that).
     always_ff @(posedge clk) begin
-      if (en) begin
-        rdata <= we ? {WIDTH{1'bx}} : mem[addr];
+      if (en && !we) begin
+        rdata <= mem[addr];
       end
     end
 
