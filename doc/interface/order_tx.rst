@@ -1,0 +1,489 @@
+Order builder and transmit MAC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order builder turns the risk gate's passing leg orders into TCP frames on the order port.
+Each order is one frame: the session's 54-byte header (Ethernet, IPv4 and TCP without options),
+the instrument's 64-byte body with side, price, size and order ID written in, and the FCS. We keep
+the issued orders in a 16-entry queue of flops until their frame has left or been aborted, because
+the risk gate and the lanes count them as pending. The engine owns each session's TCP sequence
+number (``snd_nxt``), so host frames for a session are patched to follow the orders. The output
+register resets to error words, and idles follow reset.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``risk_ord_push[8]``
+     - in
+     - Up to eight ``tbt_order_entry_t`` a cycle in lane order, leg A before leg B (cycle 22).
+       ``started`` and ``verified`` are ignored. ``verify`` marks an order that waits for its
+       epoch's good verdict.
+   * - ``risk_ord_kill``
+     - in
+     - Level. Drops every entry that has not started, and every push while it is high.
+   * - ``arb_all_verdict``
+     - in
+     - Verdict broadcast, applied in the cycle it is shown.
+   * - ``s_axis_host_*``
+     - in/out
+     - Host frames without FCS. ``tuser`` = {sequence patch enable, session[1:0]}, sampled with
+       the first beat. ``tkeep`` must be all ones except on the last beat, where it is contiguous
+       from lane 0.
+   * - ``time_all_tod``, ``time_all_cycle``
+     - in
+     - Time of day for the events, cycle counter for the tick-to-trade sample.
+   * - ``ord_txd[63:0]``, ``ord_txc[7:0]``
+     - out
+     - Order port, registered. Reset value 0xFE in every lane with ``txc = 0xFF``.
+   * - ``ord_all_queue[16]``
+     - out
+     - The queue in issue order, oldest entry in slot 0. An order stays listed up to and
+       including the cycle in which ``ord_risk_done`` shows it. Entries cleared by a bad verdict
+       or by kill leave gaps for one cycle, which are closed up in the next cycle.
+   * - ``ord_risk_free``
+     - out
+     - Free queue slots (0 to 16).
+   * - ``ord_risk_done``
+     - out
+     - One-cycle record when an order's last FCS byte is on the port (``aborted = 0``) or its
+       frame is aborted (``aborted = 1``).
+   * - ``ord_lane_halt_valid``, ``ord_lane_halt_pair``
+     - out
+     - One pair a cycle to be set HALTED.
+   * - ``ord_time_sample_valid``, ``ord_time_sample_cycles``
+     - out
+     - Tick-to-trade sample of each order, one cycle after its start word.
+   * - ``host_req``, ``host_rsp``, ``evt*``
+     - in/out
+     - Register window WIN_ORDER and events, as for every unit.
+
+Order timing
+^^^^^^^^^^^^
+
+An entry pushed in cycle t is in ``ord_all_queue`` from cycle t+1, and ``ord_risk_free`` drops in
+the same cycle. When the port is idle the order starts in t+1: its body is read and the start
+word (/S/ in lane 0, six preamble bytes, SFD) is on ``ord_txd`` in cycle t+4, which is cycle 26
+of the main path. The frame's words follow one a cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Word
+     - Contents
+   * - 0
+     - Start word, ``txc = 0x01``
+   * - 1 to 6
+     - Frame bytes 0 to 47 (header)
+   * - 7
+     - Header bytes 48 to 53, body bytes 0 and 1
+   * - 8 to 14
+     - Body bytes 2 to 57
+   * - 15
+     - Body bytes 58 to 63, FCS bytes 0 and 1
+   * - 16
+     - FCS bytes 2 and 3, /T/ in lane 2, idles
+   * - 17
+     - Idles
+
+The next frame can start in word 18, so back-to-back orders are 18 cycles apart. An order that
+finds the port busy starts 18 cycles after the previous order's start, or at the earliest start
+after a host frame. In general the words after a frame's last data word are a tail word (the rest
+of the FCS and /T/, or idles) and one idle word, which keeps the inter-packet gap at 12 bytes or
+more with every start in lane 0. An order that is ready always starts before a stored host frame,
+but it never interrupts one.
+
+``ord_risk_done`` shows the order in cycle t+20 on an idle port, the cycle of its last FCS byte,
+and the session's ``snd_nxt`` moves on by 64 in that cycle too. The entry is still listed in
+``ord_all_queue`` in that cycle and is gone from t+21, when ``ord_risk_free`` goes up. This
+matches the risk gate: the committed position a lane sees in cycle t+20 (read in t+19) does not
+hold the order yet, and the one it sees in t+21 does, so a lane that samples the queue and the
+position in one cycle counts the order exactly once. An aborted order leaves in the same way, in
+the cycle after the ``ord_risk_done`` that reports the abort. The next order can start one cycle
+before its predecessor's ``ord_risk_done``, so in the cycle of that ``ord_risk_done`` both are
+listed as started, in slots 0 and 1.
+
+The tick-to-trade sample is the cycle counter in the start word's cycle minus the entry's
+``stamp``, shown one cycle later. With the stamp taken in cycle 0 of the main path it is 26 for an
+order that found the port idle.
+
+Frame contents
+^^^^^^^^^^^^^^
+
+The stored header supplies every byte except these, which are written for each frame:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 16, 17
+     - IPv4 total length
+     - 104
+   * - 18, 19
+     - IPv4 ID
+     - The session's IP_ID, which then counts up by one (wrapping)
+   * - 24, 25
+     - IPv4 header checksum
+     - Over the stored header with the three fields above
+   * - 38 to 41
+     - TCP sequence number
+     - The session's ``snd_nxt``
+   * - 50, 51
+     - TCP checksum
+     - Over the pseudo-header (TCP length 84), the header and the patched body
+
+Every multi-byte header field is big-endian. The body is the instrument's stored body with four
+fields written in at offsets from the session's patch descriptor: the side byte (the buy code for
+a positive quantity, the sell code for a negative one), the price (4 bytes), the size
+(4 bytes, the absolute quantity) and the order ID (4 bytes). The descriptor's little-endian bit
+picks the byte order of the three 4-byte fields. Bytes are ORed into the stored body, so the
+stored body must hold zero at every patched position, and fields must not overlap. A 4-byte field
+must start at offset 60 or lower. The order ID is ORDER_ID, which counts up by one at every order
+start, aborted orders included.
+
+For example, with the descriptor of session 0 in the unit test (side at 0, price at 1, size at 5,
+order ID at 9, big-endian), a sell of 250 at price 0x01020304 with order ID 7 writes the sell code
+to body byte 0, 01 02 03 04 to bytes 1 to 4, 00 00 00 FA to bytes 5 to 8 and 00 00 00 07 to bytes
+9 to 12.
+
+The FCS is the CRC-32 of IEEE 802.3 over frame bytes 0 to 117, sent least significant byte first.
+
+Queue rules
+^^^^^^^^^^^
+
+The queue is kept in issue order. Pushes of one cycle are appended in lane order, and only the
+oldest entry can be on the wire. An entry marked ``verify`` starts only once its epoch's good
+verdict has been shown. Every entry records whether its epoch's good verdict has been seen
+(``verified``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event in cycle v
+     - Effect, seen from cycle v+1
+   * - good verdict for epoch e
+     - Entries of epoch e are marked verified. A waiting ``verify`` entry of epoch e at the head
+       starts in cycle v itself.
+   * - bad verdict for epoch e
+     - Entries of epoch e that have not started leave the queue, with no ``ord_risk_done``. The
+       started entry of epoch e is aborted (below).
+   * - ``risk_ord_kill``
+     - Every entry that has not started leaves, with no ``ord_risk_done``. Nothing starts while
+       kill is high. The order on the wire finishes, commits ``snd_nxt`` and reports
+       ``ord_risk_done`` with ``aborted = 0``.
+   * - either of the two above
+     - An order queued behind a gap that the clearing left starts one cycle later than it would
+       otherwise.
+   * - push of epoch e with a verdict for e in cycle v
+     - The verdict applies to the push: a good one marks it verified, a bad one drops it, so
+       it never starts and gives no ``ord_risk_done``. This covers a bad verdict in cycle 22 of
+       the main path, after the risk gate's last squash in cycle 21. The dropped pushes leave
+       gaps, so a push of another epoch in the same cycle starts one cycle later than it would
+       otherwise.
+   * - push of an epoch whose verdict came earlier
+     - Marked verified if that verdict was the last one seen and good, or if a later verdict has
+       been seen. Dropped if the last verdict seen was a bad one for that epoch.
+   * - push beyond the free slots
+     - Lost. The risk gate must never push more entries than ``ord_risk_free`` shows.
+
+An order sent before its epoch's verdict is kept in an 8-entry table of unverified sends until
+that verdict. A cut-through order that is not yet verified starts only while at least two of the
+eight entries are free. A good verdict frees its epoch's entries. A bad verdict halts the pair of
+each of its epoch's entries on ``ord_lane_halt``, one pair a cycle, with an EVT_UNVERIFIED_SEND for
+each.
+
+Bad verdict and abort
+^^^^^^^^^^^^^^^^^^^^^
+
+Let S be the cycle in which an order's start word is on the port and D = S + 16 the cycle of its
+last FCS byte. A bad verdict for the order's epoch shown in cycle V has this outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Verdict cycle
+     - Outcome
+   * - V < S
+     - Nothing of the frame reaches the port. If the order had already started (V is S-2 or
+       S-1), ``ord_risk_done`` shows it with ``aborted = 1`` in cycle V+1. If V is S-3 or earlier,
+       the entry is dropped before it starts, with no ``ord_risk_done``.
+   * - S <= V < D
+     - The word in cycle V+1 is the abort word and the frame ends there. ``ord_risk_done`` with
+       ``aborted = 1`` in V+1. ``snd_nxt`` is unchanged, so the next order of the session reuses the
+       sequence number.
+   * - V >= D
+     - The order stands. Its pair is halted and EVT_UNVERIFIED_SEND is raised.
+
+The abort word holds four data bytes (the running CRC, not inverted, so the FCS check fails too)
+in lanes 0 to 3, /E/ in lane 4, /T/ in lane 5 and idles in lanes 6 and 7 (``txc = 0xF0``). Two idle
+words follow it before the next start. A frame cut by reset ends in the reset's error words.
+
+A parity error in the body word or in the session header bank, or a session with no committed
+header, is found when the frame starts. The frame is cancelled before its start word, so the port
+shows nothing of it. ``ord_risk_done`` shows it with ``aborted = 1`` three cycles after the start
+decision. For a parity error the pair is halted and EVT_PARITY is raised as well as
+EVT_ORDER_ABORT. A parity error in a host frame's store word aborts that frame with the abort word
+in place of the word.
+
+Host frames
+^^^^^^^^^^^
+
+Host frames are written into a 4 KB store, packed four beats to a 256-bit row, and are sent only
+when whole. Every frame starts on a new row, so a frame takes its length rounded up to 32 bytes.
+The store holds up to eight frames. A row is written in one cycle once its fourth beat (or the
+frame's last) is in, and the transmit side reads one row for every four words it sends, so
+writing and reading share the RAM. When both want it in the same cycle the read goes first and the
+write waits one cycle. ``s_axis_host_tready`` is low in reset, while the store or its frame list is
+full, and while a finished row still waits for its write. A frame is listed, and can start, in the
+cycle after its last row is written. A frame longer than 4,096 bytes is dropped: the rest of its
+beats are taken and thrown away, and HOST_FRAMES_DROPPED and EVT_HOST_FRAME_DROP report it. The host
+must pad frames to 60 bytes.
+
+A frame flagged for a session must be untagged Ethernet, IPv4 with IHL 5 and TCP, and at least 54
+bytes long (a shorter one is sent unpatched). The TCP sequence number (bytes 38 to 41) is replaced
+with the session's ``snd_nxt`` and the TCP checksum (bytes 50 and 51) is updated incrementally from
+the host's checksum. ``snd_nxt`` then moves on by the TCP payload length, which is the IPv4 total
+length minus 20 minus four times the TCP data offset, when the frame's last FCS byte leaves. SYN and
+FIN are not counted, so the host must not flag such segments. Unflagged frames go out unchanged.
+
+Register window (WIN_ORDER)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A body is written by filling BODY_STAGE and writing the instrument number to BODY_COMMIT. The unit
+sums the staged body (ones'-complement over its 32 big-endian halfwords) in 17 cycles and writes
+body, sum and parity in one RAM write, so an order reads either the old or the new body whole. A
+session header is written the same way through HEADER_STAGE, PATCH_SIDE and PATCH_FIELDS and a
+write of the session number to HEADER_COMMIT, which sums the fixed fields in 21 cycles and writes
+the session's inactive bank. The banks swap at the first cycle in which no order frame of that
+session is in flight. Staging words hold bytes little-endian: byte 4i of the body or header is in
+bits [7:0] of word i.
+
+.. list-table:: Order window (0x8)
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ORDER_STATUS
+     - RO
+     - 0x00000000
+     - Queue entries in bits [4:0], listed host frames in bits [12:8], store space taken in
+       words (a multiple of 4) in bits [25:16].
+   * - 0x0004
+     - ORDER_ID
+     - RW
+     - 0x00000000
+     - Order ID of the next order.
+   * - 0x0008
+     - ORDERS_SENT
+     - RO
+     - 0x00000000
+     - Orders whose last FCS byte left, wrapping.
+   * - 0x000C
+     - ORDERS_ABORTED
+     - RO
+     - 0x00000000
+     - Orders aborted or cancelled after their start, wrapping.
+   * - 0x0010
+     - HOST_FRAMES_SENT
+     - RO
+     - 0x00000000
+     - Host frames sent, wrapping.
+   * - 0x0014
+     - HOST_FRAMES_DROPPED
+     - RO
+     - 0x00000000
+     - Host frames too long for the store, wrapping.
+   * - 0x0018
+     - PARITY_ERRORS
+     - RO
+     - 0x00000000
+     - Frames aborted by a parity error, wrapping.
+   * - 0x001C
+     - UNVERIFIED_SENDS
+     - RO
+     - 0x00000000
+     - Orders found standing by a bad verdict, wrapping.
+   * - 0x0100
+     - BODY_STAGE
+     - RW
+     - 0x00000000
+     - Body staging, 16 entries, stride 0x4.
+   * - 0x0140
+     - BODY_COMMIT
+     - WO
+     - 0x00000000
+     - Instrument in bits [9:0]: writes BODY_STAGE with its sum and parity to that body.
+   * - 0x0144
+     - BODY_LOAD
+     - WO
+     - 0x00000000
+     - Instrument in bits [9:0]: reads that body into BODY_STAGE and its sum into BODY_SUM.
+       Answers with an error on a parity error.
+   * - 0x0148
+     - BODY_SUM
+     - RO
+     - 0x00000000
+     - Sum of the last body committed or loaded, in bits [15:0].
+   * - 0x0200
+     - HEADER_STAGE
+     - RW
+     - 0x00000000
+     - Header staging, 14 entries, stride 0x4. Bytes 54 and 55 are ignored.
+   * - 0x0238
+     - PATCH_SIDE
+     - RW
+     - 0x00000000
+     - Staging of the side patch: offset in bits [5:0], buy code in bits [15:8], sell code in
+       bits [23:16].
+   * - 0x023C
+     - PATCH_FIELDS
+     - RW
+     - 0x00000000
+     - Staging of the field patch (fields below).
+   * - 0x0240
+     - HEADER_COMMIT
+     - WO
+     - 0x00000000
+     - Session in bits [1:0]: writes the staged header and patch to that session's inactive bank.
+   * - 0x0400
+     - SND_NXT
+     - RW
+     - 0x00000000
+     - The session's next TCP sequence number, 4 entries, stride 0x20.
+   * - 0x0404
+     - IP_ID
+     - RW
+     - 0x00000000
+     - The session's next IPv4 ID in bits [15:0], 4 entries, stride 0x20.
+   * - 0x0408
+     - SESSION_STATUS
+     - RO
+     - 0x00000000
+     - Active bank in bit 0, swap pending in bit 1, header committed in bit 2, 4 entries, stride
+       0x20.
+   * - 0x040C
+     - SESSION_SUMS
+     - RO
+     - 0x00000000
+     - Sums of the active bank: TCP in bits [15:0], IPv4 in bits [31:16], 4 entries, stride 0x20.
+
+.. list-table:: PATCH_FIELDS fields
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Description
+   * - 5:0
+     - PRICE_OFFSET
+     - Body offset of the price.
+   * - 13:8
+     - SIZE_OFFSET
+     - Body offset of the size.
+   * - 21:16
+     - ID_OFFSET
+     - Body offset of the order ID.
+   * - 24
+     - LITTLE_ENDIAN
+     - The 4-byte fields are little-endian when set.
+
+The IPv4 sum covers header bytes 14 to 33 without the total length, ID and checksum. The TCP sum
+covers bytes 34 to 53 without the sequence number and checksum, plus the addresses, protocol 6 and
+TCP length 84. Any offset not listed, a session number past the last session and an instrument
+past the last instrument answer with an error.
+
+Where requests meet
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Order start and a body commit or load in the same cycle
+     - The order reads the RAM. The host access waits for the next free cycle.
+   * - Body commit for an instrument whose order is queued or on the wire
+     - An order that starts before the RAM write uses the old body whole, any later one the new
+       body.
+   * - Header commit for a session with a frame in flight
+     - The frame keeps its bank. The new bank becomes active after the frame.
+   * - Host write of SND_NXT while an order of that session commits
+     - The commit goes first and the host write lands one cycle later, so the host's value stays.
+       The same holds for IP_ID and ORDER_ID against an order start. Write these only while the
+       session is quiet.
+   * - Bad verdict in the cycle an order's last FCS byte is loaded (V = D-1)
+     - The order is aborted.
+   * - Good verdict in the cycle an order completes
+     - The order counts as verified and is not kept as an unverified send.
+   * - Order ready and host frame stored in the same cycle
+     - The order starts first.
+   * - Host row write and transmit row read in the same cycle
+     - The read goes first. The write waits one cycle.
+
+Events
+^^^^^^
+
+The instrument, session and pair of an order are packed in ``aux`` as pair in bits [7:0], session
+in bits [9:8] and instrument in bits [25:16].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 20 18 18
+
+   * - Code
+     - flags
+     - id
+     - aux
+     - data0
+     - data1
+   * - EVT_ORDER_SENT
+     - bit 0: sent before its verdict
+     - order ID [15:0]
+     - pair, session, instrument
+     - time of day at the start word
+     - order ID in [31:0], stamp in [47:32], tick-to-trade cycles in [63:48]
+   * - EVT_ORDER_ABORT
+     - reason: 1 bad verdict, 2 body parity, 3 header parity, 4 no header
+     - order ID [15:0]
+     - pair, session, instrument
+     - time of day at the start word, 0 if it never left
+     - order ID in [31:0], epoch in [39:32]
+   * - EVT_UNVERIFIED_SEND
+     - 0
+     - order ID [15:0]
+     - pair, session, instrument
+     - epoch
+     - order ID
+   * - EVT_PARITY
+     - 2 body, 3 header, 5 host store
+     - instrument (body) or session
+     - pair, session, instrument (orders), session in [9:8] (host frames)
+     - 0
+     - 0
+   * - EVT_HOST_FRAME_DROP
+     - 0
+     - session
+     - bytes taken when the drop began
+     - 0
+     - 0
+
+Each event source has one holding register ahead of the event output. An event that finds its
+register still full is dropped and ``evt_drop`` pulses. Unverified sends wait instead of being
+dropped.

@@ -1,0 +1,838 @@
+// Scenarios of the order builder's unit testbench
+
+logic [EPOCH_W-1:0] epoch_now;
+
+task automatic check_sent_done(input int unsigned from_done, input int unsigned sent);
+  int unsigned count;
+  count = 0;
+  for (int i = from_done; i < dones.size(); i++) if (!dones[i].aborted) count++;
+  if (count != sent) fail($sformatf("%0d orders completed, %0d expected", count, sent));
+endtask
+
+// An order on an idle port starts 4 cycles after its push
+task automatic test_idle_latency();
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned done_before;
+  tbt_order_entry_t entry;
+  for (int i = 0; i < 12; i++) begin
+    int unsigned starts_before;
+    wait_idle();
+    starts_before = starts.size();
+    done_before = dones.size();
+    entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), epoch_now,
+                       1'b0, i);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].instrument == entry.instrument)) begin
+      fail("pushed entry not in the queue one cycle after its push");
+    end
+    if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH - 1)) begin
+      fail("free slots not updated after a push");
+    end
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX) begin
+      fail($sformatf("start word %0d cycles after the push", start_cycle - push_cycle));
+    end
+    while (dones.size() == done_before) @(negedge clk);
+    if (done_cycles[done_before] != ends[ends.size()-1]) begin
+      fail("completion not in the cycle of the last FCS byte");
+    end
+    if (dones[done_before].aborted || dones[done_before].instrument != entry.instrument
+        || dones[done_before].qty != entry.qty || dones[done_before].pair != entry.pair) begin
+      fail("wrong completion record");
+    end
+    verdict(epoch_now, 1'b1);
+    epoch_now++;
+  end
+  wait_idle();
+  foreach (samples[i]) begin
+    if (samples[i] != STAMP_W'(LAT_TICK_TO_TRADE)) fail($sformatf("sample %0d cycles", samples[i]));
+  end
+  if (samples.size() != 12) fail("missing tick-to-trade samples");
+  if (count_events(EVT_ORDER_SENT) != 12) fail("missing order sent events");
+endtask
+
+// Full queue, then frames 18 words apart
+task automatic test_back_to_back();
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned first_push;
+  int unsigned starts_before;
+  starts_before = starts.size();
+  for (int round = 0; round < 2; round++) begin
+    entries.delete();
+    for (int lane = 0; lane < 2 * NUM_LANES; lane++) begin
+      tbt_order_entry_t entry;
+      entry = make_entry(
+          $urandom_range(
+              0, num_bodies - 2
+          ),
+          $urandom_range(
+              0, SESSIONS - 1
+          ),
+          random_qty(),
+          $urandom(),
+          epoch_now,
+          1'b0,
+          lane
+      );
+      entries.push_back(entry);
+      void'(add_expect(entry, "sent"));
+    end
+    push_orders(entries, push_cycle);
+    if (round == 0) first_push = push_cycle;
+  end
+  if (ord_risk_free != 0) fail("queue not full after 16 pushes");
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+  if (starts.size() - starts_before != 16) fail("not every order started");
+  if (starts[starts_before] != first_push + LAT_ORDER_TX) fail("first order late");
+  for (int i = starts_before + 1; i < starts.size(); i++) begin
+    if (starts[i] - starts[i-1] != 18)
+      fail($sformatf("orders %0d cycles apart", starts[i] - starts[i-1]));
+  end
+endtask
+
+// Random pushes, verdicts, host frames and event backpressure
+task automatic test_random_orders();
+  int unsigned push_cycle;
+  evt_backpressure = 1'b1;
+  fork
+    begin
+      for (int i = 0; i < 10; i++) begin
+        repeat ($urandom_range(20, 200)) @(negedge clk);
+        send_host_frame(i, 1'b1);
+        expect_host(i, "sent");
+      end
+    end
+    begin
+      for (int step = 0; step < 1500; step++) begin
+        int unsigned count;
+        tbt_order_entry_t entries[$];
+        count = $urandom_range(0, 5) == 0 ? $urandom_range(1, 2 * NUM_LANES) : 0;
+        if (count > ord_risk_free) count = ord_risk_free;
+        entries.delete();
+        for (int i = 0; i < count; i++) begin
+          tbt_order_entry_t entry;
+          entry = make_entry(
+              $urandom_range(
+                  0, num_bodies - 2
+              ),
+              $urandom_range(
+                  0, SESSIONS - 1
+              ),
+              random_qty(),
+              $urandom(),
+              epoch_now,
+              $urandom_range(
+                  0, 3
+              ) == 0,
+              $urandom_range(
+                  0, 255)
+          );
+          entries.push_back(entry);
+          void'(add_expect(entry, "sent"));
+        end
+        if (count > 0) push_orders(entries, push_cycle);
+        else @(negedge clk);
+        if ($urandom_range(0, 7) == 0) begin
+          verdict(epoch_now, 1'b1);
+          epoch_now++;
+        end
+      end
+      verdict(epoch_now, 1'b1);
+      epoch_now++;
+    end
+  join
+  wait_idle(20000);
+  evt_backpressure = 1'b0;
+  check_sent_done(0, expected.size());
+  $display("random orders: %0d orders, seed tag %s", expected.size(), out_base);
+endtask
+
+// Host frames of every tail length, with orders in between
+task automatic test_host_interleave();
+  logic [31:0] value;
+  int unsigned push_cycle;
+  evt_backpressure = 1'b1;
+  fork
+    begin
+      foreach (host_first[i]) begin
+        logic [63:0] head;
+        head = host_beats[host_first[i]];
+        send_host_frame(i, 1'b1);
+        expect_host(i, head[15:0] > 16'd4096 ? "dropped" : "sent");
+      end
+    end
+    begin
+      for (int i = 0; i < 30; i++) begin
+        tbt_order_entry_t entry;
+        repeat ($urandom_range(5, 80)) @(negedge clk);
+        entry = make_entry(
+            $urandom_range(
+                0, num_bodies - 2
+            ),
+            $urandom_range(
+                0, SESSIONS - 1
+            ),
+            random_qty(),
+            $urandom(),
+            epoch_now,
+            1'b0,
+            i
+        );
+        void'(add_expect(entry, "sent"));
+        push_one(entry, push_cycle);
+        verdict(epoch_now, 1'b1);
+        epoch_now++;
+      end
+    end
+  join
+  wait_idle(20000);
+  evt_backpressure = 1'b0;
+  repeat (20) @(negedge clk);
+  host_read(REG_HOST_FRAMES_DROPPED, value);
+  if (value != 1) fail($sformatf("%0d host frames dropped", value));
+  if (count_events(EVT_HOST_FRAME_DROP) != 1) fail("missing host frame drop event");
+endtask
+
+// Host frames back to back, so the store is written while it is read
+task automatic test_host_stream();
+  int unsigned ready_low;
+  int unsigned beats;
+  logic sending;
+  ready_low = 0;
+  beats = 0;
+  sending = 1'b1;
+  fork
+    begin
+      for (int round = 0; round < 3; round++) begin
+        for (int i = 0; i < 12; i++) begin
+          send_host_frame(i, 1'b0);
+          expect_host(i, "sent");
+        end
+      end
+      sending = 1'b0;
+    end
+    begin
+      while (sending) begin
+        @(negedge clk);
+        if (s_axis_host_tvalid) begin
+          beats++;
+          if (!s_axis_host_tready) ready_low++;
+        end
+      end
+    end
+  join
+  wait_idle(20000);
+  $display("host stream: ready low in %0d of %0d offered beats", ready_low, beats);
+endtask
+
+// Bad verdicts before, during and after the frame
+task automatic test_abort_on_wire();
+  int offsets[$] = '{-3, -2, -1, 0, 1, 3, 8, 14, 15, 16, 17, 18, 20};
+  logic [31:0] snd_before;
+  logic [31:0] snd_after;
+  foreach (offsets[i]) begin
+    tbt_order_entry_t entry;
+    tbt_order_entry_t queued;
+    int unsigned push_cycle;
+    int unsigned done_before;
+    int unsigned halts_before;
+    int unsigned session;
+    int unsigned records;
+    string first_outcome;
+    string queued_outcome;
+    wait_idle();
+    session = i % SESSIONS;
+    host_read(REG_SESSION + 16'(32 * session), snd_before);
+    done_before = dones.size();
+    halts_before = halts.size();
+    entry = make_entry(i % (num_bodies - 1), session, random_qty(), $urandom(), epoch_now, 1'b0,
+                       100 + i);
+    queued = make_entry((i + 1) % (num_bodies - 1), session, random_qty(), $urandom(), epoch_now,
+                        1'b0, 150 + i);
+    // The first starts in push + 1 and shows its start word 3 cycles later; the second
+    // starts 18 cycles after the first, and the first's last FCS byte is in start + 16.
+    first_outcome = offsets[i] <= -3 ? "dropped" : offsets[i] <= -1 ? "cancelled"
+        : offsets[i] <= 15 ? "aborted" : "sent";
+    queued_outcome = offsets[i] <= 15 ? "dropped" : offsets[i] <= 17 ? "cancelled" : "aborted";
+    void'(add_expect(entry, first_outcome));
+    void'(add_expect(queued, queued_outcome));
+    @(negedge clk);
+    risk_ord_push[0] = entry;
+    risk_ord_push[1] = queued;
+    push_cycle = cycle;
+    @(negedge clk);
+    risk_ord_push = '0;
+    while (cycle < push_cycle + LAT_ORDER_TX + offsets[i]) @(negedge clk);
+    arb_all_verdict.valid = 1'b1;
+    arb_all_verdict.good  = 1'b0;
+    arb_all_verdict.epoch = epoch_now;
+    @(negedge clk);
+    arb_all_verdict = '0;
+    epoch_now++;
+    wait_idle();
+    repeat (10) @(negedge clk);
+    host_read(REG_SESSION + 16'(32 * session), snd_after);
+    records = (first_outcome != "dropped") + (queued_outcome != "dropped");
+    if (snd_after != snd_before + ((first_outcome == "sent") ? 64 : 0)) begin
+      fail("snd_nxt wrong after a bad verdict");
+    end
+    if (halts.size() != halts_before + ((first_outcome == "sent") ? 1 : 0)) begin
+      fail("pair halts wrong after a bad verdict");
+    end
+    if (dones.size() != done_before + records) fail("wrong number of completion records");
+    for (int d = done_before; d < dones.size(); d++) begin
+      if (dones[d].aborted != !(d == done_before && first_outcome == "sent")) begin
+        fail("wrong abort flag in a completion record");
+      end
+    end
+  end
+  if (count_events(EVT_UNVERIFIED_SEND) != 4) fail("missing unverified send events");
+endtask
+
+// Verify-mode orders wait for their verdict
+task automatic test_verify_wait();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  for (int i = 0; i < 4; i++) begin
+    wait_idle();
+    starts_before = starts.size();
+    entry = make_entry(i, i % SESSIONS, random_qty(), $urandom(), epoch_now, 1'b1, i);
+    void'(add_expect(entry, i == 2 ? "dropped" : "sent"));
+    push_one(entry, push_cycle);
+    repeat (40) @(negedge clk);
+    if (starts.size() != starts_before) fail("verify-mode order started before its verdict");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify)) fail("verify-mode order not queued");
+    @(negedge clk);
+    arb_all_verdict.valid = 1'b1;
+    arb_all_verdict.good = i != 2;
+    arb_all_verdict.epoch = epoch_now;
+    push_cycle = cycle;
+    @(negedge clk);
+    arb_all_verdict = '0;
+    if (i != 2) begin
+      wait_start(starts_before, start_cycle);
+      if (start_cycle != push_cycle + 3)
+        fail($sformatf("start %0d cycles after the verdict", start_cycle - push_cycle));
+    end else if (ord_all_queue[0].valid) begin
+      fail("bad verdict left the verify-mode order queued");
+    end
+    epoch_now++;
+  end
+  // Pushes that meet their own epoch's verdict in the push cycle
+  for (int i = 0; i < 2; i++) begin
+    wait_idle();
+    starts_before = starts.size();
+    entry = make_entry(6 + i, 2, random_qty(), $urandom(), epoch_now, 1'b1, 20 + i);
+    void'(add_expect(entry, i == 0 ? "sent" : "dropped"));
+    @(negedge clk);
+    risk_ord_push[0] = entry;
+    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(22);
+    arb_all_verdict.valid = 1'b1;
+    arb_all_verdict.good = i == 0;
+    arb_all_verdict.epoch = epoch_now;
+    push_cycle = cycle;
+    @(negedge clk);
+    risk_ord_push   = '0;
+    arb_all_verdict = '0;
+    epoch_now++;
+    repeat (30) @(negedge clk);
+    if (i == 0) begin
+      if (starts.size() != starts_before + 1 || starts[starts_before] != push_cycle + LAT_ORDER_TX) begin
+        fail("order verified in its push cycle did not start on time");
+      end
+    end else if (starts.size() != starts_before || ord_all_queue[0].valid) begin
+      fail("order of a bad epoch pushed with its verdict was kept");
+    end
+  end
+
+  // An epoch whose good verdict has passed is not waited for
+  wait_idle();
+  starts_before = starts.size();
+  entry = make_entry(5, 1, random_qty(), $urandom(), epoch_now - 8'd2, 1'b1, 9);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("order of a closed epoch waited");
+  wait_idle();
+endtask
+
+// Kill lets the order on the wire finish and drops the rest
+task automatic test_kill_on_wire();
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned done_before;
+  int unsigned starts_before;
+  logic [31:0] snd_before;
+  logic [31:0] snd_after;
+  wait_idle();
+  host_read(REG_SESSION + 16'(32 * 3), snd_before);
+  done_before = dones.size();
+  for (int i = 0; i < 5; i++) begin
+    tbt_order_entry_t entry;
+    entry = make_entry(i, 3, random_qty(), $urandom(), epoch_now, 1'b0, i);
+    entries.push_back(entry);
+    void'(add_expect(entry, i == 0 ? "sent" : "dropped"));
+  end
+  starts_before = starts.size();
+  push_orders(entries, push_cycle);
+  wait_start(starts_before, start_cycle);
+  repeat (5) @(negedge clk);
+  risk_ord_kill = 1'b1;
+  @(negedge clk);
+  entries.delete();
+  entries.push_back(make_entry(6, 3, random_qty(), $urandom(), epoch_now, 1'b0, 7));
+  void'(add_expect(entries[0], "dropped"));
+  push_orders(entries, push_cycle);
+  repeat (30) @(negedge clk);
+  if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH)) fail("kill left entries queued");
+  risk_ord_kill = 1'b0;
+  wait_idle();
+  host_read(REG_SESSION + 16'(32 * 3), snd_after);
+  if (snd_after != snd_before + 64) fail("order on the wire did not commit under kill");
+  if (dones.size() != done_before + 1 || dones[done_before].aborted)
+    fail("order on the wire not completed");
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  entries.delete();
+  entries.push_back(make_entry(7, 3, random_qty(), $urandom(), epoch_now, 1'b0, 8));
+  void'(add_expect(entries[0], "sent"));
+  push_orders(entries, push_cycle);
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+endtask
+
+// A body commit racing orders for the same instrument
+task automatic test_body_race();
+  int unsigned push_cycle;
+  int unsigned commit_begin;
+  int unsigned commit_end;
+  int unsigned first;
+  int unsigned starts_before;
+  int unsigned alt;
+  alt = num_bodies - 1;
+  wait_idle();
+  starts_before = starts.size();
+  first = expected.size();
+  for (int round = 0; round < 2; round++) begin
+    tbt_order_entry_t entries[$];
+    for (int i = 0; i < 2 * NUM_LANES; i++) begin
+      tbt_order_entry_t entry;
+      entry = make_entry(alt, i % SESSIONS, random_qty(), $urandom(), epoch_now, 1'b0, i);
+      entries.push_back(entry);
+      void'(add_expect(entry, "sent"));
+    end
+    push_orders(entries, push_cycle);
+  end
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  repeat (40) @(negedge clk);
+  for (int w = 0; w < 16; w++) host_write(REG_BODY_STAGE + 16'(4 * w), body_words[17*alt+1+w]);
+  commit_begin = cycle;
+  host_write(REG_BODY_COMMIT, body_words[17*alt]);
+  commit_end = cycle;
+  wait_idle();
+  for (int i = 0; i < 16; i++) begin
+    int unsigned decision;
+    decision = starts[starts_before+i] - 3;
+    expected[first+i].versions = decision <= commit_begin ? "0" : decision > commit_end ? "1" : "0,1";
+  end
+  // Put the first body back for the other tests
+  load_body(2);
+endtask
+
+// Reset while an order is on the wire
+task automatic test_reset_mid_order();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  logic [31:0] value;
+  wait_idle();
+  entry = make_entry(1, 0, random_qty(), $urandom(), epoch_now, 1'b0, 1);
+  void'(add_expect(entry, "aborted"));
+  starts_before = starts.size();
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  repeat (7) @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(negedge clk);
+  if (s_axis_host_tready) fail("host stream ready in reset");
+  flush_expect();
+  $fwrite(capture_fd, "reset\n");
+  $fwrite(expect_fd, "reset\n");
+  @(negedge clk);
+  rst_n = 1'b1;
+  // First cycle after reset: an order with no session header yet, and a register read
+  entry = make_entry(2, 1, random_qty(), $urandom(), epoch_now, 1'b0, 2);
+  risk_ord_push[0] = entry;
+  @(negedge clk);
+  risk_ord_push = '0;
+  host_read(REG_ORDER_ID, value);
+  repeat (20) @(negedge clk);
+  if (dones.size() == 0 || !dones[dones.size()-1].aborted)
+    fail("order without a header not aborted");
+  load_config();
+  epoch_now = '0;
+  for (int i = 0; i < 3; i++) begin
+    entry = make_entry(i, i, random_qty(), $urandom(), epoch_now, 1'b0, i);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+  end
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+endtask
+
+// Parity errors on a body, a session header and the host store
+task automatic test_parity_abort();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned done_before;
+  int unsigned instrument;
+  logic [31:0] value;
+  logic [31:0] rdata;
+  logic error;
+  int unsigned address;
+
+  // Body
+  wait_idle();
+  instrument = instrument_of(3);
+  dut.u_host.u_body_ram.g_flops.mem[instrument][77] = !dut.u_host.u_body_ram.g_flops.mem[instrument][77];
+  done_before = dones.size();
+  entry = make_entry(3, 0, random_qty(), $urandom(), epoch_now, 1'b0, 33);
+  void'(add_expect(entry, "cancelled"));
+  push_one(entry, push_cycle);
+  wait_idle();
+  if (dones.size() != done_before + 1 || !dones[done_before].aborted)
+    fail("body parity did not abort");
+  if (halts.size() == 0 || halts[halts.size()-1] != 33) fail("body parity did not halt the pair");
+  host_access(1'b1, REG_BODY_LOAD, instrument, rdata, error);
+  if (!error) fail("body load with bad parity answered without an error");
+  load_body(3);
+
+  // Session header
+  dut.u_host.bank_q[2][dut.u_host.active_q[2]].header[100] = !dut.u_host.bank_q[2][dut.u_host.active_q[2]].header[100];
+  entry = make_entry(4, 2, random_qty(), $urandom(), epoch_now, 1'b0, 44);
+  void'(add_expect(entry, "cancelled"));
+  push_one(entry, push_cycle);
+  wait_idle();
+  if (halts.size() == 0 || halts[halts.size()-1] != 44) fail("header parity did not halt the pair");
+  load_session(2, 1'b0);
+  entry = make_entry(4, 2, random_qty(), $urandom(), epoch_now, 1'b0, 45);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+
+  // Host store: hold the port with orders while the frame is stored, then corrupt it
+  for (int round = 0; round < 2; round++) begin
+    tbt_order_entry_t entries[$];
+    for (int i = 0; i < 2 * NUM_LANES; i++) begin
+      entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), epoch_now,
+                         1'b0, i);
+      entries.push_back(entry);
+      void'(add_expect(entry, "sent"));
+    end
+    push_orders(entries, push_cycle);
+  end
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  send_host_frame(9, 1'b0);
+  expect_host(9, "aborted");
+  // Word 9 of the frame: row 2 of its rows, second beat of the row
+  address = dut.u_store.desc_q[dut.u_store.desc_head_q].first + 9;
+  dut.u_store.u_store_ram.g_flops.mem[address/4][65*(address%4)+3] =
+      !dut.u_store.u_store_ram.g_flops.mem[address/4][65*(address%4)+3];
+  wait_idle();
+  host_read(REG_PARITY_ERRORS, value);
+  if (value != 3) fail($sformatf("%0d parity errors counted", value));
+  if (count_events(EVT_PARITY) != 3) fail("missing parity events");
+endtask
+
+// Watch completions: each order is listed through the cycle of its ord_risk_done and gone next
+task automatic watch_done_listing(input int unsigned count);
+  int unsigned seen;
+  int unsigned waited;
+  seen   = 0;
+  waited = 0;
+  while (seen < count && waited < 5000) begin
+    @(negedge clk);
+    waited++;
+    if (ord_risk_done.valid) begin
+      tbt_order_done_t done;
+      logic [QUEUE_IDX_W:0] free_at_done;
+      done = ord_risk_done;
+      free_at_done = ord_risk_free;
+      seen++;
+      if (!(ord_all_queue[0].valid && ord_all_queue[0].started
+            && ord_all_queue[0].instrument == done.instrument && ord_all_queue[0].qty == done.qty
+            && ord_all_queue[0].pair == done.pair && ord_all_queue[0].session == done.session
+            && ord_all_queue[0].epoch == done.epoch)) begin
+        fail("order not listed in the cycle of its completion");
+      end
+      @(negedge clk);
+      if (ord_risk_free != free_at_done + 1'b1) begin
+        fail($sformatf("free slots %0d after a completion, %0d before", ord_risk_free, free_at_done
+             ));
+      end
+      foreach (ord_all_queue[i]) begin
+        if (ord_all_queue[i].valid && ord_all_queue[i].qty == done.qty
+            && ord_all_queue[i].pair == done.pair) begin
+          fail("order still listed in the cycle after its completion");
+        end
+      end
+    end
+  end
+  if (seen < count) fail($sformatf("%0d completions seen, %0d expected", seen, count));
+endtask
+
+// Queue listing around completions: back to back, after an abort, and under kill
+task automatic test_done_listing();
+  tbt_order_entry_t entries[$];
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+
+  // Back to back, so the next order starts in the cycle its predecessor ends
+  wait_idle();
+  starts_before = starts.size();
+  for (int i = 0; i < 3; i++) begin
+    entry = make_entry(i, i, (i % 2 == 0) ? 1000 + i : -(1000 + i), $urandom(), epoch_now, 1'b0,
+                       60 + i);
+    entries.push_back(entry);
+    void'(add_expect(entry, "sent"));
+  end
+  fork
+    watch_done_listing(3);
+    begin
+      push_orders(entries, push_cycle);
+      verdict(epoch_now, 1'b1);
+    end
+  join
+  epoch_now++;
+  wait_idle();
+  if (starts.size() != starts_before + 3) fail("not every order started");
+  else begin
+    if (starts[starts_before] != push_cycle + LAT_ORDER_TX) fail("first order late");
+    for (int i = starts_before + 1; i < starts.size(); i++) begin
+      if (starts[i] - starts[i-1] != 18)
+        fail($sformatf("orders %0d cycles apart", starts[i] - starts[i-1]));
+    end
+  end
+
+  // An abort lets the next order start in the cycle the aborted one is still listed
+  entries.delete();
+  entry = make_entry(3, 1, 2000, $urandom(), epoch_now, 1'b0, 70);
+  entries.push_back(entry);
+  void'(add_expect(entry, "aborted"));
+  entry = make_entry(4, 1, -2001, $urandom(), epoch_now + 1'b1, 1'b0, 71);
+  entries.push_back(entry);
+  void'(add_expect(entry, "sent"));
+  starts_before = starts.size();
+  done_before   = dones.size();
+  fork
+    watch_done_listing(2);
+    begin
+      push_orders(entries, push_cycle);
+      wait_start(starts_before, start_cycle);
+      repeat (5) @(negedge clk);
+      @(negedge clk);
+      arb_all_verdict.valid = 1'b1;
+      arb_all_verdict.good = 1'b0;
+      arb_all_verdict.epoch = epoch_now;
+      verdict_cycle = cycle;
+      @(negedge clk);
+      arb_all_verdict = '0;
+      wait_start(starts_before + 1, start_cycle);
+      if (start_cycle != verdict_cycle + 4) begin
+        fail(
+            $sformatf(
+            "order after an abort started %0d cycles after the verdict", start_cycle - verdict_cycle
+            ));
+      end
+      verdict(epoch_now + 1'b1, 1'b1);
+    end
+  join
+  epoch_now += 2;
+  wait_idle();
+  if (dones.size() != done_before + 2 || !dones[done_before].aborted || dones[done_before+1].aborted) begin
+    fail("wrong completions around an abort");
+  end
+
+  // Kill drops the waiting orders; the one on the wire is listed until its completion
+  entries.delete();
+  for (int i = 0; i < 3; i++) begin
+    entry = make_entry(5 + i, 2, 3000 + i, $urandom(), epoch_now, 1'b0, 80 + i);
+    entries.push_back(entry);
+    void'(add_expect(entry, i == 0 ? "sent" : "dropped"));
+  end
+  starts_before = starts.size();
+  fork
+    watch_done_listing(1);
+    begin
+      push_orders(entries, push_cycle);
+      wait_start(starts_before, start_cycle);
+      repeat (3) @(negedge clk);
+      risk_ord_kill = 1'b1;
+      repeat (2) @(negedge clk);
+      if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH - 1)) begin
+        fail("kill did not leave only the order on the wire");
+      end
+    end
+  join
+  risk_ord_kill = 1'b0;
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+endtask
+
+// A bad verdict in the push cycle (main-path cycle 22) drops the pushes of its epoch
+task automatic test_verdict_at_push();
+  tbt_order_entry_t entries[$];
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  logic [EPOCH_W-1:0] bad_epoch;
+
+  // Idle port: four entries of the bad epoch, two of the next epoch behind them
+  wait_idle();
+  bad_epoch = epoch_now;
+  starts_before = starts.size();
+  done_before = dones.size();
+  for (int lane = 0; lane < 6; lane++) begin
+    entry = make_entry(
+        lane,
+        lane % SESSIONS,
+        random_qty(),
+        $urandom(),
+        (lane < 4) ? bad_epoch : bad_epoch + 1'b1,
+        lane % 2 == 1,
+        90 + lane
+    );
+    entries.push_back(entry);
+    void'(add_expect(entry, (lane < 4) ? "dropped" : "sent"));
+  end
+  @(negedge clk);
+  foreach (entries[i]) begin
+    risk_ord_push[i] = entries[i];
+    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(22);
+  end
+  arb_all_verdict.valid = 1'b1;
+  arb_all_verdict.good = 1'b0;
+  arb_all_verdict.epoch = bad_epoch;
+  push_cycle = cycle;
+  @(negedge clk);
+  risk_ord_push   = '0;
+  arb_all_verdict = '0;
+  if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH - 2)) begin
+    fail($sformatf("%0d free slots after a push that met its bad verdict", ord_risk_free));
+  end
+  // A push of the bad epoch in the next cycle is dropped too
+  entry = make_entry(6, 3, random_qty(), $urandom(), bad_epoch, 1'b0, 96);
+  void'(add_expect(entry, "dropped"));
+  risk_ord_push[0] = entry;
+  @(negedge clk);
+  risk_ord_push = '0;
+  foreach (ord_all_queue[i]) begin
+    if (ord_all_queue[i].valid && ord_all_queue[i].epoch == bad_epoch) begin
+      fail("entry of the bad epoch queued");
+    end
+  end
+  // The survivors sat behind the cleared slots for one cycle
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != push_cycle + LAT_ORDER_TX + 1) begin
+    fail($sformatf("survivor started %0d cycles after the push", start_cycle - push_cycle));
+  end
+  verdict(bad_epoch + 1'b1, 1'b1);
+  wait_idle();
+  if (starts.size() != starts_before + 2) fail("orders of the bad epoch started");
+  if (dones.size() != done_before + 2) fail("wrong number of completions");
+  for (int d = done_before; d < dones.size(); d++) begin
+    if (dones[d].epoch == bad_epoch || dones[d].aborted) fail("completion of the bad epoch");
+  end
+  epoch_now += 2;
+
+  // Busy port: pushes of a bad epoch behind the order on the wire never start
+  bad_epoch = epoch_now + 1'b1;
+  entry = make_entry(7, 0, random_qty(), $urandom(), epoch_now, 1'b0, 100);
+  void'(add_expect(entry, "sent"));
+  starts_before = starts.size();
+  done_before   = dones.size();
+  push_one(entry, push_cycle);
+  verdict(epoch_now, 1'b1);
+  wait_start(starts_before, start_cycle);
+  entries.delete();
+  for (int lane = 0; lane < 3; lane++) begin
+    entry = make_entry(
+        lane,
+        lane,
+        random_qty(),
+        $urandom(),
+        (lane < 2) ? bad_epoch : bad_epoch + 1'b1,
+        1'b0,
+        101 + lane
+    );
+    entries.push_back(entry);
+    void'(add_expect(entry, (lane < 2) ? "dropped" : "sent"));
+  end
+  @(negedge clk);
+  foreach (entries[i]) begin
+    risk_ord_push[i] = entries[i];
+    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(22);
+  end
+  arb_all_verdict.valid = 1'b1;
+  arb_all_verdict.good  = 1'b0;
+  arb_all_verdict.epoch = bad_epoch;
+  @(negedge clk);
+  risk_ord_push   = '0;
+  arb_all_verdict = '0;
+  foreach (ord_all_queue[i]) begin
+    if (ord_all_queue[i].valid && ord_all_queue[i].epoch == bad_epoch) begin
+      fail("entry of the bad epoch queued behind the order on the wire");
+    end
+  end
+  verdict(bad_epoch + 1'b1, 1'b1);
+  wait_idle();
+  if (starts.size() != starts_before + 2) fail("orders of the bad epoch started");
+  else if (starts[starts_before+1] - starts[starts_before] != 18)
+    fail("next order not back to back");
+  for (int d = done_before; d < dones.size(); d++) begin
+    if (dones[d].epoch == bad_epoch || dones[d].aborted) fail("completion of the bad epoch");
+  end
+  epoch_now += 3;
+endtask
+
+task automatic run_test(input string name);
+  epoch_now = 8'd1;
+  case (name)
+    "idle_latency": test_idle_latency();
+    "back_to_back": test_back_to_back();
+    "random_orders": test_random_orders();
+    "host_interleave": test_host_interleave();
+    "host_stream": test_host_stream();
+    "abort_on_wire": test_abort_on_wire();
+    "verify_wait": test_verify_wait();
+    "kill_on_wire": test_kill_on_wire();
+    "body_race": test_body_race();
+    "reset_mid_order": test_reset_mid_order();
+    "parity_abort": test_parity_abort();
+    "done_listing": test_done_listing();
+    "verdict_at_push": test_verdict_at_push();
+    default: fail({"unknown test ", name});
+  endcase
+endtask

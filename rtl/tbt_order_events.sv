@@ -1,0 +1,259 @@
+// Orders that left before their epoch's verdict, pair halts and the unit's
+// events. A sent order waits in a small table until its verdict: a good one
+// frees it, a bad one halts its pair and reports an unverified send, one pair
+// a cycle. Every event source has a one-entry holding register in front of the
+// output register, and an event that finds its register full is dropped.
+module tbt_order_events
+  import tbt_pkg::*;
+  import tbt_order_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input tbt_verdict_t arb_all_verdict,
+
+    input  logic                       build_events_end,
+    input  logic                       build_events_order,
+    input  logic                       build_events_aborted,
+    input  tbt_abort_e                 build_events_reason,
+    input  logic                       build_events_unverified,
+    input  logic       [   PAIR_W-1:0] build_events_pair,
+    input  logic       [   INST_W-1:0] build_events_instrument,
+    input  logic       [  EPOCH_W-1:0] build_events_epoch,
+    input  logic       [  STAMP_W-1:0] build_events_stamp,
+    input  logic       [SESSION_W-1:0] build_events_session,
+    input  logic       [         31:0] build_events_order_id,
+    input  logic       [   TIME_W-1:0] build_events_tod,
+    input  logic       [  STAMP_W-1:0] build_events_latency,
+    output logic                       events_build_room,
+
+    input logic                   store_events_drop,
+    input logic [  SESSION_W-1:0] store_events_drop_session,
+    input logic [FRAME_LEN_W-1:0] store_events_drop_bytes,
+
+    output logic                    ord_lane_halt_valid,
+    output logic       [PAIR_W-1:0] ord_lane_halt_pair,
+    output logic                    events_host_unverified,
+    output tbt_event_t              evt,
+    output logic                    evt_valid,
+    input  logic                    evt_ready,
+    output logic                    evt_drop
+);
+
+  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SRC_END = 0;
+  localparam int unsigned SRC_PARITY = 1;
+  localparam int unsigned SRC_DROP = 2;
+  localparam int unsigned SRC_UNVERIFIED = 3;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 halt;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [PAIR_W-1:0]    pair;
+    logic [SESSION_W-1:0] session;
+    logic [INST_W-1:0]    instrument;
+    logic [31:0]          order_id;
+  } sent_slot_t;
+
+  sent_slot_t [        SENT_SLOTS-1:0] slot_q;
+  tbt_event_t [           SOURCES-1:0] held_q;
+  logic       [           SOURCES-1:0] held_valid_q;
+
+  logic                                verdict_good;
+  logic                                verdict_bad;
+  logic                                record;
+  logic                                record_bad;
+  logic       [  $clog2(SENT_SLOTS):0] free_count;
+  logic       [$clog2(SENT_SLOTS)-1:0] free_index;
+  logic                                drain;
+  logic       [$clog2(SENT_SLOTS)-1:0] drain_index;
+  logic                                parity_abort;
+  logic       [           SOURCES-1:0] arrive;
+  tbt_event_t [           SOURCES-1:0] arriving;
+  logic                                out_load;
+  logic       [           SOURCES-1:0] take;
+  logic       [                  31:0] end_aux;
+
+  assign verdict_good = arb_all_verdict.valid && arb_all_verdict.good;
+  assign verdict_bad = arb_all_verdict.valid && !arb_all_verdict.good;
+
+  // A sent order whose epoch is still open
+  assign record = build_events_end && build_events_order && !build_events_aborted
+      && build_events_unverified
+      && !(verdict_good && (arb_all_verdict.epoch == build_events_epoch));
+  assign record_bad = verdict_bad && (arb_all_verdict.epoch == build_events_epoch);
+  assign parity_abort = build_events_end && build_events_aborted
+      && ((build_events_reason == ABORT_BODY_PARITY) || (build_events_reason == ABORT_HEADER_PARITY)
+          || (build_events_reason == ABORT_STORE_PARITY));
+
+  always_comb begin
+    free_count  = '0;
+    free_index  = '0;
+    drain       = 1'b0;
+    drain_index = '0;
+    for (int i = SENT_SLOTS - 1; i >= 0; i--) begin
+      if (!slot_q[i].valid) begin
+        free_index = ($clog2(SENT_SLOTS))'(i);
+      end
+      if (slot_q[i].valid && slot_q[i].halt) begin
+        drain = 1'b1;
+        drain_index = ($clog2(SENT_SLOTS))'(i);
+      end
+    end
+    for (int i = 0; i < SENT_SLOTS; i++) begin
+      free_count = free_count + ($clog2(SENT_SLOTS) + 1)'(!slot_q[i].valid);
+    end
+    // A parity halt has the port this cycle, and the drain needs its event register free
+    if (parity_abort && build_events_order) begin
+      drain = 1'b0;
+    end
+    if (held_valid_q[SRC_UNVERIFIED] && !take[SRC_UNVERIFIED]) begin
+      drain = 1'b0;
+    end
+  end
+
+  // One slot for the frame on the wire and one spare
+  assign events_build_room = free_count >= ($clog2(SENT_SLOTS) + 1)'(2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      for (int i = 0; i < SENT_SLOTS; i++) begin
+        if (slot_q[i].valid && (slot_q[i].epoch == arb_all_verdict.epoch)) begin
+          if (verdict_good) begin
+            slot_q[i].valid <= 1'b0;
+          end else if (verdict_bad) begin
+            slot_q[i].halt <= 1'b1;
+          end
+        end
+      end
+      if (drain) begin
+        slot_q[drain_index].valid <= 1'b0;
+        slot_q[drain_index].halt  <= 1'b0;
+      end
+      if (record) begin
+        slot_q[free_index].valid <= 1'b1;
+        slot_q[free_index].halt <= record_bad;
+        slot_q[free_index].epoch <= build_events_epoch;
+        slot_q[free_index].pair <= build_events_pair;
+        slot_q[free_index].session <= build_events_session;
+        slot_q[free_index].instrument <= build_events_instrument;
+        slot_q[free_index].order_id <= build_events_order_id;
+      end
+    end
+  end
+
+  // Pair halts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_lane_halt_valid <= 1'b0;
+      ord_lane_halt_pair <= '0;
+      events_host_unverified <= 1'b0;
+    end else begin
+      ord_lane_halt_valid <= (parity_abort && build_events_order) || drain;
+      events_host_unverified <= drain;
+      if (parity_abort && build_events_order) begin
+        ord_lane_halt_pair <= build_events_pair;
+      end else if (drain) begin
+        ord_lane_halt_pair <= slot_q[drain_index].pair;
+      end
+    end
+  end
+
+  // Event records
+  assign end_aux = {6'd0, build_events_instrument, 6'd0, build_events_session, build_events_pair};
+
+  always_comb begin
+    arriving = '0;
+    arrive   = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      arriving[s].unit = UNIT_ORDER;
+    end
+
+    arrive[SRC_END] = build_events_end && build_events_order;
+    arriving[SRC_END].code = build_events_aborted ? EVT_ORDER_ABORT : EVT_ORDER_SENT;
+    arriving[SRC_END].flags = build_events_aborted ? build_events_reason
+        : {3'd0, build_events_unverified};
+    arriving[SRC_END].id = build_events_order_id[15:0];
+    arriving[SRC_END].aux = end_aux;
+    arriving[SRC_END].data0 = build_events_tod;
+    arriving[SRC_END].data1 = {build_events_latency, build_events_stamp, build_events_order_id};
+    if (build_events_aborted) begin
+      arriving[SRC_END].data1 = {24'd0, build_events_epoch, build_events_order_id};
+    end
+
+    arrive[SRC_PARITY] = parity_abort;
+    arriving[SRC_PARITY].code = EVT_PARITY;
+    arriving[SRC_PARITY].flags = build_events_reason;
+    arriving[SRC_PARITY].id = (build_events_reason == ABORT_BODY_PARITY)
+        ? 16'(build_events_instrument) : 16'(build_events_session);
+    arriving[SRC_PARITY].aux = build_events_order ? end_aux : 32'(build_events_session) << 8;
+
+    arrive[SRC_DROP] = store_events_drop;
+    arriving[SRC_DROP].code = EVT_HOST_FRAME_DROP;
+    arriving[SRC_DROP].id = 16'(store_events_drop_session);
+    arriving[SRC_DROP].aux = 32'(store_events_drop_bytes);
+
+    arrive[SRC_UNVERIFIED] = drain;
+    arriving[SRC_UNVERIFIED].code = EVT_UNVERIFIED_SEND;
+    arriving[SRC_UNVERIFIED].id = slot_q[drain_index].order_id[15:0];
+    arriving[SRC_UNVERIFIED].aux = {
+      6'd0,
+      slot_q[drain_index].instrument,
+      6'd0,
+      slot_q[drain_index].session,
+      slot_q[drain_index].pair
+    };
+    arriving[SRC_UNVERIFIED].data0 = 64'(slot_q[drain_index].epoch);
+    arriving[SRC_UNVERIFIED].data1 = 64'(slot_q[drain_index].order_id);
+  end
+
+  // Output register, lowest source first
+  assign out_load = !evt_valid || evt_ready;
+  always_comb begin
+    take = '0;
+    if (out_load) begin
+      for (int s = SOURCES - 1; s >= 0; s--) begin
+        if (held_valid_q[s]) begin
+          take = '0;
+          take[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      held_valid_q <= '0;
+      evt <= '0;
+      evt_valid <= 1'b0;
+      evt_drop <= 1'b0;
+    end else begin
+      evt_drop <= 1'b0;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (take[s]) begin
+          held_valid_q[s] <= 1'b0;
+        end
+        if (arrive[s]) begin
+          if (held_valid_q[s] && !take[s]) begin
+            evt_drop <= 1'b1;
+          end else begin
+            held_q[s] <= arriving[s];
+            held_valid_q[s] <= 1'b1;
+          end
+        end
+      end
+      if (out_load) begin
+        evt_valid <= |held_valid_q;
+        for (int s = 0; s < SOURCES; s++) begin
+          if (take[s]) begin
+            evt <= held_q[s];
+          end
+        end
+      end
+    end
+  end
+
+endmodule
