@@ -405,7 +405,7 @@ module tbt_msg_extract
       epoch_s1 <= arb_ext_beat.epoch;
       channel_s1 <= arb_ext_beat.channel;
       replay_s1 <= arb_ext_beat.replay;
-      stamp_s1 <= time_all_cycle;
+      stamp_s1 <= time_all_cycle - STAMP_W'(LAT_RX_MAC + LAT_LINE_ARB);
       evt_start_s1 <= (cur_short || !cur_ends) ? cur_start : cur_end;
       evt_len_s1 <= (cur_short || !cur_ends) ? (cur_len.known ? cur_len.value : 16'd0)
           : (next_len.known ? next_len.value : 16'd0);

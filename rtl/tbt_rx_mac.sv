@@ -1,9 +1,11 @@
 // Feed receive MAC and parser of one line. In the cycle a word is on the port we
-// check its framing, fold it into the running CRC and, when it holds the last FCS
-// byte, compare it against per-tail CRC targets prepared in the previous cycle, so
-// the verdict leaves one register later. The registered word is parsed in the next
-// cycle (802.1Q, IPv4, UDP, channel match) and passed on as received, with its
-// payload lanes, payload offset and the sequence field marked.
+// check its framing and fold it into the running CRC. The frame's end is predicted
+// from the IPv4 total length, and the word holding the predicted last FCS byte is
+// compared against per-tail CRC targets prepared in the previous cycle, so the
+// verdict leaves one register later whatever lane the terminate lands in. The
+// registered word is parsed in the next cycle (802.1Q, IPv4, UDP, channel match)
+// and passed on as received, with its payload lanes, payload offset and the
+// sequence field marked.
 module tbt_rx_mac
   import tbt_pkg::*;
 #(
@@ -27,61 +29,9 @@ module tbt_rx_mac
   localparam logic [15:0] ETHERTYPE_VLAN = 16'h8100;
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
   localparam logic [7:0] IP_PROTO_UDP = 8'd17;
-  localparam int unsigned CRC_IN_W = XGMII_DATA_W + 32;
-
   // The header sum is kept unfolded: 30 words at most fit in 21 bits, and a
   // good header folds to exactly 0xFFFF.
   localparam int unsigned IP_SUM_W = 21;
-
-  // CRC maps as constant bit masks, so each state bit is one balanced XOR tree.
-  // Row o of a map holds the inputs ({data, state}) that fold into state bit o.
-  function automatic logic [31:0][CRC_IN_W-1:0] crc_map(input logic [7:0] keep,
-                                                        input int zero_bytes);
-    logic [31:0][CRC_IN_W-1:0] rows;
-    logic [31:0] column;
-    rows = '0;
-    for (int i = 0; i < CRC_IN_W; i++) begin
-      if (i < 32) begin
-        column = crc32_bytes(32'(1) << i, 64'd0, keep);
-      end else begin
-        column = crc32_bytes(32'd0, 64'(1) << (i - 32), keep);
-      end
-      for (int z = 0; z < zero_bytes; z++) begin
-        column = crc32_bytes(column, 64'd0, 8'h01);
-      end
-      for (int o = 0; o < 32; o++) begin
-        rows[o][i] = column[o];
-      end
-    end
-    return rows;
-  endfunction
-
-  function automatic logic [LANES-1:0][31:0][CRC_IN_W-1:0] crc_target_maps();
-    for (int t = 0; t < LANES; t++) begin
-      crc_target_maps[t] = crc_map(8'hFF, t + 1);
-    end
-  endfunction
-
-  function automatic logic [LANES-1:0][31:0][CRC_IN_W-1:0] crc_tail_maps();
-    for (int t = 0; t < LANES; t++) begin
-      crc_tail_maps[t] = crc_map(8'((1 << (t + 1)) - 1), 0);
-    end
-  endfunction
-
-  // State that turns into the initial value after four zero bytes
-  function automatic logic [31:0] crc_before_four_zeros();
-    logic [31:0] state;
-    state = 32'hFFFF_FFFF;
-    for (int k = 0; k < 32; k++) begin
-      state = state[31] ? {state[30:0] ^ CRC32_POLY_REFLECTED[30:0], 1'b1} : {state[30:0], 1'b0};
-    end
-    return state;
-  endfunction
-
-  localparam logic [31:0][CRC_IN_W-1:0] CRC_WORD = crc_map(8'hFF, 0);
-  localparam logic [LANES-1:0][31:0][CRC_IN_W-1:0] CRC_TARGET = crc_target_maps();
-  localparam logic [LANES-1:0][31:0][CRC_IN_W-1:0] CRC_TAIL = crc_tail_maps();
-  localparam logic [31:0] CRC_LANE4_BASE = crc_before_four_zeros();
 
   // Line A is 0 and line B is 1; both run the same logic
   if (LINE > 1) begin : g_line_check
@@ -95,6 +45,8 @@ module tbt_rx_mac
   logic [15:0] max_frame_len;
   logic ignored_framing;
   logic ignored_channel;
+  logic length_mismatch;
+  logic late_error;
 
   tbt_rx_mac_regs u_regs (
       .clk            (clk),
@@ -107,206 +59,51 @@ module tbt_rx_mac
       .max_frame_len  (max_frame_len),
       .verdict        (mac_arb_verdict),
       .ignored_framing(ignored_framing),
-      .ignored_channel(ignored_channel)
+      .ignored_channel(ignored_channel),
+      .length_mismatch(length_mismatch),
+      .late_error     (late_error)
   );
 
   // ---------------------------------------------------------------------------
   // Port stage
   // ---------------------------------------------------------------------------
 
-  logic [LANES-1:0][7:0] port_byte;
-  logic [LANES-1:0] lane_start;
-  logic [LANES-1:0] lane_error;
-  logic [LANES-1:0] lane_end;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      port_byte[l]  = feed_rxd[8*l+:8];
-      lane_start[l] = feed_rxc[l] && (port_byte[l] == XGMII_START);
-      lane_error[l] = feed_rxc[l] && (port_byte[l] == XGMII_ERROR);
-      lane_end[l]   = feed_rxc[l] && (port_byte[l] != XGMII_ERROR);
-    end
-  end
-
-  logic in_frame_q;
-  logic first_word_q;
-  logic lane4_q;
-  logic preamble_bad_q;
-  logic xgmii_bad_q;
-  logic signed [15:0] frame_index_q;
-  logic [31:0] crc_q;
-  logic [LANES-1:0][31:0] crc_target_q;
-
-  // Frame end in this word
-  logic ends_here;
-  logic [2:0] end_lane;
-  logic [LANES-1:0] before_end;
-  logic end_is_term;
-
-  always_comb begin
-    ends_here = |lane_end;
-    end_lane  = 3'd0;
-    for (int l = LANES - 1; l >= 0; l--) begin
-      if (lane_end[l]) begin
-        end_lane = 3'(l);
-      end
-    end
-    for (int l = 0; l < LANES; l++) begin
-      before_end[l] = !ends_here || (3'(l) < end_lane);
-    end
-    end_is_term = port_byte[end_lane] == XGMII_TERM;
-  end
-
-  // Start and preamble checks
-  logic start0;
-  logic start4;
+  logic pred_arm;
+  logic [16:0] pred_len;
+  logic matched_q;
   logic start_ok;
-  logic start_bad_lane;
-  logic start_preamble_ok;
-  logic first_preamble_bad;
-
-  assign start0 = !in_frame_q && lane_start[0];
-  assign start4 = !in_frame_q && !lane_start[0] && lane_start[4];
-  assign start_bad_lane = !in_frame_q && |(lane_start & 8'b1110_1110);
-
-  always_comb begin
-    if (start0) begin
-      start_preamble_ok = (feed_rxc[7:1] == 7'd0) && (port_byte[7] == ETH_SFD);
-      for (int l = 1; l < 7; l++) begin
-        start_preamble_ok = start_preamble_ok && (port_byte[l] == ETH_PREAMBLE);
-      end
-    end else begin
-      start_preamble_ok = (feed_rxc[7:5] == 3'd0) && (port_byte[5] == ETH_PREAMBLE)
-          && (port_byte[6] == ETH_PREAMBLE) && (port_byte[7] == ETH_PREAMBLE);
-    end
-  end
-
-  assign start_ok = (start0 || start4) && start_preamble_ok && !start_bad_lane;
-  assign first_preamble_bad = first_word_q && lane4_q
-      && ((feed_rxc[3:0] != 4'd0) || (port_byte[0] != ETH_PREAMBLE)
-          || (port_byte[1] != ETH_PREAMBLE) || (port_byte[2] != ETH_PREAMBLE)
-          || (port_byte[3] != ETH_SFD));
-
-  // Frame lanes of this word
-  logic [LANES-1:0] frame_mask;
-  logic frame_word;
-  logic frame_end;
-  logic frame_dropped;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      frame_mask[l] = ((frame_index_q != -16'sd4) || (l >= 4)) && before_end[l];
-    end
-  end
-
-  assign frame_dropped = preamble_bad_q || first_preamble_bad;
-  assign frame_word = in_frame_q && !frame_dropped;
-  assign frame_end = in_frame_q && ends_here;
-  assign ignored_framing = (start_bad_lane || ((start0 || start4) && !start_preamble_ok))
-      || (frame_end && frame_dropped);
-
-  // Running CRC and the targets for every tail length of the next word. A lane-4
-  // frame's first word is folded as a whole word from a base that four zero
-  // bytes turn into the initial value, so one map serves both alignments.
-  logic [31:0] crc_base;
-  logic [XGMII_DATA_W-1:0] crc_data;
-  logic [31:0] crc_next;
-  logic [LANES-1:0][31:0] crc_target_next;
-
-  always_comb begin
-    if (first_word_q && lane4_q) begin
-      crc_base = CRC_LANE4_BASE;
-      crc_data = {feed_rxd[63:32], 32'd0};
-    end else begin
-      crc_base = first_word_q ? 32'hFFFF_FFFF : crc_q;
-      crc_data = feed_rxd;
-    end
-    for (int o = 0; o < 32; o++) begin
-      crc_next[o] = ^({crc_data, crc_base} & CRC_WORD[o]);
-      for (int t = 0; t < LANES; t++) begin
-        crc_target_next[t][o] = CRC32_RESIDUE[o] ^ (^({crc_data, crc_base} & CRC_TARGET[t][o]));
-      end
-    end
-  end
-
-  // FCS check against the prepared target of this tail
-  logic [LANES-1:0][31:0] crc_data_tail;
+  logic verdict_word;
   logic crc_ok;
-
-  always_comb begin
-    for (int t = 0; t < LANES; t++) begin
-      for (int o = 0; o < 32; o++) begin
-        crc_data_tail[t][o] = ^({feed_rxd, 32'd0} & CRC_TAIL[t][o]);
-      end
-    end
-    if (end_lane == 3'd0) begin
-      crc_ok = crc_q == CRC32_RESIDUE;
-    end else begin
-      crc_ok = crc_data_tail[end_lane-3'd1] == crc_target_q[end_lane-3'd1];
-    end
-  end
-
-  // Frame state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_frame_q <= 1'b0;
-      first_word_q <= 1'b0;
-      lane4_q <= 1'b0;
-      preamble_bad_q <= 1'b0;
-      xgmii_bad_q <= 1'b0;
-      frame_index_q <= '0;
-    end else if (start_ok) begin
-      in_frame_q <= 1'b1;
-      first_word_q <= 1'b1;
-      lane4_q <= start4;
-      preamble_bad_q <= 1'b0;
-      xgmii_bad_q <= 1'b0;
-      frame_index_q <= start4 ? -16'sd4 : 16'sd0;
-    end else if (in_frame_q) begin
-      in_frame_q <= !ends_here;
-      first_word_q <= 1'b0;
-      preamble_bad_q <= frame_dropped;
-      xgmii_bad_q <= xgmii_bad_q || |(lane_error & before_end);
-      frame_index_q <= frame_index_q + 16'sd8;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_q <= '0;
-      crc_target_q <= '0;
-    end else if (in_frame_q) begin
-      crc_q <= crc_next;
-      crc_target_q <= crc_target_next;
-    end
-  end
-
-  // Word handed to the parse stage
+  logic port_xgmii_error;
+  logic [16:0] frame_len;
   logic s1_valid;
   logic s1_end;
   logic [XGMII_DATA_W-1:0] s1_data;
   logic [LANES-1:0] s1_mask;
   logic signed [15:0] s1_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_end   <= 1'b0;
-      s1_mask  <= '0;
-      s1_index <= '0;
-    end else begin
-      s1_valid <= frame_word;
-      s1_end   <= frame_word && ends_here;
-      s1_mask  <= frame_word ? frame_mask : '0;
-      s1_index <= frame_index_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (frame_word) begin
-      s1_data <= feed_rxd;
-    end
-  end
+  tbt_rx_mac_port u_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .feed_rxd       (feed_rxd),
+      .feed_rxc       (feed_rxc),
+      .pred_arm       (pred_arm),
+      .pred_len       (pred_len),
+      .matched        (matched_q),
+      .start_ok       (start_ok),
+      .verdict_word   (verdict_word),
+      .crc_ok         (crc_ok),
+      .xgmii_error    (port_xgmii_error),
+      .frame_len      (frame_len),
+      .ignored_framing(ignored_framing),
+      .length_mismatch(length_mismatch),
+      .late_error     (late_error),
+      .s1_valid       (s1_valid),
+      .s1_end         (s1_end),
+      .s1_data        (s1_data),
+      .s1_mask        (s1_mask),
+      .s1_index       (s1_index)
+  );
 
   // ---------------------------------------------------------------------------
   // Parse stage
@@ -341,7 +138,6 @@ module tbt_rx_mac
   logic have_ip_q;
   logic have_udp_len_q;
   logic ip_done_q;
-  logic matched_q;
   logic [CHANNEL_W-1:0] channel_q;
   logic sof_sent_q;
   logic eof_sent_q;
@@ -518,7 +314,7 @@ module tbt_rx_mac
     match_channel = '0;
     for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
       if (chan_valid[c] && (chan_addr[c] == ip_dst) && (chan_port[c] == udp_dst)) begin
-        match_here = s1_valid && !s1_end && !frame_end && have_udp_dst && ip_udp && !matched_q;
+        match_here = s1_valid && !s1_end && have_udp_dst && ip_udp && !matched_q;
         match_channel = CHANNEL_W'(c);
       end
     end
@@ -723,50 +519,56 @@ module tbt_rx_mac
   // Verdict, in the cycle of the last FCS byte
   // ---------------------------------------------------------------------------
 
-  // The verdict takes header fields from the registered parse state only, which holds the
-  // words up to two before the end word. A field in the word just before it counts as
-  // missing, so the parse stage's logic stays off the FCS path.
-  logic [16:0] frame_len;
-  logic [16:0] ip_start_q;
-  logic [15:0] payload_len_q;
+  // The verdict takes the header fields of every word before the verdict word: the
+  // registered parse state and the word in the parse stage now. The parse logic starts
+  // from registers, so it meets the port's CRC path only at the verdict register.
+  logic [3:0] ihl;
   logic seq_ok;
   logic ip_header_bad;
   logic udp_length_bad;
   logic checksum_bad;
-  logic [16:0] ip_sum_q_folded;
+  logic [16:0] ip_sum_folded;
   tbt_rx_reason_t reason;
 
   always_comb begin
-    frame_len = 17'(frame_index_q) + 17'(end_lane);
-    ip_start_q = (eth_type_q == ETHERTYPE_VLAN) ? 17'd18 : 17'd14;
-    payload_len_q = (have_udp_len_q && (udp_len_q >= 16'd8)) ? udp_len_q - 16'd8 : 16'd0;
-    seq_ok = have_udp_len_q
-        && ({1'b0, payload_len_q} >= 17'(ext_mac_seq_cfg.offset) + 17'(seq_width))
+    ihl = (ip_ver_ihl[3:0] < 4'd5) ? 4'd5 : ip_ver_ihl[3:0];
+    seq_ok = have_udp_len && ({1'b0, payload_len} >= 17'(ext_mac_seq_cfg.offset) + 17'(seq_width))
         && (frame_len >= seq_start + 17'(seq_width) + 17'd4);
-    ip_header_bad = (ip_ver_ihl_q[7:4] != 4'd4) || (ip_ver_ihl_q[3:0] < 4'd5) || ip_frag_q[13] ||
-        (ip_frag_q[12:0] != 13'd0) || (ip_total_q < ({10'd0, ihl_q, 2'd0} + 16'd8));
-    udp_length_bad = have_udp_len_q && (udp_len_q != (ip_total_q - {10'd0, ihl_q, 2'd0}));
-    ip_sum_q_folded = 17'(ip_sum_q[15:0]) + 17'(ip_sum_q[IP_SUM_W-1:16]);
-    checksum_bad = ip_done_q && (ip_sum_q_folded != 17'h0FFFF);
+    ip_header_bad = (ip_ver_ihl[7:4] != 4'd4) || (ip_ver_ihl[3:0] < 4'd5) || ip_frag[13] ||
+        (ip_frag[12:0] != 13'd0) || (ip_total < ({10'd0, ihl, 2'd0} + 16'd8));
+    udp_length_bad = have_udp_len && (udp_len != (ip_total - {10'd0, ihl, 2'd0}));
+    ip_sum_folded = 17'(ip_sum[15:0]) + 17'(ip_sum[IP_SUM_W-1:16]);
+    checksum_bad = ip_done && (ip_sum_folded != 17'h0FFFF);
 
     reason.fcs = !crc_ok;
-    reason.xgmii_error = xgmii_bad_q || |(lane_error & before_end) || !end_is_term;
+    reason.xgmii_error = port_xgmii_error;
     reason.ip_checksum = checksum_bad;
-    reason.ip_header = have_ip_q && ip_header_bad;
+    reason.ip_header = have_ip && ip_header_bad;
     reason.udp_length = udp_length_bad;
     reason.runt = (frame_len < 17'(MIN_FRAME_LEN)) || !seq_ok;
     reason.oversize = frame_len > 17'(max_frame_len);
-    reason.truncated = !have_ip_q || (frame_len < ip_start_q + 17'(ip_total_q) + 17'd4);
+    reason.truncated = !have_ip || (frame_len < ip_start + 17'(ip_total) + 17'd4);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mac_arb_verdict <= '0;
     end else begin
-      mac_arb_verdict.valid  <= frame_end && !frame_dropped && matched_q;
+      mac_arb_verdict.valid  <= verdict_word && matched;
       mac_arb_verdict.good   <= reason == '0;
       mac_arb_verdict.reason <= reason;
     end
   end
+
+  // Prediction from the registered header. A frame shorter than the minimum is padded, so
+  // its FCS ends at byte 63 whatever the IPv4 length says.
+  always_comb begin
+    pred_len = ((eth_type_q == ETHERTYPE_VLAN) ? 17'd18 : 17'd14) + 17'(ip_total_q) + 17'd4;
+    if (pred_len < 17'(MIN_FRAME_LEN)) begin
+      pred_len = 17'(MIN_FRAME_LEN);
+    end
+  end
+
+  assign pred_arm = have_ip_q;
 
 endmodule

@@ -12,7 +12,9 @@ module tbt_rx_mac_regs
     output logic            [            15:0]       max_frame_len,
     input  tbt_rx_verdict_t                          verdict,
     input  logic                                     ignored_framing,
-    input  logic                                     ignored_channel
+    input  logic                                     ignored_channel,
+    input  logic                                     length_mismatch,
+    input  logic                                     late_error
 );
 
   localparam logic [15:0] REG_CHAN_STAGE_ADDR = 16'h0000;
@@ -21,7 +23,7 @@ module tbt_rx_mac_regs
   localparam logic [15:0] REG_MAX_FRAME_LEN = 16'h000C;
   localparam logic [15:0] REG_CHAN_BASE = 16'h0020;
   localparam logic [15:0] REG_COUNT_BASE = 16'h0100;
-  localparam int unsigned NUM_COUNTERS = 12;
+  localparam int unsigned NUM_COUNTERS = 14;
   localparam logic [15:0] MAX_FRAME_LEN_RESET = 16'h05F2;
 
   // Counter order in the window
@@ -30,6 +32,8 @@ module tbt_rx_mac_regs
   localparam int unsigned CNT_FRAMING = 2;
   localparam int unsigned CNT_CHANNEL = 3;
   localparam int unsigned CNT_REASON = 4;
+  localparam int unsigned CNT_LENGTH = 12;
+  localparam int unsigned CNT_LATE = 13;
 
   typedef struct packed {
     logic        parity;
@@ -103,17 +107,23 @@ module tbt_rx_mac_regs
 
   assign max_frame_len = max_len_q;
 
-  // Counters; the ignore pulses are registered once to keep them off the parse path
+  // Counters; the pulses are registered once to keep them off the parse and port paths
   logic ignored_framing_q;
   logic ignored_channel_q;
+  logic length_mismatch_q;
+  logic late_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ignored_framing_q <= 1'b0;
       ignored_channel_q <= 1'b0;
+      length_mismatch_q <= 1'b0;
+      late_error_q <= 1'b0;
     end else begin
       ignored_framing_q <= ignored_framing;
       ignored_channel_q <= ignored_channel;
+      length_mismatch_q <= length_mismatch;
+      late_error_q <= late_error;
     end
   end
 
@@ -126,6 +136,8 @@ module tbt_rx_mac_regs
     for (int r = 0; r < 8; r++) begin
       count_inc[CNT_REASON+r] = verdict.valid && verdict.reason[7-r];
     end
+    count_inc[CNT_LENGTH] = length_mismatch_q;
+    count_inc[CNT_LATE]   = late_error_q;
   end
 
   for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_count

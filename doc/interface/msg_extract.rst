@@ -111,7 +111,9 @@ gives a size-only token in that beat, with the valid bit of every size landing t
    * - ``epoch``, ``channel``, ``replay``
      - From the beat in which the token was decided.
    * - ``stamp``
-     - ``time_all_cycle`` in the cycle that beat was taken.
+     - ``time_all_cycle`` in the cycle that beat was taken, less the three cycles of the receive
+       MAC and the arbiter. For a live beat this is the count of cycle 0, the cycle in which the
+       word was on the feed port.
 
 A message whose instrument value is NUM_INSTRUMENTS or more gives no token at all and is counted
 (BAD_INSTRUMENT). So does a one-sided message whose side byte equals neither code (BAD_SIDE). Both

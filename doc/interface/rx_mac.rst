@@ -35,7 +35,8 @@ Ports
        byte.
    * - ``mac_arb_verdict``
      - out
-     - The frame's verdict (``tbt_rx_verdict_t``), one cycle after the word that ends the frame.
+     - The frame's verdict (``tbt_rx_verdict_t``), one cycle after the frame's verdict word (see
+       Verdict).
    * - ``mac_arb_frame_start``
      - out
      - High with the first beat of every matched frame (the beat with ``sof``).
@@ -73,10 +74,12 @@ hold the inner EtherType and the IPv4 header starts at byte 18, otherwise at byt
 ``udp = ip + 4*IHL`` and the UDP payload at ``payload = udp + 8``.
 
 For the channel match and the verdict a header field counts as present only if all its bytes are
-in words at least two words before the end word. The verdict is formed from the port word and the
-registered parse state, and this rule keeps the parse logic off that path. It only matters for
-frames that end a few bytes after the field. A frame whose UDP length is in the word just before
-the end word, for example, is a runt. The frame matches channel ``k`` when the (inner) EtherType is ``0x0800``, the IPv4 protocol is 17 and the
+in words before the verdict word (defined under Verdict). The verdict is formed from the port word,
+the registered parse state and the word in the parse stage, so a field in the verdict word itself
+is missing. This only matters for frames whose FCS follows a few bytes after the field. A frame
+whose UDP length is in the verdict word, for example, is a runt.
+
+The frame matches channel ``k`` when the (inner) EtherType is ``0x0800``, the IPv4 protocol is 17 and the
 IPv4 destination address and UDP destination port equal those of channel table entry ``k``. The
 lowest matching valid entry wins. The match is decided in the word that brings the last byte of the
 UDP destination port, so a frame whose port is not present never matches. A frame that does not
@@ -114,20 +117,24 @@ two cycles later, with these fields:
    * - ``channel``
      - The matched channel.
 
+Only the first ``J`` frame bytes are looked at, where ``J`` is the judged length defined under
+Verdict. In the table above, "before the ending character" therefore means "below ``J``", and the
+end word is the verdict word. Bytes that a frame carries past its predicted end are never sent.
+
 The first beat is the first word with a ``keep`` lane. A matched frame without a payload byte (a
-UDP length of 8 or less) still sends exactly one beat: its end word, with ``sof`` and ``eof`` set
-and ``keep`` zero. Words after the ``eof`` beat (padding and FCS) are not sent. In a frame that is cut
-short, every frame byte past ``payload`` counts as payload, its FCS bytes included. Its verdict is
-bad.
+UDP length of 8 or less) still sends exactly one beat: its verdict word, with ``sof`` and ``eof``
+set and ``keep`` zero. Words after the ``eof`` beat (padding and FCS) are not sent. In a frame that
+is cut short, every frame byte past ``payload`` counts as payload, its FCS bytes included. Its
+verdict is bad.
 
 A frame that ends before its UDP payload or before the end of its sequence field is a runt. What
 it sends depends on how far it got. If its UDP destination port is not present it is not matched
-and sends nothing (IGNORED_CHANNEL). Otherwise it sends its payload beats up to the end word, or the
-single empty beat above, no sequence number, and a bad verdict with ``runt`` set.
+and sends nothing (IGNORED_CHANNEL). Otherwise it sends its payload beats up to the verdict word, or
+the single empty beat above, no sequence number, and a bad verdict with ``runt`` set.
 
 Every matched frame therefore sends one ``sof`` beat, one ``eof`` beat (possibly the same one),
 consecutive beats in between, and one verdict. The verdict comes before the ``eof`` beat when the
-last payload byte is in the end word.
+last payload byte is in the verdict word.
 
 Sequence number
 ^^^^^^^^^^^^^^^
@@ -143,13 +150,56 @@ not change while a frame is received.
 Verdict
 ^^^^^^^
 
-The verdict is formed in the cycle the end word is on the port and registered once, so
-``mac_arb_verdict`` is valid in the next cycle. When /T/ is in lanes 1 to 7, the end word also holds
-the last FCS byte. That is cycle F of the architecture, and the verdict is in F+1. When /T/ is in
-lane 0 the last FCS byte was in the previous word, and the verdict comes in F+2. The CRC is folded
-word by word, and for each of the eight possible tail lengths of the next word a target is
-prepared one cycle ahead. In the end word only the tail bytes are folded and compared with their
-target, with no byte loop after the last word.
+We do not wait for the end character to judge a frame. Once IPv4 bytes 0 to 9 are in, the unit
+predicts the frame length from the IPv4 total length ``T``:
+
+``P = max(64, ip + T + 4)``
+
+that is the Ethernet header (14 bytes, or 18 with the tag), the IPv4 datagram and the FCS, with a
+short frame padded to 64 bytes. A frame of exactly ``P`` bytes has its last FCS byte at index
+``P-1``. The verdict word and the judged length ``J`` are then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 40
+
+   * - Frame
+     - Verdict word
+     - Judged length ``J``
+   * - ``L >= P``
+     - The word holding frame byte ``P-1``
+     - ``P``
+   * - ``L < P``, or no prediction
+     - The end word
+     - ``L``
+
+The verdict is formed in the cycle the verdict word is on the port and registered once, so
+``mac_arb_verdict`` is valid in the next cycle. For a frame of exactly ``P`` bytes the verdict word
+holds the last FCS byte, so the verdict is in F+1 whatever lane /T/ lands in, lane 0 of the next
+word included. A frame that ends before ``P`` is cut short and always bad. Its verdict follows its
+end word, which is F+1 when the end character is in lanes 1 to 7 and F+2 when it is in lane 0. A
+frame without a prediction ends at or before IPv4 byte 9, so it is cut short too. The prediction
+is made from these byte positions whatever the EtherType, but a frame that is not IPv4 and UDP is
+never matched and gets no verdict.
+
+The prediction is taken from IPv4 bytes 0 to 9, which end at frame byte 27 at the latest, and
+``P-1`` is at least 63, so it is always ready before the verdict word reaches the port. A tagged
+frame that starts in lane 0 is the tightest case, with no cycle to spare. The CRC is folded word by
+word, and for each of the eight possible tail lengths of the next word a target is prepared one
+cycle ahead. In the verdict word only the tail bytes below ``J`` are folded and compared with their
+target.
+
+A frame that goes on past ``P`` keeps the verdict it got at ``P``. That verdict covers every byte
+the IPv4 header claims, and a frame that really carries more bytes fails the CRC at ``P`` except
+with probability 2^-32. Its remaining bytes, up to and including its end character, are not sent
+and do not change the verdict. LENGTH_MISMATCH counts it when its end character is not at index
+``P``, and LATE_ERROR counts it when those bytes hold a /E/ or it ends with a control character
+other than /T/. Both count only frames that got a verdict.
+
+For example, an untagged frame starting in lane 0 with ``T = 50`` has ``P = 68``. Byte 67 is in
+lane 3 of the word with frame index 64, and the verdict follows that word, whether /T/ comes in
+lane 4 of the same word or later. With ``T = 46`` we get ``P = 64``, the FCS fills the word with
+index 56, /T/ is in lane 0 of the next word, and the verdict still follows the word with index 56.
 
 ``good`` is set when no reason bit is set. The reason bits are:
 
@@ -160,11 +210,12 @@ target, with no byte loop after the last word.
    * - Bit
      - Set when
    * - ``fcs``
-     - The CRC-32 of frame bytes ``0`` to ``L-5`` differs from bytes ``L-4`` to ``L-1``
+     - The CRC-32 of frame bytes ``0`` to ``J-5`` differs from bytes ``J-4`` to ``J-1``
        (little-endian), the IEEE 802.3 FCS.
    * - ``xgmii_error``
-     - A /E/ is among the frame bytes, or the frame ends with a control character other than /T/.
-       A control character in the preamble makes the start a framing error instead.
+     - A /E/ is among frame bytes ``0`` to ``J-1``, or a frame cut short (``L < P``) ends with a
+       control character other than /T/. A control character in the preamble makes the start a
+       framing error instead.
    * - ``ip_checksum``
      - The whole IPv4 header (``4*IHL`` bytes, IHL taken as at least 5) is present and its
        ones'-complement sum is not ``0xFFFF``.
@@ -175,13 +226,13 @@ target, with no byte loop after the last word.
      - The UDP length is present and differs from the IPv4 total length minus ``4*IHL``
        (modulo 2^16).
    * - ``runt``
-     - ``L`` is below 64, or the sequence field is not complete. It is complete when the UDP
+     - ``J`` is below 64, or the sequence field is not complete. It is complete when the UDP
        length is present, the UDP payload (``length - 8``) covers ``offset + width`` bytes, and
-       ``L >= payload + offset + width + 4``.
+       ``J >= payload + offset + width + 4``.
    * - ``oversize``
-     - ``L`` is above MAX_FRAME_LEN.
+     - ``J`` is above MAX_FRAME_LEN.
    * - ``truncated``
-     - IPv4 bytes 0 to 9 are not present, or ``L < ip + total length + 4``. Ethernet padding
+     - IPv4 bytes 0 to 9 are not present, or ``J < ip + total length + 4``. Ethernet padding
        after the IPv4 datagram is allowed.
 
 The UDP checksum is not checked, since it is optional for IPv4. A frame with a bad verdict has
@@ -298,6 +349,17 @@ and wrap. A frame with several reasons counts once in FRAMES_BAD and once under 
      - RO
      - 0x00000000
      - Verdicts with ``truncated`` set.
+   * - 0x0130
+     - LENGTH_MISMATCH
+     - RO
+     - 0x00000000
+     - Frames judged at their predicted end whose end character is not at index ``P``.
+   * - 0x0134
+     - LATE_ERROR
+     - RO
+     - 0x00000000
+     - Frames judged at their predicted end with a /E/ after it, or ended by a control character
+       other than /T/.
 
 .. list-table:: CHAN_STAGE_PORT fields (CHAN_PORT has the same layout)
    :header-rows: 1
@@ -333,4 +395,5 @@ Reset and timing
 Reset clears the frame state, the channel table (every entry invalid) and the counters. A frame
 that is on the port when reset is released is ignored up to the next start. The verdict path runs
 from the feed pins through the tail CRC to the verdict register in one cycle, so the constraints
-give the feed inputs a small input delay.
+give the feed inputs a small input delay. The tail of the verdict word comes from a register set a
+cycle ahead from the prediction, so only a frame cut short decodes its tail from the port.

@@ -106,7 +106,7 @@ module tb_msg_extract;
     ok = (t.kind == tbt_token_kind_e'(e[157:156])) && (t.bid_size_valid == e[154])
         && (t.ask_size_valid == e[153]) && (t.template_id == e[152:149]) && (t.instrument == e[148:139])
         && (t.epoch == e[138:131]) && (t.channel == e[130:129]) && (t.replay == e[128])
-        && (t.stamp == STAMP_W'(stamp));
+        && (t.stamp == STAMP_W'(stamp - int'(LAT_RX_MAC + LAT_LINE_ARB)));
     if (e[159] && (t.side != tbt_side_e'(e[155]))) ok = 0;
     if (e[158] && ({t.bid_price, t.ask_price} != e[127:64])) ok = 0;
     if (e[154] && (t.bid_size != e[63:32])) ok = 0;

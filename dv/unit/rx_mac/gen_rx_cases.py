@@ -7,6 +7,9 @@ expected outputs come from a model of the receive rules in the specification
 the stream back byte by byte; the FCS is from zlib and the header checks are
 recomputed here, never taken from the design.
 
+A frame is judged at the end that its IPv4 total length predicts, or at its end character
+if that comes first, as the specification's verdict section describes.
+
 Run from the repository root: python3 dv/unit/rx_mac/gen_rx_cases.py
 """
 
@@ -34,6 +37,7 @@ CHANNELS = [
 
 REASONS = ["fcs", "xgmii_error", "ip_checksum", "ip_header", "udp_length", "runt",
            "oversize", "truncated"]
+EXTRA_COUNTERS = ["length_mismatch", "late_error"]
 
 
 def ip_bytes(text):
@@ -147,9 +151,10 @@ class Model:
         self.seqs = {}
         self.verdicts = {}
         self.count = dict(good=0, bad=0, framing=0, channel=0)
-        for r in REASONS:
+        for r in REASONS + EXTRA_COUNTERS:
             self.count[r] = 0
         self.cycles = cycles
+        self.judged = []
 
     def run(self, words):
         state = "idle"
@@ -174,7 +179,7 @@ class Model:
                     self.count["framing"] += 1
                     continue
                 frame = dict(lane4=(s == 4), index=(-4 if s == 4 else 0), first=True, dropped=False,
-                             bytes=[], where=[], xgmii=False, words=[])
+                             bytes=[], where=[], errors=[], words=[])
                 state = "in"
                 continue
             # In a frame
@@ -188,7 +193,7 @@ class Model:
             frame["words"].append((w, base, data))
             for l in range(end):
                 if c[l] and d[l] == ERROR:
-                    frame["xgmii"] = True
+                    frame["errors"].append(base + l)
                 if base + l >= 0:
                     frame["bytes"].append(d[l])
                     frame["where"].append(w)
@@ -208,9 +213,20 @@ class Model:
         L = len(data)
         wt = f["term_word"]
 
+        # Predicted length from the IPv4 total length, padded to the minimum frame. The frame
+        # is judged at its predicted end unless its end character comes first.
+        ip0_guess = 18 if L > 13 and data[12:14] == [0x81, 0x00] else 14
+        predicted = None
+        if L > ip0_guess + 9:
+            predicted = max(MIN_FRAME, ip0_guess + int.from_bytes(bytes(data[ip0_guess + 2:ip0_guess + 4]),
+                                                                 "big") + 4)
+        early = predicted is not None and L >= predicted
+        J = predicted if early else L
+        vw = f["where"][J - 1] if early else wt
+
         def present(i):
-            """A header field counts for the match and the verdict two words before the end."""
-            return i < L and f["where"][i] < wt - 1
+            """A header field counts for the match and the verdict before the verdict word."""
+            return i < J and f["where"][i] < vw
 
         def byte(i):
             return data[i]
@@ -245,7 +261,7 @@ class Model:
             return
 
         # Payload lanes from the UDP length, as far as the frame holds bytes
-        udp_len_seen = udp0 + 5 < L
+        udp_len_seen = udp0 + 5 < J
         udp_len = field(udp0 + 4, 2) if udp_len_seen else 0
         pay_len = udp_len - 8 if (udp_len_seen and udp_len >= 8) else 0
         last_pay = pay0 + pay_len - 1
@@ -262,13 +278,13 @@ class Model:
             seq_here = False
             for l in range(8):
                 i = base + l
-                if 0 <= i < L and f["where"][i] == w and pay0 <= i < pay0 + pay_len:
+                if 0 <= i < J and f["where"][i] == w and pay0 <= i < pay0 + pay_len:
                     keep |= 1 << l
                     if i == last_pay:
                         last_here = True
                     if i == seq_last:
                         seq_here = True
-            is_end = w == wt
+            is_end = w == vw
             if not sent_sof and not keep and not is_end:
                 continue
             sof = not sent_sof
@@ -283,14 +299,15 @@ class Model:
             if eof:
                 done = True
 
-        # Verdict in the cycle after the terminate word
+        # Verdict in the cycle after the verdict word, over the first J bytes
         reason = dict.fromkeys(REASONS, False)
-        if L >= 4:
-            reason["fcs"] = (zlib.crc32(bytes(data[:L - 4])) & 0xFFFFFFFF) != \
-                int.from_bytes(bytes(data[L - 4:L]), "little")
+        if J >= 4:
+            reason["fcs"] = (zlib.crc32(bytes(data[:J - 4])) & 0xFFFFFFFF) != \
+                int.from_bytes(bytes(data[J - 4:J]), "little")
         else:
             reason["fcs"] = True
-        reason["xgmii_error"] = f["xgmii"] or f["term_char"] != TERM
+        reason["xgmii_error"] = any(i < J for i in f["errors"]) or \
+            (not early and f["term_char"] != TERM)
         hdr_end = ip0 + 4 * ihl
         if present(hdr_end - 1):
             words16 = [field(ip0 + 2 * k, 2) for k in range(2 * ihl)]
@@ -302,15 +319,23 @@ class Model:
         if udp_len_present:
             reason["udp_length"] = udp_len != ((total - 4 * ihl) & 0xFFFF)
         seq_ok = udp_len_present and (udp_len - 8 if udp_len >= 8 else 0) >= cfg.seq_offset + width \
-            and L >= pay0 + cfg.seq_offset + width + 4
-        reason["runt"] = L < MIN_FRAME or not seq_ok
-        reason["oversize"] = L > cfg.max_len
-        reason["truncated"] = (not have_ip) or L < ip0 + total + 4
+            and J >= pay0 + cfg.seq_offset + width + 4
+        reason["runt"] = J < MIN_FRAME or not seq_ok
+        reason["oversize"] = J > cfg.max_len
+        reason["truncated"] = (not have_ip) or J < ip0 + total + 4
         good = not any(reason.values())
-        self.verdicts[wt + 1] = (good, reason)
+        self.verdicts[vw + 1] = (good, reason)
         self.count["good" if good else "bad"] += 1
         for r in REASONS:
             self.count[r] += int(reason[r])
+
+        # Bytes past the predicted end do not change the verdict, they are only counted
+        if early:
+            self.count["length_mismatch"] += int(L != predicted)
+            self.count["late_error"] += int(any(i >= predicted for i in f["errors"])
+                                            or f["term_char"] != TERM)
+        tail = sum(1 for i in range(J) if f["where"][i] == vw)
+        self.judged.append((early, tail, f["lane4"], good, early and L != predicted))
 
 
 # ---------------------------------------------------------------------------
@@ -349,7 +374,8 @@ def write_case(name, stream, cfg, note):
                     (b["offset"] << 64) | b["data"]
             f.write(f"{value:035x}\n")
     seq_word = (int(cfg.seq_big) << 12) | (cfg.seq_width << 8) | cfg.seq_offset
-    counts = [model.count[k] for k in ["good", "bad", "framing", "channel"] + REASONS]
+    counts = [model.count[k] for k in ["good", "bad", "framing", "channel"] + REASONS +
+              EXTRA_COUNTERS]
     with open(OUT / f"{name}.cfg", "w") as f:
         f.write(HEADER)
         f.write("// channel addresses, channel ports, maximum length, sequence field, words,\n")
@@ -363,6 +389,7 @@ def write_case(name, stream, cfg, note):
             f.write(f"{c:08x}\n")
     summary = ", ".join(f"{k} {model.count[k]}" for k in model.count if model.count[k])
     print(f"{name}: {len(words)} words, {len(model.beats)} beats, {summary}")
+    return model
 
 
 def seq_payload(rng, size, seq=None):
@@ -461,6 +488,51 @@ def case_seq(rng, name, offset, width, big):
                f"sequence field at offset {offset}, width {width}, {'big' if big else 'little'} endian")
 
 
+def case_length(rng):
+    """Frames judged at their predicted end: every tail in both alignments, frames longer than
+    their IPv4 length, frames cut short, padded short frames and errors after the end."""
+    s = Stream()
+    s.idle_words(2)
+    p = lambda n: seq_payload(rng, n, rng.randrange(1 << 32))
+    for lane in (0, 4):
+        for vlan in (False, True):
+            # Every tail, ending exactly at the predicted length
+            for size in range(40, 48):
+                s.frame(with_fcs(build_frame(size % 4, p(size), vlan)), lane=lane)
+            # Longer than the IPv4 length: a good FCS at the predicted end, then surplus bytes
+            for size in range(40, 48):
+                frame = with_fcs(build_frame(size % 4, p(size), vlan))
+                extra = bytes(rng.randrange(256) for _ in range(1 + size % 9))
+                s.frame(frame + extra, lane=lane)
+            # Longer, with the FCS over every byte the frame carries
+            for size in (40, 45):
+                frame = build_frame(1, p(size), vlan)
+                s.frame(with_fcs(frame + bytes(range(size % 7 + 3))), lane=lane)
+            # Surplus bytes with /E/, or ended by a control character other than /T/
+            frame = with_fcs(build_frame(2, p(41), vlan))
+            s.frame(frame + bytes(6), lane=lane, errors=(len(frame) + 2,))
+            s.frame(frame + bytes(3), lane=lane, end=IDLE)
+            s.frame(frame, lane=lane, end=IDLE)
+            s.frame(frame, lane=lane, errors=(len(frame) - 3,))
+            # Cut short of the IPv4 length, with an FCS that matches what was sent
+            for cut in (30, 50, 61, 62, 63, 70):
+                whole = build_frame(3, p(60), vlan)
+                s.frame(whole[:cut - 4] + struct.pack("<I", zlib.crc32(whole[:cut - 4])), lane=lane)
+            # Padded short frames and one the sender did not pad
+            for size in range(0, 20, 3):
+                s.frame(with_fcs(build_frame(0, p(size) if size >= 8 else bytes(size), vlan)),
+                        lane=lane)
+            s.frame(with_fcs(build_frame(0, p(9), vlan, pad=False)), lane=lane)
+            # An IPv4 length too small to reach the UDP port: the frame is never matched
+            s.frame(with_fcs(build_frame(0, p(20), vlan, options=40, ip_fields=dict(len=24))),
+                    lane=lane)
+    model = write_case("length", s, Config(seq_offset=0, seq_width=4, max_len=1522),
+                       "verdict at the predicted end, surplus bytes, cut short and padded frames")
+    tails = {(tail, lane4) for early, tail, lane4, good, mismatch in model.judged if early}
+    if len(tails) != 16 or not any(good and mismatch for _, _, _, good, mismatch in model.judged):
+        raise SystemExit("length case misses a tail, an alignment or a good longer frame")
+
+
 def case_random(rng):
     s = Stream()
     s.idle_words(2)
@@ -503,6 +575,7 @@ def main():
     case_seq(rng, "seq_narrow_big", 6, 1, True)
     case_seq(rng, "seq_odd_big", 1, 5, True)
     case_random(rng)
+    case_length(rng)
 
 
 if __name__ == "__main__":

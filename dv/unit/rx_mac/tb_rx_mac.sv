@@ -3,8 +3,8 @@ module tb_rx_mac;
   import tbt_pkg::*;
 
   localparam int unsigned MAX_WORDS = 8192;
-  localparam int unsigned CFG_WORDS = 23;
-  localparam int unsigned NUM_COUNTERS = 12;
+  localparam int unsigned CFG_WORDS = 25;
+  localparam int unsigned NUM_COUNTERS = 14;
   localparam int unsigned DRAIN = 4;
 
   logic clk;
