@@ -32,3 +32,6 @@ lint_off -rule UNOPTFLAT -file "*rtl/tbt_risk.sv" -match "*evt_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_pair_lane.sv" -match "*book_lane_msg*"
 // Risk fail reasons are reported in the risk gate's own event
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_pair_lane_fsm.sv" -match "*risk_lane_result*"
+
+// At the small proof sizes the body address carries more bits than the body RAM uses
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_order_host.sv" -match "*build_host_body_addr*"
