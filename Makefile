@@ -52,7 +52,7 @@ SYNTH_TOP ?= tbt_top
 SYNTH_LIST ?= rtl/tbt_top.f
 SYNTH_SDC ?= syn/tbt_top.sdc
 
-.PHONY: all lint test elab model synth ci tools-check clean
+.PHONY: all lint test elab model synth ci tools-check clean mutants
 
 all: ci
 
@@ -120,3 +120,8 @@ ci:
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/tests $(BUILD)/synth $(BUILD)/ci
+
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree
+MUTANT_JOBS ?= 4
+mutants:
+	@$(PYTHON) dv/mutants/run.py --sim $(SIM) -j $(MUTANT_JOBS)
