@@ -52,7 +52,7 @@ SYNTH_TOP ?= tbt_top
 SYNTH_LIST ?= rtl/tbt_top.f
 SYNTH_SDC ?= syn/tbt_top.sdc
 
-.PHONY: all lint test elab model synth ci tools-check clean mutants
+.PHONY: all lint test elab model synth ci tools-check clean mutants header
 
 all: ci
 
@@ -88,7 +88,7 @@ tools-check:
 	exit $$missing
 
 # The four CI steps, each counted by its own closing line
-CI_STEPS := lint test:SIM=$(DEFAULT_SIM) test:SIM=verilator elab
+CI_STEPS := lint header test:SIM=$(DEFAULT_SIM) test:SIM=verilator elab mutants
 
 ci:
 	@mkdir -p $(BUILD)/ci; \
@@ -125,3 +125,11 @@ clean:
 MUTANT_JOBS ?= 4
 mutants:
 	@$(PYTHON) dv/mutants/run.py --sim $(SIM) -j $(MUTANT_JOBS)
+
+# The register header must match the register tables of the specification
+header:
+	@mkdir -p $(BUILD)/header
+	@printf '#include "tbt_regs.h"\nint main(void) { return (int)TBT_CTRL_ID; }\n' > $(BUILD)/header/use.c
+	@if $(PYTHON) sw/gen_regs.py --check && cc -Wall -Werror -Isw -fsyntax-only $(BUILD)/header/use.c; \
+	then echo "1 passed, 0 failed"; \
+	else echo "FAIL header: run python3 sw/gen_regs.py"; echo "0 passed, 1 failed"; exit 1; fi

@@ -1,0 +1,161 @@
+Tabiteuea-T2T architecture
+==========================
+
+Tabiteuea-T2T is a tick-to-trade engine for 25 Gb/s Ethernet. Two redundant market data lines come
+in, quotes update a speculative top of book for 1,024 instruments, four lanes evaluate 256
+cointegrated pairs exactly, and orders leave on a third port over four TCP sessions whose sequence
+numbers the hardware owns. The path from the last byte of a price to the first word of an order is a
+fixed 26 cycles at 390.625 MHz. This page explains how the block is built, for a colleague who is new
+to it. The interface specification gives every port, register and rule that a test can see.
+
+The main idea
+-------------
+
+Orders leave before the frame that triggered them has been checked. The FCS of a 1,500-byte datagram
+arrives about 190 cycles after its first price, so waiting for it would cost far more than the
+whole path. We therefore let every frame write speculatively, and keep enough of the old state to undo
+it when the frame turns out bad. Each frame on the merged stream opens an epoch. Every piece of market
+state that a frame can change (book rows, the pairs' leg mirrors, the trigger state of each pair) is
+kept twice, as a committed and a speculative copy, with a pointer and a flag per entry in flops. A
+good verdict flips the pointer of every flagged entry in one cycle, and a bad one clears every flag in
+one cycle. No RAM is rewritten, so rollback costs two cycles whatever the frame did.
+
+State that an order owns (positions, tokens and the TCP sequence number) is never speculative. It is
+committed when the order's last FCS byte leaves the port. Until then the order waits in a flop queue
+with its epoch, and every check adds the queued orders that match it. A bad verdict drops the queued
+orders of its epoch and aborts the one on the wire.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Module
+     - Cycles
+     - Job
+   * - ``tbt_rx_mac`` (2)
+     - 2
+     - XGMII receive, starts in lane 0 or 4, 802.1Q, IPv4 and UDP parse, channel match, running
+       CRC-32, header checks, the frame's verdict in the cycle after its FCS word
+   * - ``tbt_line_arb``, ``tbt_replay_buf`` (2)
+     - 1
+     - Sequence tracking per channel, first arrival wins, standby and held copies in a paged
+       replay buffer per line, replay, gaps and stale channels, epochs and the verdict broadcast
+   * - ``tbt_msg_extract``
+     - 2
+     - 16 programmable templates, several messages per datagram, a token as soon as the deciding
+       price has landed
+   * - ``tbt_book``
+     - 2
+     - Top of book with two slots per row, forwarding of in-flight writes, band, crossed and parity
+       checks, the instrument table and the limit fan-out
+   * - ``tbt_pair_lane`` (4)
+     - 13
+     - Leg mirrors, double-buffered parameters, exact r and z, trigger state machines, risk
+       pre-checks
+   * - ``tbt_risk``
+     - 2
+     - Combines the lanes' actions of one message in lane order, positions, token buckets, kill and
+       heartbeat
+   * - ``tbt_order_tx``
+     - 4
+     - Order queue, bodies and session headers, patching, checksums, snd_nxt, host frames, FCS and
+       abort
+   * - ``tbt_time_stats``
+     - 
+     - Time of day, cycle stamps, tick-to-trade histogram
+   * - ``tbt_ctrl``
+     - 
+     - AXI4-Lite, register windows, event queue, interrupt
+
+The budget adds up to 26. A unit that could finish early pads inside itself, so the figure does not
+depend on the template, the start lane or the load.
+
+Feed path
+---------
+
+Each receive MAC passes the words of a matched frame on exactly as received, two cycles later, with a
+byte mask of the UDP payload lanes and the payload offset of lane 0. Nothing is realigned, so no field
+waits for the rest of its word. A frame may start in lane 0 or lane 4, because a 25GBASE-R sender
+aligns starts to four bytes and about half the frames of a busy line start in lane 4. The MAC also
+pulls the datagram's sequence number out of the payload and forms the verdict in the cycle of the
+last FCS byte.
+
+The arbiter compares each copy's sequence number with its channel's expected number, modulo 2^32.
+The first copy of the expected number wins and goes onto the merged stream live, one cycle later. The
+other line's copy of the same number is stored as a standby in its line's replay buffer until the
+winner's verdict. Copies from the future are held there too. When the winner fails, the standby
+replays at up to 16 bytes a cycle ahead of later frames. The replay buffers are paged with a free
+list, so a frame held for a long time on a quiet channel does not block a busy one. A gap waits for a
+programmable window and then moves the channel on, with an event and a stale mark.
+
+The extractor walks the merged stream byte by byte, finds the messages of each datagram from their
+length fields and matches each message's type against 16 templates. Each template gives the offset,
+width and byte order of its fields. A token leaves as soon as the deciding price has landed. Sizes
+that land later follow in a size-only token.
+
+Decision path
+-------------
+
+The book merges each token into its instrument's row and hands every lane, two cycles later, the new
+top, the committed top and the instrument's pair slot in that lane. An instrument is a leg of at most
+one pair per lane, so a message reaches at most four pairs and each lane handles at most one pair
+per message.
+
+A lane keeps its own copy of both legs' prices for each pair, written at one fixed stage, so it needs
+no second read port on the book. It forms each leg's price in half ticks and computes
+r = P_A * 2^24 - beta * P_B - mu in 66 bits and z = r * (1/sigma) in 98 bits, exactly. The
+multipliers are built from 16x16 partial products and carry-save trees, one stage a cycle. The
+thresholds are compared with the exact z, so every decision is exact. Only the z reported in events
+is rounded to Q8.16.
+
+During the math the lane also pre-checks every order it could send against its legs' limits, and it
+samples the committed positions and the queued orders. The risk gate then has two cycles to settle
+what the lanes share. It resolves the lanes of one message in lane order, so a failing lane never
+delays the one above it, and it subtracts the orders it passed after a lane took its position sample.
+
+Order path
+----------
+
+The order builder keeps issued orders in a 16-entry flop queue. An order to an idle port starts four
+cycles after it enters the queue. The frame is the session's header, the instrument's 64-byte body
+with side, price, size and order ID patched in, and the FCS. Each body is one RAM word with its
+ones'-complement sum and parity, so the header checksums are finished from stored sums and patched
+values while the first header words stream. The engine owns each session's snd_nxt, and host frames
+from the AXI4-Stream port are patched to follow the orders.
+
+When a bad verdict arrives while its order is on the wire, the rest of the frame is replaced by an
+/E/ word and a corrupted FCS, and snd_nxt is not advanced. An order whose last FCS byte has already
+left stands. Its pair is halted and an event reports the unverified send.
+
+Control
+-------
+
+The control unit decodes AXI4-Lite into one window per unit and holds each access on the unit's host
+port until the unit answers, so a unit's datapath always goes first. Wide table entries are staged
+and committed with one write. Every unit's events are merged into one queue of 64 records and leave on
+``m_axis_evt`` four beats a record, with the time of day when they were queued.
+
+Memories
+--------
+
+Every RAM sits behind ``tbt_ram_1rw`` or ``tbt_ram_1r1w``. The behavioural models are used in
+simulation. For synthesis, arrays over 4,096 bits map to the ASAP7 ``fakeram7`` and ``fakeregfile``
+macros, tiled in width and depth, and smaller arrays stay in flops. A 1R1W array that only fits a
+single-port macro is split into register-file tiles.
+
+Reset
+-----
+
+There is one clock and one reset. The reset input is asynchronous and its release passes through a
+two-flop synchronizer. Every control flop is reset, RAM contents are not, so every table row carries a
+valid state in flops or is written before use. The order port's output register resets to error
+words, so a frame cut by reset is seen as aborted.
+
+Where the design stands
+-----------------------
+
+The known issues list in the README says which parts of the plan are not yet built or not yet
+measured.

@@ -1,0 +1,382 @@
+Tabiteuea-T2T interface specification
+=====================================
+
+Tabiteuea-T2T takes two redundant market data lines, A and B, from 25GBASE-R PCS receive interfaces,
+keeps a speculative top of book for the instruments in the firm's quote messages, evaluates the
+cointegrated pairs that each quote touches and sends orders on a third 25GBASE-R port. This document
+specifies what is seen at the ports and in the registers, fully enough to write a reference model from
+it. The design behind it is described in the architecture description.
+
+Everything runs on one clock at 390.625 MHz (2.56 ns), the 64-bit word rate of 25GBASE-R. Numbers in
+this document are decimal unless written with ``0x``. Multi-byte register fields are little-endian in
+the 32-bit registers. Bytes on the XGMII-style interfaces are numbered by lane, lane 0 first on the wire.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 72
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``
+     - in
+     - The one clock, 390.625 MHz.
+   * - ``rst_n``
+     - in
+     - Asynchronous active-low reset. Assertion takes effect at once; release is synchronized
+       inside the block and takes effect on the third rising edge of ``clk`` after ``rst_n`` rises.
+   * - ``feed_a_rxd[63:0]``, ``feed_a_rxc[7:0]``
+     - in
+     - Line A receive, XGMII style. ``rxc[i]`` marks lane ``i`` (``rxd[8i+7:8i]``) as a control
+       character. No valid signal and no backpressure: one word every cycle.
+   * - ``feed_b_rxd[63:0]``, ``feed_b_rxc[7:0]``
+     - in
+     - Line B receive, as line A.
+   * - ``ord_txd[63:0]``, ``ord_txc[7:0]``
+     - out
+     - Order port transmit, XGMII style, driven from a register. Frames start with /S/ in lane 0.
+       During reset every lane carries /E/ (``0xFE``, ``txc = 0xFF``). Idles follow reset.
+   * - ``s_axil_*``
+     - slave
+     - AXI4-Lite, 20-bit byte address, 32-bit data: ``awvalid``, ``awready``, ``awaddr[19:0]``,
+       ``awprot[2:0]``, ``wvalid``, ``wready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``bvalid``,
+       ``bready``, ``bresp[1:0]``, ``arvalid``, ``arready``, ``araddr[19:0]``, ``arprot[2:0]``,
+       ``rvalid``, ``rready``, ``rdata[31:0]``, ``rresp[1:0]``.
+   * - ``s_axis_host_*``
+     - slave
+     - Host frames for the order port: ``tvalid``, ``tready``, ``tdata[63:0]``, ``tkeep[7:0]``,
+       ``tlast``, ``tuser[2:0]`` = {sequence patch enable, session[1:0]}, sampled with the first beat.
+   * - ``m_axis_evt_*``
+     - master
+     - Events: ``tvalid``, ``tready``, ``tdata[63:0]``, ``tlast``. Four beats a record.
+   * - ``irq``
+     - out
+     - Level interrupt, registered.
+
+The order port's receive direction does not enter the block. The host's TCP stack sees it elsewhere on
+the card.
+
+Parameters
+----------
+
+Every size is a parameter of ``tbt_top``. The block is specified and tested at the default sizes. The
+formal proofs run at the small sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Proof size
+     - Meaning
+   * - ``NUM_INSTRUMENTS``
+     - 1024
+     - 4
+     - Instruments in the book and the instrument table
+   * - ``NUM_PAIRS``
+     - 256
+     - 2
+     - Pairs, pair ``p`` in lane ``p mod 4`` at row ``p div 4``
+   * - ``NUM_LANES``
+     - 4
+     - 4
+     - Pair lanes
+   * - ``NUM_SESSIONS``
+     - 4
+     - 2
+     - TCP sessions on the order port
+   * - ``NUM_CHANNELS``
+     - 4
+     - 4
+     - Sequenced feed channels
+   * - ``REPLAY_BYTES``
+     - 16384
+     - 16384
+     - Replay buffer per line
+   * - ``REPLAY_FRAMES``
+     - 16
+     - 2
+     - Held frame descriptors per line
+   * - ``NUM_TEMPLATES``
+     - 16
+     - 16
+     - Message templates
+
+Clock and reset
+---------------
+
+There is one clock domain and one reset. While reset is asserted, and until its synchronized release
+has taken effect, every AXI port refuses transfers (``awready``, ``wready``, ``arready`` and
+``s_axis_host_tready`` are low, ``m_axis_evt_tvalid`` is low), the order port sends error words and
+feed words are ignored. The first cycle after release in which a port may accept a transfer is the
+cycle after the synchronized reset deasserts. A frame that was on a feed line when reset ended is
+ignored up to its end. A frame that was on the order port when reset asserted ends in error words, so
+the far end sees it aborted.
+
+After reset every flag, pointer and counter is known and every register holds its reset value. RAM
+contents are not known, so every table row is invalid until the host writes it, and no pair trades
+until the host enables it.
+
+Latency, verdict and rollback
+-----------------------------
+
+These cycle definitions are the ones every test measures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Figure
+     - Definition
+   * - Cycle 0
+     - The cycle in which the receive word holding the last byte of the deciding price is on
+       ``feed_a_rxd`` or ``feed_b_rxd``. The deciding price is the price field of a one-sided
+       message, or the later-ending of the two price fields of a two-sided message.
+   * - Cycle 26
+     - The cycle in which the transmit word holding the order's /S/ is on ``ord_txd``. With the
+       order port idle, every order of a live winner that found the merged stream free starts in
+       cycle 26, whatever the template, start lane and feed load, for templates that follow the
+       latency rule below.
+   * - F
+     - The cycle in which the receive word holding the last byte of a frame's FCS is on the port.
+   * - Verdict
+     - Formed in cycle F and broadcast to every state unit in cycle F+1.
+   * - Rollback
+     - After a bad verdict, every read in cycle F+2 or later sees the committed state, and the next
+       frame's first message sees it too. A good verdict commits the frame's updates in the same way.
+
+Latency rule. The 26-cycle figure holds for templates whose instrument and side fields end no later
+than the price field and whose price ends at message offset 7 or later. Then two price ends are at
+least 8 bytes apart and never share a receive word. The latency of other templates is stated in the
+message extractor section.
+
+Allowed delays. An order waits for a host frame or an earlier order already on the order port; the
+figure applies when the port is idle. A winner whose first copy arrives while the other line's frame
+is live on the merged stream waits for that frame to end (see Known limits below).
+
+Stream formats
+--------------
+
+Feed frames are Ethernet II, optionally with one 802.1Q tag, IPv4 (IHL 5 to 15) and UDP. A frame
+belongs to a channel when its IPv4 destination address and UDP destination port match an entry of
+the receiving line's channel table. The UDP payload is one datagram in the firm's format: a datagram
+header that holds the sequence number, then messages back to back to the end of the payload. The
+positions of the sequence, length and type fields and the layout of each message template are
+programmed, so no exchange protocol is built in. The message extractor section gives the fields.
+
+Order frames are Ethernet II, IPv4 without options and TCP without options (54 header bytes),
+followed by a 64-byte body taken from the order body table and patched with side, price, size and
+order ID, and the FCS. The order builder section gives the patching and checksum rules.
+
+Register map
+------------
+
+The AXI4-Lite address selects a unit's window with bits [19:16]. Offsets within a window are byte
+offsets of 32-bit registers. Only full-word writes are performed: a write with ``wstrb`` other than
+``0xF`` answers SLVERR and changes nothing. An access to a window or offset that does not exist
+answers SLVERR, and so does a read that finds bad parity in the entry it reads. One access is served at
+a time, and a unit may hold an access while its datapath goes first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window (addr[19:16])
+     - Unit
+     - Section
+   * - 0x0
+     - Control and events
+     - Control unit
+   * - 0x1
+     - Receive MAC, line A
+     - Receive MAC
+   * - 0x2
+     - Receive MAC, line B
+     - Receive MAC
+   * - 0x3
+     - Line arbiter and sequence tracker
+     - Line arbiter
+   * - 0x4
+     - Message extractor
+     - Message extractor
+   * - 0x5
+     - Book and instrument table
+     - Book
+   * - 0x6
+     - Pair lanes (pair ``p`` at offset ``p * 0x40``, common registers from ``0x4000``)
+     - Pair lane
+   * - 0x7
+     - Risk gate
+     - Risk gate
+   * - 0x8
+     - Order builder
+     - Order builder
+   * - 0x9
+     - Time and statistics
+     - Time and statistics
+
+In the lane window, offsets below ``0x4000`` belong to pair ``offset[13:6]``, which the control unit
+sends to lane ``offset[7:6]``. A write at ``0x4000`` or above goes to all lanes, and the access ends
+when the last lane has answered. A read there is answered by lane 0.
+
+Events
+------
+
+Every event is one record of four 64-bit beats on ``m_axis_evt``, with ``tlast`` on the fourth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 0
+     - [63:56]
+     - Event code
+   * - 0
+     - [55:52]
+     - Unit that raised it (the window number of the unit, lanes all 0x6)
+   * - 0
+     - [51:48]
+     - Flags, by code
+   * - 0
+     - [47:32]
+     - Identifier: instrument, pair, channel or session, by code
+   * - 0
+     - [31:0]
+     - Auxiliary field, by code
+   * - 1
+     - [63:0]
+     - Data word 0, by code
+   * - 2
+     - [63:0]
+     - Data word 1, by code
+   * - 3
+     - [63:0]
+     - Time of day in ns when the event entered the event queue
+
+.. list-table:: Event codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised by
+   * - 0x01
+     - FRAME_BAD
+     - Line arbiter, for a frame that took part in arbitration and failed its verdict
+   * - 0x02
+     - GAP
+     - Line arbiter
+   * - 0x03
+     - STALE
+     - Line arbiter
+   * - 0x04
+     - REPLAY
+     - Line arbiter
+   * - 0x10
+     - MSG_SHORT
+     - Message extractor
+   * - 0x11
+     - MSG_OVERRUN
+     - Message extractor
+   * - 0x20
+     - BAND
+     - Book
+   * - 0x21
+     - CROSSED
+     - Book
+   * - 0x22
+     - PARITY
+     - Any unit with a parity-protected table
+   * - 0x30
+     - TRIGGER
+     - Pair lane
+   * - 0x31
+     - RISK_FAIL
+     - Risk gate
+   * - 0x32
+     - PENDING_TIMEOUT
+     - Pair lane
+   * - 0x33
+     - UNVERIFIED_SEND
+     - Order builder
+   * - 0x34
+     - SHADOW
+     - Pair lane
+   * - 0x40
+     - ORDER_SENT
+     - Order builder
+   * - 0x41
+     - ORDER_ABORT
+     - Order builder
+   * - 0x42
+     - HOST_FRAME_DROP
+     - Order builder
+   * - 0x50
+     - KILL
+     - Risk gate
+   * - 0x51
+     - HEARTBEAT_LAPSE
+     - Risk gate
+
+Each unit's section gives the identifier, flags, auxiliary field and data words of the codes it
+raises. Events are queued in the order the control unit takes them, one a cycle, round robin over the
+units. When the queue is full an event is dropped and counted, and the overflow interrupt cause is
+set.
+
+Where requests meet
+-------------------
+
+Wherever two requests can meet on one entry or resource, the unit's section states the outcome or that
+the order is free. The table lists the meetings and the section that settles each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Where settled
+   * - Host write and datapath on one table entry
+     - Each unit's section. The datapath goes first and the host access is held.
+   * - Parameter swap and a message in a lane
+     - Pair lane: the swap applies between two message tokens, and a message uses the bank it
+       latched at lane entry.
+   * - Host pair command and a message
+     - Pair lane: commands enter between messages and write both slots.
+   * - Verdict and an order's FCS leaving
+     - Order builder.
+   * - Kill or heartbeat lapse and an order start
+     - Risk gate and order builder: queued orders that have not started are dropped, the order on
+       the wire finishes and commits.
+   * - Host frame and order
+     - Order builder: orders go first, at frame boundaries.
+   * - Body commit and order build
+     - Order builder: the order path wins the body RAM, the commit waits, and an order never mixes
+       two bodies.
+   * - Position adjust and passing orders
+     - Risk gate.
+
+Known limits
+------------
+
+One merged stream carries one frame at a time. A winner whose first copy arrives while the other
+line's frame is live on the merged stream waits for that frame, so its orders miss cycle 26 by up to the
+length of that frame. The latency figure above is stated for a live winner that finds the merged stream
+free.
+
+Unit sections
+-------------
+
+.. include:: interface/ctrl.rst
+.. include:: interface/rx_mac.rst
+.. include:: interface/line_arb.rst
+.. include:: interface/msg_extract.rst
+.. include:: interface/book.rst
+.. include:: interface/pair_lane.rst
+.. include:: interface/risk.rst
+.. include:: interface/order_tx.rst
+.. include:: interface/time_stats.rst
+.. include:: interface/common.rst
+.. include:: interface/models.rst
