@@ -45,10 +45,11 @@ def apply(row, copy):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+        # The line moved: take the nearest copy of its text, the later one on a tie
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return False
-        index = matches[0]
+        index = min(matches, key=lambda i: (abs(i - index), i < index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

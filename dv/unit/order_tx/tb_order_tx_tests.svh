@@ -363,6 +363,50 @@ task automatic test_verify_wait();
   wait_idle();
 endtask
 
+// Verify-mode orders wait through a good verdict of the epoch before and through
+// an idle verdict bus that carries their own epoch
+task automatic test_verify_other_epoch();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  for (int i = 0; i < 3; i++) begin
+    wait_idle();
+    starts_before = starts.size();
+    entry = make_entry(i, (i + 1) % SESSIONS, random_qty(), $urandom(), epoch_now, 1'b1, 30 + i);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    repeat (8) @(negedge clk);
+    arb_all_verdict.valid = 1'b1;
+    arb_all_verdict.good  = 1'b1;
+    arb_all_verdict.epoch = epoch_now - 8'd1;
+    @(negedge clk);
+    arb_all_verdict.valid = 1'b0;
+    arb_all_verdict.epoch = epoch_now;
+    repeat (20) @(negedge clk);
+    arb_all_verdict = '0;
+    if (starts.size() != starts_before)
+      fail("verify-mode order started on another epoch's verdict");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify && !ord_all_queue[0].verified)) begin
+      fail("verify-mode order not waiting after another epoch's verdict");
+    end
+
+    @(negedge clk);
+    arb_all_verdict.valid = 1'b1;
+    arb_all_verdict.good = 1'b1;
+    arb_all_verdict.epoch = epoch_now;
+    push_cycle = cycle;
+    @(negedge clk);
+    arb_all_verdict = '0;
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + 3) begin
+      fail($sformatf("start %0d cycles after the verdict", start_cycle - push_cycle));
+    end
+    epoch_now++;
+  end
+  wait_idle();
+endtask
+
 // Kill lets the order on the wire finish and drops the rest
 task automatic test_kill_on_wire();
   tbt_order_entry_t entries[$];
@@ -827,6 +871,7 @@ task automatic run_test(input string name);
     "host_stream": test_host_stream();
     "abort_on_wire": test_abort_on_wire();
     "verify_wait": test_verify_wait();
+    "verify_other_epoch": test_verify_other_epoch();
     "kill_on_wire": test_kill_on_wire();
     "body_race": test_body_race();
     "reset_mid_order": test_reset_mid_order();

@@ -100,6 +100,8 @@ module tb_risk;
   longint pending_adjust[int];
   // Fail events flood their queues in random traffic, so drops are allowed there
   bit     events_lossy;
+  // Only the kill and heartbeat tests may stop orders
+  bit     stop_allowed;
 
   gate_out_t      expected;
   tbt_risk_reason_t expected_fail[NUM_LANES][$];
@@ -121,6 +123,11 @@ module tb_risk;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Reset clears the kill switch and the heartbeat, so orders run from the first cycle
+      if (!stop_allowed && risk_ord_kill !== 1'b0) begin
+        fail("risk_ord_kill set with no kill switch or heartbeat lapse");
+      end
+
       // Gate outputs of this cycle
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (risk_lane_result[lane].valid !== expected.result[lane].valid
@@ -480,6 +487,7 @@ module tb_risk;
   task automatic test_kill();
     tbt_lane_action_t [NUM_LANES-1:0] acts;
     logic [31:0] data;
+    stop_allowed = 1;
     fill_buckets(1000, 10);
     acts = '0;
     acts[0] = make_action(0, 1, 8'd5, make_leg(60, ORDER_BUY, 1, 100), '0);
@@ -502,6 +510,7 @@ module tb_risk;
 
   task automatic test_heartbeat();
     tbt_lane_action_t [NUM_LANES-1:0] acts;
+    stop_allowed = 1;
     fill_buckets(1000, 10);
     acts = '0;
     acts[1] = make_action(1, 2, 8'd6, make_leg(70, ORDER_BUY, 1, 100), '0);
@@ -567,6 +576,8 @@ module tb_risk;
     slots[2] = '{valid: 1'b1, row: 6'd7, leg: LEG_A};
     map_slots(90, slots);
     adjust(90, 17);
+    // The heartbeat lapses at once until its window is written
+    stop_allowed = 1;
     host_write(CONTROL, 32'd2);
     host_write(HEARTBEAT_WINDOW, 32'd1000);
     acts = '0;
@@ -579,6 +590,7 @@ module tb_risk;
     lane_risk_action = acts;
     rst_n = 1'b0;
     lane_risk_action = '0;
+    stop_allowed = 0;
     model = new();
     expected = '{default: '0};
     foreach (read_pending[lane]) read_pending[lane] = 0;
@@ -611,6 +623,86 @@ module tb_risk;
     fill_buckets(100, 5);
     message(acts);
     idle(6);
+  endtask
+
+  // Global bucket with the takes of the message just ahead still on their way
+  task automatic test_global_back_to_back();
+    tbt_lane_action_t [NUM_LANES-1:0] first;
+    tbt_lane_action_t [NUM_LANES-1:0] second;
+    logic [31:0] data;
+    for (int gap = 0; gap <= 2; gap++) begin
+      fill_buckets(3, 10);
+      first  = '0;
+      second = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane < 2) begin
+          first[lane] = make_action(lane, 2 * gap, 8'd8, make_leg(110 + lane, ORDER_BUY, 1, 100), '0);
+        end
+        second[lane] = make_action(lane, 2 * gap + 1, 8'd8, make_leg(120 + lane, ORDER_SELL, 1, 100),
+                                   '0);
+      end
+
+      // Three tokens: both lanes of the first message and lane 0 of the second pass
+      @(negedge clk);
+      lane_risk_action = first;
+      repeat (gap + 1) begin
+        @(negedge clk);
+        lane_risk_action = '0;
+      end
+      lane_risk_action = second;
+      @(negedge clk);
+      lane_risk_action = '0;
+      idle(4);
+      host_read(GLOBAL_LEVEL, data);
+      if (data !== 0) fail($sformatf("global level %0d after a gap of %0d", data, gap));
+    end
+    idle(4);
+  endtask
+
+  // An order done at a growing delay after a slot commit of its instrument, so
+  // that one lands in the cycle right behind the commit in the update stage
+  task automatic test_slot_commit_race();
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+    for (int delay = 0; delay < 12; delay++) begin
+      int instrument;
+      int old_row;
+      int new_row;
+      instrument = 100 + delay;
+      old_row = 2 * delay;
+      new_row = 2 * delay + 1;
+      slots = '0;
+      slots[1] = '{valid: 1'b1, row: ROW_W'(old_row), leg: LEG_A};
+      map_slots(instrument, slots);
+      adjust(instrument, 40 + delay);
+      slots[1] = '{valid: 1'b1, row: ROW_W'(new_row), leg: LEG_B};
+      fork
+        map_slots(instrument, slots);
+        begin
+          do begin
+            @(posedge clk);
+          end while (!(host_req.valid && host_req.addr == SLOT_COMMIT));
+          @(negedge clk);
+          repeat (delay) @(negedge clk);
+          ord_risk_done = '0;
+          ord_risk_done.valid = 1'b1;
+          ord_risk_done.instrument = INST_W'(instrument);
+          ord_risk_done.qty = QTY_W'(5 + delay);
+          @(negedge clk);
+          ord_risk_done = '0;
+        end
+      join
+      idle(4);
+
+      // The new row holds the whole position and the old one reads as zero
+      @(negedge clk);
+      lane_risk_pos_rd[1] = '{valid: 1'b1, row: ROW_W'(new_row)};
+      @(negedge clk);
+      lane_risk_pos_rd[1] = '{valid: 1'b1, row: ROW_W'(old_row)};
+      @(negedge clk);
+      lane_risk_pos_rd = '0;
+      idle(2);
+    end
+    idle(4);
   endtask
 
   // Random traffic from the model's point of view
@@ -683,6 +775,7 @@ module tb_risk;
     foreach (read_pending[lane]) read_pending[lane] = 0;
     evt_ready = 1'b1;
     events_lossy = 0;
+    stop_allowed = 0;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     repeat (4) @(negedge clk);
@@ -699,6 +792,8 @@ module tb_risk;
       "buckets": test_buckets();
       "random": test_random();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "global_back_to_back": test_global_back_to_back();
+      "slot_commit_race": test_slot_commit_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
