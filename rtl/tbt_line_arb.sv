@@ -891,6 +891,32 @@ module tbt_line_arb
     end
   end
 
+  // A full buffer declares a gap early only where the window could run now and a held ahead copy
+  // is known good. Otherwise it could pass a frame still arriving on the other line.
+  logic [NUM_CHANNELS-1:0] early_allowed;
+  always_comb begin
+    logic [NUM_CHANNELS-1:0] expected_held;
+    logic [NUM_CHANNELS-1:0] good_ahead;
+    logic [SEQ_W-1:0] distance;
+    expected_held = '0;
+    good_ahead = '0;
+    distance = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      for (int s = 0; s < REPLAY_FRAMES; s++) begin
+        if ((desc_d[l][s].state == SLOT_HELD) || (desc_d[l][s].state == SLOT_FLIGHT)) begin
+          distance = desc_d[l][s].seq - chan_d[desc_d[l][s].channel].expected;
+          if (distance == '0) begin
+            expected_held[desc_d[l][s].channel] = 1'b1;
+          end else if (!distance[SEQ_W-1] && (desc_d[l][s].state == SLOT_HELD)
+                       && desc_d[l][s].known && desc_d[l][s].good) begin
+            good_ahead[desc_d[l][s].channel] = 1'b1;
+          end
+        end
+      end
+    end
+    early_allowed = ~chan_busy_d & ~expected_held & good_ahead;
+  end
+
   // Registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1010,6 +1036,7 @@ module tbt_line_arb
       .alloc_valid        (wr_start),
       .alloc_slot         (wr_slot),
       .early_request      (early_request),
+      .early_allowed      (early_allowed),
       .host_expected_write(host_expected_write),
       .move_taken         (move_taken),
       .frame_start        (frame_start),

@@ -1,8 +1,7 @@
 // Gap and silence windows of the line arbiter.
-// A channel's gap window runs while it holds frames and has none in flight. When it expires, or
-// when a full buffer declares it early, we walk every descriptor, one a cycle, for the held frame
-// with the smallest distance and offer it to the arbiter, which moves the expected number there
-// if that frame is still held and known good.
+// A channel's gap window runs while it holds frames and has none in flight. When it expires, or a
+// full buffer declares it early, we walk every descriptor for the held frame with the smallest
+// distance, and the arbiter moves the expected number there if that frame is held and known good.
 module tbt_line_arb_gap
   import tbt_pkg::*;
 #(
@@ -25,6 +24,7 @@ module tbt_line_arb_gap
     input logic [   NUM_LINES-1:0] alloc_valid,
     input logic [      SLOT_W-1:0] alloc_slot         [   NUM_LINES],
     input logic [   NUM_LINES-1:0] early_request,
+    input logic [NUM_CHANNELS-1:0] early_allowed,
     input logic [NUM_CHANNELS-1:0] host_expected_write,
     input logic                    move_taken,
     input logic [   NUM_LINES-1:0] frame_start,
@@ -204,7 +204,7 @@ module tbt_line_arb_gap
         end
         for (int l = 0; l < NUM_LINES; l++) begin
           if (early_request[l] && early_found[l] && (early_chan[l] == CHANNEL_W'(c))
-              && !chan_busy_d[c]) begin
+              && early_allowed[c] && !gap_expired_q[c]) begin
             gap_expired_q[c] <= 1'b1;
             gap_early_q[c]   <= 1'b1;
           end

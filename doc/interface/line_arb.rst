@@ -195,9 +195,22 @@ A walk's result is not used, and the walk runs again, when in its last cycle a s
 the channel lands, a verdict or frame start arrives on the line holding the frame, or the channel is
 waiting for a re-sort.
 
-When a line has to drop a frame because it has no free descriptor or page, the channel owning the
-oldest held ahead-frame of that line (oldest by arrival, a standby copy does not count) has its gap
-declared early: its window expires at once and the walk above runs. No other channel is touched.
+When a line has to drop a frame because it has no free descriptor or page, it looks at the channel
+owning its oldest held ahead-frame (oldest by arrival, a standby copy does not count). That channel's
+gap is declared early only if its window could run at that moment and a held ahead copy of the
+channel, on either line, is already known good. The window could run when no frame of the channel is
+in flight and no copy of its expected number is held. Both conditions are taken after the decisions
+of the same cycle, so a copy of the expected number that lands on the other line in that cycle also
+prevents the early gap. When they hold, the window expires at once and the walk above runs.
+Otherwise the frame is only dropped and counted, and the window goes on as before. No other channel
+is touched.
+
+We need both conditions because an early gap could otherwise move the expected number past a frame
+that is still arriving on the other line, whose good verdict would then deliver it out of order. For
+example, line A runs out of pages in the middle of N+2 while B's N+1 is still arriving and B's N
+follows. No ahead copy is known good yet, so no gap is declared, and N and then N+1 are delivered. A
+drop while the channel's window has already expired changes nothing, and the EVT_GAP that follows
+has bit 0 of ``flags`` clear.
 
 A channel that sees no ``mac_arb_frame_start`` on either line for CHAN_SILENCE_WINDOW cycles (0
 turns it off) is marked stale and raises EVT_STALE. Stale clears only when the host writes 1 to
@@ -210,14 +223,14 @@ Each line's buffer is ``REPLAY_BYTES`` of single-port RAM, 256 bits a line, in 2
 frame's payload words are stored as received, four to a RAM line, so the RAM is written one cycle in
 four and read in the others. A frame may use at most 8 pages (its payload words up to 2,048 bytes).
 A longer frame, or one that finds no free page, is cut off: it counts as a bad copy for the
-arbiter, is counted in LINE_OVERFLOW_A or _B and triggers an early gap. Pages come from a free bitmap,
-lowest free page first, and a freed frame's pages can be taken again two cycles after the frame is
-freed.
+arbiter, is counted in LINE_OVERFLOW_A or _B and may declare an early gap. Pages come from a free
+bitmap, lowest free page first, and a freed frame's pages can be taken again two cycles after the
+frame is freed.
 
 At full line rate one line fills its buffer with ahead frames of a single channel after about 1,900
 cycles (4.9 us) of 1,500-byte datagrams, or 15 frames of any size, whichever comes first. One
 descriptor is always taken by the frame arriving. A gap window longer than that ends early on
-buffer exhaustion.
+buffer exhaustion once a held ahead copy is known good.
 
 When requests meet
 ^^^^^^^^^^^^^^^^^^
@@ -433,3 +446,38 @@ sequence number and byte position, and checks every frame committed by a good ve
 encoding. A frame must be committed once, in sequence order, for every number that had at least one
 good copy, with one EVT_GAP for every run of numbers with none. At the end both buffers must be empty
 and no buffer may have run out.
+
+A second testbench (``tb_line_arb_model``) runs the directed tests of the arbitration rules with two
+descriptor slots and 1,024 bytes per line. The expected frames, gap events and overflow counts of
+each test follow from the rules alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 10 45
+
+   * - Test
+     - Rule
+     - Expected
+   * - ``tbt_line_arb_model_a1_bad_winner_standby``
+     - A1
+     - A's bad frame reading N goes live, B's good N is replayed as the standby after A's verdict.
+       N and N+1 are delivered once, with no gap.
+   * - ``tbt_line_arb_model_a9_gap_waits_pending``
+     - A9
+     - The window expires while A's bad N+1 is pending, with no gap. After B's good N+1 there is
+       one gap from N to N+1, then N+1 and N+2 are delivered.
+   * - ``tbt_line_arb_model_a8_bad_ahead_freed``
+     - A8
+     - A's bad N+1 is freed at its verdict and never replayed. The gap goes to B's N+1.
+   * - ``tbt_line_arb_model_a10_no_early_gap_in_flight``
+     - A10
+     - A holds N+1 and N+2 while B's N is live, so A's N is dropped (LINE_OVERFLOW_A is 1). There is
+       no gap, and N, N+1 and N+2 are delivered.
+   * - ``tbt_line_arb_model_a10_no_early_gap_pending``
+     - A10
+     - A runs out of pages in N+2 while B's N+1 is pending. There is no gap, and N and N+1 are
+       delivered.
+   * - ``tbt_line_arb_model_a7_replay_slot_reuse``
+     - A7
+     - A gap releases B's N+1 while B's N+2 and N+3 arrive back to back. Every replayed payload is
+       intact, at most one frame of B overflows, and N+1 to N+3 are delivered.
