@@ -617,6 +617,21 @@ module tbt_pair_lane
       .host_lane_mirror_reset  (host_mirror_reset)
   );
 
+  // The risk pass clears the action flag one cycle before the action's orders show in the queue.
+  // From then on the queue holds the pair back until its last order is sent or dropped, so the
+  // deciding message's pair is looked up in every queue entry.
+  logic pair_queued_s12;
+
+  always_comb begin
+    pair_queued_s12 = 1'b0;
+    for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
+      if (ord_all_queue[entry].valid
+          && (ord_all_queue[entry].pair == {ctx_pipe[12].row, LANE_W'(LANE)})) begin
+        pair_queued_s12 = 1'b1;
+      end
+    end
+  end
+
   // Trigger state machines
   tbt_event_t fsm_evt;
   logic       fsm_evt_valid;
@@ -638,6 +653,7 @@ module tbt_pair_lane
       .arb_all_verdict         (arb_all_verdict),
       .arb_all_chan_status     (arb_all_chan_status),
       .risk_lane_result        (risk_lane_result),
+      .queue_fsm_busy_s12      (pair_queued_s12),
       .ord_lane_halt_valid     (ord_lane_halt_valid),
       .ord_lane_halt_pair      (ord_lane_halt_pair),
       .host_fsm_cmd            (host_cmd),

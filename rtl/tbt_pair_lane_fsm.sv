@@ -24,6 +24,7 @@ module tbt_pair_lane_fsm
     input  tbt_verdict_t                                               arb_all_verdict,
     input  tbt_chan_status_t   [NUM_CHANNELS-1:0]                      arb_all_chan_status,
     input  tbt_risk_result_t                                           risk_lane_result,
+    input  logic                                                       queue_fsm_busy_s12,
     input  logic                                                       ord_lane_halt_valid,
     input  logic               [      PAIR_W-1:0]                      ord_lane_halt_pair,
     input  tbt_pair_cmd_t                                              host_fsm_cmd,
@@ -114,7 +115,8 @@ module tbt_pair_lane_fsm
       || arb_all_chan_status[ctx_s12.channel_a].stale || arb_all_chan_status[ctx_s12.channel_a].gap
       || arb_all_chan_status[ctx_s12.channel_b].stale || arb_all_chan_status[ctx_s12.channel_b].gap;
   assign halted = view_halt || (view_state == PAIR_HALTED);
-  assign can_act = valid_now && !inhibit && (ctx_s12.mode != MODE_OFF) && !view_in_flight && !halted;
+  assign can_act = valid_now && !inhibit && (ctx_s12.mode != MODE_OFF) && !view_in_flight
+      && !queue_fsm_busy_s12 && !halted;
   // The scan clears a cooldown once its deadline has passed, so the decision needs no compare
   assign cooling = view_active;
   assign enter_short = (view_state == PAIR_FLAT) && view_armed && !cooling

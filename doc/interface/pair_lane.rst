@@ -53,7 +53,8 @@ Ports
      - Committed positions of the pair's legs, in cycle 18.
    * - ``ord_all_queue[16]``
      - in
-     - The order queue, sampled in cycle 18.
+     - The order queue, sampled in cycle 18 for the position and in cycle 19 for the pair's own
+       orders.
    * - ``ord_lane_halt_valid``, ``ord_lane_halt_pair``
      - in
      - Halt request for a pair. The lane takes it when the pair is one of its own.
@@ -188,7 +189,8 @@ holds:
   committed and its parity good, no parity error in the message),
 * neither leg's inhibit bit is set (crossed or parity error in the book),
 * neither leg's channel is stale or in a gap on ``arb_all_chan_status`` in cycle 19,
-* the mode is not off, no action is in flight and the pair is not halted.
+* the mode is not off, no action is in flight and the pair is not halted,
+* no valid entry of ``ord_all_queue`` in cycle 19 carries the pair's number.
 
 The actions are then:
 
@@ -232,7 +234,7 @@ The remaining updates are:
    * - Source
      - Effect
    * - Risk pass (cycle 22)
-     - Clears the action-in-flight flag.
+     - Clears the action-in-flight flag. The action's orders then hold the pair through the queue.
    * - Risk fail (cycle 22)
      - Clears in flight and armed. ENTRY_PENDING returns to FLAT and EXIT_PENDING to LONG or SHORT,
        with no deadline running.
@@ -268,8 +270,20 @@ was at the start of the cycle. For example, a risk failure and the decision of a
 the same pair in one cycle leave the pair FLAT and disarmed with no new action, because the decision
 still saw the action in flight.
 
-Since an action stays in flight until its risk result, a pair never has two actions in flight. A
-message on the pair one to three cycles behind an action cannot act.
+A pair has at most one action in flight, from its decision until its last order has been sent or
+dropped. The action flag covers the action up to its risk result in cycle 22, and a passed action's
+orders are listed in the queue from cycle 23 on. They stay listed while they wait, while their
+headers are built and while they are on the wire, up to the cycle in which ``ord_risk_done`` reports
+them, so the flag and the queue leave no cycle uncovered. A message on the pair one to three cycles
+behind an action therefore cannot act, and neither can any later one while a leg of the action is
+still in the queue.
+
+This matters when the host confirms a fill early. For example, an entry passes risk and both legs
+wait behind a long host frame on the order port. The host sends CONFIRM_FILL, so the pair is SHORT,
+and a message crossing the exit threshold arrives. The lane must not decide the exit until both
+entry legs have left the queue. The first message that decides after that exits. When kill or a
+bad verdict drops the legs instead, the pair is free again in the cycle after the last entry has
+gone.
 
 Actions and pre-checks
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -336,8 +350,9 @@ and any offset not listed.
 PAIR_BETA to PAIR_CONFIG read the pair's active bank. They use the parameter RAM's read port in a
 cycle without a message, and answer with an error when the bank's parity fails. A bank never
 committed reads as zeros. A PAIR_COMMAND write also reads the active bank (for the cooldown and the
-timeout), answers in the cycle the data returns and acts on the pair's state in the next cycle. A COMMIT writes the RAM in the
-cycle of the write, since only the host writes that RAM. Reads of WO registers return zero.
+timeout). The command acts on the pair at the end of the cycle in which the write is answered, so
+the decision of the next cycle sees it. A COMMIT writes the RAM in the cycle of the write, since
+only the host writes that RAM. Reads of WO registers return zero.
 
 .. list-table:: Pair lane window (0x6)
    :header-rows: 1
@@ -657,6 +672,8 @@ Meetings on one resource
      - All apply in one cycle, in the order given under Trigger state machine.
    * - Verdict and a message of its epoch
      - Applied in the same cycle: bad squashes the message, good closes it.
+   * - A decision and an order of the same pair in ``ord_all_queue``
+     - The pair does not act. The message may still set the armed flag.
 
 Errors and limits
 ^^^^^^^^^^^^^^^^^
@@ -708,6 +725,21 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
      - Random messages, epochs and verdicts (one in ten bad), risk results, host commands, halts,
        stale channels and event backpressure. Every action must come from the message 13 cycles
        earlier with its epoch and stamp, and none from a message whose epoch turned bad first.
+   * - tbt_pair_lane_queue_confirm_fill
+     - An entry's legs are listed in the queue from the cycle after its risk pass, for 2 to 20
+       cycles, while CONFIRM_FILL is answered at 11 different cycles around the risk result and a
+       message crossing the exit threshold comes every other cycle. The exit must come from the first
+       message that decides after the last leg has left and after the command's answer, and from no
+       earlier one. Queue entries of the same row in another lane, of another row and invalid ones
+       never block.
+   * - tbt_pair_lane_queue_kill
+     - An entry of the open frame with both legs queued and the fill confirmed: an exit crossing
+       must wait. The legs are then dropped by kill, or sent one after the other before the frame's
+       FCS, or dropped at a bad verdict. After a good verdict the confirmed state is committed and
+       the next crossing exits, and after the bad verdict the entry is rolled back and the next
+       crossing enters.
 
 The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
-position read, one action in flight per pair, and the host and event handshakes.
+position read, one action in flight per pair (no second action in the two cycles before the risk
+result, and no action while ``ord_all_queue`` holds an order of the pair), and the host and event
+handshakes.

@@ -2,20 +2,31 @@
 module tbt_pair_lane_chk
   import tbt_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input tbt_host_req_t    host_req,
-    input tbt_host_rsp_t    host_rsp,
-    input logic             evt_valid,
-    input logic             evt_ready,
-    input tbt_event_t       evt,
-    input logic             evt_drop,
-    input logic             msg_take,
-    input tbt_lane_action_t lane_risk_action,
-    input tbt_pos_read_t    lane_risk_pos_rd,
-    input tbt_risk_result_t risk_lane_result,
-    input tbt_verdict_t     arb_all_verdict
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input tbt_host_req_t                            host_req,
+    input tbt_host_rsp_t                            host_rsp,
+    input logic                                     evt_valid,
+    input logic                                     evt_ready,
+    input tbt_event_t                               evt,
+    input logic                                     evt_drop,
+    input logic                                     msg_take,
+    input tbt_lane_action_t                         lane_risk_action,
+    input tbt_pos_read_t                            lane_risk_pos_rd,
+    input tbt_risk_result_t                         risk_lane_result,
+    input tbt_verdict_t                             arb_all_verdict,
+    input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue
 );
+
+  function automatic logic queue_holds(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
+                                       input logic [PAIR_W-1:0] pair);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
+      found |= queue[entry].valid && (queue[entry].pair == pair);
+    end
+    return found;
+  endfunction
 
   // Known control after reset
   control_known :
@@ -70,6 +81,12 @@ module tbt_pair_lane_chk
       lane_risk_action.pair, 2
   ))));
 
+  // No decision for a pair while an order of its last action is queued, built or on the wire
+  no_action_while_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> !queue_holds(
+      $past(ord_all_queue), lane_risk_action.pair
+  ));
+
   // A verdict and a risk result carry known fields
   verdict_known :
   assert property (@(posedge clk) disable iff (!rst_n) arb_all_verdict.valid |-> !$isunknown(
@@ -96,5 +113,6 @@ bind tbt_pair_lane tbt_pair_lane_chk u_pair_lane_chk (
     .lane_risk_action(lane_risk_action),
     .lane_risk_pos_rd(lane_risk_pos_rd),
     .risk_lane_result(risk_lane_result),
-    .arb_all_verdict (arb_all_verdict)
+    .arb_all_verdict (arb_all_verdict),
+    .ord_all_queue   (ord_all_queue)
 );

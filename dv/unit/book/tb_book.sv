@@ -417,6 +417,78 @@ module tb_book;
     end
   endtask
 
+  // Late size of a closed frame K lands behind the first token of frame K+1 on the same row, then
+  // K+1 turns out bad. K's size must survive the rollback, because the late write goes to the
+  // committed slot even though the row already holds K+1's speculative copy.
+  task automatic test_late_size_rollback();
+    logic [31:0] data;
+    logic [31:0] want[4];
+    setup_instruments(4);
+    epoch = 8'd90;
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int delay = 0; delay < 3; delay++) begin
+        for (int order = 0; order < 3; order++) begin
+          int bid;
+          int ask;
+          int late_bid_size;
+          int late_ask_size;
+          bid = 6000 + 10 * gap + delay;
+          ask = 6500 + order;
+          late_bid_size = 400 + 10 * gap + delay;
+          late_ask_size = 500 + order;
+
+          // Frame K: its price, then its size. Order 0 is a replay whose verdict came first,
+          // order 1 closes K in the cycle of the size token, order 2 between the two tokens.
+          if (order == 0) verdict(epoch, 1'b1);
+          @(negedge clk);
+          ext_book_token = make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, bid, ask, 1, 11, 1, 12);
+          @(negedge clk);
+          ext_book_token = '0;
+          if (order == 2) begin
+            arb_all_verdict = '{valid: 1'b1, good: 1'b1, epoch: epoch};
+            @(negedge clk);
+            arb_all_verdict = '0;
+          end
+          ext_book_token = make_token(3, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 1, late_bid_size, 1,
+                                      late_ask_size);
+          if (order == 1) arb_all_verdict = '{valid: 1'b1, good: 1'b1, epoch: epoch};
+          @(negedge clk);
+          ext_book_token  = '0;
+          arb_all_verdict = '0;
+          idle(gap);
+
+          // Frame K+1 on the same row, with new prices and sizes, then bad
+          ext_book_token = make_token(3, epoch + 1, TOK_TWO_SIDED, SIDE_BID, bid + 1, ask + 1, 1, 77, 1,
+                                      78);
+          @(negedge clk);
+          ext_book_token = '0;
+          idle(delay);
+          verdict(epoch + 1, 1'b0);
+          epoch += 2;
+          idle(3);
+
+          want = '{bid, ask, late_bid_size, late_ask_size};
+          host_write(BOOK_READ, 32'd3);
+          for (int word = 0; word < 4; word++) begin
+            host_read(BOOK_BID_PRICE + 16'(4 * word), data);
+            checks++;
+            if (data !== want[word]) begin
+              fail($sformatf("gap %0d delay %0d order %0d: committed word %0d = %0d, expected %0d",
+                             gap, delay, order, word, data, want[word]));
+            end
+            host_read(SPEC_BID_PRICE + 16'(4 * word), data);
+            checks++;
+            if (data !== want[word]) begin
+              fail($sformatf("gap %0d delay %0d order %0d: view word %0d = %0d, expected %0d", gap,
+                             delay, order, word, data, want[word]));
+            end
+          end
+          check_row(3);
+        end
+      end
+    end
+  endtask
+
   task automatic test_band();
     logic [31:0] count;
     setup_instruments(4);
@@ -673,6 +745,7 @@ module tb_book;
       "forward_back_to_back": test_forward_back_to_back();
       "speculative_verdicts": test_speculative_verdicts();
       "late_size": test_late_size();
+      "late_size_rollback": test_late_size_rollback();
       "band": test_band();
       "crossed": test_crossed();
       "parity": test_parity();

@@ -683,6 +683,110 @@ module tb_pair_lane;
     $display("PASS fsm: %0d actions, %0d events", action_log.size(), event_log.size());
   endtask
 
+  // Verdicts in each cycle of a message up to its decision
+  task automatic run_verdict();
+    tbt_limits_t               limits;
+    int unsigned               sent;
+    logic        [EPOCH_W-1:0] epoch;
+
+    limits = '{
+        max_qty: 32'd1000,
+        max_position: 32'd1000,
+        max_notional: 64'd1_000_000_000,
+        collar: 33'd100
+    };
+    set_limits(ROW, LEG_A, limits);
+    set_limits(ROW, LEG_B, limits);
+    load_params(ROW, fsm_params(MODE_BOTH_LEGS));
+    swap_banks();
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+    epoch = 8'd1;
+
+    // A bad verdict for the message's own epoch squashes it, one for another
+    // epoch leaves it alone
+    for (int offset = 0; offset < LAT_LANE; offset++) begin
+      // Own epoch, open, turns bad
+      send_z(0, base_epoch);
+      sent = tick;
+      send_z(1, epoch);
+      while (tick < sent + offset) @(negedge clk);
+      verdict(epoch, 1'b0);
+      expect_quiet(sent, $sformatf("bad verdict %0d cycles after its message", offset));
+      expect_state(ROW, PAIR_FLAT, "squashed entry");
+
+      // Another epoch turns bad while the message's epoch is closed good
+      epoch++;
+      verdict(epoch, 1'b1);
+      base_epoch = epoch;
+      epoch++;
+      send_z(0, base_epoch);
+      sent = tick;
+      send_z(1, base_epoch);
+      while (tick < sent + offset) @(negedge clk);
+      verdict(epoch, 1'b0);
+      expect_action(sent, ACT_ENTER_SHORT, 1'b1, $sformatf(
+                    "bad verdict of another epoch %0d cycles after the message", offset));
+      repeat (3) @(negedge clk);
+      command(ROW, HCMD_REJECT, PAIR_FLAT);
+      expect_state(ROW, PAIR_FLAT, "entry rejected");
+
+      epoch++;
+      verdict(epoch, 1'b1);
+      base_epoch = epoch;
+      epoch++;
+    end
+
+    // A good verdict for the message's own epoch closes it, so its rearm is
+    // committed and outlives a later bad verdict. A good verdict for another
+    // epoch leaves the rearm speculative, and the bad verdict of its own epoch
+    // then takes it back.
+    for (int offset = 0; offset < LAT_LANE; offset++) begin
+      for (int own = 0; own < 2; own++) begin
+        logic  [EPOCH_W-1:0] open_epoch;
+        logic  [EPOCH_W-1:0] other_epoch;
+        string               where;
+        where =
+            $sformatf("%s good verdict %0d cycles after a rearm", own ? "own" : "other", offset);
+        open_epoch = epoch;
+        other_epoch = epoch + 8'd1;
+        epoch += 8'd2;
+
+        // Disarmed by a risk failure
+        risk_fail_next = 1'b1;
+        arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry that fails risk");
+        expect_state(ROW, PAIR_FLAT, "risk failed");
+
+        sent = tick;
+        send_z(0, open_epoch);
+        while (tick < sent + offset) @(negedge clk);
+        verdict(own ? open_epoch : other_epoch, 1'b1);
+        while (tick < sent + LAT_LANE + 2) @(negedge clk);
+        if (own) begin
+          verdict(other_epoch, 1'b0);
+        end else begin
+          verdict(open_epoch, 1'b0);
+        end
+        verdict(epoch, 1'b1);
+        base_epoch = epoch;
+        epoch++;
+
+        sent = tick;
+        send_z(1, base_epoch);
+        if (own) begin
+          expect_action(sent, ACT_ENTER_SHORT, 1'b1, where);
+          repeat (3) @(negedge clk);
+          command(ROW, HCMD_REJECT, PAIR_FLAT);
+        end else begin
+          expect_quiet(sent, where);
+        end
+        expect_state(ROW, PAIR_FLAT, where);
+      end
+    end
+    $display("PASS verdict: %0d actions", action_log.size());
+  endtask
+
   // Pre-checks against small limits and a position
   task automatic run_precheck();
     tbt_limits_t      limits;
@@ -955,6 +1059,271 @@ module tb_pair_lane;
     $display("PASS host");
   endtask
 
+  // Order queue stand-in for the pair under test, on while queue_follow is set. The legs of a
+  // passed action are listed from the cycle after the risk result, leg A for queue_hold[0] cycles
+  // and leg B for queue_hold[1]. Entries 0, 5 and 9 hold neighbours that must never block.
+  localparam int unsigned QUEUE_LEG_ENTRY = 12;
+
+  logic        queue_follow;
+  logic        queue_push;
+  int unsigned queue_hold    [2];
+  int unsigned queue_left    [2];
+  int unsigned queue_push_log[$];
+  int unsigned command_tick;
+
+  always @(posedge clk) begin
+    queue_push <= queue_follow && risk_lane_result.valid && risk_lane_result.pass
+        && (risk_lane_result.row == ROW_W'(ROW));
+  end
+
+  always @(negedge clk) begin
+    if (queue_follow) begin
+      for (int leg = 0; leg < 2; leg++) begin
+        if (ord_all_queue[QUEUE_LEG_ENTRY+leg].valid) begin
+          if (queue_left[leg] == 0) ord_all_queue[QUEUE_LEG_ENTRY+leg] = '0;
+          else queue_left[leg]--;
+        end
+      end
+      if (queue_push) begin
+        queue_push_log.push_back(tick);
+        for (int leg = 0; leg < 2; leg++) begin
+          ord_all_queue[QUEUE_LEG_ENTRY+leg] = '{
+              valid: 1'b1,
+              started: leg == 0,
+              instrument: INST_W'(ROW * 2 + leg),
+              qty: 32'sd1,
+              pair: PAIR,
+              default: '0
+          };
+          queue_left[leg] = queue_hold[leg] - 1;
+        end
+      end
+    end
+  end
+
+  // Cycle in which the host's last pair command was answered
+  always @(negedge clk) begin
+    if (host_rsp.ready && host_req.write && host_req.addr == pair_reg(ROW, REG_COMMAND)) begin
+      command_tick = tick;
+    end
+  end
+
+  function automatic logic queue_holds_pair();
+    return ord_all_queue[QUEUE_LEG_ENTRY].valid || ord_all_queue[QUEUE_LEG_ENTRY+1].valid;
+  endfunction
+
+  task automatic queue_drop();
+    ord_all_queue[QUEUE_LEG_ENTRY]   = '0;
+    ord_all_queue[QUEUE_LEG_ENTRY+1] = '0;
+  endtask
+
+  // The legs of a passed action show four cycles after it
+  task automatic queue_wait_legs(input string where);
+    repeat (6) begin
+      if (queue_holds_pair()) return;
+      @(negedge clk);
+    end
+    fail({where, ": no legs in the queue after the action"});
+  endtask
+
+  task automatic queue_wait_empty();
+    while (queue_holds_pair()) @(negedge clk);
+  endtask
+
+  task automatic queue_setup();
+    tbt_limits_t limits;
+    limits = '{
+        max_qty: 32'd1000,
+        max_position: 32'd1000,
+        max_notional: 64'd1_000_000_000,
+        collar: 33'd100
+    };
+    set_limits(ROW, LEG_A, limits);
+    set_limits(ROW, LEG_B, limits);
+    load_params(ROW, fsm_params(MODE_BOTH_LEGS));
+    swap_banks();
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+    ord_all_queue[0] = '{
+        valid: 1'b1,
+        pair: PAIR_W'(ROW * NUM_LANES + (LANE + 1) % NUM_LANES),
+        default: '0
+    };
+    ord_all_queue[5] = '{valid: 1'b1, pair: PAIR + PAIR_W'(NUM_LANES), default: '0};
+    ord_all_queue[9] = '{valid: 1'b0, pair: PAIR, default: '0};
+    queue_follow = 1'b1;
+  endtask
+
+  // Entry legs wait in the queue while the host confirms the fill, and a message crossing the exit
+  // threshold comes every other cycle, leaving the host its free cycles. The exit must come from
+  // the first of these messages that decides when the pair is SHORT (from the cycle after the
+  // command's answer) and no leg is listed any more.
+  task automatic run_queue_confirm();
+    int unsigned holds        [3] [2] = '{'{2, 5}, '{6, 3}, '{12, 20}};
+    int unsigned sent;
+    int unsigned due;
+    int unsigned free_from;
+    int unsigned expected;
+    int unsigned stream       [$];
+    int unsigned first_action;
+    int          cases;
+
+    cases = 0;
+    queue_setup();
+    foreach (holds[h]) begin
+      for (int lead = 0; lead <= 10; lead++) begin
+        string where;
+        where = $sformatf(
+            "confirm sent %0d cycles after the entry, legs held %0d and %0d",
+            10 + lead,
+            holds[h][0],
+            holds[h][1]
+        );
+        queue_hold = holds[h];
+        command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+        send_z(0, base_epoch);
+        sent = tick;
+        send_z(1, base_epoch);
+        due = sent + LAT_LANE;
+        first_action = action_log.size();
+        stream = {};
+        queue_push_log = {};
+        fork
+          for (int k = 0; k < 24; k++) begin
+            stream.push_back(tick);
+            send_z(0, base_epoch);
+            @(negedge clk);
+          end
+          begin
+            while (tick < sent + 10 + lead) @(negedge clk);
+            command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+          end
+        join
+        repeat (LAT_LANE + 3) @(negedge clk);
+
+        // Expected from the queue and command timing seen
+        if (command_tick < due - 1) fail($sformatf("%s: confirm before the entry", where));
+        if (queue_push_log.size() == 0 || queue_push_log[0] != due + 3) begin
+          $fatal(1, "%s: the queue stand-in missed the entry's risk pass", where);
+        end
+        free_from = queue_push_log[0] + ((holds[h][0] > holds[h][1]) ? holds[h][0] : holds[h][1]);
+        if (command_tick + 1 > free_from) free_from = command_tick + 1;
+        expected = 0;
+        foreach (stream[k]) begin
+          if (expected == 0 && stream[k] + LAT_LANE - 1 >= free_from)
+            expected = stream[k] + LAT_LANE;
+        end
+        if (expected == 0) $fatal(1, "%s: stream too short", where);
+
+        if (action_log.size() != first_action + 2 || action_tick[first_action] != due
+            || action_log[first_action].action != ACT_ENTER_SHORT) begin
+          fail($sformatf(
+               "%s: %0d actions, expected the entry and one exit",
+               where,
+               action_log.size() - first_action
+               ));
+        end else if (action_tick[first_action+1] != expected
+                     || action_log[first_action+1].action != ACT_EXIT
+                     || !action_log[first_action+1].leg[1].valid) begin
+          fail($sformatf(
+               "%s: exit in cycle %0d (action %0d), expected cycle %0d",
+               where,
+               action_tick[first_action+1],
+               action_log[first_action+1].action,
+               expected
+               ));
+        end
+        queue_wait_empty();
+        cases++;
+      end
+    end
+    command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+    queue_follow = 1'b0;
+    $display("PASS queue_confirm: %0d cases, %0d actions", cases, action_log.size());
+  endtask
+
+  // An entry of the open frame whose legs the kill drops, or which both leave before the FCS, or
+  // which a bad verdict removes. After the verdict the pair must trade again.
+  task automatic run_queue_kill();
+    int unsigned               sent;
+    logic        [       31:0] status;
+    logic        [EPOCH_W-1:0] open_epoch;
+
+    queue_setup();
+    queue_hold = '{1000, 1000};
+    for (int ending = 0; ending < 3; ending++) begin
+      string where;
+      where = ending == 0 ? "kill" : ending == 1 ? "legs sent" : "bad verdict";
+      open_epoch = base_epoch + 8'd1;
+      command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+      send_z(0, base_epoch);
+      sent = tick;
+      send_z(1, open_epoch);
+      expect_action(sent, ACT_ENTER_SHORT, 1'b1, {where, ": open-epoch entry"});
+      queue_wait_legs(where);
+
+      // Legs queued: the host confirms and a crossing exit must wait
+      command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+      sent = tick;
+      send_z(0, open_epoch);
+      expect_quiet(sent, {where, ": exit while both legs are queued"});
+      read_status(ROW, status);
+      if (status[5]) fail({where, ": in flight after the risk pass"});
+
+      case (ending)
+        0: queue_drop();
+        1: begin
+          ord_all_queue[QUEUE_LEG_ENTRY] = '0;
+          repeat (4) @(negedge clk);
+          ord_all_queue[QUEUE_LEG_ENTRY+1] = '0;
+        end
+        default: begin
+          verdict(open_epoch, 1'b0);
+          queue_drop();
+        end
+      endcase
+      repeat (2) @(negedge clk);
+
+      if (ending < 2) begin
+        verdict(open_epoch, 1'b1);
+        base_epoch = open_epoch;
+        read_status(ROW, status);
+        if (status[5] || status[12])
+          fail({where, ": in flight or speculative after the good verdict"});
+        expect_state(ROW, PAIR_SHORT, {where, ": confirmed entry committed"});
+        sent = tick;
+        send_z(0, base_epoch);
+        expect_action(sent, ACT_EXIT, 1'b1, {where, ": exit once the legs are gone"});
+        queue_wait_legs(where);
+        queue_drop();
+        command(ROW, HCMD_REJECT, PAIR_FLAT);
+        expect_state(ROW, PAIR_SHORT, {where, ": exit rejected"});
+      end else begin
+        base_epoch = open_epoch + 8'd1;
+        verdict(base_epoch, 1'b1);
+        expect_state(ROW, PAIR_FLAT, {where, ": entry rolled back"});
+        sent = tick;
+        send_z(1, base_epoch);
+        expect_action(sent, ACT_ENTER_SHORT, 1'b1, {where, ": entry after the rollback"});
+        queue_wait_legs(where);
+        queue_drop();
+      end
+
+      // Kill of a committed action's legs leaves the pair free to trade
+      command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+      send_z(0, base_epoch);
+      sent = tick;
+      send_z(1, base_epoch);
+      expect_action(sent, ACT_ENTER_SHORT, 1'b1, {where, ": next entry"});
+      queue_wait_legs(where);
+      queue_drop();
+      command(ROW, HCMD_REJECT, PAIR_FLAT);
+    end
+    queue_follow = 1'b0;
+    $display("PASS queue_kill: %0d actions", action_log.size());
+  endtask
+
   // Reset between tests, with a host access right behind it
   task automatic reset_lane();
     rst_n = 1'b0;
@@ -981,6 +1350,9 @@ module tb_pair_lane;
     ord_lane_halt_pair  = '0;
     risk_fail_next      = 1'b0;
     random_risk         = 1'b0;
+    queue_follow        = 1'b0;
+    queue_hold          = '{1, 1};
+    command_tick        = 0;
     drops_allowed       = 1'b0;
     base_epoch          = '0;
     result_due          = '0;
@@ -1000,6 +1372,9 @@ module tb_pair_lane;
     if (test_name == "precheck" || test_name == "all") run_precheck();
     if (test_name == "random") run_random();
     if (test_name == "host") run_host();
+    if (test_name == "queue_confirm") run_queue_confirm();
+    if (test_name == "queue_kill") run_queue_kill();
+    if (test_name == "verdict") run_verdict();
 
     repeat (10) @(negedge clk);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
