@@ -22,7 +22,7 @@ test does not exist yet says so.
      - high
      - The book forwards every in-flight row write to a later read of the same row, newest first,
        size writes included, with its slot and flag.
-     - COVER-DR-1
+     - ``tbt_book_forward_back_to_back``, ``tbt_book_late_size``, ``top_forwarding``; the speculation model (``make model``)
    * - DR-2
      - A's copy of N fails while B's copy is buffered and N+1 arrives on both lines. Nothing
        releases the held copies of N+1 after the replay of N, so the channel goes stale or N+1 is
@@ -31,14 +31,14 @@ test does not exist yet says so.
      - Every advance of the expected number, and every failure of the frame in flight, compares
        all held descriptors at once: the held copy of the expected number goes next, the other copy
        becomes its standby, and copies now behind are freed.
-     - COVER-DR-2
+     - ``tbt_line_arb_held_copies_after_replay``, ``tbt_line_arb_model_a1_bad_winner_standby``; the arbitration model (``make model``); ``top_standby_replay``
    * - DR-3
      - Risk fails pair p and writes it back to FLAT in the cycle in which the next message on p
        writes p's row. One RAM write port has two writers, so either the state or the prices are lost.
      - high
      - Trigger state, halt, action-in-flight and deadlines are per-pair flops with both slots. The RAM
        keeps only the leg mirrors, written at one fixed stage.
-     - COVER-DR-3
+     - ``tbt_pair_lane_trigger_fsm`` and the lane checker's one-action-per-pair assertions
    * - DR-4
      - Two position writes in one cycle on a one-write table, and six refund writes after a bad frame
        in verify mode, which end long after two cycles.
@@ -46,102 +46,102 @@ test does not exist yet says so.
      - Positions, tokens and snd_nxt change only when an order's FCS leaves or on a host adjust.
        Issued orders wait in a flop queue with their epoch, every check adds the matching valid
        entries, and a bad verdict clears their valid bits in one cycle.
-     - COVER-DR-4
+     - Partly: ``tbt_order_tx_abort_on_wire``, ``tbt_order_tx_verify_wait``, ``tbt_risk_adjust_race``, ``top_verify_mode``. The verify-mode test with several queued two-leg orders and a bad FCS, checking positions and tokens right after, is not yet covered.
    * - DR-5
      - One quote triggers lanes 0 and 1, lane 0 fails risk and lane 1 passes. A gate that serves one
        action a cycle starts lane 1's order in cycle 27.
      - high
      - Each lane pre-checks its orders during the math. The gate resolves all lanes of a message in
        lane order in its two fixed cycles, and the first passing action starts on time.
-     - COVER-DR-5
+     - ``tbt_risk_lanes_one_message``, ``tbt_risk_random_lanes``, ``top_risk_lanes``
    * - DR-6
      - The expected number is the last before the wrap and that frame is lost on both lines. Every
        later frame compares as behind and is dropped, with no gap event.
      - high
      - Sequence numbers are 32 bits inside the block and every compare is modular. The arbitration
        model uses 2-bit numbers so that wrap is exercised.
-     - COVER-DR-6
+     - ``tbt_line_arb_sequence_wrap``; the arbitration model with 2-bit numbers (``make model``); ``top_seq_wrap``
    * - DR-7
      - A host confirm-fill for a pair whose speculative slot an open epoch has written is lost at the
        verdict, and the pair later times out into HALTED while it holds a position.
      - high
      - Host commands act on the per-pair flops, write both slots and enter the lane between messages.
-     - COVER-DR-7
+     - ``tbt_pair_lane_trigger_fsm``; the speculation model (``make model``)
    * - DR-8
      - A staged risk row (limits and position) is committed just after an order moved the position,
        so the old position comes back and a later order exceeds the limit.
      - high
      - The gate owns positions. The host changes one only by a signed adjust through the gate's update
        stage, and writes limits field by field.
-     - COVER-DR-8
+     - ``tbt_risk_adjust_race``, ``tbt_book_limit_fanout``
    * - DR-9
      - A body commit lands while an order for the same instrument streams the old body, so the frame
        mixes two bodies under one checksum.
      - high
      - A body with its sum and parity is one 512-bit RAM word read in one access. Session headers are
        double-buffered and switch at a frame boundary.
-     - COVER-DR-9
+     - ``tbt_order_tx_body_commit_race`` (frames checked by tshark)
    * - DR-10
      - A quiet channel holds an ahead frame for a long gap window while a busy channel's standby
        copies fill the buffer behind it, so the wrong channel goes stale.
      - medium
      - The replay buffer is paged with a free list, a freed frame returns its pages at once, and on a
        real overflow only the channel owning the oldest held ahead-frame has its gap declared early.
-     - COVER-DR-10
+     - ``tbt_line_arb_long_gap_busy_channel``, ``tbt_line_arb_buffer_exhaustion_early_gap``
    * - DR-11
      - With a registered input, a CRC over a variable tail and then the broadcast, committed state is
        visible only in F+3 or F+4.
      - high
      - The verdict is formed in cycle F from CRC states prepared in F-1, registered once with its
        epoch, and every flag clears on the next edge.
-     - COVER-DR-11
+     - ``tbt_rx_mac_fcs_every_tail``, ``tbt_rx_mac_predicted_end``, ``tbt_book_speculative_verdicts``, the line arbiter checker's F+1 assertion, ``top_rollback``
    * - DR-12
      - Two 16-byte messages put two price ends in one receive word. With one token a cycle, the
        second order starts in cycle 27.
      - medium
      - The 26-cycle figure is stated for templates whose price ends at message offset 7 or later. The
        extractor never loses a second token in one beat, and the specification states its latency.
-     - COVER-DR-12
+     - ``tbt_msg_extract_dr12_two_prices_one_word``
    * - DR-13
      - Reset asserts while an order frame is on the port. The port falls to idles and the frame ends
        with neither a good FCS nor an abort.
      - medium
      - The transmit output register resets to error words, and idles follow the end of reset.
-     - COVER-DR-13
+     - ``tbt_order_tx_reset_mid_order``, ``top_reset_mid``
    * - DR-14
      - A body or header word read for a frame has a parity error and the frame leaves with corrupt
        contents and a good FCS.
      - medium
      - The frame is aborted, the pair halted and an event raised.
-     - COVER-DR-14
+     - ``tbt_order_tx_parity_abort``
    * - DR-15
      - The lines swap the lead, and the first copy of N+1 arrives on B while A's N is still live on
        the merged stream. N+1 waits, and its orders miss cycle 26.
      - medium
      - No fix yet. One merged stream carries one frame, which the single open epoch needs. The
        specification states the delay as a known limit, and R-6 keeps the case open.
-     - COVER-DR-15
+     - Not yet covered: the latency measurement under full load on both lines with a fixed skew, which would show the delay, does not exist yet.
    * - DR-16
      - A z of magnitude 128 or more cannot be represented in Q8.16, so the reported value cannot be
        within 2^-17 of it.
      - medium
      - No fix: the format is fixed. Decisions use the exact product. The reported z saturates and
        the event flags it.
-     - COVER-DR-16
+     - ``tbt_pair_lane_exact_math``
    * - R-1
      - A 25GBASE-R sender aligns starts to 4 bytes, so at full rate about half the frames start in
        lane 4. A MAC that accepts lane 0 only drops them.
      - high
      - The receive MAC accepts starts in lanes 0 and 4. Words still pass on as received, with the
        byte mask and payload offset carrying the alignment.
-     - COVER-R-1
+     - ``tbt_rx_mac_fcs_every_tail`` and ``tbt_rx_mac_predicted_end`` (both start lanes), ``tbt_rx_mac_reset_lane4_frame``
    * - R-2
      - Message M1 makes lane 0 buy 60 of X (limit 100). M2 follows three cycles later and makes lane
        1 buy 60 of X. M2 sampled position and queue before M1's order was queued, so both pass.
      - high
      - Lanes hand the gate a position headroom. The gate also subtracts every leg order it passed
        after the lane's sample cycle.
-     - COVER-R-2
+     - ``tbt_risk_cross_message_position``
    * - R-3
      - A's copy of 1000 has a corrupted sequence field and is held as far ahead. After a pause the gap
        expires and the expected number jumps to it, so every real frame after it is dropped as a
@@ -149,13 +149,15 @@ test does not exist yet says so.
      - high
      - Every held frame is freed at its own bad verdict, and a gap moves the expected number only to
        a held frame whose own verdict is good.
-     - COVER-R-3
+     - ``tbt_line_arb_corrupt_sequence_pause``, ``tbt_line_arb_model_a8_bad_ahead_freed``, ``tbt_line_arb_model_a9_gap_waits_pending``; the arbitration model
    * - R-4
      - The host moves a pair's leg to another instrument. The pair keeps the old instrument's position
        mirror, limits and prices, and an entry passes that breaks the new instrument's limit.
      - high
-     - COVER-R-4-FIX
-     - COVER-R-4
+     - Partly built. The book sends the new slot's limits to the lane, but the pair is not
+       inhibited while its position mirror and prices are copied, so the host must disable a pair
+       while it remaps a slot. The case is in the known issues.
+     - Not yet covered. ``tbt_book_limit_fanout`` checks only the limit copy for a new slot.
    * - R-5
      - Kill clears every valid bit while an order is on the wire. The order completes, but its
        position and snd_nxt are not committed, and the next host frame on that session reuses the
@@ -163,7 +165,7 @@ test does not exist yet says so.
      - high
      - Kill and heartbeat lapse drop only orders that have not started. The order on the wire
        finishes and commits its position, tokens and snd_nxt.
-     - COVER-R-5
+     - ``tbt_order_tx_kill_on_wire``; the speculation model
    * - R-6
      - Line A streams a long datagram of channel X when channel Y's next datagram arrives on B. Y
        waits for the whole frame, so its order starts about 200 cycles after its price on an idle
@@ -172,4 +174,4 @@ test does not exist yet says so.
      - Still open. The fix carries both lines on the merged stream with an epoch and speculative
        state per line, which changes the speculation structure of the book, lanes and risk. The
        case is in the known issues.
-     - COVER-R-6
+     - Not yet covered.

@@ -1,0 +1,106 @@
+Control unit
+~~~~~~~~~~~~
+
+The control unit serves the AXI4-Lite port one access at a time. A write is taken when both
+``awvalid`` and ``wvalid`` are high, a read when ``arvalid`` is high. When a write and a read are
+offered together, they alternate. The access is handed to the owning unit, which answers when its
+datapath lets it, and the response follows. ``bresp`` and ``rresp`` are OKAY (``0b00``) or SLVERR
+(``0b10``).
+
+Its own window holds identification, the interrupt and the event queue status.
+
+.. list-table:: Control window (0x0)
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - CTRL_ID
+     - RO
+     - 0x54425432
+     - Block identifier.
+   * - 0x0004
+     - CTRL_VERSION
+     - RO
+     - 0x00010000
+     - Register map version.
+   * - 0x0008
+     - CTRL_SIZES0
+     - RO
+     - 0x10040404
+     - Lanes [7:0], sessions [15:8], channels [23:16], templates [31:24], at the default sizes.
+   * - 0x000C
+     - CTRL_SIZES1
+     - RO
+     - 0x01000400
+     - Instruments [15:0], pairs [31:16], at the default sizes.
+   * - 0x0010
+     - CTRL_SCRATCH
+     - RW
+     - 0x00000000
+     - Scratch register with no effect.
+   * - 0x0020
+     - CTRL_IRQ_STATUS
+     - W1C
+     - 0x00000000
+     - Interrupt causes, one bit each (table below). Bit 0 follows the queue level and cannot
+       be cleared by a write.
+   * - 0x0024
+     - CTRL_IRQ_ENABLE
+     - RW
+     - 0x00000000
+     - Interrupt enables, one bit per cause. ``irq`` is the OR of the enabled causes, one cycle
+       later.
+   * - 0x0028
+     - CTRL_EVT_OVERFLOW
+     - RO
+     - 0x00000000
+     - Events dropped, saturating at 0xFFFFFFFF.
+   * - 0x002C
+     - CTRL_EVT_LEVEL
+     - RO
+     - 0x00000000
+     - Records waiting in the event queue (0 to 64).
+   * - 0x0030
+     - CTRL_EVT_CTRL
+     - WO
+     - 0x00000000
+     - Writing 1 to bit 0 clears CTRL_EVT_OVERFLOW.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set by
+   * - 0
+     - Event waiting
+     - The event queue is not empty (level, not sticky).
+   * - 1
+     - Event overflow
+     - An event was dropped, at the control unit or in a unit's own event buffer.
+   * - 2
+     - Parity
+     - A PARITY event entered the queue.
+   * - 3
+     - Feed
+     - A GAP or STALE event entered the queue.
+   * - 4
+     - Stop
+     - A KILL or HEARTBEAT_LAPSE event entered the queue.
+   * - 5
+     - Unverified send
+     - An UNVERIFIED_SEND event entered the queue.
+   * - 6
+     - Pending timeout
+     - A PENDING_TIMEOUT event entered the queue.
+
+The event queue holds 64 records. The control unit takes one event a cycle from the units, round
+robin, and stamps it with the time of day in that cycle. A record leaves in four beats, and the next
+record's first beat follows two cycles after the previous record's last beat at the earliest. An
+event that finds the queue full is dropped and counted, and so is an event that a unit had to drop
+because its own small buffer was full.
