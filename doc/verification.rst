@@ -1,0 +1,251 @@
+Top-level verification plan
+===========================
+
+The top-level testbench drives ``tbt_top`` through its ports only and checks every result against
+a transaction-level reference model written from the interface specification. The model is the
+Python package ``tbt_model`` in ``dv/model``. It takes the same inputs as the testbench (the two
+lines' frames with their start cycles and lanes, the register script and the host frames) and gives
+the expected order frames, events and latencies. Exact values come from ``fractions`` and integer
+arithmetic, the FCS from ``zlib.crc32`` and the feed frames from scapy, so no expected value comes
+from the design.
+
+Testbench
+---------
+
+The testbench (``dv/top``) is plain SystemVerilog with modules, tasks and queues, and it builds in
+the simulator and in Verilator 5.052 (``--binary --timing --assert``). Every run starts from a
+random initial state with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Job
+   * - ``tbt_tb_xgmii_src`` (two)
+     - Replays a line's word file. The generator has already placed each frame at its start cycle
+       and lane (0 or 4), with the skew between lines, the inter-frame gap, /E/ injection and FCS
+       corruption, so the source only counts cycles.
+   * - ``tbt_tb_xgmii_mon``
+     - Watches the order port. It checks /S/ in lane 0, the preamble and the SFD, logs every
+       non-idle word with its cycle, records each frame's start cycle and writes ``orders.pcap``.
+   * - ``tbt_tb_axil_drv``
+     - Runs the register script: writes, checked reads, polls and accesses that must answer
+       SLVERR, each at or after a given cycle.
+   * - ``tbt_tb_axis_host_drv``
+     - Sends host frames on ``s_axis_host``.
+   * - ``tbt_tb_evt_mon``
+     - Takes event records with random backpressure from a fixed seed, checks ``tlast`` on the
+       fourth beat and logs every record.
+   * - ``check_run.py``
+     - Runs the model on the case, then compares orders (bytes, order, abort, start cycle) and
+       events with it, checks each FCS with zlib and the emitted pcap with tshark (IPv4 and TCP
+       checksum validation, TCP sequence continuity per session).
+
+Cycles are counted at the ports. Cycle 0 of an order is the cycle in which the word holding the last
+byte of its deciding price is on the feed port, and the order's /S/ word must be on ``ord_txd`` in
+cycle 26 whenever the order port is idle and the winner found the merged stream free. The model
+knows both conditions, so every such order is measured. An order queued behind another one must
+start 18 cycles after it, and a verify-mode order 3 cycles after its frame's good verdict.
+
+A test is a case folder in ``dv/tests/cases`` and a line in ``dv/top/tests.txt``. The folders are
+written by ``dv/top/gen_cases.py``. Each holds the two lines' frames as pcap files with a schedule
+(start cycle, lane, injected errors), the word files that the sources replay, the register script,
+the host frames, the reset schedule and the model configuration. The simulation gets
+``+case=<folder>`` and writes everything into its run folder (``+run_dir``). The test runner then
+runs the post-check named by ``+post=`` on that folder, and a run passes only when both the
+testbench and the post-check pass. Started by hand, the testbench runs the post-check itself when
+it gets ``+post``, and without ``+run_dir`` it picks a folder under ``build/top_runs``.
+
+After the traffic every case reads ORDERS_SENT, ORDERS_ABORTED, UNVERIFIED_SENDS and, when an
+order was measured, TIME_HIST_MIN, and compares them with the model's counts and with 26 cycles.
+
+Where the model cannot know a cycle, it does not check one. This covers orders of replayed frames,
+whose start depends on the replay's drain rate, and orders that follow a frame cut short by a bad
+verdict before its start word. Their contents and their order on the port are still checked.
+
+Cover points
+------------
+
+Each cover point is a condition that a test must reach and check. The post-check writes the ones a
+run reached to ``cover.txt`` in its run folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Cover point
+     - Condition
+     - Tests
+   * - ``lat_quiet_lane0``
+     - An order measured at 26 cycles from a frame that started in lane 0 on a quiet line.
+     - one_pair, lanes_load
+   * - ``lat_quiet_lane4``
+     - As above, with the frame started in lane 4.
+     - lanes_load
+   * - ``lat_full_load``
+     - An order measured at 26 cycles while both lines carry back-to-back frames with a fixed skew.
+     - lanes_load
+   * - ``both_legs_one_datagram``
+     - Both legs of one pair updated by one datagram, the second message deciding.
+     - both_legs
+   * - ``swap_between_legs``
+     - A parameter swap applied between the two legs' messages of one datagram.
+     - param_swap
+   * - ``risk_lane0_fail_lane1_pass``
+     - One message fails risk in lane 0 and passes in lane 1, and lane 1's order starts in cycle 26.
+     - risk_lanes
+   * - ``fcs_bad_before_start``
+     - An inbound frame fails before its order starts, so the order never reaches the port.
+     - fcs_before
+   * - ``fcs_bad_on_wire``
+     - An inbound frame fails while its order is on the port: the order ends with /E/ and a bad FCS,
+       and the next order reuses its sequence number.
+     - fcs_before
+   * - ``fcs_bad_after_fcs``
+     - An inbound frame fails after its order's FCS left: the order stands, the pair halts and an
+       unverified-send event goes out.
+     - fcs_after
+   * - ``standby_replay_next_arriving``
+     - Line A's copy of N fails while line B's copy is buffered and N+1 arrives on both lines. Every
+       message of N and N+1 is used once, in order.
+     - standby_replay
+   * - ``z_on_threshold_wide``
+     - z exactly on the entry threshold at the widest prices triggers, and one unit of 2^-40 below
+       does not.
+     - z_threshold
+   * - ``rollback_next_frame``
+     - The first message of the frame after a bad one decides on committed prices.
+     - rollback
+   * - ``seq_wrap``
+     - A channel's expected number wraps from 0xFFFFFFFF to 0 with orders on both sides.
+     - seq_wrap
+   * - ``gap_stale``
+     - A gap window expires: the event carries the old and new expected numbers, the held frames
+       replay in order and the channel's pairs stop trading.
+     - seq_wrap
+   * - ``forward_live``, ``forward_replay``
+     - A quote sees the update of the quote just ahead of it on the same instrument, on a live
+       frame and on a replay.
+     - forwarding
+   * - ``z_saturated_report``
+     - A reported z beyond the Q8.16 range saturates and is flagged, and the decision stays exact.
+     - shadow_report
+   * - ``verify_wait``
+     - Orders of a verify-mode channel start only after the frame's good verdict, and a bad
+       frame's queued orders never reach the port.
+     - verify_mode
+   * - ``reset_mid_traffic``
+     - Reset asserted with frames on both feed lines and an order on the port. The order ends
+       aborted and the block comes back with idles.
+     - reset_mid
+   * - ``first_cycle_access``
+     - A register access, a host frame beat, a feed frame and event backpressure in the first cycle
+       after reset ends.
+     - reset_mid
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - Stimulus
+     - Targets measured
+   * - one_pair
+     - Book load, then one quote that moves z of pair 0 past its entry threshold.
+     - Latency (26 cycles), order bytes, TCP sequence, FCS
+   * - lanes_load
+     - Eight pairs, triggered on a quiet line from both start lanes, then inside back-to-back
+       30-message datagrams on both lines with a skew of 30 cycles.
+     - Latency across load and start lane
+   * - both_legs
+     - One datagram updating leg A and then leg B of one pair.
+     - Decision on both new prices, latency from the second message
+   * - param_swap
+     - Pair 0's new bank (lower entry, other mu, sizes and aggression) is committed with a swap
+       request, and the SWAP write lands between its leg A message and its leg B message, 30
+       messages apart in one datagram.
+     - Leg A decides on the old bank, leg B triggers on the new one, order sizes from the new
+       bank
+   * - risk_lanes
+     - Instrument 10 is leg A of pair 0 (lane 0) and pair 1 (lane 1). Pair 0's order size is above
+       the instrument's limit.
+     - DR-5: risk fail event for pair 0, pair 1's order in cycle 26
+   * - fcs_before
+     - Bad FCS on a frame whose order has not started, then on one whose order is on the wire,
+       then a good copy.
+     - Abort with /E/, returned sequence space, rollback of pair state
+   * - fcs_after
+     - Bad FCS 90 cycles after the deciding price.
+     - Standing order, HALTED pair, unverified-send event
+   * - standby_replay
+     - DR-2 case with 40 cycles of skew.
+     - Delivery once and in order, replay event
+   * - rollback
+     - A bad frame moving leg A, then a frame whose first message is on leg B.
+     - Rollback figure: no order from the second frame
+   * - z_threshold
+     - Leg prices of 0xFFFFFFF0 ticks with beta 1.0 and mu set so that z is exactly the largest
+       entry threshold, and one unit below.
+     - Exact compare at the threshold
+   * - reset_mid
+     - Reset in mid-traffic and accesses in the first cycle after it ends.
+     - Reset behavior of every port
+   * - seq_wrap
+     - Channel 0 runs from 0xFFFFFFFE across the wrap with line B 30 cycles late. On channel 1,
+       0xFFFFFFFF is lost on both lines and 0 and 1 arrive.
+     - DR-6: orders across the wrap, duplicates dropped, one gap event with 0xFFFFFFFF to 0, the
+       held frames replayed in order, the stale channel's pair inhibited
+   * - forwarding
+     - DR-1: a bid and then an ask on one instrument three cycles apart, live, and again from a
+       replay at 16 bytes a cycle.
+     - The second quote triggers only on the merged row, in both cases
+   * - shadow_report
+     - A pair in shadow mode enters with z = 400 and exits at z = 0.
+     - DR-16: EVT_SHADOW with the saturated report and its flag, state moved as if filled
+   * - verify_mode
+     - Channels in verify mode. A good frame with two triggers, a bad one with two more, then
+       its good copy.
+     - DR-4: orders start 3 cycles after the good verdict, the bad frame's queued orders leave no
+       trace in sequence numbers or positions
+
+Results
+-------
+
+The table gives the state of the top-level tests at the time of writing, from the simulator through
+the test runner and from Verilator 5.052 with the same options and random initial state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 52
+
+   * - Test
+     - Simulator
+     - Verilator
+     - Note
+   * - one_pair
+     - pass
+     - pass
+     - Order at 26 cycles, TIME_HIST_MIN 26
+   * - lanes_load
+     - pass
+     - pass
+     - 8 orders at 26 cycles: quiet line and full load, start lanes 0 and 4
+   * - both_legs, risk_lanes, fcs_before, fcs_after, z_threshold, reset_mid, param_swap,
+       verify_mode, seq_wrap, forwarding, shadow_report
+     - pass
+     - pass
+     -
+   * - rollback
+     - pass
+     - fail
+     - A feed frame whose /S/ is in the word right after the previous frame's /T/ word is lost
+       in Verilator only (known issue)
+   * - standby_replay
+     - fail
+     - fail
+     - The last message of a standby copy replayed while it is still arriving does not trigger
+       (known issue)

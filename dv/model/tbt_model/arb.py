@@ -1,0 +1,173 @@
+"""Line arbiter and sequence tracker at frame level: which copy is delivered, when, and how."""
+
+from dataclasses import dataclass, field
+
+SEQ_MOD = 1 << 32
+HALF = 1 << 31
+MERGED_BYTES = 16
+# Cycles from a port word to the arbiter's view of it, and margins around the merged stream
+LANDING_DELAY = 2
+LIVE_TAIL = 2
+REPLAY_START = 5
+# A resolved gap walks every descriptor of both lines
+GAP_WALK = 32
+
+
+@dataclass
+class Delivery:
+    frame: object
+    source: str
+    good: bool
+    open_cycle: int
+    close_cycle: int
+    timed: bool
+
+
+@dataclass
+class ChannelState:
+    expected: int
+    verify: bool = False
+    gap_window: int = 0
+    in_flight: object = None
+    standby: object = None
+    held: list = field(default_factory=list)
+    gap_since: int = None
+    stale: bool = False
+    gap: bool = False
+    duplicates: int = 0
+    gaps: int = 0
+    replays: int = 0
+
+
+def distance(seq, expected):
+    return (seq - expected) % SEQ_MOD
+
+
+class Arbiter:
+    def __init__(self, channels):
+        self.channels = [ChannelState(expected=c.get("expected", 0), verify=c.get("verify", False),
+                                      gap_window=c.get("gap_window", 0)) for c in channels]
+        self.deliveries = []
+        self.events = []
+        self.busy_until = -1
+        self.status_changes = []
+
+    # Merged stream is one frame at a time and loads no first beat before the last broadcast
+    def _deliver(self, frame, cycle, source):
+        if source == "live" and cycle >= self.busy_until:
+            open_cycle = cycle
+            close = frame.verdict_cycle
+            timed = True
+            self.busy_until = frame.verdict_cycle + LIVE_TAIL
+        else:
+            source = "replay"
+            open_cycle = max(cycle, self.busy_until)
+            drain = (len(frame.payload) + MERGED_BYTES - 1) // MERGED_BYTES
+            close = max(open_cycle + drain + REPLAY_START, frame.verdict_cycle)
+            timed = False
+            self.busy_until = close + LIVE_TAIL
+        delivery = Delivery(frame, source, frame.good, open_cycle, close, timed)
+        self.deliveries.append(delivery)
+        return delivery
+
+    def _release_held(self, channel, state, cycle):
+        """Re-sort held copies after the expected number moved or its frame failed."""
+        state.held = [h for h in state.held if distance(h.seq, state.expected) < HALF]
+        copies = [h for h in state.held if h.seq == state.expected]
+        if not copies or state.in_flight is not None:
+            return
+        copies.sort(key=lambda h: h.seq_cycle)
+        first = copies[0]
+        state.held.remove(first)
+        if len(copies) > 1:
+            state.standby = copies[1]
+            state.held.remove(copies[1])
+        state.in_flight = first
+        state.replays += 1
+        self.events.append(("REPLAY", cycle, channel, first))
+        self._deliver(first, cycle, "replay")
+        if first.verdict_cycle <= cycle:
+            self._verdict(channel, state, first, cycle)
+
+    def _verdict(self, channel, state, frame, cycle):
+        if not frame.good and not getattr(frame, "bad_reported", False):
+            frame.bad_reported = True
+            self.events.append(("FRAME_BAD", cycle, channel, frame))
+        if frame is state.in_flight:
+            state.in_flight = None
+            if frame.good:
+                state.expected = (state.expected + 1) % SEQ_MOD
+                state.standby = None
+                state.gap_since = None
+                self._release_held(channel, state, cycle)
+            else:
+                standby = state.standby
+                state.standby = None
+                if standby is not None:
+                    state.in_flight = standby
+                    state.replays += 1
+                    self.events.append(("REPLAY", cycle, channel, standby))
+                    self._deliver(standby, max(cycle, standby.verdict_cycle), "replay")
+                    if standby.verdict_cycle <= cycle:
+                        self._verdict(channel, state, standby, cycle)
+                else:
+                    self._release_held(channel, state, cycle)
+        elif frame is state.standby:
+            if not frame.good:
+                state.standby = None
+        elif frame in state.held and not frame.good:
+            state.held.remove(frame)
+
+    def _seq_landed(self, channel, state, frame, cycle):
+        d = distance(frame.seq, state.expected)
+        if state.in_flight is not None and frame.seq == state.in_flight.seq:
+            if state.standby is None and frame.line != state.in_flight.line:
+                state.standby = frame
+            else:
+                state.duplicates += 1
+        elif d == 0 and state.in_flight is None:
+            state.in_flight = frame
+            state.gap_since = None
+            self._deliver(frame, cycle, "live")
+        elif d >= HALF or d == 0:
+            state.duplicates += 1
+        else:
+            state.held.append(frame)
+            if state.gap_since is None and state.in_flight is None:
+                state.gap_since = cycle
+
+    def run(self, frames):
+        """frames: matched RxFrames of both lines. Events are taken in cycle order."""
+        timeline = []
+        for frame in frames:
+            timeline.append((frame.seq_cycle + LANDING_DELAY, 1, frame.line, "seq", frame))
+            timeline.append((frame.verdict_cycle, 0, frame.line, "verdict", frame))
+        timeline.sort(key=lambda item: item[:3])
+        for cycle, _, _, kind, frame in timeline:
+            self._expire_gaps(cycle)
+            state = self.channels[frame.channel]
+            if kind == "seq":
+                self._seq_landed(frame.channel, state, frame, cycle)
+            else:
+                self._verdict(frame.channel, state, frame, cycle)
+        self._expire_gaps(None)
+        return self.deliveries
+
+    def _expire_gaps(self, cycle):
+        """Gaps whose window has run out by `cycle` (all of them when None) are resolved."""
+        for channel, state in enumerate(self.channels):
+            if state.gap_since is None or state.gap_window == 0:
+                continue
+            at = state.gap_since + state.gap_window
+            if cycle is not None and cycle < at:
+                continue
+            state.gap_since = None
+            if not state.held or state.in_flight is not None:
+                continue
+            state.gaps += 1
+            state.stale = True
+            before = state.expected
+            state.expected = min(state.held, key=lambda h: distance(h.seq, state.expected)).seq
+            self.events.append(("GAP", at, channel, (before, state.expected)))
+            self.status_changes.append((at, channel, "stale"))
+            self._release_held(channel, state, at + GAP_WALK)

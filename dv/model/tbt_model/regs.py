@@ -1,0 +1,90 @@
+"""Register addresses read from the register tables of the interface specification."""
+
+import pathlib
+import re
+from dataclasses import dataclass
+
+DOC_DIR = pathlib.Path(__file__).resolve().parents[3] / "doc" / "interface"
+WINDOW_SHIFT = 16
+
+
+@dataclass(frozen=True)
+class Register:
+    window: int
+    offset: int
+    name: str
+    access: str
+    reset: object
+    stride: int = 0
+    count: int = 1
+
+    def address(self, index=0):
+        if index >= self.count:
+            raise IndexError(f"{self.name}[{index}] past its {self.count} entries")
+        return (self.window << WINDOW_SHIFT) | (self.offset + index * self.stride)
+
+
+def _tables(text):
+    """Yield (caption, rows) for every list-table; rows are lists of cell strings."""
+    lines = text.splitlines()
+    i = 0
+    while i < len(lines):
+        line = lines[i]
+        if line.strip().startswith(".. list-table::"):
+            caption = line.strip()[len(".. list-table::"):].strip()
+            indent = len(line) - len(line.lstrip())
+            i += 1
+            rows = []
+            while i < len(lines):
+                current = lines[i]
+                if current.strip() and len(current) - len(current.lstrip()) <= indent:
+                    break
+                stripped = current.strip()
+                if stripped.startswith("* - "):
+                    rows.append([stripped[4:]])
+                elif stripped.startswith("- ") and rows:
+                    rows[-1].append(stripped[2:])
+                elif stripped and rows and not stripped.startswith(":"):
+                    rows[-1][-1] += " " + stripped
+                i += 1
+            yield caption, rows
+            continue
+        i += 1
+
+
+def _plain(cell):
+    return cell.replace("``", "").strip()
+
+
+def load(doc_dir=DOC_DIR):
+    """All registers of every unit section, by name."""
+    registers = {}
+    for path in sorted(pathlib.Path(doc_dir).glob("*.rst")):
+        text = path.read_text()
+        for caption, rows in _tables(text):
+            if not rows or [c.strip() for c in rows[0][:5]] != [
+                    "Offset", "Name", "Access", "Reset", "Description"]:
+                continue
+            windows = [int(w, 16) for w in re.findall(r"0x([0-9A-Fa-f]+)", caption)]
+            if not windows:
+                continue
+            for row in rows[1:]:
+                if len(row) < 5:
+                    continue
+                offset = int(_plain(row[0]), 16)
+                name = _plain(row[1])
+                reset_text = _plain(row[3])
+                reset = int(reset_text, 16) if reset_text.lower().startswith("0x") else None
+                stride = 0
+                count = 1
+                found = re.search(r"(\d+) entries, stride (0x[0-9A-Fa-f]+)", row[4])
+                if found:
+                    count = int(found.group(1))
+                    stride = int(found.group(2), 16)
+                for index, window in enumerate(windows):
+                    key = name if len(windows) == 1 else f"{name}@{window:X}"
+                    registers[key] = Register(window, offset, name, _plain(row[2]), reset, stride,
+                                              count)
+                    if index == 0 and len(windows) > 1:
+                        registers.setdefault(name, registers[key])
+    return registers

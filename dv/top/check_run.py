@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+"""Post-check of a top-level run against the reference model, tshark and zlib."""
+
+import argparse
+import pathlib
+import shutil
+import subprocess
+import sys
+import zlib
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from tbt_model import engine, pcapio, scenario, xgmii  # noqa: E402
+
+TSHARK_PREFS = ["-o", "eth.fcs:TRUE", "-o", "eth.check_fcs:TRUE", "-o", "ip.check_checksum:TRUE",
+                "-o", "tcp.check_checksum:TRUE", "-o", "tcp.analyze_sequence_numbers:FALSE"]
+TSHARK_FIELDS = ["frame.number", "eth.fcs.status", "ip.checksum.status", "tcp.checksum.status",
+                 "ip.src", "tcp.srcport", "ip.dst", "tcp.dstport", "tcp.seq_raw", "tcp.len"]
+STATUS_GOOD = "1"
+
+
+class Report:
+    def __init__(self):
+        self.failures = 0
+        self.passes = 0
+
+    def check(self, ok, what):
+        if ok:
+            self.passes += 1
+            print(f"PASS {what}")
+        else:
+            self.failures += 1
+            print(f"FAIL {what}")
+        return ok
+
+
+def read_segments(path):
+    """Order port words split at every reset: [(words, cut by reset)]."""
+    segments = [([], False)]
+    in_reset = False
+    for line in path.read_text().splitlines():
+        cycle, ctrl, data, reset = line.split()
+        if int(reset):
+            if not in_reset and segments[-1][0]:
+                segments[-1] = (segments[-1][0], True)
+                segments.append(([], False))
+            in_reset = True
+            continue
+        in_reset = False
+        segments[-1][0].append((int(cycle), int(ctrl, 16), int(data, 16)))
+    return segments
+
+
+def decode_port(path):
+    frames = []
+    for words, cut in read_segments(path):
+        decoded = xgmii.decode_stream(words)
+        if cut and decoded and "unterminated" in decoded[-1]["faults"]:
+            decoded[-1]["faults"].remove("unterminated")
+            decoded[-1]["error"] = True
+            decoded[-1]["cut_by_reset"] = True
+        frames += decoded
+    return frames
+
+
+def read_events(path):
+    events = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        beats = [int(f, 16) for f in fields[1:5]]
+        events.append(engine.Event.from_beats(int(fields[0]), beats))
+    return events
+
+
+def tshark_check(report, pcap_path, frames):
+    """IPv4 and TCP checksums, FCS, and TCP sequence continuity per session.
+
+    The monitor's own pcap is checked against the decoded words, and its complete frames go to
+    tshark.
+    """
+    records = pcapio.read_pcap(pcap_path)
+    flags = [line.split() for line in pcap_path.with_name("ord_frames.txt").read_text().splitlines()
+             if line.strip()]
+    same = len(records) == len(frames) == len(flags) and all(
+        data == frame["data"] for (_, data), frame in zip(records, frames))
+    report.check(same, f"monitor pcap holds the {len(frames)} frames decoded from the port words")
+    good = [(stamp, data) for (stamp, data), flag in zip(records, flags) if flag[2] == "0"]
+    filtered = pcap_path.with_name("orders_good.pcap")
+    pcapio.write_pcap(filtered, good)
+    if shutil.which("tshark") is None:
+        report.check(False, "tshark is installed")
+        return
+    result = subprocess.run(["tshark", "-n", "-r", str(filtered), *TSHARK_PREFS, "-T", "fields",
+                             "-E", "separator=,", *sum((["-e", f] for f in TSHARK_FIELDS), [])],
+                            capture_output=True, text=True, check=False)
+    if not report.check(result.returncode == 0, f"tshark reads {filtered.name}"):
+        print(result.stderr)
+        return
+    rows = [line.split(",") for line in result.stdout.splitlines() if line]
+    report.check(len(rows) == len(good), f"tshark sees {len(good)} complete frames")
+    bad = [r for r in rows if r[1] != STATUS_GOOD or r[2] != STATUS_GOOD or r[3] != STATUS_GOOD]
+    report.check(not bad, "tshark: FCS, IPv4 and TCP checksums good on every complete frame"
+                 + (f" (bad: {[r[0] for r in bad]})" if bad else ""))
+    sessions = {}
+    broken = []
+    for row in rows:
+        if not row[8]:
+            broken.append(row[0])
+            continue
+        key = tuple(row[4:8])
+        seq = int(row[8])
+        length = int(row[9] or 0)
+        if key in sessions and sessions[key] != seq:
+            broken.append(row[0])
+        sessions[key] = (seq + length) & 0xFFFFFFFF
+    report.check(not broken, "TCP sequence continuous in every session"
+                 + (f" (breaks at frames {broken})" if broken else ""))
+
+
+def fcs_check(report, frames):
+    wrong = []
+    for index, frame in enumerate(frames):
+        data = frame["data"]
+        if len(data) < 4:
+            wrong.append(index)
+            continue
+        good = zlib.crc32(data[:-4]).to_bytes(4, "little") == data[-4:]
+        if good == frame["error"]:
+            wrong.append(index)
+    report.check(not wrong, "zlib CRC-32: complete frames good, aborted frames bad"
+                 + (f" (frames {wrong})" if wrong else ""))
+
+
+def compare_orders(report, expected, frames, covers):
+    seen = [f for f in frames]
+    report.check(len(seen) == len(expected),
+                 f"order port carries {len(expected)} frames (seen {len(seen)})")
+    for index, (want, got) in enumerate(zip(expected, seen)):
+        label = f"frame {index} ({want.label})"
+        if want.aborted:
+            if report.check(got["error"], f"{label} aborted"):
+                covers.add("fcs_bad_on_wire")
+            if getattr(want, "abort_data_bytes", None) is not None:
+                report.check(len(got["data"]) == want.abort_data_bytes,
+                             f"{label} abort word in the cycle after the verdict "
+                             f"({want.abort_data_bytes} bytes before /E/, seen {len(got['data'])})")
+            if want.start_cycle is not None:
+                report.check(got["cycle"] == want.start_cycle,
+                             f"{label} starts in cycle {want.start_cycle} (seen {got['cycle']})")
+            continue
+        report.check(not got["error"], f"{label} complete")
+        report.check(got["data"] == want.wire_bytes(), f"{label} bytes"
+                     + ("" if got["data"] == want.wire_bytes() else
+                        f"\n  expected {want.wire_bytes().hex()}\n  seen     {got['data'].hex()}"))
+        if want.start_cycle is not None:
+            report.check(got["cycle"] == want.start_cycle,
+                         f"{label} starts in cycle {want.start_cycle} (seen {got['cycle']})")
+        if want.latency_from is not None:
+            latency = got["cycle"] - want.latency_from
+            if report.check(latency == engine.TICK_TO_TRADE,
+                            f"{label} latency {latency} cycles from cycle 0 = {want.latency_from}"):
+                if "load" in want.tag:
+                    covers.add("lat_full_load")
+                else:
+                    covers.add(f"lat_quiet_lane{want.lane}")
+
+
+def compare_events(report, expected, seen, case):
+    """Each unit's events in order; the control unit may interleave units freely.
+
+    Events raised before the last reset may be lost with the queue, so only the events after it
+    are compared.
+    """
+    if case.resets:
+        last = max(release for _, release in case.resets) + scenario.RESET_SYNC_EDGES
+        segment = len(case.resets)
+        expected = [e for e in expected if getattr(e, "segment", 0) == segment]
+        seen = [e for e in seen if e.cycle >= last]
+    units = sorted({e.unit for e in expected} | {e.unit for e in seen})
+    for unit in units:
+        want = [e for e in expected if e.unit == unit]
+        got = [e for e in seen if e.unit == unit]
+
+        # An optional event may appear once at most, anywhere in its unit's sequence
+        for maybe in [e for e in want if getattr(e, "optional", False)]:
+            want.remove(maybe)
+            found = [g for g in got if maybe.matches(g)]
+            if found:
+                got.remove(found[0])
+        report.check(len(got) == len(want),
+                     f"unit {unit:#x}: {len(want)} events (seen {len(got)})")
+        for index, (w, g) in enumerate(zip(want, got)):
+            ok = w.matches(g)
+            report.check(ok, f"unit {unit:#x} event {index}: {w.describe()}"
+                         + ("" if ok else f", seen {g.describe()}"))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run_dir", type=pathlib.Path)
+    args = parser.parse_args()
+    run_dir = args.run_dir
+    report = Report()
+
+    meta = dict(line.split(None, 1) for line in (run_dir / "meta.txt").read_text().splitlines())
+    case_dir = pathlib.Path(meta["case"].strip())
+    if not case_dir.is_absolute():
+        case_dir = REPO / case_dir
+    case = scenario.load(case_dir)
+    expected = engine.run(case)
+
+    frames = decode_port(run_dir / "ord_words.txt")
+    faults = [(f["cycle"], f["faults"]) for f in frames if f["faults"] and not f.get("stray")]
+    report.check(not faults, "order port framing: /S/ in lane 0, preamble and SFD"
+                 + (f" ({faults})" if faults else ""))
+    stray = [f for f in frames if f.get("stray")]
+    report.check(not stray, "no data outside frames on the order port")
+    frames = [f for f in frames if not f.get("stray")]
+    for frame in frames:
+        frame["error"] = frame["error"] or bool(frame["faults"])
+
+    fcs_check(report, frames)
+    tshark_check(report, run_dir / "orders.pcap", frames)
+    covers = set()
+    compare_orders(report, expected.orders, frames, covers)
+    compare_events(report, expected.events, read_events(run_dir / "events.txt"), case)
+    for note in expected.model_notes:
+        print(f"NOTE {note}")
+
+    # Cover points: those the checks above reached, and the case's own once everything passed
+    if report.failures == 0:
+        covers.update(case.config.get("covers", []))
+        if any(e.code == engine.CODE["UNVERIFIED_SEND"] for e in expected.events):
+            covers.add("fcs_bad_after_fcs")
+        if expected.dropped_by_verdict:
+            covers.add("fcs_bad_before_start")
+    (run_dir / "cover.txt").write_text("".join(f"{name}\n" for name in sorted(covers)))
+
+    print(f"{report.passes} passed, {report.failures} failed")
+    return 1 if report.failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,190 @@
+// AXI4-Lite master running a register script: one access a line, in order
+`timescale 1ps / 1ps
+module tbt_tb_axil_drv #(
+    parameter int ADDR_W = 20
+) (
+    input     logic               clk,
+    input var int                 cycle,
+    input var string              case_dir,
+    input var string              run_dir,
+    output    logic  [ADDR_W-1:0] awaddr,
+    output    logic               awvalid,
+    input     logic               awready,
+    output    logic  [      31:0] wdata,
+    output    logic  [       3:0] wstrb,
+    output    logic               wvalid,
+    input     logic               wready,
+    input     logic  [       1:0] bresp,
+    input     logic               bvalid,
+    output    logic               bready,
+    output    logic  [ADDR_W-1:0] araddr,
+    output    logic               arvalid,
+    input     logic               arready,
+    input     logic  [      31:0] rdata,
+    input     logic  [       1:0] rresp,
+    input     logic               rvalid,
+    output    logic               rready,
+    output    logic               done,
+    output    int                 errors
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int ACCESS_TIMEOUT = 2000;
+
+  string path;
+  string line;
+  string op;
+  int file;
+  int log_file;
+  int at;
+  int limit;
+  int fields;
+  logic [31:0] address;
+  logic [31:0] value;
+  logic [31:0] expect_value;
+  logic [31:0] mask;
+  logic [31:0] read_value;
+  logic [1:0] response;
+
+  task automatic write_access(input logic [31:0] addr, input logic [31:0] data,
+                              output logic [1:0] resp);
+    bit aw_done;
+    bit w_done;
+    int waited;
+    awaddr  <= addr[ADDR_W-1:0];
+    wdata   <= data;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    bready  <= 1'b1;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    waited  = 0;
+    do begin
+      @(posedge clk);
+      if (awvalid && awready) begin
+        aw_done = 1'b1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1'b1;
+        wvalid <= 1'b0;
+      end
+      waited++;
+      if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite write to %05x not accepted", addr);
+    end while (!(aw_done && w_done));
+    while (!bvalid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite write to %05x got no response", addr);
+    end
+    resp = bresp;
+    bready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // A response can only be seen on the edge after the address was taken
+  task automatic read_access(input logic [31:0] addr, output logic [31:0] data,
+                             output logic [1:0] resp);
+    int waited;
+    araddr  <= addr[ADDR_W-1:0];
+    arvalid <= 1'b1;
+    rready  <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite read of %05x not accepted", addr);
+    end while (!arready);
+    arvalid <= 1'b0;
+    while (!rvalid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite read of %05x got no data", addr);
+    end
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  function automatic void fault(string what);
+    errors++;
+    $display("FAIL register access cycle %0d: %s", cycle, what);
+  endfunction
+
+  initial begin
+    awaddr = '0;
+    awvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    araddr = '0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    done = 1'b0;
+    errors = 0;
+    file = 0;
+    log_file = 0;
+    wait (case_dir != "" && run_dir != "");
+    path = {case_dir, "/axil.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "FAIL cannot open register script %s", path);
+    log_file = $fopen({run_dir, "/axil_log.txt"}, "w");
+    @(posedge clk);
+    while (file != 0 && $fgets(
+        line, file
+    ) > 0) begin
+      fields = $sscanf(line, "%s %d %h %h %h %d", op, at, address, value, mask, limit);
+      if (fields < 3 || op == "#") continue;
+      while (cycle < at - 1) @(posedge clk);
+      case (op)
+        "W", "E": begin
+          write_access(address, value, response);
+          $fwrite(log_file, "%0d W %05x %08x %0d\n", cycle, address, value, response);
+          if (op == "W" && response != RESP_OKAY) begin
+            fault($sformatf("write %05x answered %0d", address, response));
+          end
+          if (op == "E" && response != RESP_SLVERR) begin
+            fault($sformatf("write %05x should answer SLVERR, got %0d", address, response));
+          end
+        end
+        "R", "L", "X": begin
+          read_access(address, read_value, response);
+          $fwrite(log_file, "%0d R %05x %08x %0d\n", cycle, address, read_value, response);
+          if (op == "R" && (response != RESP_OKAY || ((read_value ^ value) & mask) != 0)) begin
+            fault($sformatf(
+                  "read %05x gave %08x resp %0d, expected %08x mask %08x",
+                  address,
+                  read_value,
+                  response,
+                  value,
+                  mask
+                  ));
+          end
+          if (op == "X" && response != RESP_SLVERR) begin
+            fault($sformatf("read %05x should answer SLVERR, got %0d", address, response));
+          end
+        end
+        "P": begin
+          expect_value = value;
+          do begin
+            read_access(address, read_value, response);
+            limit--;
+          end while (((read_value ^ expect_value) & mask) != 0 && limit > 0);
+          $fwrite(log_file, "%0d R %05x %08x %0d\n", cycle, address, read_value, response);
+          if (((read_value ^ expect_value) & mask) != 0) begin
+            fault($sformatf("poll of %05x stuck at %08x", address, read_value));
+          end
+        end
+        default: fault($sformatf("unknown script line: %s", line));
+      endcase
+    end
+    if (file != 0) $fclose(file);
+    $fflush(log_file);
+    done = 1'b1;
+  end
+
+endmodule

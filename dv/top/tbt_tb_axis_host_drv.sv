@@ -1,0 +1,78 @@
+// Host frame source on AXI4-Stream, from a beat file written by the stimulus generator
+`timescale 1ps / 1ps
+module tbt_tb_axis_host_drv (
+    input     logic         clk,
+    input var int           cycle,
+    input var string        case_dir,
+    input var string        run_dir,
+    output    logic  [63:0] tdata,
+    output    logic  [ 7:0] tkeep,
+    output    logic         tlast,
+    output    logic  [ 2:0] tuser,
+    output    logic         tvalid,
+    input     logic         tready,
+    output    logic         done
+);
+
+  string path;
+  int file;
+  int log_file;
+  int code;
+  int at;
+  int beats;
+  logic [2:0] user;
+  logic [7:0] keep;
+  logic [63:0] data;
+  string line;
+
+  // Next line that is not a comment
+  function automatic bit next_line(output string text);
+    while ($fgets(
+        text, file
+    ) > 0) begin
+      if (text.len() > 0 && text[0] != "#" && text != "\n") return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin
+    tdata  = '0;
+    tkeep  = '0;
+    tlast  = 1'b0;
+    tuser  = '0;
+    tvalid = 1'b0;
+    done   = 1'b0;
+    file   = 0;
+    wait (case_dir != "" && run_dir != "");
+    path = {case_dir, "/host.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "FAIL cannot open host frame file %s", path);
+    log_file = $fopen({run_dir, "/host_log.txt"}, "w");
+    @(posedge clk);
+    while (next_line(
+        line
+    )) begin
+      code = $sscanf(line, "H %d %h %d", at, user, beats);
+      if (code != 3) $fatal(1, "FAIL bad host frame line in %s: %s", path, line);
+      while (cycle < at - 1) @(posedge clk);
+      for (int beat = 0; beat < beats; beat++) begin
+        if (!next_line(line) || $sscanf(line, "%h %h", keep, data) != 2) begin
+          $fatal(1, "FAIL truncated host frame file %s", path);
+        end
+        tdata  <= data;
+        tkeep  <= keep;
+        tuser  <= user;
+        tlast  <= (beat == beats - 1);
+        tvalid <= 1'b1;
+        do @(posedge clk); while (!tready);
+        if (beat == 0) $fwrite(log_file, "%0d %0d\n", cycle, user);
+      end
+      tvalid <= 1'b0;
+      tlast  <= 1'b0;
+    end
+    if (file != 0) $fclose(file);
+    $fflush(log_file);
+    done = 1'b1;
+  end
+
+endmodule
