@@ -120,7 +120,9 @@ test does not exist yet says so.
      - medium
      - No fix yet. One merged stream carries one frame, which the single open epoch needs. The
        specification states the delay as a known limit, and R-6 keeps the case open.
-     - Not yet covered: the latency measurement under full load on both lines with a fixed skew, which would show the delay, does not exist yet.
+     - ``top_lanes_load`` measures 26 cycles under full load on both lines with a fixed skew of 30
+       cycles, where each winner finds the merged stream free. No test yet shows the waiting case
+       itself, which R-6 keeps open.
    * - DR-16
      - A z of magnitude 128 or more cannot be represented in Q8.16, so the reported value cannot be
        within 2^-17 of it.

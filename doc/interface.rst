@@ -111,8 +111,9 @@ Clock and reset
 There is one clock domain and one reset. While reset is asserted, and until its synchronized release
 has taken effect, every AXI port refuses transfers (``awready``, ``wready``, ``arready`` and
 ``s_axis_host_tready`` are low, ``m_axis_evt_tvalid`` is low), the order port sends error words and
-feed words are ignored. The first cycle after release in which a port may accept a transfer is the
-cycle after the synchronized reset deasserts. A frame that was on a feed line when reset ended is
+feed words are ignored. If ``rst_n`` is high from cycle r on, the synchronized reset deasserts in cycle r+2. The
+AXI4-Lite port accepts its first transfer in cycle r+3 at the earliest, and the other ports follow
+their sections. A frame that was on a feed line when reset ended is
 ignored up to its end. A frame that was on the order port when reset asserted ends in error words, so
 the far end sees it aborted.
 
@@ -292,7 +293,7 @@ Every event is one record of four 64-bit beats on ``m_axis_evt``, with ``tlast``
      - Any unit with a parity-protected table
    * - 0x30
      - TRIGGER
-     - Pair lane
+     - Reserved, not raised
    * - 0x31
      - RISK_FAIL
      - Risk gate
