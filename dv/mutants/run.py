@@ -97,7 +97,7 @@ def one(row, build, sim, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="only these units")
-    parser.add_argument("--sim", default="poppy")
+    parser.add_argument("--sim", required=True, help="simulator name, as make test takes it")
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
