@@ -93,7 +93,7 @@ module tbt_ctrl_evt
     end
   end
 
-  assign evt_taken_valid = grant_valid;
+  assign evt_taken_valid = queue_write;
   assign evt_taken = grant_event;
 
   // Queue pointers
@@ -129,20 +129,32 @@ module tbt_ctrl_evt
 
   assign evt_level = level_q;
 
-  // Overflow count
+  // Overflow count, every dropped event once
+  localparam int unsigned DROP_W = $clog2(NUM_SOURCES + 2);
+
+  logic [DROP_W-1:0] drops_now;
   logic overflow_now;
   logic [31:0] overflow_q;
+  logic [32:0] overflow_sum;
 
-  assign overflow_now = (grant_valid && queue_full) || (|unit_ctrl_evt_drop);
+  always_comb begin
+    drops_now = DROP_W'(grant_valid && queue_full);
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      drops_now = drops_now + DROP_W'(unit_ctrl_evt_drop[i]);
+    end
+  end
+
+  assign overflow_now = (drops_now != '0);
   assign evt_overflow_pulse = overflow_now;
+  assign overflow_sum = {1'b0, overflow_q} + 33'(drops_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= '0;
     end else if (overflow_clear) begin
       overflow_q <= '0;
-    end else if (overflow_now && (overflow_q != '1)) begin
-      overflow_q <= overflow_q + 32'd1;
+    end else if (overflow_now) begin
+      overflow_q <= overflow_sum[32] ? '1 : overflow_sum[31:0];
     end
   end
 

@@ -56,7 +56,7 @@ module tbt_time_stats
       tod_frac_q <= '0;
       tod_carry_q <= 1'b0;
     end else if (tod_set_load) begin
-      tod_ns_q <= tod_set_q;
+      tod_ns_q <= {host_req.wdata, tod_set_q[31:0]};
       tod_frac_q <= '0;
       tod_carry_q <= 1'b0;
     end else begin

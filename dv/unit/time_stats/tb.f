@@ -1,0 +1,3 @@
+rtl/tbt_pkg.sv
+rtl/tbt_time_stats.sv
+dv/unit/time_stats/tb_time_stats.sv
