@@ -171,6 +171,8 @@ module tbt_line_arb
   logic [CHANNEL_W-1:0] epoch_chan_d;
   logic close_q;
   logic close_d;
+  logic close_wait_q;
+  logic close_wait_d;
 
   // Replay buffer ports
   logic [NUM_LINES-1:0] wr_start;
@@ -277,6 +279,7 @@ module tbt_line_arb
     slot_state_e entry_state;
     logic entry_started;
     logic entry_ended;
+    logic tail_waiting;
     logic [CHANNEL_W-1:0] channel;
     logic [SEQ_W-1:0] seq_value;
     logic dup_held;
@@ -316,6 +319,7 @@ module tbt_line_arb
     entry_state = SLOT_FREE;
     entry_started = 1'b0;
     entry_ended = 1'b0;
+    tail_waiting = 1'b0;
     channel = '0;
     seq_value = '0;
     dup_held = 1'b0;
@@ -352,6 +356,7 @@ module tbt_line_arb
     epoch_slot_d = epoch_slot_q;
     epoch_chan_d = epoch_chan_q;
     close_d = 1'b0;
+    close_wait_d = close_wait_q;
 
     wr_start = '0;
     wr_valid = '0;
@@ -488,7 +493,14 @@ module tbt_line_arb
           desc_d[l][apply_slot].state = SLOT_FREE;
           free_mask[l][apply_slot] = 1'b1;
         end else if (entry_state == SLOT_FLIGHT) begin
-          if (entry_started && entry_ended) begin
+          // A good verdict that finds the last replay beat still waiting for the extractor is
+          // held until the beat is taken, so the epoch never closes ahead of its own payload
+          tail_waiting = apply_good && out_q.valid && out_q.replay && out_q.eof && !epoch_live_q
+              && (epoch_line_q == 1'(l)) && (epoch_slot_q == apply_slot);
+          if (entry_started && entry_ended && tail_waiting) begin
+            if (ext_arb_ready) close_d = 1'b1;
+            else close_wait_d = 1'b1;
+          end else if (entry_started && entry_ended) begin
             // Replay already sent; its epoch waits for this verdict
             verdict_out = '{valid: 1'b1, good: apply_good, epoch: epoch_q};
             epoch_open_d = 1'b0;
@@ -500,7 +512,8 @@ module tbt_line_arb
             desc_d[l][apply_slot].state = SLOT_FREE;
             free_mask[l][apply_slot] = 1'b1;
           end
-          if ((entry_ended || !apply_good) && chan_q[channel].busy && chan_q[channel].buffered
+          if (((entry_ended && !tail_waiting) || !apply_good) && chan_q[channel].busy
+              && chan_q[channel].buffered
               && (chan_q[channel].line == 1'(l)) && (chan_q[channel].slot == apply_slot)) begin
             chan_d[channel].busy   = 1'b0;
             chan_d[channel].resort = 1'b1;
@@ -805,8 +818,14 @@ module tbt_line_arb
       if (rd_eof[own_line_d]) begin
         owner_d = OWN_IDLE;
         desc_d[own_line_d][own_slot_d].ended = 1'b1;
-        if (desc_d[own_line_d][own_slot_d].known) close_d = 1'b1;
+        if (desc_d[own_line_d][own_slot_d].known) close_wait_d = 1'b1;
       end
+    end
+
+    // A replay known good closes in the cycle after its last beat is taken
+    if (close_wait_q && (!out_q.valid || ext_arb_ready)) begin
+      close_wait_d = 1'b0;
+      close_d = 1'b1;
     end
 
     // Start a buffered winner when the stream and the epoch are free
@@ -943,6 +962,7 @@ module tbt_line_arb
       epoch_slot_q <= '0;
       epoch_chan_q <= '0;
       close_q <= 1'b0;
+      close_wait_q <= 1'b0;
     end else begin
       line_q <= line_d;
       skid_count_q <= skid_count_d;
@@ -963,6 +983,7 @@ module tbt_line_arb
       epoch_slot_q <= epoch_slot_d;
       epoch_chan_q <= epoch_chan_d;
       close_q <= close_d;
+      close_wait_q <= close_wait_d;
     end
   end
 
@@ -974,16 +995,20 @@ module tbt_line_arb
   assign arb_ext_beat_c3 = out_q;
   assign arb_all_verdict = verdict_out;
 
+  // A channel waiting for its re-sort shows no gap. Between a close and the re-sort it holds the
+  // next frame or a standby now behind, and the lanes would otherwise hold back their decisions.
+  logic [NUM_CHANNELS-1:0] gap_shown;
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      gap_shown[c] = gap_status[c] && !chan_q[c].resort;
       arb_all_chan_status[c] = '{
           stale: chan_q[c].stale,
-          gap: gap_status[c],
+          gap: gap_shown[c],
           verify_mode: cfg_verify[c]
       };
       status_expected[c] = chan_q[c].expected;
       status_stale[c] = chan_q[c].stale;
-      status_gap[c] = gap_status[c];
+      status_gap[c] = gap_shown[c];
       status_busy[c] = chan_q[c].busy;
     end
   end

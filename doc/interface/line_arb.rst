@@ -62,7 +62,7 @@ Ports
      - out
      - Per channel: ``stale``, ``gap`` (gap window running or expired and not yet resolved) and
        ``verify_mode`` (CHAN_CTRL bit 0). Registered, except ``gap``, which follows the held frames
-       of the previous cycle.
+       of the previous cycle. ``gap`` stays low while the channel waits for a re-sort.
 
 Parameters are ``NUM_CHANNELS`` (at most 4), ``REPLAY_BYTES`` (a multiple of 256, default 16,384) and
 ``REPLAY_FRAMES`` (descriptor slots per line, a power of two, default 16).
@@ -185,15 +185,19 @@ Gaps and stale channels
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 A channel's gap window runs while it has no frame in flight and holds at least one frame. It counts
-cycles and expires when the count reaches CHAN_GAP_WINDOW. The gap is then resolved by a walk over all
-descriptors (``2 * REPLAY_FRAMES`` cycles) for the held frame with the smallest d. If that frame's own
-verdict is known good, the expected number moves to it, the channel is marked stale, an EVT_GAP event
-is raised and the channel is re-sorted, which sends the frame next and frees any copy now behind. If
-its verdict is still unknown, the walk repeats until it is known. If it turns out bad, it is freed and
-the next walk finds the next frame. If no frame is held any more, the expired gap simply clears.
-A walk's result is not used, and the walk runs again, when in its last cycle a sequence field of
-the channel lands, a verdict or frame start arrives on the line holding the frame, or the channel is
-waiting for a re-sort.
+cycles and expires when the count reaches CHAN_GAP_WINDOW. The gap is then resolved by a walk over
+all descriptors (``2 * REPLAY_FRAMES`` cycles) for the held frame with the smallest d. If that
+frame's own verdict is known good, the expected number moves to it, the channel is marked stale, an
+EVT_GAP event is raised and the channel is re-sorted, which sends the frame next and frees any copy
+now behind. If its verdict is still unknown, the walk repeats until it is known. If it turns out
+bad, it is freed and the next walk finds the next frame. If no frame is held any more, the expired
+gap simply clears. A walk's result is not used, and the walk runs again, when in its last cycle a
+sequence field of the channel lands, a verdict or frame start arrives on the line holding the frame,
+or the channel is waiting for a re-sort.
+
+The window also runs in the cycles between a close and the channel's re-sort, when the channel still
+holds its next frame or a standby now behind. The ``gap`` status does not show those cycles, because
+the pair lanes hold back every decision on a channel whose ``gap`` is high.
 
 When a line has to drop a frame because it has no free descriptor or page, it looks at the channel
 owning its oldest held ahead-frame (oldest by arrival, a standby copy does not count). That channel's
@@ -383,7 +387,7 @@ error and changes nothing. Counters wrap, and each changes one cycle after the e
      - Stale. Set by a resolved gap or an expired silence window, cleared by writing 1.
    * - 1
      - GAP
-     - Gap window running or expired (read only).
+     - Gap window running or expired, as shown on ``arb_all_chan_status`` (read only).
    * - 2
      - IN_FLIGHT
      - A frame of the channel is in flight (read only).
@@ -445,7 +449,15 @@ The unit testbench ``dv/unit/line_arb`` drives both lines with datagrams whose p
 sequence number and byte position, and checks every frame committed by a good verdict against that
 encoding. A frame must be committed once, in sequence order, for every number that had at least one
 good copy, with one EVT_GAP for every run of numbers with none. At the end both buffers must be empty
-and no buffer may have run out.
+and no buffer may have run out. The good verdict of a replayed frame must come no earlier than the
+cycle after its last beat is taken.
+
+In ``tbt_line_arb_standby_replay_trailing_its_copy`` both lines carry back-to-back datagrams of 380
+to 619 bytes, B about 40 cycles behind A, and every second copy on A is bad. Each of B's standbys is
+then replayed while its own copy is still arriving, so the replay catches up with the buffer's writer
+and its last beat is read only after the frame's ``eof`` is stored. Since A is always first and no
+frame is lost, ``gap`` must stay low for the whole test. The ``_backpressure`` variant also holds
+back replay beats at random.
 
 A second testbench (``tb_line_arb_model``) runs the directed tests of the arbitration rules with two
 descriptor slots and 1,024 bytes per line. The expected frames, gap events and overflow counts of

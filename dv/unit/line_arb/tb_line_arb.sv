@@ -68,6 +68,7 @@ module tb_line_arb;
   bit replay_backpressure;
   logic [31:0] start_seq[NUM_CHANNELS];
   bit lossy;
+  bit gap_never;
   int silence_window;
   int reset_cycle;
   logic [31:0] phase_two[$];
@@ -161,6 +162,7 @@ module tb_line_arb;
   bit frame_good;
   bit frame_replay;
   int frame_verdict_cycle;
+  int frame_eof_cycle;
   logic [EPOCH_W-1:0] frame_epoch;
   logic [CHANNEL_W-1:0] frame_channel;
   logic [31:0] delivered[NUM_CHANNELS][$];
@@ -285,6 +287,7 @@ module tb_line_arb;
         end
         if (merged.eof) begin
           frame_eof = 1'b1;
+          frame_eof_cycle = cycle;
           if (frame_verdict) commit_frame();
         end
       end
@@ -292,10 +295,21 @@ module tb_line_arb;
         if (!frame_open || frame_verdict || (verdict_out.epoch != frame_epoch)) begin
           fail("verdict for no open epoch");
         end else begin
+          // Tokens of a replay's last beat are still on their way in the cycle it is taken
+          if (frame_replay && verdict_out.good && (!frame_eof || (frame_eof_cycle >= cycle))) begin
+            fail("good verdict of a replay before the cycle after its last beat");
+          end
           frame_verdict = 1'b1;
           frame_good = verdict_out.good;
           frame_verdict_cycle = cycle;
           if (frame_eof) commit_frame();
+        end
+      end
+      // With A always first and nothing lost, a frame is in flight or a re-sort is due whenever
+      // the channel holds one, so its gap window never runs
+      if (gap_never) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (status[c].gap) fail($sformatf("gap status of channel %0d", c));
         end
       end
       previous_beat[0] = beat_in[0];
@@ -442,6 +456,17 @@ module tb_line_arb;
           len = 60 + int'($urandom % 200);
           publish_both(3, seq[3], len, t, t + 6 + int'($urandom % 8), (n % 3) != 1, 1'b1);
           seq[3]++;
+          t += (len + FRAME_OVERHEAD + 7) / 8;
+        end
+      end
+      "trailing_standby", "trailing_backpressure": begin
+        // Back to back on both lines with B about 40 cycles behind, so a standby replayed after
+        // A's bad verdict catches up with its own copy still arriving on B
+        for (int n = 0; n < 40; n++) begin
+          int len;
+          len = 380 + int'($urandom % 240);
+          publish_both(0, seq[0], len, t, t + 36 + int'($urandom % 10), (n % 2) == 0, 1'b1);
+          seq[0]++;
           t += (len + FRAME_OVERHEAD + 7) / 8;
         end
       end
@@ -659,8 +684,11 @@ module tb_line_arb;
     for (int c = 0; c < NUM_CHANNELS; c++) start_seq[c] = 32'd1000 * 32'(c + 1);
     if (scenario == "wrap") start_seq[0] = 32'hFFFF_FFF0;
     if (scenario == "long_gap") gap_window = 3000;
-    if (scenario == "backpressure") replay_backpressure = 1'b1;
+    if ((scenario == "backpressure") || (scenario == "trailing_backpressure")) begin
+      replay_backpressure = 1'b1;
+    end
     lossy = scenario == "exhaust";
+    gap_never = (scenario == "trailing_standby") || (scenario == "trailing_backpressure");
     if (lossy) gap_window = 20000;
     silence_window = (scenario == "silence") ? 500 : 0;
     reset_cycle = (scenario == "reset") ? 900 : -1;
