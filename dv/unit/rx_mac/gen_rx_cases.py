@@ -565,6 +565,28 @@ def case_random(rng):
                "random traffic, generator seed 20261220")
 
 
+def case_end_then_start(rng):
+    """A frame judged at its predicted end, bad or good, with its end character in every lane,
+    followed at once by a frame whose start is in lane 0 or 4 of the next word."""
+    s = Stream()
+    s.idle_words(2)
+    n = 0
+    for lane in (0, 4):
+        for size in range(64, 72):
+            for bad in (True, False):
+                for next_lane in (0, 4):
+                    s.frame(with_fcs(build_frame(n % 4, seq_payload(rng, size, 2000 + n)), bad=bad),
+                            lane=lane)
+                    s.frame(with_fcs(build_frame((n + 1) % 4, seq_payload(rng, 40, 3000 + n))),
+                            lane=next_lane)
+                    n += 1
+    model = write_case("end_then_start", s, Config(), "end character in every lane, then a start "
+                       "in the next word")
+    tails = {(tail, lane4) for early, tail, lane4, good, mismatch in model.judged if early}
+    if len(tails) != 16:
+        raise SystemExit("end_then_start case misses a tail or an alignment")
+
+
 def main():
     rng = random.Random(20261220)
     case_frames(rng)
@@ -576,6 +598,7 @@ def main():
     case_seq(rng, "seq_odd_big", 1, 5, True)
     case_random(rng)
     case_length(rng)
+    case_end_then_start(rng)
 
 
 if __name__ == "__main__":
