@@ -54,7 +54,12 @@ module tbt_tb_axis_host_drv (
     )) begin
       code = $sscanf(line, "H %d %h %d", at, user, beats);
       if (code != 3) $fatal(1, "FAIL bad host frame line in %s: %s", path, line);
-      while (cycle < at - 1) @(posedge clk);
+      // Idle is written only while waiting, so no variable takes two writes in one step
+      while (cycle < at - 1) begin
+        tvalid <= 1'b0;
+        tlast  <= 1'b0;
+        @(posedge clk);
+      end
       for (int beat = 0; beat < beats; beat++) begin
         if (!next_line(line) || $sscanf(line, "%h %h", keep, data) != 2) begin
           $fatal(1, "FAIL truncated host frame file %s", path);
@@ -67,9 +72,9 @@ module tbt_tb_axis_host_drv (
         do @(posedge clk); while (!tready);
         if (beat == 0) $fwrite(log_file, "%0d %0d\n", cycle, user);
       end
-      tvalid <= 1'b0;
-      tlast  <= 1'b0;
     end
+    tvalid <= 1'b0;
+    tlast  <= 1'b0;
     if (file != 0) $fclose(file);
     $fflush(log_file);
     done = 1'b1;

@@ -54,7 +54,12 @@ module tbt_tb_xgmii_src #(
         $fatal(1, "FAIL %s frame for cycle %0d comes too late (cycle %0d)", FILE_NAME, start,
                cycle);
       end
-      while (cycle < start - 1) @(posedge clk);
+      // Idle is written only while waiting, so no variable takes two writes in one step
+      while (cycle < start - 1) begin
+        rxd <= IDLE_WORD;
+        rxc <= 8'hff;
+        @(posedge clk);
+      end
       for (int word = 0; word < count; word++) begin
         if (!next_line(line) || $sscanf(line, "%h %h", ctrl, data) != 2) begin
           $fatal(1, "FAIL truncated feed stimulus %s", path);
@@ -64,9 +69,9 @@ module tbt_tb_xgmii_src #(
         words_sent++;
         @(posedge clk);
       end
-      rxd <= IDLE_WORD;
-      rxc <= 8'hff;
     end
+    rxd <= IDLE_WORD;
+    rxc <= 8'hff;
     if (file != 0) $fclose(file);
     done = 1'b1;
   end
