@@ -1,8 +1,9 @@
 // Speculative top of book. A token reads its instrument row and book row in
 // its first cycle, merges into the newest view of the row in the second, and
-// shows the result to every lane while the merged row is written back. Each
-// book row keeps a committed and a speculative slot; the per-row pointer and
-// flag live in flops so a verdict swaps or drops every flagged row at once.
+// shows the result to every lane while the merged row is placed for the write,
+// which reaches the RAM one cycle later. Each book row keeps a committed and a
+// speculative slot; the per-row pointer and flag live in flops so a verdict
+// swaps or drops every flagged row at once.
 module tbt_book
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -34,6 +35,14 @@ module tbt_book
     tbt_top_t          view;
     tbt_top_t          committed;
   } book_fwd_t;
+
+  // A forwarded write the RAM has taken, matched by a flag set a cycle early
+  typedef struct packed {
+    logic     valid;
+    logic     flagged;
+    tbt_top_t view;
+    tbt_top_t committed;
+  } book_row_t;
 
   typedef struct packed {
     logic               valid;
@@ -217,11 +226,14 @@ module tbt_book
   ) != inst_rdata.parity);
   assign s1_inst_ok = inst_valid[s1_addr] && !s1_inst_parity_error;
 
-  // Newest view of the book row: the write in cycle 7, then last cycle's write, then the RAM
-  book_fwd_t s2_fwd;
-  book_fwd_t last_fwd;
-  logic      good_now;
-  logic      bad_now;
+  // Newest view of the book row: the write decided in cycle 7, then the one
+  // waiting for the RAM, then the one the RAM took last cycle, then the RAM
+  book_fwd_t              s2_fwd;
+  book_fwd_t              last_fwd;
+  book_row_t              older_fwd;
+  logic      [ADDR_W-1:0] s2_addr;
+  logic                   good_now;
+  logic                   bad_now;
 
   assign good_now = arb_all_verdict.valid && arb_all_verdict.good;
   assign bad_now  = arb_all_verdict.valid && !arb_all_verdict.good;
@@ -234,8 +246,26 @@ module tbt_book
 
   logic     s1_book_forwarded;
 
-  assign s1_book_forwarded    = (s2_fwd.valid && s2_fwd.addr == s1_addr)
-      || (last_fwd.valid && last_fwd.addr == s1_addr);
+  // Row matches against the writes in flight, compared a cycle early
+  logic     s1_match_write;
+  logic     s1_match_last;
+  logic     s1_match_older;
+  logic     s1_hit_write;
+  logic     s1_hit_last;
+  logic     s1_hit_older;
+
+  always_ff @(posedge clk) begin
+    if (token_take) begin
+      s1_match_write <= ADDR_W'(ext_book_token.instrument) == s1_addr;
+      s1_match_last  <= ADDR_W'(ext_book_token.instrument) == s2_addr;
+      s1_match_older <= ADDR_W'(ext_book_token.instrument) == last_fwd.addr;
+    end
+  end
+
+  assign s1_hit_write = s2_fwd.valid && s1_match_write;
+  assign s1_hit_last = last_fwd.valid && s1_match_last;
+  assign s1_hit_older = older_fwd.valid && s1_match_older;
+  assign s1_book_forwarded = s1_hit_write || s1_hit_last || s1_hit_older;
   assign s1_book_parity_error = !s1_book_forwarded && row_valid[s1_addr] && (parity_of(
       512'({book_rdata.slot1, book_rdata.slot0})
   ) != book_rdata.parity);
@@ -257,11 +287,15 @@ module tbt_book
 
     base_view      = ram_view;
     base_committed = ram_committed;
-    if (last_fwd.valid && last_fwd.addr == s1_addr) begin
+    if (s1_hit_older) begin
+      base_view      = (older_fwd.flagged && bad_now) ? older_fwd.committed : older_fwd.view;
+      base_committed = (older_fwd.flagged && good_now) ? older_fwd.view : older_fwd.committed;
+    end
+    if (s1_hit_last) begin
       base_view      = (last_fwd.flagged && bad_now) ? last_fwd.committed : last_fwd.view;
       base_committed = (last_fwd.flagged && good_now) ? last_fwd.view : last_fwd.committed;
     end
-    if (s2_fwd.valid && s2_fwd.addr == s1_addr) begin
+    if (s1_hit_write) begin
       base_view      = s2_fwd.view;
       base_committed = s2_fwd.committed;
     end
@@ -319,7 +353,6 @@ module tbt_book
   // Cycle 7: lane messages and the row write
 
   logic                   s2_valid;
-  logic     [ ADDR_W-1:0] s2_addr;
   logic     [EPOCH_W-1:0] s2_epoch;
   tbt_top_t               s2_view;
   tbt_top_t               s2_committed;
@@ -396,14 +429,39 @@ module tbt_book
   assign s2_write         = s2_valid && !s2_squash;
   assign s2_target        = s2_closed_before ? row_pointer[s2_addr] : !row_pointer[s2_addr];
 
-  assign book_we          = s2_write;
-  assign book_waddr       = s2_addr;
+  // The slot order does not change the parity, so the XOR tree runs beside
+  // the slot select and both end in the write register.
+  tbt_book_word_t s2_wdata;
 
   always_comb begin
-    book_wdata.slot0  = s2_target ? s2_committed : s2_view;
-    book_wdata.slot1  = s2_target ? s2_view : s2_committed;
-    book_wdata.parity = parity_of(512'({book_wdata.slot1, book_wdata.slot0}));
+    s2_wdata.slot0  = s2_target ? s2_committed : s2_view;
+    s2_wdata.slot1  = s2_target ? s2_view : s2_committed;
+    s2_wdata.parity = parity_of(512'({s2_view, s2_committed}));
   end
+
+  // Row write, one cycle after the flags
+  logic                        s3_we;
+  logic           [ADDR_W-1:0] s3_addr;
+  tbt_book_word_t              s3_wdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_we <= 1'b0;
+    end else begin
+      s3_we <= s2_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_write) begin
+      s3_addr  <= s2_addr;
+      s3_wdata <= s2_wdata;
+    end
+  end
+
+  assign book_we    = s3_we;
+  assign book_waddr = s3_addr;
+  assign book_wdata = s3_wdata;
 
   always_comb begin
     s2_fwd.valid     = s2_write;
@@ -433,6 +491,33 @@ module tbt_book
   always_comb begin
     last_fwd       = last_fwd_body;
     last_fwd.valid = last_fwd_valid;
+  end
+
+  // The write the RAM took last cycle is not in a read of that cycle. It
+  // gets the verdict of that cycle here, as the row's flops did.
+  logic      older_fwd_valid;
+  book_row_t older_fwd_body;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_fwd_valid <= 1'b0;
+    end else begin
+      older_fwd_valid <= last_fwd.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_fwd.valid) begin
+      older_fwd_body.valid <= 1'b1;
+      older_fwd_body.flagged <= last_fwd.flagged && !arb_all_verdict.valid;
+      older_fwd_body.view <= (last_fwd.flagged && bad_now) ? last_fwd.committed : last_fwd.view;
+      older_fwd_body.committed <= (last_fwd.flagged && good_now) ? last_fwd.view : last_fwd.committed;
+    end
+  end
+
+  always_comb begin
+    older_fwd       = older_fwd_body;
+    older_fwd.valid = older_fwd_valid;
   end
 
   // Row flags: the write first, then the verdict on every other flagged row
@@ -552,7 +637,7 @@ module tbt_book
       .host_req            (host_req),
       .host_rsp            (host_rsp),
       .token_busy          (ext_book_token.valid),
-      .pipe_busy           (s1_token.valid || s2_valid),
+      .pipe_busy           (s1_token.valid || s2_valid || s3_we),
       .host_inst_re        (host_inst_re),
       .host_inst_raddr     (host_inst_raddr),
       .host_book_re        (host_book_re),

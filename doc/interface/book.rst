@@ -13,8 +13,8 @@ Operation
 
 A token shown on ``ext_book_token`` in cycle 5 reads its instrument entry and its book row. In
 cycle 6 the token is merged into the newest view of the row, and in cycle 7 ``book_lane_msg`` shows
-the result to every lane while the merged row is written back. The merge takes these fields of
-the token:
+the result to every lane. The row's pointer and flag are updated at the end of cycle 7, and the
+merged row is written to the RAM in cycle 8. The merge takes these fields of the token:
 
 .. list-table::
    :header-rows: 1
@@ -179,11 +179,11 @@ writes the entry, and answers with an error. INST_READ loads the staging registe
 so a read-modify-write by the host starts with it.
 
 Table accesses use the RAM read port only in a cycle without a token. BOOK_READ and BOOK_CLEAR also
-wait until no token is in cycle 6 or 7, so they never meet a write in flight. A token that reads an
-instrument entry in the cycle of a commit sees the new entry, and a token that read it earlier uses
-the old one whole. The commands take the instrument in bits [9:0]. A number past the last instrument
-(only possible with fewer than 1,024 instruments) answers with an error, as does any offset not
-listed.
+wait until no token is in cycle 6 or 7 and no row write is in cycle 8, so they never meet a write in
+flight. A token that reads an instrument entry in the cycle of a commit sees the new entry, and a
+token that read it earlier uses the old one whole. The commands take the instrument in bits [9:0].
+A number past the last instrument (only possible with fewer than 1,024 instruments) answers with an
+error, as does any offset not listed.
 
 .. list-table:: Book window (0x5)
    :header-rows: 1

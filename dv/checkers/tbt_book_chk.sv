@@ -22,6 +22,9 @@ module tbt_book_chk
     input logic                                 s2_write,
     input logic                                 s2_closed_before,
     input logic                                 s2_closing_now,
+    input logic                                 book_we,
+    input logic                                 host_book_re,
+    input logic                                 host_book_clear,
     input logic                                 host_inst_we
 );
 
@@ -52,6 +55,15 @@ module tbt_book_chk
   verdict_clears_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
       arb_all_verdict.valid && !(s2_write && !s2_closed_before && !s2_closing_now) |=> row_flag == '0);
+
+  // The RAM takes each row write one cycle after its flags, and host row
+  // accesses never meet a write in flight
+  row_write_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) book_we == $past(s2_write));
+
+  host_row_access_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_book_re || host_book_clear |-> !book_we && !s2_write);
 
   // Limit updates only follow a commit
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_limit
@@ -99,5 +111,8 @@ bind tbt_book tbt_book_chk #(
     .s2_write        (s2_write),
     .s2_closed_before(s2_closed_before),
     .s2_closing_now  (s2_closing_now),
+    .book_we         (book_we),
+    .host_book_re    (host_book_re),
+    .host_book_clear (host_book_clear),
     .host_inst_we    (host_inst_we)
 );

@@ -290,12 +290,17 @@ module tb_book;
 
   // Host read of a row, against the model
   task automatic check_row(input int instrument);
+    host_write(BOOK_READ, 32'(instrument));
+    check_row_words(instrument);
+  endtask
+
+  // Row words loaded by the last BOOK_READ, against the model
+  task automatic check_row_words(input int instrument);
     logic [31:0] data;
     tbt_top_t    want_committed;
     tbt_top_t    want_view;
     want_committed = model.get_committed(instrument);
     want_view = model.get_view(instrument);
-    host_write(BOOK_READ, 32'(instrument));
     for (int word = 0; word < 4; word++) begin
       host_read(BOOK_BID_PRICE + 16'(4 * word), data);
       checks++;
@@ -385,6 +390,60 @@ module tb_book;
     verdict(epoch, 1'b0);
     idle(2);
     check_row(3);
+  endtask
+
+  // A second token on the row 1 to 5 cycles behind the first, with the first
+  // one's verdict in each cycle around it, so every write in flight meets a
+  // verdict. The second token is of the next epoch from the verdict's own
+  // cycle on (one cycle earlier than the arbiter allows) and of the same epoch
+  // before.
+  task automatic test_forward_verdict_window();
+    logic [EPOCH_W-1:0] previous;
+    logic [EPOCH_W-1:0] second_epoch;
+    setup_instruments(2);
+    epoch = 8'd70;
+    for (int distance = 1; distance <= 5; distance++) begin
+      for (int offset = 0; offset <= distance + 2; offset++) begin
+        for (int good = 0; good < 2; good++) begin
+          previous = epoch;
+          model.epoch_status.delete(previous);
+          model.epoch_status.delete(previous + 1);
+          model.epoch_status.delete(previous + 2);
+          verdict(previous, 1'b1);
+          epoch = previous + 1;
+          if (offset <= distance) second_epoch = epoch + 1;
+          else second_epoch = epoch;
+
+          for (int step = 0; step <= distance + 2; step++) begin
+            ext_book_token  = '0;
+            arb_all_verdict = '0;
+            if (step == 0) begin
+              ext_book_token = make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000 + distance,
+                                          2500 + offset, 1, 1 + good, 1, 1);
+            end
+            if (step == distance) begin
+              ext_book_token = make_token(1, second_epoch, TOK_ONE_SIDED, SIDE_BID, 2100 + offset,
+                                          0, 1, 10 + distance, 0, 0);
+              // The row read waits behind the writes in flight
+              fork
+                host_write(BOOK_READ, 32'd1);
+              join_none
+            end
+            if (step == offset) begin
+              arb_all_verdict = '{valid: 1'b1, good: 1'(good), epoch: epoch};
+            end
+            @(negedge clk);
+          end
+          ext_book_token  = '0;
+          arb_all_verdict = '0;
+
+          wait fork;
+          check_row_words(1);
+          verdict(epoch + 1, 1'b1);
+          epoch = epoch + 2;
+        end
+      end
+    end
   endtask
 
   // Size tokens of an epoch that has already closed good go to the committed slot
@@ -744,6 +803,7 @@ module tb_book;
     case (test_name)
       "forward_back_to_back": test_forward_back_to_back();
       "speculative_verdicts": test_speculative_verdicts();
+      "forward_verdict_window": test_forward_verdict_window();
       "late_size": test_late_size();
       "late_size_rollback": test_late_size_rollback();
       "band": test_band();
