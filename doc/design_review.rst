@@ -22,7 +22,7 @@ test does not exist yet says so.
      - high
      - The book forwards every in-flight row write to a later read of the same row, newest first,
        size writes included, with its slot and flag.
-     - ``tbt_book_forward_back_to_back``, ``tbt_book_late_size``, ``top_forwarding``; the speculation model (``make model``)
+     - ``tbt_book_forward_back_to_back``, ``tbt_book_late_size``, ``tbt_book_forward_verdict_window``, ``top_forwarding``; the speculation model (``make model``)
    * - DR-2
      - A's copy of N fails while B's copy is buffered and N+1 arrives on both lines. Nothing
        releases the held copies of N+1 after the replay of N, so the channel goes stale or N+1 is

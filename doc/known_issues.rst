@@ -20,19 +20,10 @@ Features not yet built
 - Error counters are kept in the window of the unit that detects the error, not in the time and
   statistics unit.
 
-Listed failing tests
---------------------
-
-- ``top_standby_replay`` fails in both simulators. The last message of a standby copy that is
-  replayed while it is still arriving on the other line gives no order.
-- ``top_rollback`` fails in Verilator only. A feed frame whose /S/ is in the word right after the
-  previous frame's /T/ word is not matched there.
-
 Targets not yet met or measured
 -------------------------------
 
-- Timing at 2.56 ns is not met for the full-size block. ``make synth`` reports a worst slack of
-  -2,047 ps, on the book's row write data, and a layout estimate of the period of 3,834 ps.
+- Timing at 2.56 ns is not met for the full-size block (``make synth``, figure in the README).
 - Throughput with both lines at full rate and one frame in 100 failing FCS is measured at the line
   arbiter only, not yet through the whole block.
 
@@ -62,14 +53,16 @@ Weaknesses found by reasoning
 Verification gaps
 -----------------
 
-- The control unit and the time and statistics unit have no unit testbench. They are exercised only
-  through the top-level tests.
 - No top-level test yet covers silence windows, replay buffer exhaustion, parity errors, kill and
   heartbeat, host pair commands or a full event queue. The reference model does not model them.
 - The design review's verify-mode case with several queued two-leg orders and a bad FCS, checking
   positions and tokens right after, has no test yet.
 - Line and branch coverage is not measured yet.
 - ``tbt_line_arb.sv`` holds about 700 lines of logic, over the team's limit of about 600 for one file.
+- A bad verdict that arrives while the last beat of a good replay still waits for the extractor is
+  broadcast at once, and that beat is taken after it. No test covers this case.
+- The lanes treat a channel's gap status as an inhibit in every cycle, so a short glitch of that
+  status would drop triggers silently. No assertion guards it yet.
 
 Open questions of the specification
 -----------------------------------

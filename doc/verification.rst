@@ -241,11 +241,10 @@ the test runner and from Verilator 5.052 with the same options and random initia
      -
    * - rollback
      - pass
-     - fail
-     - A feed frame whose /S/ is in the word right after the previous frame's /T/ word is lost
-       in Verilator only (known issue)
+     - pass
+     - The feed driver now writes idle only while it waits, which Verilator needs when a frame
+       starts in the word after the previous frame's end
    * - standby_replay
-     - fail
-     - fail
-     - The last message of a standby copy replayed while it is still arriving does not trigger
-       (known issue)
+     - pass
+     - pass
+     - Passes since the arbiter keeps a channel's gap status low while it waits for its re-sort
