@@ -93,7 +93,6 @@ module tbt_ctrl_evt
     end
   end
 
-  assign evt_taken_valid = queue_write;
   assign evt_taken = grant_event;
 
   // Queue pointers
@@ -106,6 +105,7 @@ module tbt_ctrl_evt
 
   assign queue_full = (level_q == (PTR_W + 1)'(DEPTH));
   assign queue_write = grant_valid && !queue_full;
+  assign evt_taken_valid = queue_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
