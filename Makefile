@@ -16,6 +16,7 @@ RUNNER = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS)
 # Open tools
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 
 SIM_COMPILE_verilator := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -Wno-fatal --build-jobs 2 \
@@ -24,6 +25,9 @@ SIM_RUN_verilator := {dir}/obj/sim +verilator+rand+reset+2 +verilator+seed+{seed
 
 LINT_VERILATOR := $(VERILATOR) --lint-only -Wall --top-module {top} lint/verilator.vlt -f {files} {opts}
 LINT_SLANG := $(SLANG) --top {top} -Werror -f lint/slang.f -f {files} {opts}
+
+# Every RTL file must be left unchanged by the formatter's default settings
+FORMAT_CHECK := $(VERIBLE_FORMAT) {file}
 
 # tbt_top is also linted at the sizes of the formal proofs
 LINT_SMALL_PARAMS := -GNUM_INSTRUMENTS_P=4 -GNUM_PAIRS_P=2 -GNUM_SESSIONS_P=2 -GREPLAY_FRAMES_P=2
@@ -58,7 +62,7 @@ all: ci
 
 lint:
 	@$(RUNNER) lint --check '$(LINT_VERILATOR)' --check '$(LINT_SLANG)' \
-		--macros $(MACRO_MODELS) --small '$(LINT_SMALL_PARAMS)'
+		--macros $(MACRO_MODELS) --small '$(LINT_SMALL_PARAMS)' --format '$(FORMAT_CHECK)'
 
 test:
 	@$(RUNNER) test --sim $(SIM) --compile '$(SIM_COMPILE_$(SIM))' \
@@ -81,7 +85,7 @@ synth:
 # Every tool that the checks run must be on PATH
 tools-check:
 	@missing=0; \
-	for tool in $(PYTHON) $(VERILATOR) $(SLANG) $(CI_TEAM_TOOLS); do \
+	for tool in $(PYTHON) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(CI_TEAM_TOOLS); do \
 		if command -v $$tool > /dev/null; then echo "found $$tool"; \
 		else echo "FAIL tools: $$tool is not on PATH"; missing=1; fi; \
 	done; \

@@ -362,14 +362,51 @@ def run_builds(args, kind, builds, checks):
     if passed + failed == 0:
         say(f"no {kind} build found")
         failed += 1
+    return passed, failed
+
+
+def close(passed, failed):
     say(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+# Every RTL file must come out of the formatter unchanged
+def check_format(args):
+    sources = sorted(Path("rtl").glob("*.sv"))
+    if not sources:
+        say("FAIL format: no RTL file found")
+        return 0, 1
+    base = Path(args.build) / "lint" / "format"
+    base.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    for source in sources:
+        log_path = base / f"{source.stem}.log"
+        command = fill(args.format, file=shlex.quote(str(source)))
+        code, _ = run_command(command, log_path, args.timeout)
+        if code is None:
+            reason = f"timed out after {args.timeout} s"
+        elif code != 0:
+            reason = "formatter failed"
+        elif log_path.read_text(errors="replace").split("\n", 1)[-1] != source.read_text():
+            reason = "formatter would change it"
+        else:
+            passed += 1
+            continue
+        failed += 1
+        say(f"FAIL format {source} ({reason}, log {log_path})")
+    say(f"format: {passed} of {len(sources)} RTL files unchanged by the formatter")
+    return passed, failed
 
 
 def command_lint(args):
     top_exists = Path("rtl/tbt_top.f").is_file()
     builds = find_builds(args.small, top_exists)
-    return run_builds(args, "lint", builds, args.check)
+    passed, failed = run_builds(args, "lint", builds, args.check)
+    if args.format:
+        format_passed, format_failed = check_format(args)
+        passed += format_passed
+        failed += format_failed
+    return close(passed, failed)
 
 
 def command_elab(args):
@@ -378,7 +415,7 @@ def command_elab(args):
         builds = [build for build in builds if build["top"] == "tbt_top"]
     builds = [build for build in builds
               if not any(MACRO_DEFINE in option for option in build["options"])]
-    return run_builds(args, "elab", builds, args.check)
+    return close(*run_builds(args, "elab", builds, args.check))
 
 
 def command_flatten(args):
@@ -414,6 +451,7 @@ def main():
                            help="command per build; {files} {top} {opts} {dir} are filled in")
         check.add_argument("--macros", help="file list of the macro models")
         check.add_argument("--small", default="", help="parameters of the small tbt_top build")
+        check.add_argument("--format", help="formatter command printing {file} formatted")
         check.add_argument("--timeout", type=int, default=900, help="seconds per check")
         check.add_argument("--show", type=int, default=20, help="log lines shown on failure")
         check.set_defaults(handler=handler)

@@ -14,44 +14,44 @@ module tbt_ctrl
     parameter int unsigned NUM_TEMPLATES_P = NUM_TEMPLATES,
     parameter int unsigned EVT_DEPTH = 64
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // AXI4-Lite
-    input  logic                              s_axil_awvalid,
-    output logic                              s_axil_awready,
-    input  logic [AXIL_ADDR_W-1:0]            s_axil_awaddr,
-    input  logic [2:0]                        s_axil_awprot,
-    input  logic                              s_axil_wvalid,
-    output logic                              s_axil_wready,
-    input  logic [31:0]                       s_axil_wdata,
-    input  logic [3:0]                        s_axil_wstrb,
-    output logic                              s_axil_bvalid,
-    input  logic                              s_axil_bready,
-    output logic [1:0]                        s_axil_bresp,
-    input  logic                              s_axil_arvalid,
-    output logic                              s_axil_arready,
-    input  logic [AXIL_ADDR_W-1:0]            s_axil_araddr,
-    input  logic [2:0]                        s_axil_arprot,
-    output logic                              s_axil_rvalid,
-    input  logic                              s_axil_rready,
-    output logic [31:0]                       s_axil_rdata,
-    output logic [1:0]                        s_axil_rresp,
+    input  logic                                s_axil_awvalid,
+    output logic                                s_axil_awready,
+    input  logic          [    AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic          [                2:0] s_axil_awprot,
+    input  logic                                s_axil_wvalid,
+    output logic                                s_axil_wready,
+    input  logic          [               31:0] s_axil_wdata,
+    input  logic          [                3:0] s_axil_wstrb,
+    output logic                                s_axil_bvalid,
+    input  logic                                s_axil_bready,
+    output logic          [                1:0] s_axil_bresp,
+    input  logic                                s_axil_arvalid,
+    output logic                                s_axil_arready,
+    input  logic          [    AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic          [                2:0] s_axil_arprot,
+    output logic                                s_axil_rvalid,
+    input  logic                                s_axil_rready,
+    output logic          [               31:0] s_axil_rdata,
+    output logic          [                1:0] s_axil_rresp,
     // Unit windows, indexed by tbt_window_e; the lane window uses the lane ports
-    output tbt_host_req_t [15:0]              ctrl_unit_req,
-    input  tbt_host_rsp_t [15:0]              unit_ctrl_rsp,
-    output tbt_host_req_t [NUM_LANES_P-1:0]   ctrl_lane_req,
-    input  tbt_host_rsp_t [NUM_LANES_P-1:0]   lane_ctrl_rsp,
+    output tbt_host_req_t [               15:0] ctrl_unit_req,
+    input  tbt_host_rsp_t [               15:0] unit_ctrl_rsp,
+    output tbt_host_req_t [    NUM_LANES_P-1:0] ctrl_lane_req,
+    input  tbt_host_rsp_t [    NUM_LANES_P-1:0] lane_ctrl_rsp,
     // Events
-    input  tbt_event_t [NUM_EVT_SOURCES-1:0]  unit_ctrl_evt,
-    input  logic [NUM_EVT_SOURCES-1:0]        unit_ctrl_evt_valid,
-    output logic [NUM_EVT_SOURCES-1:0]        ctrl_unit_evt_ready,
-    input  logic [NUM_EVT_SOURCES-1:0]        unit_ctrl_evt_drop,
-    input  logic [TIME_W-1:0]                 time_all_tod,
-    output logic [63:0]                       m_axis_evt_tdata,
-    output logic                              m_axis_evt_tvalid,
-    input  logic                              m_axis_evt_tready,
-    output logic                              m_axis_evt_tlast,
-    output logic                              irq
+    input  tbt_event_t    [NUM_EVT_SOURCES-1:0] unit_ctrl_evt,
+    input  logic          [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid,
+    output logic          [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready,
+    input  logic          [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop,
+    input  logic          [         TIME_W-1:0] time_all_tod,
+    output logic          [               63:0] m_axis_evt_tdata,
+    output logic                                m_axis_evt_tvalid,
+    input  logic                                m_axis_evt_tready,
+    output logic                                m_axis_evt_tlast,
+    output logic                                irq
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -256,7 +256,7 @@ module tbt_ctrl
     end
   end
 
-  assign acc_unit_done = (acc_state_q == ACC_UNIT) && unit_ready[acc_window];
+  assign acc_unit_done  = (acc_state_q == ACC_UNIT) && unit_ready[acc_window];
   assign acc_lanes_done = (acc_state_q == ACC_LANES) && ((lane_wait_q & ~lane_ready) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,23 +339,23 @@ module tbt_ctrl
   end
 
   assign s_axil_bvalid = (acc_state_q == ACC_WRITE_RESP);
-  assign s_axil_bresp = acc_error_q ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_bresp  = acc_error_q ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rvalid = (acc_state_q == ACC_READ_RESP);
-  assign s_axil_rresp = acc_error_q ? RESP_SLVERR : RESP_OKAY;
-  assign s_axil_rdata = acc_rdata_q;
+  assign s_axil_rresp  = acc_error_q ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_rdata  = acc_rdata_q;
 
   // Requests to the units, held until each answers
   always_comb begin
     for (int w = 0; w < 16; w++) begin
       ctrl_unit_req[w].valid = (acc_state_q == ACC_UNIT) && (acc_window == 4'(w));
       ctrl_unit_req[w].write = acc_write_q;
-      ctrl_unit_req[w].addr = {acc_addr_q[15:2], 2'b00};
+      ctrl_unit_req[w].addr  = {acc_addr_q[15:2], 2'b00};
       ctrl_unit_req[w].wdata = acc_wdata_q;
     end
     for (int l = 0; l < NUM_LANES_P; l++) begin
       ctrl_lane_req[l].valid = (acc_state_q == ACC_LANES) && lane_wait_q[l];
       ctrl_lane_req[l].write = acc_write_q;
-      ctrl_lane_req[l].addr = {acc_addr_q[15:2], 2'b00};
+      ctrl_lane_req[l].addr  = {acc_addr_q[15:2], 2'b00};
       ctrl_lane_req[l].wdata = acc_wdata_q;
     end
   end

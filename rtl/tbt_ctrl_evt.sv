@@ -8,24 +8,24 @@ module tbt_ctrl_evt
     parameter int unsigned NUM_SOURCES = NUM_EVT_SOURCES,
     parameter int unsigned DEPTH = 64
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  tbt_event_t [NUM_SOURCES-1:0]           unit_ctrl_evt,
-    input  logic [NUM_SOURCES-1:0]                 unit_ctrl_evt_valid,
-    output logic [NUM_SOURCES-1:0]                 ctrl_unit_evt_ready,
-    input  logic [NUM_SOURCES-1:0]                 unit_ctrl_evt_drop,
-    input  logic [TIME_W-1:0]                      time_all_tod,
-    input  logic                                   port_enable,
-    input  logic                                   overflow_clear,
-    output logic [63:0]                            m_axis_evt_tdata,
-    output logic                                   m_axis_evt_tvalid,
-    input  logic                                   m_axis_evt_tready,
-    output logic                                   m_axis_evt_tlast,
-    output logic [31:0]                            evt_overflow_count,
-    output logic [$clog2(DEPTH):0]                 evt_level,
-    output logic                                   evt_overflow_pulse,
-    output logic                                   evt_taken_valid,
-    output tbt_event_t                             evt_taken
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  tbt_event_t [NUM_SOURCES-1:0] unit_ctrl_evt,
+    input  logic       [NUM_SOURCES-1:0] unit_ctrl_evt_valid,
+    output logic       [NUM_SOURCES-1:0] ctrl_unit_evt_ready,
+    input  logic       [NUM_SOURCES-1:0] unit_ctrl_evt_drop,
+    input  logic       [     TIME_W-1:0] time_all_tod,
+    input  logic                         port_enable,
+    input  logic                         overflow_clear,
+    output logic       [           63:0] m_axis_evt_tdata,
+    output logic                         m_axis_evt_tvalid,
+    input  logic                         m_axis_evt_tready,
+    output logic                         m_axis_evt_tlast,
+    output logic       [           31:0] evt_overflow_count,
+    output logic       [$clog2(DEPTH):0] evt_level,
+    output logic                         evt_overflow_pulse,
+    output logic                         evt_taken_valid,
+    output tbt_event_t                   evt_taken
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -111,7 +111,7 @@ module tbt_ctrl_evt
     if (!rst_n) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      level_q <= '0;
+      level_q  <= '0;
     end else begin
       if (queue_write) begin
         wr_ptr_q <= wr_ptr_q + PTR_W'(1);
@@ -190,7 +190,7 @@ module tbt_ctrl_evt
   tbt_event_t record_event;
   logic [TIME_W-1:0] record_time;
 
-  assign ram_read = (out_state_q == OUT_IDLE) && (level_q != '0);
+  assign ram_read  = (out_state_q == OUT_IDLE) && (level_q != '0);
   assign queue_pop = (out_state_q == OUT_SEND) && m_axis_evt_tready && (beat_q == 2'd3);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,7 +228,7 @@ module tbt_ctrl_evt
   end
 
   assign record_event = record_q[RECORD_W-1:TIME_W];
-  assign record_time = record_q[TIME_W-1:0];
+  assign record_time  = record_q[TIME_W-1:0];
 
   always_comb begin
     case (beat_q)
@@ -248,6 +248,6 @@ module tbt_ctrl_evt
   end
 
   assign m_axis_evt_tvalid = (out_state_q == OUT_SEND);
-  assign m_axis_evt_tlast = (beat_q == 2'd3);
+  assign m_axis_evt_tlast  = (beat_q == 2'd3);
 
 endmodule

@@ -215,15 +215,15 @@ package tbt_pkg;
 
   // Arbiter to extractor: up to 16 bytes a cycle, ready from the extractor
   typedef struct packed {
-    logic                    valid;
-    logic [MRG_DATA_W-1:0]   data;
-    logic [MRG_BYTES-1:0]    keep;
-    logic [OFFSET_W-1:0]     offset;
-    logic                    sof;
-    logic                    eof;
-    logic [CHANNEL_W-1:0]    channel;
-    logic [EPOCH_W-1:0]      epoch;
-    logic                    replay;
+    logic                  valid;
+    logic [MRG_DATA_W-1:0] data;
+    logic [MRG_BYTES-1:0]  keep;
+    logic [OFFSET_W-1:0]   offset;
+    logic                  sof;
+    logic                  eof;
+    logic [CHANNEL_W-1:0]  channel;
+    logic [EPOCH_W-1:0]    epoch;
+    logic                  replay;
   } tbt_mrg_beat_t;
 
   // Verdict broadcast to every state unit
@@ -300,18 +300,18 @@ package tbt_pkg;
 
   // Book to one pair lane: the message's instrument as a leg of that lane
   typedef struct packed {
-    logic                  valid;
-    logic                  size_only;
-    logic [EPOCH_W-1:0]    epoch;
-    logic [CHANNEL_W-1:0]  channel;
-    logic                  replay;
-    logic [STAMP_W-1:0]    stamp;
-    logic [INST_W-1:0]     instrument;
-    logic [SESSION_W-1:0]  session;
-    tbt_pair_slot_t        slot;
-    logic                  inhibit;
-    tbt_top_t              top;
-    tbt_top_t              committed;
+    logic                 valid;
+    logic                 size_only;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [CHANNEL_W-1:0] channel;
+    logic                 replay;
+    logic [STAMP_W-1:0]   stamp;
+    logic [INST_W-1:0]    instrument;
+    logic [SESSION_W-1:0] session;
+    tbt_pair_slot_t       slot;
+    logic                 inhibit;
+    tbt_top_t             top;
+    tbt_top_t             committed;
   } tbt_book_lane_t;
 
   // Limit fan-out from the instrument table into one lane
@@ -362,10 +362,10 @@ package tbt_pkg;
 
   // Host pair command, entering a lane between messages
   typedef struct packed {
-    logic            valid;
-    tbt_host_cmd_e   cmd;
+    logic             valid;
+    tbt_host_cmd_e    cmd;
     logic [ROW_W-1:0] row;
-    tbt_pair_state_e force_state;
+    tbt_pair_state_e  force_state;
   } tbt_pair_cmd_t;
 
   // Risk fail reasons, one bit each
@@ -385,7 +385,7 @@ package tbt_pkg;
 
   // One leg order as a lane proposes it
   typedef enum logic {
-    ORDER_BUY = 1'b0,
+    ORDER_BUY  = 1'b0,
     ORDER_SELL = 1'b1
   } tbt_order_side_e;
 
@@ -402,16 +402,16 @@ package tbt_pkg;
 
   // Lane to risk gate, at the decision
   typedef struct packed {
-    logic                     valid;
-    logic [EPOCH_W-1:0]       epoch;
-    logic [CHANNEL_W-1:0]     channel;
-    logic [STAMP_W-1:0]       stamp;
-    logic [PAIR_W-1:0]        pair;
-    tbt_action_e              action;
-    logic                     shadow;
-    tbt_leg_order_t [1:0]     leg;
-    logic [ZREP_W-1:0]        z_report;
-    logic                     z_saturated;
+    logic                 valid;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [CHANNEL_W-1:0] channel;
+    logic [STAMP_W-1:0]   stamp;
+    logic [PAIR_W-1:0]    pair;
+    tbt_action_e          action;
+    logic                 shadow;
+    tbt_leg_order_t [1:0] leg;
+    logic [ZREP_W-1:0]    z_report;
+    logic                 z_saturated;
   } tbt_lane_action_t;
 
   // Risk gate back to the lane
@@ -424,17 +424,17 @@ package tbt_pkg;
 
   // Order queue entry, a flop table in the order builder
   typedef struct packed {
-    logic                     valid;
-    logic                     started;
-    logic                     verify;
-    logic                     verified;
-    logic [INST_W-1:0]        instrument;
-    logic signed [QTY_W-1:0]  qty;
-    logic [PRICE_W-1:0]       price;
-    logic [PAIR_W-1:0]        pair;
-    logic [SESSION_W-1:0]     session;
-    logic [EPOCH_W-1:0]       epoch;
-    logic [STAMP_W-1:0]       stamp;
+    logic                    valid;
+    logic                    started;
+    logic                    verify;
+    logic                    verified;
+    logic [INST_W-1:0]       instrument;
+    logic signed [QTY_W-1:0] qty;
+    logic [PRICE_W-1:0]      price;
+    logic [PAIR_W-1:0]       pair;
+    logic [SESSION_W-1:0]    session;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [STAMP_W-1:0]      stamp;
   } tbt_order_entry_t;
 
   // Committed positions of one pair's legs, read by its lane
@@ -450,13 +450,13 @@ package tbt_pkg;
 
   // Order state changes reported when an order's FCS leaves or its frame is aborted
   typedef struct packed {
-    logic                     valid;
-    logic                     aborted;
-    logic [INST_W-1:0]        instrument;
-    logic signed [QTY_W-1:0]  qty;
-    logic [PAIR_W-1:0]        pair;
-    logic [SESSION_W-1:0]     session;
-    logic [EPOCH_W-1:0]       epoch;
+    logic                    valid;
+    logic                    aborted;
+    logic [INST_W-1:0]       instrument;
+    logic signed [QTY_W-1:0] qty;
+    logic [PAIR_W-1:0]       pair;
+    logic [SESSION_W-1:0]    session;
+    logic [EPOCH_W-1:0]      epoch;
   } tbt_order_done_t;
 
   // CRC-32 (IEEE 802.3, reflected) over the bytes of a word selected by keep, lane 0 first

@@ -8,14 +8,14 @@ module tbt_time_stats
 #(
     parameter int unsigned HIST_BINS = 32
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  tbt_host_req_t        host_req,
-    output tbt_host_rsp_t        host_rsp,
-    input  logic                 ord_time_sample_valid,
-    input  logic [STAMP_W-1:0]   ord_time_sample_cycles,
-    output logic [TIME_W-1:0]    time_all_tod,
-    output logic [STAMP_W-1:0]   time_all_cycle
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  tbt_host_req_t               host_req,
+    output tbt_host_rsp_t               host_rsp,
+    input  logic                        ord_time_sample_valid,
+    input  logic          [STAMP_W-1:0] ord_time_sample_cycles,
+    output logic          [ TIME_W-1:0] time_all_tod,
+    output logic          [STAMP_W-1:0] time_all_cycle
 );
 
   localparam int unsigned BIN_W = $clog2(HIST_BINS);
@@ -142,12 +142,12 @@ module tbt_time_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_count_q <= '0;
-      hist_min_q <= '1;
-      hist_max_q <= '0;
+      hist_min_q   <= '1;
+      hist_max_q   <= '0;
     end else if (hist_clear) begin
       hist_count_q <= '0;
-      hist_min_q <= '1;
-      hist_max_q <= '0;
+      hist_min_q   <= '1;
+      hist_max_q   <= '0;
     end else if (sample_valid_s1 && hist_enable_q) begin
       if (hist_count_q != '1) begin
         hist_count_q <= hist_count_q + 32'd1;
@@ -208,7 +208,7 @@ module tbt_time_stats
   end
 
   always_comb begin
-    read_data = '0;
+    read_data  = '0;
     read_error = 1'b0;
     case (host_req.addr)
       REG_TOD_LO: read_data = tod_ns_q[31:0];
@@ -235,7 +235,7 @@ module tbt_time_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_done_q <= 1'b0;
+      host_done_q  <= 1'b0;
       host_rdata_q <= '0;
       host_error_q <= 1'b0;
     end else begin
