@@ -310,9 +310,25 @@ package tbt_pkg;
     logic [SESSION_W-1:0] session;
     tbt_pair_slot_t       slot;
     logic                 inhibit;
+    logic                 refresh;
+    logic                 speculative;
     tbt_top_t             top;
     tbt_top_t             committed;
   } tbt_book_lane_t;
+
+  // Pair slots of one instrument as the host commits them, book to risk gate
+  typedef struct packed {
+    logic                           valid;
+    logic [INST_W-1:0]              instrument;
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+  } tbt_slot_upd_t;
+
+  // A pair leg whose instrument changes, book to one lane
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] row;
+    tbt_leg_e         leg;
+  } tbt_remap_t;
 
   // Limit fan-out from the instrument table into one lane
   typedef struct packed {
@@ -414,6 +430,8 @@ package tbt_pkg;
     logic                 z_saturated;
   } tbt_lane_action_t;
 
+  localparam int unsigned NUM_RISK_REASONS = $bits(tbt_risk_reason_t);
+
   // Risk gate back to the lane
   typedef struct packed {
     logic             valid;
@@ -458,6 +476,30 @@ package tbt_pkg;
     logic [SESSION_W-1:0]    session;
     logic [EPOCH_W-1:0]      epoch;
   } tbt_order_done_t;
+
+  // Error counts of one cycle, from each unit to time and statistics
+  typedef struct packed {
+    logic [1:0] duplicate;
+    logic       gap;
+    logic       stale;
+  } tbt_arb_stat_t;
+
+  typedef struct packed {
+    logic parity;
+    logic crossed;
+    logic band;
+  } tbt_book_stat_t;
+
+  typedef struct packed {
+    logic                                  parity;
+    logic [NUM_RISK_REASONS-1:0][LANE_W:0] fails;
+  } tbt_risk_stat_t;
+
+  typedef struct packed {
+    logic aborted;
+    logic unverified;
+    logic parity;
+  } tbt_order_stat_t;
 
   // CRC-32 (IEEE 802.3, reflected) over the bytes of a word selected by keep, lane 0 first
   function automatic logic [31:0] crc32_bytes(input logic [31:0] crc, input logic [63:0] data,
