@@ -8,24 +8,25 @@ module tbt_ctrl_evt
     parameter int unsigned NUM_SOURCES = NUM_EVT_SOURCES,
     parameter int unsigned DEPTH = 64
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  tbt_event_t [NUM_SOURCES-1:0] unit_ctrl_evt,
-    input  logic       [NUM_SOURCES-1:0] unit_ctrl_evt_valid,
-    output logic       [NUM_SOURCES-1:0] ctrl_unit_evt_ready,
-    input  logic       [NUM_SOURCES-1:0] unit_ctrl_evt_drop,
-    input  logic       [     TIME_W-1:0] time_all_tod,
-    input  logic                         port_enable,
-    input  logic                         overflow_clear,
-    output logic       [           63:0] m_axis_evt_tdata,
-    output logic                         m_axis_evt_tvalid,
-    input  logic                         m_axis_evt_tready,
-    output logic                         m_axis_evt_tlast,
-    output logic       [           31:0] evt_overflow_count,
-    output logic       [$clog2(DEPTH):0] evt_level,
-    output logic                         evt_overflow_pulse,
-    output logic                         evt_taken_valid,
-    output tbt_event_t                   evt_taken
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  tbt_event_t [          NUM_SOURCES-1:0] unit_ctrl_evt,
+    input  logic       [          NUM_SOURCES-1:0] unit_ctrl_evt_valid,
+    output logic       [          NUM_SOURCES-1:0] ctrl_unit_evt_ready,
+    input  logic       [          NUM_SOURCES-1:0] unit_ctrl_evt_drop,
+    input  logic       [               TIME_W-1:0] time_all_tod,
+    input  logic                                   port_enable,
+    input  logic                                   overflow_clear,
+    output logic       [                     63:0] m_axis_evt_tdata,
+    output logic                                   m_axis_evt_tvalid,
+    input  logic                                   m_axis_evt_tready,
+    output logic                                   m_axis_evt_tlast,
+    output logic       [                     31:0] evt_overflow_count,
+    output logic       [          $clog2(DEPTH):0] evt_level,
+    output logic                                   evt_overflow_pulse,
+    output logic       [$clog2(NUM_SOURCES+2)-1:0] ctrl_time_evt_drop,
+    output logic                                   evt_taken_valid,
+    output tbt_event_t                             evt_taken
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -159,6 +160,15 @@ module tbt_ctrl_evt
   end
 
   assign evt_overflow_count = overflow_q;
+
+  // Drops of each cycle for the error counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_time_evt_drop <= '0;
+    end else begin
+      ctrl_time_evt_drop <= drops_now;
+    end
+  end
 
   // Record store
   logic [RECORD_W-1:0] ram_rdata;

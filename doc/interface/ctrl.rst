@@ -104,3 +104,7 @@ robin, and stamps it with the time of day in that cycle. A record leaves in four
 record's first beat follows two cycles after the previous record's last beat at the earliest. An
 event that finds the queue full is dropped and counted, and so is an event that a unit had to drop
 because its own small buffer was full.
+
+The number of events dropped in each cycle, that is everything CTRL_EVT_OVERFLOW counts in that
+cycle (0 to 12), is also shown on ``ctrl_time_evt_drop`` one cycle later for the error counters of
+time and statistics. Clearing CTRL_EVT_OVERFLOW does not affect it.

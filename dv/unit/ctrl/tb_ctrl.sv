@@ -55,6 +55,7 @@ module tb_ctrl;
   logic          [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid;
   logic          [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready;
   logic          [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop;
+  logic          [                3:0] ctrl_time_evt_drop;
   logic          [         TIME_W-1:0] time_all_tod;
   logic          [               63:0] m_axis_evt_tdata;
   logic                                m_axis_evt_tvalid;
@@ -102,6 +103,7 @@ module tb_ctrl;
       .unit_ctrl_evt_valid(unit_ctrl_evt_valid),
       .ctrl_unit_evt_ready(ctrl_unit_evt_ready),
       .unit_ctrl_evt_drop (unit_ctrl_evt_drop),
+      .ctrl_time_evt_drop (ctrl_time_evt_drop),
       .time_all_tod       (time_all_tod),
       .m_axis_evt_tdata   (m_axis_evt_tdata),
       .m_axis_evt_tvalid  (m_axis_evt_tvalid),
@@ -441,6 +443,7 @@ module tb_ctrl;
   taken_t            taken                    [              $];
   int                takes;
   int                drop_pulses;
+  int                drops_reported;
   int                records_out;
   int                last_grant;
   bit                check_round_robin = 1'b1;
@@ -490,6 +493,7 @@ module tb_ctrl;
     end else begin
       granted = unit_ctrl_evt_valid & ctrl_unit_evt_ready;
       drop_pulses += $countones(unit_ctrl_evt_drop);
+      drops_reported += ctrl_time_evt_drop;
       if (!$onehot0(granted)) fail($sformatf("events taken from several sources %b", granted));
       want = -1;
       if (last_grant >= 0)
@@ -887,6 +891,7 @@ module tb_ctrl;
     wait_cycles(3);
     expect_eq("drop pulses sent", drop_pulses, 5);
     read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'd11);
+    expect_eq("drops reported to the error counters", drops_reported, 11);
     read_check(address(WIN_CTRL, CTRL_EVT_LEVEL), EVT_CAPACITY);
     read_check(address(WIN_CTRL, CTRL_IRQ_STATUS), 32'h3);
 
@@ -991,6 +996,7 @@ module tb_ctrl;
     wait_cycles(3);
     expect_eq("drop pulses sent", drop_pulses, 5);
     read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'd5);
+    expect_eq("drops reported to the error counters", drops_reported, 5);
     read_check(address(WIN_CTRL, CTRL_IRQ_STATUS), 32'h2);
   endtask
 
