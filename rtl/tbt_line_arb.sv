@@ -34,7 +34,8 @@ module tbt_line_arb
     input  logic             ext_arb_ready,
     output tbt_mrg_beat_t    arb_ext_beat_c3,
     output tbt_verdict_t     arb_all_verdict,
-    output tbt_chan_status_t arb_all_chan_status[NUM_CHANNELS]
+    output tbt_chan_status_t arb_all_chan_status[NUM_CHANNELS],
+    output tbt_arb_stat_t    arb_time_stat
 );
 
   localparam int unsigned NUM_LINES = 2;
@@ -209,6 +210,7 @@ module tbt_line_arb
   logic [NUM_CHANNELS-1:0] count_replay;
   logic [NUM_LINES-1:0] count_bad;
   logic [NUM_LINES-1:0] count_overflow;
+  logic [NUM_LINES-1:0] count_line_duplicate;
   logic [NUM_EVT_KINDS-1:0] event_valid;
   tbt_event_t event_record[NUM_EVT_KINDS];
 
@@ -374,6 +376,7 @@ module tbt_line_arb
     count_gap = '0;
     count_replay = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) count_duplicate[c] = '0;
+    count_line_duplicate = '0;
     event_valid = '0;
     for (int k = 0; k < NUM_EVT_KINDS; k++) event_record[k] = '0;
     early_request = '0;
@@ -608,6 +611,7 @@ module tbt_line_arb
         end else if (diff[SEQ_W-1]) begin
           route = ROUTE_DROP;
           count_duplicate[channel] = count_duplicate[channel] + 2'd1;
+          count_line_duplicate[l] = 1'b1;
         end else if ((diff == '0) && !busy) begin
           make_flight = 1'b1;
           if (stream_free && line_d[l].live_ok && !line_d[l].verdict_seen) begin
@@ -623,6 +627,7 @@ module tbt_line_arb
         end else if (dup_held) begin
           route = ROUTE_DROP;
           count_duplicate[channel] = count_duplicate[channel] + 2'd1;
+          count_line_duplicate[l] = 1'b1;
         end else if (line_d[l].has_slot) begin
           route = ROUTE_STORE;
         end else begin
@@ -994,6 +999,37 @@ module tbt_line_arb
 
   assign arb_ext_beat_c3 = out_q;
   assign arb_all_verdict = verdict_out;
+
+  // Error pulses for time and statistics. Several channels can turn stale in one cycle, so the
+  // markings queue up and leave one a cycle.
+  localparam int unsigned STALE_PENDING_W = $clog2(2 * NUM_CHANNELS + 1);
+
+  logic [STALE_PENDING_W-1:0] stale_new;
+  logic [STALE_PENDING_W-1:0] stale_pending_q;
+  logic [STALE_PENDING_W-1:0] stale_total;
+
+  always_comb begin
+    stale_new = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      stale_new = stale_new + STALE_PENDING_W'(chan_d[c].stale && !chan_q[c].stale);
+    end
+  end
+
+  assign stale_total = stale_pending_q + stale_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_pending_q <= '0;
+      arb_time_stat   <= '0;
+    end else begin
+      stale_pending_q <= (stale_total != '0) ? stale_total - 1'b1 : '0;
+      arb_time_stat <= '{
+          duplicate: count_line_duplicate,
+          gap: move_taken,
+          stale: stale_total != '0
+      };
+    end
+  end
 
   // A channel waiting for its re-sort shows no gap. Between a close and the re-sort it holds the
   // next frame or a standby now behind, and the lanes would otherwise hold back their decisions.

@@ -63,6 +63,9 @@ Ports
      - Per channel: ``stale``, ``gap`` (gap window running or expired and not yet resolved) and
        ``verify_mode`` (CHAN_CTRL bit 0). Registered, except ``gap``, which follows the held frames
        of the previous cycle. ``gap`` stays low while the channel waits for a re-sort.
+   * - ``arb_time_stat``
+     - out
+     - Error pulses for time and statistics (``tbt_arb_stat_t``), registered, see Error pulses.
 
 Parameters are ``NUM_CHANNELS`` (at most 4), ``REPLAY_BYTES`` (a multiple of 256, default 16,384) and
 ``REPLAY_FRAMES`` (descriptor slots per line, a power of two, default 16).
@@ -394,6 +397,17 @@ error and changes nothing. Counters wrap, and each changes one cycle after the e
    * - 31:3
      - reserved
      - Read as 0.
+
+Error pulses
+^^^^^^^^^^^^
+
+``arb_time_stat`` reports, one cycle after the decision, what the arbiter counts as an error.
+``duplicate[l]`` is set when the landing on line ``l`` is dropped and counted in CHAN_DUPLICATES,
+so a cycle in which both lines drop a copy of one channel adds two there and sets both bits.
+``gap`` is set with every count of CHAN_GAPS. ``stale`` stands for one channel whose stale flag
+goes from clear to set. Because silence windows can expire on several channels in one cycle, the
+markings of a cycle are queued and ``stale`` is set in that cycle and the following ones, once for
+each marking. A stale flag set and cleared by the host in the same cycle is not a marking.
 
 Events
 ^^^^^^

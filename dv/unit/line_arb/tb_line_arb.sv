@@ -22,6 +22,7 @@ module tb_line_arb;
   tbt_mrg_beat_t merged;
   tbt_verdict_t verdict_out;
   tbt_chan_status_t status[NUM_CHANNELS];
+  tbt_arb_stat_t arb_time_stat;
 
   tbt_line_arb u_dut (
       .clk                  (clk),
@@ -43,7 +44,8 @@ module tb_line_arb;
       .ext_arb_ready        (ext_ready),
       .arb_ext_beat_c3      (merged),
       .arb_all_verdict      (verdict_out),
-      .arb_all_chan_status  (status)
+      .arb_all_chan_status  (status),
+      .arb_time_stat        (arb_time_stat)
   );
 
   initial clk = 1'b0;
@@ -360,6 +362,31 @@ module tb_line_arb;
   always @(posedge clk) begin
     if (!running) cycle <= -1;
     else cycle <= cycle + 1;
+  end
+
+  // Error pulses, and the stale flags as they rise, counted from the last reset
+  int stat_duplicates;
+  int stat_gaps;
+  int stat_stale;
+  int stale_rises;
+  logic [NUM_CHANNELS-1:0] stale_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_duplicates = 0;
+      stat_gaps = 0;
+      stat_stale = 0;
+      stale_rises = 0;
+      stale_before = '0;
+    end else begin
+      stat_duplicates += $countones(arb_time_stat.duplicate);
+      stat_gaps += arb_time_stat.gap;
+      stat_stale += arb_time_stat.stale;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (status[c].stale && !stale_before[c]) stale_rises++;
+        stale_before[c] = status[c].stale;
+      end
+    end
   end
 
   task automatic host_access(input bit write, input logic [15:0] address, input logic [31:0] wdata,
@@ -737,6 +764,28 @@ module tb_line_arb;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       host_access(1'b0, 16'h0110 + 16'(c * 32), 32'd0, rdata);
       if (rdata[2:1] != 2'b00) fail($sformatf("channel %0d still busy or in a gap", c));
+    end
+
+    // The error pulses add up to the channel counters
+    begin
+      int duplicates;
+      int gaps;
+      duplicates = 0;
+      gaps = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        host_access(1'b0, 16'h0114 + 16'(c * 32), 32'd0, rdata);
+        duplicates += rdata;
+        host_access(1'b0, 16'h0118 + 16'(c * 32), 32'd0, rdata);
+        gaps += rdata;
+      end
+      if (stat_duplicates != duplicates) begin
+        fail($sformatf("%0d duplicate pulses for %0d duplicates", stat_duplicates, duplicates));
+      end
+      if (stat_gaps != gaps) fail($sformatf("%0d gap pulses for %0d gaps", stat_gaps, gaps));
+      if (stat_stale != stale_rises) begin
+        fail($sformatf("%0d stale pulses for %0d stale markings", stat_stale, stale_rises));
+      end
+      $display("%0d duplicates, %0d gaps, %0d stale markings", duplicates, gaps, stale_rises);
     end
 
     // Silence marks the channel stale until the host clears it
