@@ -57,6 +57,7 @@ module tbt_order_host
   localparam logic [15:0] REG_HOST_FRAMES_DROPPED = 16'h0014;
   localparam logic [15:0] REG_PARITY_ERRORS = 16'h0018;
   localparam logic [15:0] REG_UNVERIFIED_SENDS = 16'h001C;
+  localparam logic [15:0] REG_PARITY_INJECT = 16'h0020;
   localparam logic [15:0] REG_BODY_STAGE = 16'h0100;
   localparam logic [15:0] REG_BODY_COMMIT = 16'h0140;
   localparam logic [15:0] REG_BODY_LOAD = 16'h0144;
@@ -113,6 +114,9 @@ module tbt_order_host
   logic [31:0] host_frames_dropped_q;
   logic [31:0] parity_errors_q;
   logic [31:0] unverified_sends_q;
+  logic inject_body_q;
+  logic inject_header_q;
+  logic write_inject;
 
   logic take;
   logic [15:0] addr;
@@ -160,6 +164,7 @@ module tbt_order_host
       && (session_reg == SESSION_SND_NXT);
   assign write_ip_id = take && host_req.write && session_in_range && (session_reg == SESSION_IP_ID);
   assign write_order_id = take && host_req.write && (addr == REG_ORDER_ID);
+  assign write_inject = take && host_req.write && (addr == REG_PARITY_INJECT);
   assign counter_conflict = (write_snd_nxt && build_host_snd_commit
       && (build_host_snd_session == session_index))
       || (write_ip_id && build_host_order_start && (build_host_start_session == session_index))
@@ -208,6 +213,7 @@ module tbt_order_host
         REG_HOST_FRAMES_DROPPED: read_data = host_frames_dropped_q;
         REG_PARITY_ERRORS: read_data = parity_errors_q;
         REG_UNVERIFIED_SENDS: read_data = unverified_sends_q;
+        REG_PARITY_INJECT: read_data = {30'd0, inject_header_q, inject_body_q};
         REG_BODY_SUM: read_data = {16'd0, body_sum_q};
         REG_PATCH_SIDE: read_data = patch_side_q;
         REG_PATCH_FIELDS: read_data = patch_fields_q;
@@ -251,8 +257,8 @@ module tbt_order_host
     new_bank.ip_sum = ip_folded;
     new_bank.tcp_sum = tcp_folded;
     new_bank.header = header_stage_q[HEADER_W-1:0];
-    new_bank.parity = ^{new_bank.valid, new_bank.patch, new_bank.ip_sum, new_bank.tcp_sum,
-                        new_bank.header};
+    new_bank.parity = ^{inject_header_q, new_bank.valid, new_bank.patch, new_bank.ip_sum,
+                        new_bank.tcp_sum, new_bank.header};
   end
 
   // Body RAM, order path first
@@ -261,7 +267,7 @@ module tbt_order_host
       || (host_ram_free && ((state_q == HOST_BODY_WRITE) || (state_q == HOST_BODY_READ)));
   assign ram_we = !build_host_body_re && (state_q == HOST_BODY_WRITE);
   assign ram_addr = build_host_body_re ? INST_ADDR_W'(build_host_body_addr) : target_q;
-  assign ram_wdata = {body_parity_q, body_sum_q, body_stage_q};
+  assign ram_wdata = {body_parity_q ^ inject_body_q, body_sum_q, body_stage_q};
 
   tbt_ram_1rw #(
       .DEPTH(NUM_INSTRUMENTS_P),
@@ -344,6 +350,8 @@ module tbt_order_host
               end else begin
                 state_q <= HOST_HEADER_SUM;
               end
+            end else if (write_inject) begin
+              rsp_q.ready <= 1'b1;
             end else if (write_snd_nxt || write_ip_id || write_order_id) begin
               // A clash with the order path is retried on the next cycle
               rsp_q.ready <= !counter_conflict;
@@ -464,6 +472,24 @@ module tbt_order_host
         if (write_order_id) begin
           order_id_q <= host_req.wdata;
         end
+      end
+    end
+  end
+
+  // Parity error injection, one write of each table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_body_q   <= 1'b0;
+      inject_header_q <= 1'b0;
+    end else if (write_inject) begin
+      inject_body_q   <= host_req.wdata[0];
+      inject_header_q <= host_req.wdata[1];
+    end else begin
+      if (ram_we) begin
+        inject_body_q <= 1'b0;
+      end
+      if (bank_write) begin
+        inject_header_q <= 1'b0;
       end
     end
   end

@@ -40,7 +40,8 @@ module tbt_order_tx
     output logic                                     ord_lane_halt_valid,
     output logic             [           PAIR_W-1:0] ord_lane_halt_pair,
     output logic                                     ord_time_sample_valid,
-    output logic             [          STAMP_W-1:0] ord_time_sample_cycles
+    output logic             [          STAMP_W-1:0] ord_time_sample_cycles,
+    output tbt_order_stat_t                          ord_time_stat
 );
 
   // Queue
@@ -156,6 +157,19 @@ module tbt_order_tx
   assign queue_used = (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH) - ord_risk_free;
   assign end_parity = build_events_end && build_events_aborted
       && (build_events_reason != ABORT_VERDICT) && (build_events_reason != ABORT_NO_HEADER);
+
+  // The same pulses for the error counters of time and statistics
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_time_stat <= '0;
+    end else begin
+      ord_time_stat <= '{
+          aborted: end_order_aborted,
+          unverified: events_host_unverified,
+          parity: end_parity
+      };
+    end
+  end
 
   tbt_order_host #(
       .NUM_INSTRUMENTS_P(NUM_INSTRUMENTS_P),

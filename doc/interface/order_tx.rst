@@ -59,6 +59,11 @@ Ports
    * - ``ord_time_sample_valid``, ``ord_time_sample_cycles``
      - out
      - Tick-to-trade sample of each order, one cycle after its start word.
+   * - ``ord_time_stat``
+     - out
+     - Error pulses for time and statistics (``tbt_order_stat_t``), registered: ``aborted`` with
+       every count of ORDERS_ABORTED, ``unverified`` with every count of UNVERIFIED_SENDS and
+       ``parity`` with every count of PARITY_ERRORS, one cycle after the counter moves.
    * - ``host_req``, ``host_rsp``, ``evt*``
      - in/out
      - Register window WIN_ORDER and events, as for every unit.
@@ -319,6 +324,12 @@ bits [7:0] of word i.
      - RO
      - 0x00000000
      - Orders found standing by a bad verdict, wrapping.
+   * - 0x0020
+     - PARITY_INJECT
+     - RW
+     - 0x00000000
+     - Bit 0 inverts the parity stored by the next body commit, bit 1 that of the next header
+       commit. Each bit clears itself when its write is made.
    * - 0x0100
      - BODY_STAGE
      - RW
@@ -407,6 +418,14 @@ The IPv4 sum covers header bytes 14 to 33 without the total length, ID and check
 covers bytes 34 to 53 without the sequence number and checksum, plus the addresses, protocol 6 and
 TCP length 84. Any offset not listed, a session number past the last session and an instrument
 past the last instrument answer with an error.
+
+Parity errors can be injected for tests. While bit 0 of PARITY_INJECT is set, the next body write
+(the RAM write of a BODY_COMMIT) stores its parity inverted, and the bit clears in the cycle of that
+write. Bit 1 does the same for the next header commit, whose bank then fails its parity check. An
+order that reads the body or the bank is cancelled before its start word, its pair is halted and
+EVT_PARITY and EVT_ORDER_ABORT are raised, exactly as for a real parity error. A BODY_LOAD of that
+body answers with an error. Committing the body or header again, with the bit clear, repairs it.
+Writing 0 takes back an injection that has not been used.
 
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^

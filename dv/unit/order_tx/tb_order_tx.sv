@@ -13,6 +13,7 @@ module tb_order_tx;
   localparam logic [15:0] REG_HOST_FRAMES_DROPPED = 16'h0014;
   localparam logic [15:0] REG_PARITY_ERRORS = 16'h0018;
   localparam logic [15:0] REG_UNVERIFIED_SENDS = 16'h001C;
+  localparam logic [15:0] REG_PARITY_INJECT = 16'h0020;
   localparam logic [15:0] REG_BODY_STAGE = 16'h0100;
   localparam logic [15:0] REG_BODY_COMMIT = 16'h0140;
   localparam logic [15:0] REG_BODY_LOAD = 16'h0144;
@@ -65,6 +66,7 @@ module tb_order_tx;
   logic [PAIR_W-1:0] ord_lane_halt_pair;
   logic ord_time_sample_valid;
   logic [STAMP_W-1:0] ord_time_sample_cycles;
+  tbt_order_stat_t ord_time_stat;
 
   tbt_order_tx dut (
       .clk                   (clk),
@@ -94,7 +96,8 @@ module tb_order_tx;
       .ord_lane_halt_valid   (ord_lane_halt_valid),
       .ord_lane_halt_pair    (ord_lane_halt_pair),
       .ord_time_sample_valid (ord_time_sample_valid),
-      .ord_time_sample_cycles(ord_time_sample_cycles)
+      .ord_time_sample_cycles(ord_time_sample_cycles),
+      .ord_time_stat         (ord_time_stat)
   );
 
   // Test cases
@@ -337,6 +340,36 @@ module tb_order_tx;
   tbt_event_t events[$];
   logic evt_backpressure;
 
+  // Error pulses for time and statistics, counted from the last reset
+  int unsigned stat_aborted;
+  int unsigned stat_unverified;
+  int unsigned stat_parity;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      stat_aborted = 0;
+      stat_unverified = 0;
+      stat_parity = 0;
+    end else begin
+      stat_aborted += ord_time_stat.aborted;
+      stat_unverified += ord_time_stat.unverified;
+      stat_parity += ord_time_stat.parity;
+    end
+  end
+
+  // Each error pulse matches the unit's own counter
+  task automatic check_stat_pulses();
+    logic [31:0] value;
+    host_read(REG_ORDERS_ABORTED, value);
+    if (value != stat_aborted) fail($sformatf("%0d abort pulses, ORDERS_ABORTED %0d", stat_aborted, value));
+    host_read(REG_UNVERIFIED_SENDS, value);
+    if (value != stat_unverified) begin
+      fail($sformatf("%0d unverified pulses, UNVERIFIED_SENDS %0d", stat_unverified, value));
+    end
+    host_read(REG_PARITY_ERRORS, value);
+    if (value != stat_parity) fail($sformatf("%0d parity pulses, PARITY_ERRORS %0d", stat_parity, value));
+  endtask
+
   always @(negedge clk) begin
     if (rst_n) begin
       if (ord_risk_done.valid) begin
@@ -500,6 +533,7 @@ module tb_order_tx;
     run_test(test_name);
 
     repeat (50) @(negedge clk);
+    check_stat_pulses();
     flush_expect();
     $fclose(capture_fd);
     $fclose(expect_fd);

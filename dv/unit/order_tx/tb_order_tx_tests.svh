@@ -603,6 +603,85 @@ task automatic test_parity_abort();
   if (count_events(EVT_PARITY) != 3) fail("missing parity events");
 endtask
 
+// Injected parity errors: one write of each table stores its parity inverted
+task automatic test_parity_inject();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned done_before;
+  logic [31:0] value;
+  logic [31:0] rdata;
+  logic error;
+
+  // Body: only the next commit is hit, and the bit clears itself
+  wait_idle();
+  host_write(REG_PARITY_INJECT, 32'h1);
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h1) fail($sformatf("PARITY_INJECT reads %h after writing 1", value));
+  load_body(3);
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h0) fail($sformatf("PARITY_INJECT reads %h after a body commit", value));
+  load_body(4);
+  done_before = dones.size();
+  entry = make_entry(3, 0, random_qty(), $urandom(), epoch_now, 1'b0, 21);
+  void'(add_expect(entry, "cancelled"));
+  push_one(entry, push_cycle);
+  entry = make_entry(4, 1, random_qty(), $urandom(), epoch_now, 1'b0, 22);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+  if (dones.size() != done_before + 2 || !dones[done_before].aborted
+      || dones[done_before+1].aborted) begin
+    fail("injected body parity did not cancel exactly the first order");
+  end
+  if (halts.size() == 0 || halts[halts.size()-1] != 21) fail("body parity did not halt the pair");
+  host_access(1'b1, REG_BODY_LOAD, instrument_of(3), rdata, error);
+  if (!error) fail("body load after an injected error answered without an error");
+  load_body(3);
+  entry = make_entry(3, 0, random_qty(), $urandom(), epoch_now, 1'b0, 23);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+
+  // Session header: the bank written by the next commit
+  host_write(REG_PARITY_INJECT, 32'h2);
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h2) fail($sformatf("PARITY_INJECT reads %h after writing 2", value));
+  load_session(2, 1'b0);
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h0) fail($sformatf("PARITY_INJECT reads %h after a header commit", value));
+  entry = make_entry(4, 2, random_qty(), $urandom(), epoch_now, 1'b0, 24);
+  void'(add_expect(entry, "cancelled"));
+  push_one(entry, push_cycle);
+  wait_idle();
+  if (halts.size() == 0 || halts[halts.size()-1] != 24) fail("header parity did not halt the pair");
+  load_session(2, 1'b0);
+  entry = make_entry(4, 2, random_qty(), $urandom(), epoch_now, 1'b0, 25);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+
+  // A write of 0 takes back an injection before it is used
+  host_write(REG_PARITY_INJECT, 32'h3);
+  host_write(REG_PARITY_INJECT, 32'h0);
+  load_body(3);
+  entry = make_entry(3, 0, random_qty(), $urandom(), epoch_now, 1'b0, 26);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+
+  host_read(REG_PARITY_ERRORS, value);
+  if (value != 2) fail($sformatf("%0d parity errors counted", value));
+  if (count_events(EVT_PARITY) != 2) fail("missing parity events");
+endtask
+
 // Watch completions: each order is listed through the cycle of its ord_risk_done and gone next
 task automatic watch_done_listing(input int unsigned count);
   int unsigned seen;
@@ -876,6 +955,7 @@ task automatic run_test(input string name);
     "body_race": test_body_race();
     "reset_mid_order": test_reset_mid_order();
     "parity_abort": test_parity_abort();
+    "parity_inject": test_parity_inject();
     "done_listing": test_done_listing();
     "verdict_at_push": test_verdict_at_push();
     default: fail({"unknown test ", name});
