@@ -1,21 +1,31 @@
-// Time of day, cycle stamps and the tick-to-trade histogram.
+// Time of day, cycle stamps, the tick-to-trade histogram and the error counters.
 // The nanosecond counter advances by a host-trimmed increment with 32 fraction bits. The fraction
 // carry is added one cycle late, so the integer adder stays a plain 64-bit add. The histogram has
 // one bin per cycle from a programmable base, with underflow into the first bin and overflow into
-// the last.
+// the last. The error counters sit in their own module and are read through a snapshot.
 module tbt_time_stats
   import tbt_pkg::*;
 #(
-    parameter int unsigned HIST_BINS = 32
+    parameter int unsigned HIST_BINS   = 32,
+    parameter int unsigned ERR_COUNT_W = 32,
+    parameter int unsigned EVT_DROP_W  = $clog2(NUM_EVT_SOURCES + 2)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  tbt_host_req_t               host_req,
-    output tbt_host_rsp_t               host_rsp,
-    input  logic                        ord_time_sample_valid,
-    input  logic          [STAMP_W-1:0] ord_time_sample_cycles,
-    output logic          [ TIME_W-1:0] time_all_tod,
-    output logic          [STAMP_W-1:0] time_all_cycle
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  tbt_host_req_t                    host_req,
+    output tbt_host_rsp_t                    host_rsp,
+    input  logic                             ord_time_sample_valid,
+    input  logic            [   STAMP_W-1:0] ord_time_sample_cycles,
+    input  tbt_rx_verdict_t                  mac_time_verdict_a,
+    input  tbt_rx_verdict_t                  mac_time_verdict_b,
+    input  tbt_arb_stat_t                    arb_time_stat,
+    input  tbt_book_stat_t                   book_time_stat,
+    input  logic            [ NUM_LANES-1:0] lane_time_parity,
+    input  tbt_risk_stat_t                   risk_time_stat,
+    input  tbt_order_stat_t                  ord_time_stat,
+    input  logic            [EVT_DROP_W-1:0] ctrl_time_evt_drop,
+    output logic            [    TIME_W-1:0] time_all_tod,
+    output logic            [   STAMP_W-1:0] time_all_cycle
 );
 
   localparam int unsigned BIN_W = $clog2(HIST_BINS);
@@ -37,6 +47,11 @@ module tbt_time_stats
   localparam logic [15:0] REG_HIST_MIN = 16'h002C;
   localparam logic [15:0] REG_HIST_MAX = 16'h0030;
   localparam logic [15:0] REG_HIST_BIN0 = 16'h0100;
+  localparam logic [15:0] REG_ERR_CTRL = 16'h0040;
+  localparam logic [15:0] REG_ERR0 = 16'h0200;
+
+  localparam int unsigned NUM_ERR_COUNTERS = 18 + NUM_RISK_REASONS;
+  localparam int unsigned ERR_INDEX_W = $clog2(NUM_ERR_COUNTERS);
 
   // Time of day
   logic [TIME_W-1:0] tod_ns_q;
@@ -171,12 +186,19 @@ module tbt_time_stats
   logic [31:0] read_data;
   logic read_error;
   logic [15:0] bin_offset;
+  logic [15:0] err_offset;
+  logic err_snapshot;
+  logic err_clear;
+  logic [NUM_ERR_COUNTERS-1:0][ERR_COUNT_W-1:0] err_host_snapshot;
 
   assign host_write = host_req.valid && host_req.write && !host_done_q;
   assign host_read = host_req.valid && !host_req.write && !host_done_q;
   assign tod_set_load = host_write && (host_req.addr == REG_TOD_SET_HI);
   assign hist_clear = host_write && (host_req.addr == REG_HIST_CTRL) && host_req.wdata[1];
   assign bin_offset = host_req.addr - REG_HIST_BIN0;
+  assign err_offset = host_req.addr - REG_ERR0;
+  assign err_snapshot = host_write && (host_req.addr == REG_ERR_CTRL) && host_req.wdata[0];
+  assign err_clear = host_write && (host_req.addr == REG_ERR_CTRL) && host_req.wdata[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,9 +245,12 @@ module tbt_time_stats
       REG_HIST_COUNT: read_data = hist_count_q;
       REG_HIST_MIN: read_data = 32'(hist_min_q);
       REG_HIST_MAX: read_data = 32'(hist_max_q);
+      REG_ERR_CTRL: read_data = '0;
       default: begin
         if ((host_req.addr >= REG_HIST_BIN0) && (bin_offset < 16'(4 * HIST_BINS))) begin
           read_data = hist_bin_q[bin_offset[BIN_W+1:2]];
+        end else if ((host_req.addr >= REG_ERR0) && (err_offset < 16'(4 * NUM_ERR_COUNTERS))) begin
+          read_data = 32'(err_host_snapshot[err_offset[ERR_INDEX_W+1:2]]);
         end else begin
           read_error = 1'b1;
         end
@@ -246,6 +271,27 @@ module tbt_time_stats
       end
     end
   end
+
+  // Error counters
+  tbt_time_stats_err #(
+      .COUNT_W         (ERR_COUNT_W),
+      .EVT_DROP_W      (EVT_DROP_W),
+      .NUM_ERR_COUNTERS(NUM_ERR_COUNTERS)
+  ) u_err (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mac_time_verdict_a(mac_time_verdict_a),
+      .mac_time_verdict_b(mac_time_verdict_b),
+      .arb_time_stat     (arb_time_stat),
+      .book_time_stat    (book_time_stat),
+      .lane_time_parity  (lane_time_parity),
+      .risk_time_stat    (risk_time_stat),
+      .ord_time_stat     (ord_time_stat),
+      .ctrl_time_evt_drop(ctrl_time_evt_drop),
+      .host_err_snapshot (err_snapshot),
+      .host_err_clear    (err_clear),
+      .err_host_snapshot (err_host_snapshot)
+  );
 
   assign host_rsp.ready = host_done_q;
   assign host_rsp.rdata = host_rdata_q;

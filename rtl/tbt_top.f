@@ -9,5 +9,6 @@
 -f rtl/tbt_order_tx.f
 rtl/tbt_ctrl_evt.sv
 rtl/tbt_ctrl.sv
+rtl/tbt_time_stats_err.sv
 rtl/tbt_time_stats.sv
 rtl/tbt_top.sv

@@ -87,6 +87,19 @@ module tbt_top
   logic ord_time_sample_valid;
   logic [STAMP_W-1:0] ord_time_sample_cycles;
 
+  // Error counts of each cycle
+  tbt_arb_stat_t arb_time_stat;
+  tbt_book_stat_t book_time_stat;
+  logic [NUM_LANES-1:0] lane_time_parity;
+  tbt_risk_stat_t risk_time_stat;
+  tbt_order_stat_t ord_time_stat;
+  logic [$clog2(NUM_EVT_SOURCES+2)-1:0] ctrl_time_evt_drop;
+
+  // The book, the lanes and the risk gate report no error counts yet
+  assign book_time_stat   = '0;
+  assign lane_time_parity = '0;
+  assign risk_time_stat   = '0;
+
   // Receive path
   tbt_seq_cfg_t ext_mac_seq_cfg;
   tbt_rx_beat_t mac_arb_beat_a_c2;
@@ -159,6 +172,7 @@ module tbt_top
       .ctrl_unit_evt_ready(ctrl_unit_evt_ready),
       .unit_ctrl_evt_drop (unit_ctrl_evt_drop),
       .time_all_tod       (time_all_tod),
+      .ctrl_time_evt_drop (ctrl_time_evt_drop),
       .m_axis_evt_tdata   (m_axis_evt_tdata),
       .m_axis_evt_tvalid  (m_axis_evt_tvalid),
       .m_axis_evt_tready  (m_axis_evt_tready),
@@ -176,6 +190,14 @@ module tbt_top
       .host_rsp              (time_ctrl_rsp),
       .ord_time_sample_valid (ord_time_sample_valid),
       .ord_time_sample_cycles(ord_time_sample_cycles),
+      .mac_time_verdict_a    (mac_arb_verdict_a),
+      .mac_time_verdict_b    (mac_arb_verdict_b),
+      .arb_time_stat         (arb_time_stat),
+      .book_time_stat        (book_time_stat),
+      .lane_time_parity      (lane_time_parity),
+      .risk_time_stat        (risk_time_stat),
+      .ord_time_stat         (ord_time_stat),
+      .ctrl_time_evt_drop    (ctrl_time_evt_drop),
       .time_all_tod          (time_all_tod),
       .time_all_cycle        (time_all_cycle)
   );
@@ -244,7 +266,8 @@ module tbt_top
       .ext_arb_ready        (ext_arb_ready),
       .arb_ext_beat_c3      (arb_ext_beat_c3),
       .arb_all_verdict      (arb_all_verdict),
-      .arb_all_chan_status  (arb_chan_status)
+      .arb_all_chan_status  (arb_chan_status),
+      .arb_time_stat        (arb_time_stat)
   );
 
   always_comb begin
@@ -387,7 +410,8 @@ module tbt_top
       .ord_lane_halt_valid   (ord_lane_halt_valid),
       .ord_lane_halt_pair    (ord_lane_halt_pair),
       .ord_time_sample_valid (ord_time_sample_valid),
-      .ord_time_sample_cycles(ord_time_sample_cycles)
+      .ord_time_sample_cycles(ord_time_sample_cycles),
+      .ord_time_stat         (ord_time_stat)
   );
 
   // The receive MACs raise no events of their own

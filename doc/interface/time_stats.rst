@@ -13,6 +13,81 @@ deciding price to the cycle of its /S/ word. Bin ``i`` counts the orders whose l
 TIME_HIST_BASE + ``i``. Latencies below the base count in bin 0 and latencies of TIME_HIST_BASE + 31
 or more count in bin 31. Bins and the count saturate at 0xFFFFFFFF.
 
+Error counters
+^^^^^^^^^^^^^^
+
+Every unit reports the errors of each cycle to time and statistics as pulses or small counts, and
+29 counters add them up. All increments of one cycle are added together, so nothing is lost when
+several units report in the same cycle. The counters are 32 bits wide, saturate at 0xFFFFFFFF and
+are cleared by reset. An error reported in cycle ``t`` is in its counter from cycle ``t+2``.
+
+The host never reads a counter directly. Writing 1 to bit 0 (SNAPSHOT) of TIME_ERR_CTRL copies every
+counter, in one cycle, into the snapshot registers TIME_ERR_FCS_A to TIME_ERR_RISK_FAIL, so one
+snapshot shows the counts of one cycle. Writing 1 to bit 1 (CLEAR) clears the counters but not the
+snapshot. A write with both bits set takes the snapshot and clears the counters in the same cycle,
+and the counters then keep only what arrived after the copied values. Reading the snapshot after such
+a write therefore gives the counts since the previous one, and no error is lost or counted twice.
+
+.. list-table:: Error counters and their sources
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Counter
+     - Input
+     - Adds one for
+   * - TIME_ERR_FCS_A, _B
+     - ``mac_time_verdict_a``, ``_b``
+     - A verdict with ``fcs`` or ``xgmii_error`` set.
+   * - TIME_ERR_HEADER_A, _B
+     - ``mac_time_verdict_a``, ``_b``
+     - A verdict with ``ip_checksum`` or ``ip_header`` set.
+   * - TIME_ERR_RUNT_A, _B
+     - ``mac_time_verdict_a``, ``_b``
+     - A verdict with ``runt`` set.
+   * - TIME_ERR_LENGTH_A, _B
+     - ``mac_time_verdict_a``, ``_b``
+     - A verdict with ``udp_length``, ``oversize`` or ``truncated`` set.
+   * - TIME_ERR_DUPLICATE_A, _B
+     - ``arb_time_stat.duplicate[0]``, ``[1]``
+     - A copy on line A or B dropped as behind or as a second copy on its line.
+   * - TIME_ERR_GAP
+     - ``arb_time_stat.gap``
+     - A gap resolved (an EVT_GAP).
+   * - TIME_ERR_STALE
+     - ``arb_time_stat.stale``
+     - A channel whose stale flag was clear and is set.
+   * - TIME_ERR_PARITY
+     - ``book_time_stat.parity``, ``lane_time_parity[3:0]``, ``risk_time_stat.parity``,
+       ``ord_time_stat.parity``
+     - Each parity error of the book, the four lanes, the risk gate and the order builder, up to
+       seven in one cycle.
+   * - TIME_ERR_CROSSED
+     - ``book_time_stat.crossed``
+     - A crossed book.
+   * - TIME_ERR_BAND
+     - ``book_time_stat.band``
+     - An update dropped for a price outside the band.
+   * - TIME_ERR_ABORT
+     - ``ord_time_stat.aborted``
+     - An order aborted or cancelled after its start (as ORDERS_ABORTED).
+   * - TIME_ERR_UNVERIFIED
+     - ``ord_time_stat.unverified``
+     - An unverified send (as UNVERIFIED_SENDS).
+   * - TIME_ERR_EVT_DROP
+     - ``ctrl_time_evt_drop``
+     - Each event dropped by the event queue or in a unit's own event buffer (as
+       CTRL_EVT_OVERFLOW), up to 12 in one cycle.
+   * - TIME_ERR_RISK_FAIL[i]
+     - ``risk_time_stat.fails[i]``
+     - Each lane whose action failed with reason bit ``i`` of ``tbt_risk_reason_t`` set, up to four
+       in one cycle. Entry 0 is ``heartbeat`` and entry 10 is ``inhibit``.
+
+A frame with several reasons adds one to each counter whose reason bits it has, and one only, so a
+frame with both ``fcs`` and ``xgmii_error`` adds one to TIME_ERR_FCS_A. Verdicts with no reason bit
+(good frames) are not counted. The same pulse feeds a unit's own counter and this one, so
+TIME_ERR_ABORT, for example, moves with ORDERS_ABORTED. The line arbiter can mark several channels
+stale in one cycle and reports them one a cycle, so TIME_ERR_STALE may lag by a few cycles.
+
 .. list-table:: Time and statistics window (0x9)
    :header-rows: 1
    :widths: 10 20 8 12 50
@@ -87,3 +162,104 @@ or more count in bin 31. Bins and the count saturate at 0xFFFFFFFF.
      - RO
      - 0x00000000
      - Histogram bins, 32 entries, stride 0x4.
+   * - 0x0040
+     - TIME_ERR_CTRL
+     - WO
+     - 0x00000000
+     - Writing 1 to bit 0 copies every error counter into its snapshot register. Writing 1 to bit 1
+       clears the error counters. Reads as 0.
+   * - 0x0200
+     - TIME_ERR_FCS_A
+     - RO
+     - 0x00000000
+     - Snapshot: FCS and /E/ errors of line A.
+   * - 0x0204
+     - TIME_ERR_HEADER_A
+     - RO
+     - 0x00000000
+     - Snapshot: IPv4 header errors of line A.
+   * - 0x0208
+     - TIME_ERR_RUNT_A
+     - RO
+     - 0x00000000
+     - Snapshot: runts of line A.
+   * - 0x020C
+     - TIME_ERR_LENGTH_A
+     - RO
+     - 0x00000000
+     - Snapshot: length errors of line A.
+   * - 0x0210
+     - TIME_ERR_FCS_B
+     - RO
+     - 0x00000000
+     - Snapshot: FCS and /E/ errors of line B.
+   * - 0x0214
+     - TIME_ERR_HEADER_B
+     - RO
+     - 0x00000000
+     - Snapshot: IPv4 header errors of line B.
+   * - 0x0218
+     - TIME_ERR_RUNT_B
+     - RO
+     - 0x00000000
+     - Snapshot: runts of line B.
+   * - 0x021C
+     - TIME_ERR_LENGTH_B
+     - RO
+     - 0x00000000
+     - Snapshot: length errors of line B.
+   * - 0x0220
+     - TIME_ERR_DUPLICATE_A
+     - RO
+     - 0x00000000
+     - Snapshot: duplicates dropped on line A.
+   * - 0x0224
+     - TIME_ERR_DUPLICATE_B
+     - RO
+     - 0x00000000
+     - Snapshot: duplicates dropped on line B.
+   * - 0x0228
+     - TIME_ERR_GAP
+     - RO
+     - 0x00000000
+     - Snapshot: gaps resolved.
+   * - 0x022C
+     - TIME_ERR_STALE
+     - RO
+     - 0x00000000
+     - Snapshot: channels marked stale.
+   * - 0x0230
+     - TIME_ERR_PARITY
+     - RO
+     - 0x00000000
+     - Snapshot: parity errors of all units.
+   * - 0x0234
+     - TIME_ERR_CROSSED
+     - RO
+     - 0x00000000
+     - Snapshot: crossed books.
+   * - 0x0238
+     - TIME_ERR_BAND
+     - RO
+     - 0x00000000
+     - Snapshot: band drops.
+   * - 0x023C
+     - TIME_ERR_ABORT
+     - RO
+     - 0x00000000
+     - Snapshot: orders aborted.
+   * - 0x0240
+     - TIME_ERR_UNVERIFIED
+     - RO
+     - 0x00000000
+     - Snapshot: unverified sends.
+   * - 0x0244
+     - TIME_ERR_EVT_DROP
+     - RO
+     - 0x00000000
+     - Snapshot: events dropped.
+   * - 0x0248
+     - TIME_ERR_RISK_FAIL
+     - RO
+     - 0x00000000
+     - Snapshot: risk fails by reason bit, 11 entries, stride 0x4.

@@ -1,3 +1,4 @@
 rtl/tbt_pkg.sv
+rtl/tbt_time_stats_err.sv
 rtl/tbt_time_stats.sv
 dv/unit/time_stats/tb_time_stats.sv

@@ -1,5 +1,7 @@
 // Unit testbench of tbt_time_stats; +test=NAME picks the sequence
-module tb_time_stats;
+module tb_time_stats #(
+    parameter int unsigned ERR_COUNT_W = 32
+);
 
   import tbt_pkg::*;
 
@@ -20,36 +22,80 @@ module tb_time_stats;
   localparam logic [15:0] TIME_HIST_MIN = 16'h002C;
   localparam logic [15:0] TIME_HIST_MAX = 16'h0030;
   localparam logic [15:0] TIME_HIST_BIN = 16'h0100;
+  localparam logic [15:0] TIME_ERR_CTRL = 16'h0040;
+  localparam logic [15:0] TIME_ERR_FIRST = 16'h0200;
+  localparam logic [15:0] TIME_ERR_RISK_FAIL = 16'h0248;
+
+  // Counters in register order
+  localparam int unsigned ERR_FCS_A = 0;
+  localparam int unsigned ERR_HEADER_A = 1;
+  localparam int unsigned ERR_RUNT_A = 2;
+  localparam int unsigned ERR_LENGTH_A = 3;
+  localparam int unsigned ERR_FCS_B = 4;
+  localparam int unsigned ERR_HEADER_B = 5;
+  localparam int unsigned ERR_RUNT_B = 6;
+  localparam int unsigned ERR_LENGTH_B = 7;
+  localparam int unsigned ERR_DUPLICATE_A = 8;
+  localparam int unsigned ERR_DUPLICATE_B = 9;
+  localparam int unsigned ERR_GAP = 10;
+  localparam int unsigned ERR_STALE = 11;
+  localparam int unsigned ERR_PARITY = 12;
+  localparam int unsigned ERR_CROSSED = 13;
+  localparam int unsigned ERR_BAND = 14;
+  localparam int unsigned ERR_ABORT = 15;
+  localparam int unsigned ERR_UNVERIFIED = 16;
+  localparam int unsigned ERR_EVT_DROP = 17;
+  localparam int unsigned NUM_ERR = (TIME_ERR_RISK_FAIL - TIME_ERR_FIRST) / 4 + 11;
+  localparam int unsigned EVT_DROP_W = 4;
 
   localparam logic [7:0] INCR_NS_DEFAULT = 8'd2;
   localparam logic [31:0] INCR_FRAC_DEFAULT = 32'h8F5C_28F6;
 
-  logic                        clk;
-  logic                        rst_n;
-  tbt_host_req_t               host_req;
-  tbt_host_rsp_t               host_rsp;
-  logic                        ord_time_sample_valid;
-  logic          [STAMP_W-1:0] ord_time_sample_cycles;
-  logic          [ TIME_W-1:0] time_all_tod;
-  logic          [STAMP_W-1:0] time_all_cycle;
+  logic                             clk;
+  logic                             rst_n;
+  tbt_host_req_t                    host_req;
+  tbt_host_rsp_t                    host_rsp;
+  logic                             ord_time_sample_valid;
+  logic            [   STAMP_W-1:0] ord_time_sample_cycles;
+  logic            [    TIME_W-1:0] time_all_tod;
+  logic            [   STAMP_W-1:0] time_all_cycle;
+  tbt_rx_verdict_t                  mac_time_verdict_a;
+  tbt_rx_verdict_t                  mac_time_verdict_b;
+  tbt_arb_stat_t                    arb_time_stat;
+  tbt_book_stat_t                   book_time_stat;
+  logic            [ NUM_LANES-1:0] lane_time_parity;
+  tbt_risk_stat_t                   risk_time_stat;
+  tbt_order_stat_t                  ord_time_stat;
+  logic            [EVT_DROP_W-1:0] ctrl_time_evt_drop;
 
-  longint                      cycle = 0;
-  int                          errors;
-  int                          checks;
-  string                       test_name;
+  longint                           cycle = 0;
+  int                               errors;
+  int                               checks;
+  string                            test_name;
 
   initial begin
     clk = 1'b0;
     forever #1.28ns clk = !clk;
   end
 
-  tbt_time_stats dut (
+  tbt_time_stats #(
+      .ERR_COUNT_W(ERR_COUNT_W),
+      .EVT_DROP_W (EVT_DROP_W)
+  ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .host_req              (host_req),
       .host_rsp              (host_rsp),
       .ord_time_sample_valid (ord_time_sample_valid),
       .ord_time_sample_cycles(ord_time_sample_cycles),
+      .mac_time_verdict_a    (mac_time_verdict_a),
+      .mac_time_verdict_b    (mac_time_verdict_b),
+      .arb_time_stat         (arb_time_stat),
+      .book_time_stat        (book_time_stat),
+      .lane_time_parity      (lane_time_parity),
+      .risk_time_stat        (risk_time_stat),
+      .ord_time_stat         (ord_time_stat),
+      .ctrl_time_evt_drop    (ctrl_time_evt_drop),
       .time_all_tod          (time_all_tod),
       .time_all_cycle        (time_all_cycle)
   );
@@ -235,6 +281,10 @@ module tb_time_stats;
     read_check(TIME_HIST_MIN, 32'h0000_FFFF);
     read_check(TIME_HIST_MAX, 32'h0);
     for (int bin = 0; bin < HIST_BINS; bin++) read_check(TIME_HIST_BIN + 16'(4 * bin), 32'h0);
+    read_check(TIME_ERR_CTRL, 32'h0);
+    for (int index = 0; index < NUM_ERR; index++) begin
+      read_check(TIME_ERR_FIRST + 16'(4 * index), 32'h0);
+    end
   endtask
 
   // From reset with the default increment: the time of day is zero in the first cycle after reset
@@ -498,6 +548,187 @@ module tb_time_stats;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Error counters. The model takes the inputs at each edge, adds them one edge later and
+  // copies or clears at the edge where the control write is taken.
+
+  longint unsigned err_count     [NUM_ERR];
+  longint unsigned err_snapshot  [NUM_ERR];
+  longint unsigned err_pending   [NUM_ERR];
+  longint unsigned err_total     [NUM_ERR];
+  bit              err_traffic;
+  int              err_density;
+  longint          err_snapshots;
+  longint          err_clears;
+  longint          err_saturated;
+
+  function automatic longint unsigned err_limit();
+    return (longint'(1) << ERR_COUNT_W) - 1;
+  endfunction
+
+  function automatic void err_model_reset();
+    foreach (err_count[i]) begin
+      err_count[i] = 0;
+      err_snapshot[i] = 0;
+      err_pending[i] = 0;
+    end
+  endfunction
+
+  // Increments of one sampled cycle, from the table of counters and sources
+  function automatic void err_increments(output longint unsigned inc[NUM_ERR]);
+    tbt_rx_verdict_t verdict[2];
+    verdict[0] = mac_time_verdict_a;
+    verdict[1] = mac_time_verdict_b;
+    foreach (inc[i]) inc[i] = 0;
+    for (int l = 0; l < 2; l++) begin
+      if (verdict[l].valid) begin
+        inc[ERR_FCS_A+4*l] = verdict[l].reason.fcs | verdict[l].reason.xgmii_error;
+        inc[ERR_HEADER_A+4*l] = verdict[l].reason.ip_checksum | verdict[l].reason.ip_header;
+        inc[ERR_RUNT_A+4*l] = verdict[l].reason.runt;
+        inc[ERR_LENGTH_A+4*l] = verdict[l].reason.udp_length | verdict[l].reason.oversize
+            | verdict[l].reason.truncated;
+      end
+    end
+    inc[ERR_DUPLICATE_A] = arb_time_stat.duplicate[0];
+    inc[ERR_DUPLICATE_B] = arb_time_stat.duplicate[1];
+    inc[ERR_GAP] = arb_time_stat.gap;
+    inc[ERR_STALE] = arb_time_stat.stale;
+    inc[ERR_PARITY] = book_time_stat.parity + risk_time_stat.parity + ord_time_stat.parity;
+    for (int lane = 0; lane < NUM_LANES; lane++) inc[ERR_PARITY] += lane_time_parity[lane];
+    inc[ERR_CROSSED] = book_time_stat.crossed;
+    inc[ERR_BAND] = book_time_stat.band;
+    inc[ERR_ABORT] = ord_time_stat.aborted;
+    inc[ERR_UNVERIFIED] = ord_time_stat.unverified;
+    inc[ERR_EVT_DROP] = ctrl_time_evt_drop;
+    for (int r = 0; r < NUM_RISK_REASONS; r++) inc[ERR_EVT_DROP+1+r] = risk_time_stat.fails[r];
+  endfunction
+
+  always @(posedge clk) begin
+    longint unsigned inc[NUM_ERR];
+    bit control;
+    if (!rst_n) begin
+      err_model_reset();
+    end else begin
+      control = host_req.valid && host_req.write && !host_rsp.ready
+          && (host_req.addr == TIME_ERR_CTRL);
+      if (control && host_req.wdata[0]) begin
+        err_snapshot = err_count;
+        err_snapshots++;
+      end
+      if (control && host_req.wdata[1]) err_clears++;
+      foreach (err_count[i]) begin
+        if (control && host_req.wdata[1]) err_count[i] = err_pending[i];
+        else if (err_count[i] + err_pending[i] > err_limit()) err_count[i] = err_limit();
+        else err_count[i] += err_pending[i];
+        if (err_count[i] == err_limit()) err_saturated++;
+      end
+      err_increments(inc);
+      foreach (inc[i]) begin
+        err_pending[i] = inc[i];
+        err_total[i] += inc[i];
+      end
+    end
+  end
+
+  // Random reports from every unit, at a density of err_density in 16
+  task automatic err_drive_cycle();
+    tbt_rx_verdict_t verdict;
+    tbt_risk_stat_t  risk;
+    for (int l = 0; l < 2; l++) begin
+      verdict = '0;
+      if ($urandom_range(15, 0) < err_density) begin
+        verdict.valid = 1'b1;
+        verdict.reason = ($urandom_range(1, 0) == 0) ? 8'(1 << $urandom_range(7, 0)) : 8'($urandom);
+        verdict.good = (verdict.reason == '0);
+      end
+      if (l == 0) mac_time_verdict_a <= verdict;
+      else mac_time_verdict_b <= verdict;
+    end
+    risk = '0;
+    for (int r = 0; r < NUM_RISK_REASONS; r++) begin
+      if ($urandom_range(15, 0) < err_density) risk.fails[r] = 3'($urandom_range(NUM_LANES, 0));
+    end
+    risk.parity = ($urandom_range(15, 0) < err_density);
+    risk_time_stat <= risk;
+    arb_time_stat <= ($urandom_range(15, 0) < err_density) ? 4'($urandom) : '0;
+    book_time_stat <= ($urandom_range(15, 0) < err_density) ? 3'($urandom) : '0;
+    lane_time_parity <= ($urandom_range(15, 0) < err_density) ? NUM_LANES'($urandom) : '0;
+    ord_time_stat <= ($urandom_range(15, 0) < err_density) ? 3'($urandom) : '0;
+    ctrl_time_evt_drop <= ($urandom_range(
+        15, 0
+    ) < err_density) ? EVT_DROP_W'($urandom_range(
+        NUM_EVT_SOURCES + 1, 0
+    )) : '0;
+    @(posedge clk);
+  endtask
+
+  task automatic err_drive_idle();
+    mac_time_verdict_a <= '0;
+    mac_time_verdict_b <= '0;
+    arb_time_stat <= '0;
+    book_time_stat <= '0;
+    lane_time_parity <= '0;
+    risk_time_stat <= '0;
+    ord_time_stat <= '0;
+    ctrl_time_evt_drop <= '0;
+  endtask
+
+  task automatic err_check_snapshot();
+    logic [31:0] data;
+    for (int index = 0; index < NUM_ERR; index++) begin
+      host_read(TIME_ERR_FIRST + 16'(4 * index), data);
+      expect_eq($sformatf("error counter %0d", index), 64'(data), err_snapshot[index]);
+    end
+  endtask
+
+  // Snapshots and clears while every unit reports, read back against the model
+  task automatic test_err_counters(input int rounds);
+    err_density = 4;
+    err_traffic = 1'b1;
+    fork
+      while (err_traffic) err_drive_cycle();
+    join_none
+    for (int round = 0; round < rounds; round++) begin
+      wait_cycles($urandom_range(200, 1));
+      if (round % 8 == 7) err_density = $urandom_range(16, 0);
+      case ($urandom_range(
+          5, 0
+      ))
+        0: host_write(TIME_ERR_CTRL, 32'h2);
+        1, 2: host_write(TIME_ERR_CTRL, 32'h3);
+        3: host_write(TIME_ERR_CTRL, {$urandom, 2'b00});
+        default: host_write(TIME_ERR_CTRL, 32'h1);
+      endcase
+      err_check_snapshot();
+    end
+    err_traffic = 1'b0;
+    @(posedge clk);
+    err_drive_idle();
+    wait_cycles(4);
+
+    // Every error once: snapshot-and-clear pairs lose nothing and count nothing twice
+    host_write(TIME_ERR_CTRL, 32'h3);
+    err_check_snapshot();
+    if (err_snapshots < rounds / 2) fail($sformatf("only %0d snapshots", err_snapshots));
+    if (ERR_COUNT_W < 32 && err_saturated == 0) fail("no counter reached saturation");
+  endtask
+
+  // Offsets around the counters
+  task automatic test_err_offsets();
+    logic [31:0] data;
+    logic error;
+    host_access(1'b0, TIME_ERR_FIRST + 16'(4 * NUM_ERR) - 16'd4, '0, data, error);
+    expect_eq("error of the last risk counter", 64'(error), 0);
+    host_access(1'b0, TIME_ERR_FIRST + 16'(4 * NUM_ERR), '0, data, error);
+    expect_eq("error past the last counter", 64'(error), 1);
+    host_access(1'b0, TIME_ERR_FIRST - 16'd4, '0, data, error);
+    expect_eq("error below the first counter", 64'(error), 1);
+    host_access(1'b1, TIME_ERR_FIRST, 32'h1234, data, error);
+    expect_eq("write of a snapshot register leaves it", 64'(error), 0);
+    read_check(TIME_ERR_FIRST, 32'h0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
 
@@ -514,6 +745,14 @@ module tb_time_stats;
     host_req = '0;
     ord_time_sample_valid = 1'b0;
     ord_time_sample_cycles = '0;
+    mac_time_verdict_a = '0;
+    mac_time_verdict_b = '0;
+    arb_time_stat = '0;
+    book_time_stat = '0;
+    lane_time_parity = '0;
+    risk_time_stat = '0;
+    ord_time_stat = '0;
+    ctrl_time_evt_drop = '0;
     #1ns;
     rst_n = 1'b0;
     wait_cycles(5);
@@ -532,6 +771,8 @@ module tb_time_stats;
       "cycle": test_cycle(rounds);
       "histogram": test_histogram(rounds);
       "reset_mid": test_reset_mid(rounds);
+      "err_counters": test_err_counters(rounds);
+      "err_offsets": test_err_offsets();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -550,4 +791,9 @@ module tb_time_stats;
     $fatal(1, "FAIL %s: watchdog after %0d cycles", test_name, WATCHDOG_CYCLES);
   end
 
+endmodule
+
+// The same bench with 6-bit error counters, so that they saturate within a test
+module tb_time_stats_narrow;
+  tb_time_stats #(.ERR_COUNT_W(6)) tb ();
 endmodule
