@@ -62,6 +62,7 @@ module tbt_order_events
   logic                                verdict_good;
   logic                                verdict_bad;
   logic                                record;
+  logic                                sent_unverified;
   logic                                record_bad;
   logic       [  $clog2(SENT_SLOTS):0] free_count;
   logic       [$clog2(SENT_SLOTS)-1:0] free_index;
@@ -77,10 +78,12 @@ module tbt_order_events
   assign verdict_good = arb_all_verdict.valid && arb_all_verdict.good;
   assign verdict_bad = arb_all_verdict.valid && !arb_all_verdict.good;
 
-  // A sent order whose epoch is still open
-  assign record = build_events_end && build_events_order && !build_events_aborted
-      && build_events_unverified
+  // A sent order whose epoch is still open. A good verdict in the cycle the order completes
+  // counts as seen, for the table and for the flag of ORDER_SENT alike.
+  assign sent_unverified = build_events_unverified
       && !(verdict_good && (arb_all_verdict.epoch == build_events_epoch));
+  assign record = build_events_end && build_events_order && !build_events_aborted
+      && sent_unverified;
   assign record_bad = verdict_bad && (arb_all_verdict.epoch == build_events_epoch);
   assign parity_abort = build_events_end && build_events_aborted
       && ((build_events_reason == ABORT_BODY_PARITY) || (build_events_reason == ABORT_HEADER_PARITY)
@@ -173,8 +176,7 @@ module tbt_order_events
 
     arrive[SRC_END] = build_events_end && build_events_order;
     arriving[SRC_END].code = build_events_aborted ? EVT_ORDER_ABORT : EVT_ORDER_SENT;
-    arriving[SRC_END].flags = build_events_aborted ? build_events_reason
-        : {3'd0, build_events_unverified};
+    arriving[SRC_END].flags = build_events_aborted ? build_events_reason : {3'd0, sent_unverified};
     arriving[SRC_END].id = build_events_order_id[15:0];
     arriving[SRC_END].aux = end_aux;
     arriving[SRC_END].data0 = build_events_tod;

@@ -241,6 +241,13 @@ decision. For a parity error the pair is halted and EVT_PARITY is raised as well
 EVT_ORDER_ABORT. A parity error in a host frame's store word aborts that frame with the abort word
 in place of the word.
 
+After an order is cancelled before its start word, by its start check or by a bad verdict in S-2 or
+S-1, the next frame can start in the cycle of the cancelled order's ``ord_risk_done``, and its start
+word is on the port three cycles later. For a cancellation at the start check that is three cycles
+after the cancelled start word would have been, so an order pushed in cycle t behind an order with a
+bad body has its start word in t+7 instead of t+22. Nothing of the cancelled frame reaches the
+port, so no idle words are added for it.
+
 Host frames
 ^^^^^^^^^^^
 
@@ -473,7 +480,7 @@ in bits [9:8] and instrument in bits [25:16].
      - data0
      - data1
    * - EVT_ORDER_SENT
-     - bit 0: sent before its verdict
+     - bit 0: sent before its verdict (below)
      - order ID [15:0]
      - pair, session, instrument
      - time of day at the start word
@@ -502,6 +509,12 @@ in bits [9:8] and instrument in bits [25:16].
      - bytes taken when the drop began
      - 0
      - 0
+
+Bit 0 of EVT_ORDER_SENT is set when no good verdict for the order's epoch had been shown by cycle
+D, the cycle of its last FCS byte. A good verdict shown in any cycle up to D, D included, leaves it
+clear, even when the verdict came after the start word. The bit is therefore set for exactly the
+orders that are kept in the table of unverified sends, and a bad verdict after the event can halt
+the pair only of an order whose bit is set.
 
 Each event source has one holding register ahead of the event output. An event that finds its
 register still full is dropped and ``evt_drop`` pulses. Unverified sends wait instead of being

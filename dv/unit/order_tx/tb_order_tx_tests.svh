@@ -682,6 +682,134 @@ task automatic test_parity_inject();
   if (count_events(EVT_PARITY) != 2) fail("missing parity events");
 endtask
 
+// An order cancelled at its start check, with the next order queued behind it
+task automatic test_cancel_restart();
+  tbt_order_entry_t entries[$];
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned start_cycle;
+  wait_idle();
+  host_write(REG_PARITY_INJECT, 32'h1);
+  load_body(3);
+  starts_before = starts.size();
+  done_before = dones.size();
+  entry = make_entry(3, 0, random_qty(), $urandom(), epoch_now, 1'b0, 31);
+  entries.push_back(entry);
+  void'(add_expect(entry, "cancelled"));
+  entry = make_entry(4, 1, random_qty(), $urandom(), epoch_now, 1'b0, 32);
+  entries.push_back(entry);
+  void'(add_expect(entry, "sent"));
+  push_orders(entries, push_cycle);
+  wait_start(starts_before, start_cycle);
+  verdict(epoch_now, 1'b1);
+  epoch_now++;
+  wait_idle();
+  if (dones.size() != done_before + 2 || !dones[done_before].aborted) begin
+    fail("cancelled order not reported aborted");
+  end else begin
+    if (done_cycles[done_before] != push_cycle + 4) begin
+      fail($sformatf("cancelled order done %0d cycles after its push",
+                     done_cycles[done_before] - push_cycle));
+    end
+    if (start_cycle != done_cycles[done_before] + 3) begin
+      fail($sformatf("next start word %0d cycles after the cancelled order's done",
+                     start_cycle - done_cycles[done_before]));
+    end
+  end
+  if (starts.size() != starts_before + 1) fail("the cancelled order reached the port");
+  load_body(3);
+
+  // Cancelled by a bad verdict one and two cycles before its start word
+  for (int lead = 2; lead <= 3; lead++) begin
+    int unsigned verdict_cycle;
+    entries.delete();
+    starts_before = starts.size();
+    done_before = dones.size();
+    entry = make_entry(3, 0, random_qty(), $urandom(), epoch_now, 1'b0, 33);
+    entries.push_back(entry);
+    void'(add_expect(entry, "cancelled"));
+    entry = make_entry(4, 1, random_qty(), $urandom(), epoch_now + 1'b1, 1'b0, 34);
+    entries.push_back(entry);
+    void'(add_expect(entry, "sent"));
+    push_orders(entries, push_cycle);
+    while (cycle < push_cycle + lead) @(negedge clk);
+    verdict_cycle = cycle;
+    arb_all_verdict = '{valid: 1'b1, good: 1'b0, epoch: epoch_now};
+    @(negedge clk);
+    arb_all_verdict = '0;
+    wait_start(starts_before, start_cycle);
+    verdict(epoch_now + 1'b1, 1'b1);
+    epoch_now += 2;
+    wait_idle();
+    if (dones.size() != done_before + 2 || !dones[done_before].aborted) begin
+      fail($sformatf("order with a bad verdict %0d cycles after its push not aborted", lead));
+    end else begin
+      if (done_cycles[done_before] != verdict_cycle + 1) begin
+        fail($sformatf("aborted order done %0d cycles after its verdict",
+                       done_cycles[done_before] - verdict_cycle));
+      end
+      if (start_cycle != done_cycles[done_before] + 3) begin
+        fail($sformatf("next start word %0d cycles after the aborted order's done",
+                       start_cycle - done_cycles[done_before]));
+      end
+    end
+    if (starts.size() != starts_before + 1) fail("the aborted order reached the port");
+  end
+endtask
+
+// The sent-before-verdict flag of ORDER_SENT against the cycle of a good or bad verdict,
+// counted from the start word S; the last FCS byte is in S+16
+task automatic test_sent_flag();
+  int offsets[4] = '{5, 16, 17, 17};
+  bit goods[4] = '{1'b1, 1'b1, 1'b1, 1'b0};
+  for (int round = 0; round < 4; round++) begin
+    tbt_order_entry_t entry;
+    int unsigned push_cycle;
+    int unsigned starts_before;
+    int unsigned start_cycle;
+    int unsigned halts_before;
+    int unsigned unverified_before;
+    int sent_index;
+    bit flagged;
+    wait_idle();
+    starts_before = starts.size();
+    halts_before = halts.size();
+    unverified_before = count_events(EVT_UNVERIFIED_SEND);
+    entry = make_entry(round % (num_bodies - 1), round % SESSIONS, random_qty(), $urandom(),
+                       epoch_now, 1'b0, 40 + round);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    wait_start(starts_before, start_cycle);
+    while (cycle < start_cycle + offsets[round]) @(negedge clk);
+    arb_all_verdict = '{valid: 1'b1, good: goods[round], epoch: epoch_now};
+    @(negedge clk);
+    arb_all_verdict = '0;
+    epoch_now++;
+    wait_idle();
+    sent_index = -1;
+    foreach (events[i]) if (events[i].code == EVT_ORDER_SENT) sent_index = i;
+    flagged = (sent_index >= 0) && events[sent_index].flags[0];
+    if (sent_index < 0 || events[sent_index].aux[7:0] != 8'(40 + round)) begin
+      fail($sformatf("no ORDER_SENT for the order of round %0d", round));
+    end else if (flagged != (offsets[round] > 16)) begin
+      fail($sformatf("ORDER_SENT flag %0d with the verdict in S+%0d", flagged, offsets[round]));
+    end
+    if (!goods[round]) begin
+      if (count_events(EVT_UNVERIFIED_SEND) != unverified_before + 1) begin
+        fail("no unverified send for a bad verdict after the last FCS byte");
+      end
+      if (halts.size() != halts_before + 1 || halts[halts_before] != 40 + round) begin
+        fail("pair not halted by a bad verdict after the last FCS byte");
+      end
+    end else if (count_events(EVT_UNVERIFIED_SEND) != unverified_before
+                 || halts.size() != halts_before) begin
+      fail($sformatf("unverified send after a good verdict in S+%0d", offsets[round]));
+    end
+  end
+endtask
+
 // Watch completions: each order is listed through the cycle of its ord_risk_done and gone next
 task automatic watch_done_listing(input int unsigned count);
   int unsigned seen;
@@ -956,6 +1084,8 @@ task automatic run_test(input string name);
     "reset_mid_order": test_reset_mid_order();
     "parity_abort": test_parity_abort();
     "parity_inject": test_parity_inject();
+    "cancel_restart": test_cancel_restart();
+    "sent_flag": test_sent_flag();
     "done_listing": test_done_listing();
     "verdict_at_push": test_verdict_at_push();
     default: fail({"unknown test ", name});
