@@ -164,6 +164,15 @@ datagram with EVT_MSG_OVERRUN. This is judged in the ``eof`` beat, where the mes
 token. Tokens that a short or overrunning message gave in earlier beats stand, because the book
 cannot take them back. A payload shorter than HEADER_LEN holds no message and raises nothing.
 
+The extractor does not see verdicts, so a bad frame is judged like any other. When a live frame's
+verdict is bad, the line arbiter sends the rest of its beats with ``keep`` all zero, and a replay
+cut short by its verdict ends with one empty ``eof`` beat. A message that has bytes in earlier beats
+but does not end there is then cut off, and it ends the datagram with EVT_MSG_OVERRUN and counts in
+MSG_OVERRUN like a real overrun. Its ``data0`` holds the ``eof`` beat's offset plus one. The
+arbiter raises EVT_FRAME_BAD for the same frame on the same channel, which tells the host that the
+overrun came from the bad frame. A bad frame whose blanking starts on a message boundary raises
+nothing.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 84
