@@ -6,6 +6,7 @@
 // verdict closes it.
 module tbt_line_arb
   import tbt_pkg::*;
+  import tbt_line_arb_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS  = tbt_pkg::NUM_CHANNELS,
     parameter int unsigned REPLAY_BYTES  = tbt_pkg::REPLAY_BYTES,
@@ -38,7 +39,6 @@ module tbt_line_arb
     output tbt_arb_stat_t    arb_time_stat
 );
 
-  localparam int unsigned NUM_LINES = 2;
   localparam int unsigned SLOT_W = (REPLAY_FRAMES > 1) ? $clog2(REPLAY_FRAMES) : 1;
   localparam int unsigned NUM_PAGES = REPLAY_BYTES / 256;
   localparam int unsigned PAGE_COUNT_W = $clog2(NUM_PAGES + 1);
@@ -50,26 +50,6 @@ module tbt_line_arb
   localparam int unsigned EVT_REPLAY_SRC = 3;
   localparam int unsigned EVT_STALE_SRC = 4;
   localparam int unsigned NUM_DESC = NUM_LINES * REPLAY_FRAMES;
-
-  typedef enum logic [1:0] {
-    SLOT_FREE   = 2'd0,
-    SLOT_PROV   = 2'd1,
-    SLOT_HELD   = 2'd2,
-    SLOT_FLIGHT = 2'd3
-  } slot_state_e;
-
-  typedef enum logic [1:0] {
-    ROUTE_WAIT  = 2'd0,
-    ROUTE_LIVE  = 2'd1,
-    ROUTE_STORE = 2'd2,
-    ROUTE_DROP  = 2'd3
-  } route_e;
-
-  typedef enum logic [1:0] {
-    OWN_IDLE   = 2'd0,
-    OWN_LIVE   = 2'd1,
-    OWN_REPLAY = 2'd2
-  } owner_e;
 
   typedef struct packed {
     logic                 active;
@@ -84,25 +64,6 @@ module tbt_line_arb
     logic                 good;
     logic                 live_ok;
   } line_rec_t;
-
-  typedef struct packed {
-    logic [XGMII_DATA_W-1:0]   data;
-    logic [XGMII_DATA_W/8-1:0] keep;
-    logic [OFFSET_W-1:0]       offset;
-    logic                      sof;
-    logic                      eof;
-  } word_t;
-
-  typedef struct packed {
-    slot_state_e          state;
-    logic [CHANNEL_W-1:0] channel;
-    logic [SEQ_W-1:0]     seq;
-    logic                 known;
-    logic                 good;
-    logic                 second;
-    logic                 started;
-    logic                 ended;
-  } desc_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0]  expected;
@@ -203,6 +164,7 @@ module tbt_line_arb
   logic [NUM_CHANNELS-1:0] host_stale_clear;
   logic [SEQ_W-1:0] status_expected[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] status_stale;
+  logic [NUM_CHANNELS-1:0] stale_next;
   logic [NUM_CHANNELS-1:0] status_gap;
   logic [NUM_CHANNELS-1:0] status_busy;
   logic [1:0] count_duplicate[NUM_CHANNELS];
@@ -225,6 +187,11 @@ module tbt_line_arb
   logic [SEQ_W-1:0] chan_expected[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] chan_busy_q;
   logic [NUM_CHANNELS-1:0] chan_busy_d;
+  logic [SEQ_W-1:0] chan_expected_d[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] chan_buffered_q;
+  logic [NUM_CHANNELS-1:0] chan_resort_q;
+  logic [NUM_CHANNELS-1:0] chan_line_q;
+  logic [SLOT_W-1:0] chan_slot_q[NUM_CHANNELS];
   logic [CHANNEL_W-1:0] start_channel[NUM_LINES];
   logic [NUM_CHANNELS-1:0] gap_status;
   logic move_valid;
@@ -237,41 +204,84 @@ module tbt_line_arb
   logic move_taken;
   logic [NUM_CHANNELS-1:0] silence_expired;
 
-  // Registered view of the descriptors and channels for the gap windows
+  // Channel fields for the table searches and the gap windows
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
-      for (int s = 0; s < REPLAY_FRAMES; s++) begin
-        desc_held[l*REPLAY_FRAMES+s] = desc_q[l][s].state == SLOT_HELD;
-        desc_bad[l*REPLAY_FRAMES+s] = desc_q[l][s].known && !desc_q[l][s].good;
-        desc_channel[l*REPLAY_FRAMES+s] = desc_q[l][s].channel;
-        desc_seq[l*REPLAY_FRAMES+s] = desc_q[l][s].seq;
-      end
       start_channel[l] = beat[l].channel;
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       chan_expected[c] = chan_q[c].expected;
-      chan_busy_q[c]   = chan_q[c].busy;
-      chan_busy_d[c]   = chan_d[c].busy;
+      chan_expected_d[c] = chan_d[c].expected;
+      chan_busy_q[c] = chan_q[c].busy;
+      chan_busy_d[c] = chan_d[c].busy;
+      chan_buffered_q[c] = chan_q[c].buffered;
+      chan_resort_q[c] = chan_q[c].resort;
+      chan_line_q[c] = chan_q[c].line;
+      chan_slot_q[c] = chan_q[c].slot;
     end
   end
+
+  // Held-frame table searches
+  logic resort_found;
+  logic [CHANNEL_W-1:0] resort_chan;
+  logic resort_take;
+  logic pick_line;
+  logic [SLOT_W-1:0] pick_slot;
+  logic [REPLAY_FRAMES-1:0] resort_behind[NUM_LINES];
+  logic replay_found;
+  logic [CHANNEL_W-1:0] replay_chan;
+  logic replay_line;
+  logic [SLOT_W-1:0] replay_slot;
+  logic [NUM_LINES-1:0] dup_held;
+  logic [NUM_LINES-1:0] other_held;
+  logic [NUM_LINES-1:0] slot_found;
+  logic [SLOT_W-1:0] slot_free[NUM_LINES];
+  logic [NUM_CHANNELS-1:0] early_allowed;
+
+  tbt_line_arb_table #(
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .REPLAY_FRAMES(REPLAY_FRAMES),
+      .SLOT_W       (SLOT_W)
+  ) u_table (
+      .desc_q         (desc_q),
+      .chan_expected_q(chan_expected),
+      .chan_busy_q    (chan_busy_q),
+      .chan_buffered_q(chan_buffered_q),
+      .chan_resort_q  (chan_resort_q),
+      .chan_line_q    (chan_line_q),
+      .chan_slot_q    (chan_slot_q),
+      .seq_in         (seq_in),
+      .desc_d         (desc_d),
+      .chan_expected_d(chan_expected_d),
+      .chan_busy_d    (chan_busy_d),
+      .resort_found   (resort_found),
+      .resort_chan    (resort_chan),
+      .resort_take    (resort_take),
+      .pick_line      (pick_line),
+      .pick_slot      (pick_slot),
+      .resort_behind  (resort_behind),
+      .replay_found   (replay_found),
+      .replay_chan    (replay_chan),
+      .replay_line    (replay_line),
+      .replay_slot    (replay_slot),
+      .dup_held       (dup_held),
+      .other_held     (other_held),
+      .slot_found     (slot_found),
+      .slot_free      (slot_free),
+      .early_allowed  (early_allowed),
+      .desc_held      (desc_held),
+      .desc_bad       (desc_bad),
+      .desc_channel   (desc_channel),
+      .desc_seq       (desc_seq)
+  );
 
   // Next state of the whole arbiter. The steps below see each other's results in this order.
   always_comb begin
     logic can_load;
-    logic resort_found;
-    logic [CHANNEL_W-1:0] resort_chan;
-    logic pick_found;
-    logic resort_take;
-    logic [REPLAY_FRAMES-1:0] resort_behind[NUM_LINES];
     logic first_flight;
     logic first_store;
     logic [CHANNEL_W-1:0] first_channel;
     logic [SEQ_W-1:0] first_seq;
-    logic replay_line;
-    logic [SLOT_W-1:0] replay_slot;
-    logic pick_second;
-    logic pick_line;
-    logic [SLOT_W-1:0] pick_slot;
     logic [SEQ_W-1:0] diff;
     logic verdict_now;
     logic verdict_good;
@@ -284,10 +294,7 @@ module tbt_line_arb
     logic tail_waiting;
     logic [CHANNEL_W-1:0] channel;
     logic [SEQ_W-1:0] seq_value;
-    logic dup_held;
-    logic other_held;
-    logic slot_found;
-    logic [SLOT_W-1:0] slot_free;
+    logic other_copy;
     logic stream_free;
     logic busy;
     route_e route;
@@ -295,23 +302,11 @@ module tbt_line_arb
     word_t incoming;
     logic [1:0] take;
     word_t first_word;
-    logic replay_found;
-    logic [CHANNEL_W-1:0] replay_chan;
 
-    resort_found = 1'b0;
-    resort_chan  = '0;
-    pick_found   = 1'b0;
-    resort_take  = 1'b0;
-    for (int l = 0; l < NUM_LINES; l++) resort_behind[l] = '0;
     first_flight = 1'b0;
     first_store = 1'b0;
     first_channel = '0;
     first_seq = '0;
-    replay_line = 1'b0;
-    replay_slot = '0;
-    pick_second = 1'b1;
-    pick_line = 1'b0;
-    pick_slot = '0;
     diff = '0;
     verdict_now = 1'b0;
     verdict_good = 1'b0;
@@ -324,10 +319,7 @@ module tbt_line_arb
     tail_waiting = 1'b0;
     channel = '0;
     seq_value = '0;
-    dup_held = 1'b0;
-    other_held = 1'b0;
-    slot_found = 1'b0;
-    slot_free = '0;
+    other_copy = 1'b0;
     stream_free = 1'b0;
     busy = 1'b0;
     route = ROUTE_WAIT;
@@ -335,8 +327,6 @@ module tbt_line_arb
     incoming = '0;
     take = '0;
     first_word = '0;
-    replay_found = 1'b0;
-    replay_chan = '0;
 
     line_d = line_q;
     skid_d = skid_q;
@@ -402,32 +392,8 @@ module tbt_line_arb
       free_mask[epoch_line_q][epoch_slot_q] = 1'b1;
     end
 
-    // Re-sort candidate of one channel, from the registered descriptors
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
-      if (chan_q[c].resort) begin
-        resort_found = 1'b1;
-        resort_chan  = CHANNEL_W'(c);
-      end
-    end
+    // The re-sort candidate comes from the table; its request is taken now
     if (resort_found) chan_d[resort_chan].resort = 1'b0;
-    for (int l = 0; l < NUM_LINES; l++) begin
-      resort_behind[l] = '0;
-      for (int s = 0; s < REPLAY_FRAMES; s++) begin
-        if (resort_found && (desc_q[l][s].state == SLOT_HELD)
-            && (desc_q[l][s].channel == resort_chan)) begin
-          diff = desc_q[l][s].seq - chan_q[resort_chan].expected;
-          if (diff[SEQ_W-1]) begin
-            resort_behind[l][s] = 1'b1;
-          end else if ((diff == '0) && (!pick_found || (pick_second && !desc_q[l][s].second))) begin
-            pick_found  = 1'b1;
-            pick_second = desc_q[l][s].second;
-            pick_line   = 1'(l);
-            pick_slot   = SLOT_W'(s);
-          end
-        end
-      end
-    end
-    resort_take = resort_found && pick_found && !chan_q[resort_chan].busy;
 
     // Verdicts, and descriptors lost to a full buffer, which count as bad
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -539,20 +505,12 @@ module tbt_line_arb
         line_d[l].active = 1'b0;
       end
       if (beat[l].valid && beat[l].sof) begin
-        slot_found = 1'b0;
-        slot_free  = '0;
-        for (int s = REPLAY_FRAMES - 1; s >= 0; s--) begin
-          if (desc_q[l][s].state == SLOT_FREE) begin
-            slot_found = 1'b1;
-            slot_free  = SLOT_W'(s);
-          end
-        end
         line_d[l] = '{
             active: 1'b1,
             landed: 1'b0,
             route: ROUTE_WAIT,
-            has_slot: slot_found && page_avail[l],
-            slot: slot_free,
+            has_slot: slot_found[l] && page_avail[l],
+            slot: slot_free[l],
             channel: beat[l].channel,
             seq: '0,
             eof_seen: 1'b0,
@@ -561,8 +519,8 @@ module tbt_line_arb
             live_ok: 1'b1
         };
         skid_count_d[l] = '0;
-        if (slot_found && page_avail[l]) begin
-          desc_d[l][slot_free] = '{
+        if (slot_found[l] && page_avail[l]) begin
+          desc_d[l][slot_free[l]] = '{
               state: SLOT_PROV,
               channel: beat[l].channel,
               seq: '0,
@@ -573,7 +531,7 @@ module tbt_line_arb
               ended: 1'b0
           };
           wr_start[l] = 1'b1;
-          wr_slot[l] = slot_free;
+          wr_slot[l] = slot_free[l];
         end
       end
     end
@@ -587,19 +545,8 @@ module tbt_line_arb
         line_d[l].channel = channel;
         line_d[l].seq = seq_value;
         diff = seq_value - chan_q[channel].expected;
-        dup_held = 1'b0;
-        other_held = (l == 1) && first_store && (first_channel == channel)
-            && (first_seq == seq_value);
-        for (int s = 0; s < REPLAY_FRAMES; s++) begin
-          if (((desc_q[l][s].state == SLOT_HELD) || (desc_q[l][s].state == SLOT_FLIGHT))
-              && (desc_q[l][s].channel == channel) && (desc_q[l][s].seq == seq_value)) begin
-            dup_held = 1'b1;
-          end
-          if (((desc_q[1-l][s].state == SLOT_HELD) || (desc_q[1-l][s].state == SLOT_FLIGHT))
-              && (desc_q[1-l][s].channel == channel) && (desc_q[1-l][s].seq == seq_value)) begin
-            other_held = 1'b1;
-          end
-        end
+        other_copy = ((l == 1) && first_store && (first_channel == channel)
+                      && (first_seq == seq_value)) || other_held[l];
         // A pending re-sort may take the flight this cycle, and so may line A
         busy = chan_q[channel].busy || chan_q[channel].resort
             || ((l == 1) && first_flight && (first_channel == channel));
@@ -624,7 +571,7 @@ module tbt_line_arb
             count_overflow[l] = 1'b1;
             early_request[l] = 1'b1;
           end
-        end else if (dup_held) begin
+        end else if (dup_held[l]) begin
           route = ROUTE_DROP;
           count_duplicate[channel] = count_duplicate[channel] + 2'd1;
           count_line_duplicate[l] = 1'b1;
@@ -647,7 +594,7 @@ module tbt_line_arb
           desc_d[l][line_d[l].slot].state = make_flight ? SLOT_FLIGHT : SLOT_HELD;
           desc_d[l][line_d[l].slot].channel = channel;
           desc_d[l][line_d[l].slot].seq = seq_value;
-          desc_d[l][line_d[l].slot].second = other_held;
+          desc_d[l][line_d[l].slot].second = other_copy;
         end
         if (make_flight) begin
           chan_d[channel].busy = 1'b1;
@@ -833,19 +780,9 @@ module tbt_line_arb
       close_d = 1'b1;
     end
 
-    // Start a buffered winner when the stream and the epoch are free
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
-      if (chan_q[c].busy && chan_q[c].buffered
-          && (desc_q[chan_q[c].line][chan_q[c].slot].state == SLOT_FLIGHT)
-          && !desc_q[chan_q[c].line][chan_q[c].slot].started) begin
-        replay_found = 1'b1;
-        replay_chan  = CHANNEL_W'(c);
-        replay_line  = chan_q[c].line;
-        replay_slot  = chan_q[c].slot;
-      end
-    end
-    // It waits a cycle when a landing could take the stream, or a verdict or a frame start on
-    // its own line could free it, so that no decision of this cycle feeds the start
+    // Start a buffered winner when the stream and the epoch are free. It waits a cycle when a
+    // landing could take the stream, or a verdict or a frame start on its own line could free
+    // it, so that no decision of this cycle feeds the start.
     if (replay_found && (owner_q == OWN_IDLE) && !epoch_open_q && !close_q && !abort_q
         && !seq_in[0].valid && !seq_in[1].valid && !verdict_in[replay_line].valid
         && !buf_overflow[replay_line] && !(beat[replay_line].valid && beat[replay_line].sof)) begin
@@ -915,32 +852,6 @@ module tbt_line_arb
     end
   end
 
-  // A full buffer declares a gap early only where the window could run now and a held ahead copy
-  // is known good. Otherwise it could pass a frame still arriving on the other line.
-  logic [NUM_CHANNELS-1:0] early_allowed;
-  always_comb begin
-    logic [NUM_CHANNELS-1:0] expected_held;
-    logic [NUM_CHANNELS-1:0] good_ahead;
-    logic [SEQ_W-1:0] distance;
-    expected_held = '0;
-    good_ahead = '0;
-    distance = '0;
-    for (int l = 0; l < NUM_LINES; l++) begin
-      for (int s = 0; s < REPLAY_FRAMES; s++) begin
-        if ((desc_d[l][s].state == SLOT_HELD) || (desc_d[l][s].state == SLOT_FLIGHT)) begin
-          distance = desc_d[l][s].seq - chan_d[desc_d[l][s].channel].expected;
-          if (distance == '0) begin
-            expected_held[desc_d[l][s].channel] = 1'b1;
-          end else if (!distance[SEQ_W-1] && (desc_d[l][s].state == SLOT_HELD)
-                       && desc_d[l][s].known && desc_d[l][s].good) begin
-            good_ahead[desc_d[l][s].channel] = 1'b1;
-          end
-        end
-      end
-    end
-    early_allowed = ~chan_busy_d & ~expected_held & good_ahead;
-  end
-
   // Registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1000,36 +911,6 @@ module tbt_line_arb
   assign arb_ext_beat_c3 = out_q;
   assign arb_all_verdict = verdict_out;
 
-  // Error pulses for time and statistics. Several channels can turn stale in one cycle, so the
-  // markings queue up and leave one a cycle.
-  localparam int unsigned STALE_PENDING_W = $clog2(2 * NUM_CHANNELS + 1);
-
-  logic [STALE_PENDING_W-1:0] stale_new;
-  logic [STALE_PENDING_W-1:0] stale_pending_q;
-  logic [STALE_PENDING_W-1:0] stale_total;
-
-  always_comb begin
-    stale_new = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      stale_new = stale_new + STALE_PENDING_W'(chan_d[c].stale && !chan_q[c].stale);
-    end
-  end
-
-  assign stale_total = stale_pending_q + stale_new;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale_pending_q <= '0;
-      arb_time_stat   <= '0;
-    end else begin
-      stale_pending_q <= (stale_total != '0) ? stale_total - 1'b1 : '0;
-      arb_time_stat <= '{
-          duplicate: count_line_duplicate,
-          gap: move_taken,
-          stale: stale_total != '0
-      };
-    end
-  end
 
   // A channel waiting for its re-sort shows no gap. Between a close and the re-sort it holds the
   // next frame or a standby now behind, and the lanes would otherwise hold back their decisions.
@@ -1044,6 +925,7 @@ module tbt_line_arb
       };
       status_expected[c] = chan_q[c].expected;
       status_stale[c] = chan_q[c].stale;
+      stale_next[c] = chan_d[c].stale;
       status_gap[c] = gap_shown[c];
       status_busy[c] = chan_q[c].busy;
     end
@@ -1120,33 +1002,36 @@ module tbt_line_arb
       .NUM_EVT_KINDS(NUM_EVT_KINDS),
       .PAGE_COUNT_W (PAGE_COUNT_W)
   ) u_regs (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .host_req           (host_req),
-      .host_rsp           (host_rsp),
-      .evt                (evt),
-      .evt_valid          (evt_valid),
-      .evt_ready          (evt_ready),
-      .evt_drop           (evt_drop),
-      .cfg_verify         (cfg_verify),
-      .cfg_gap_window     (cfg_gap_window),
-      .cfg_silence_window (cfg_silence_window),
-      .host_expected_write(host_expected_write),
-      .host_expected_value(host_expected_value),
-      .host_stale_clear   (host_stale_clear),
-      .status_expected    (status_expected),
-      .status_stale       (status_stale),
-      .status_gap         (status_gap),
-      .status_busy        (status_busy),
-      .free_pages_a       (free_pages[0]),
-      .free_pages_b       (free_pages[1]),
-      .count_duplicate    (count_duplicate),
-      .count_gap          (count_gap),
-      .count_replay       (count_replay),
-      .count_bad          (count_bad),
-      .count_overflow     (count_overflow),
-      .event_valid        (event_valid),
-      .event_record       (event_record)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .host_req            (host_req),
+      .host_rsp            (host_rsp),
+      .evt                 (evt),
+      .evt_valid           (evt_valid),
+      .evt_ready           (evt_ready),
+      .evt_drop            (evt_drop),
+      .cfg_verify          (cfg_verify),
+      .cfg_gap_window      (cfg_gap_window),
+      .cfg_silence_window  (cfg_silence_window),
+      .host_expected_write (host_expected_write),
+      .host_expected_value (host_expected_value),
+      .host_stale_clear    (host_stale_clear),
+      .status_expected     (status_expected),
+      .status_stale        (status_stale),
+      .stale_next          (stale_next),
+      .status_gap          (status_gap),
+      .status_busy         (status_busy),
+      .free_pages_a        (free_pages[0]),
+      .free_pages_b        (free_pages[1]),
+      .count_duplicate     (count_duplicate),
+      .count_gap           (count_gap),
+      .count_replay        (count_replay),
+      .count_bad           (count_bad),
+      .count_overflow      (count_overflow),
+      .count_line_duplicate(count_line_duplicate),
+      .event_valid         (event_valid),
+      .event_record        (event_record),
+      .arb_time_stat       (arb_time_stat)
   );
 
 endmodule

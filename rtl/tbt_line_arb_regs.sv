@@ -26,19 +26,23 @@ module tbt_line_arb_regs
 
     input logic [       SEQ_W-1:0] status_expected[NUM_CHANNELS],
     input logic [NUM_CHANNELS-1:0] status_stale,
+    input logic [NUM_CHANNELS-1:0] stale_next,
     input logic [NUM_CHANNELS-1:0] status_gap,
     input logic [NUM_CHANNELS-1:0] status_busy,
     input logic [PAGE_COUNT_W-1:0] free_pages_a,
     input logic [PAGE_COUNT_W-1:0] free_pages_b,
 
-    input logic [             1:0] count_duplicate[NUM_CHANNELS],
+    input logic [             1:0] count_duplicate     [NUM_CHANNELS],
     input logic [NUM_CHANNELS-1:0] count_gap,
     input logic [NUM_CHANNELS-1:0] count_replay,
     input logic [             1:0] count_bad,
     input logic [             1:0] count_overflow,
+    input logic [             1:0] count_line_duplicate,
 
     input logic       [NUM_EVT_KINDS-1:0] event_valid,
-    input tbt_event_t                     event_record[NUM_EVT_KINDS]
+    input tbt_event_t                     event_record[NUM_EVT_KINDS],
+
+    output tbt_arb_stat_t arb_time_stat
 );
 
   localparam logic [31:0] GAP_WINDOW_RESET = 32'h0000_0700;
@@ -288,5 +292,36 @@ module tbt_line_arb_regs
 
   assign evt = out_q;
   assign evt_valid = out_valid_q;
+
+  // Error pulses for time and statistics. Several channels can turn stale in one cycle, so the
+  // markings queue up and leave one a cycle.
+  localparam int unsigned STALE_PENDING_W = $clog2(2 * NUM_CHANNELS + 1);
+
+  logic [STALE_PENDING_W-1:0] stale_new;
+  logic [STALE_PENDING_W-1:0] stale_pending_q;
+  logic [STALE_PENDING_W-1:0] stale_total;
+
+  always_comb begin
+    stale_new = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      stale_new = stale_new + STALE_PENDING_W'(stale_next[c] && !status_stale[c]);
+    end
+  end
+
+  assign stale_total = stale_pending_q + stale_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_pending_q <= '0;
+      arb_time_stat   <= '0;
+    end else begin
+      stale_pending_q <= (stale_total != '0) ? stale_total - 1'b1 : '0;
+      arb_time_stat <= '{
+          duplicate: count_line_duplicate,
+          gap: |count_gap,
+          stale: stale_total != '0
+      };
+    end
+  end
 
 endmodule

@@ -1,0 +1,50 @@
+// States and records shared by the line arbiter's modules
+package tbt_line_arb_pkg;
+  import tbt_pkg::*;
+
+  localparam int unsigned NUM_LINES = 2;
+
+  // Descriptor of a frame held in a line's replay buffer
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_PROV   = 2'd1,
+    SLOT_HELD   = 2'd2,
+    SLOT_FLIGHT = 2'd3
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e          state;
+    logic [CHANNEL_W-1:0] channel;
+    logic [SEQ_W-1:0]     seq;
+    logic                 known;
+    logic                 good;
+    logic                 second;
+    logic                 started;
+    logic                 ended;
+  } desc_t;
+
+  // Where a landed frame goes
+  typedef enum logic [1:0] {
+    ROUTE_WAIT  = 2'd0,
+    ROUTE_LIVE  = 2'd1,
+    ROUTE_STORE = 2'd2,
+    ROUTE_DROP  = 2'd3
+  } route_e;
+
+  // Owner of the merged stream
+  typedef enum logic [1:0] {
+    OWN_IDLE   = 2'd0,
+    OWN_LIVE   = 2'd1,
+    OWN_REPLAY = 2'd2
+  } owner_e;
+
+  // One receive word in a line's skid
+  typedef struct packed {
+    logic [XGMII_DATA_W-1:0]   data;
+    logic [XGMII_DATA_W/8-1:0] keep;
+    logic [OFFSET_W-1:0]       offset;
+    logic                      sof;
+    logic                      eof;
+  } word_t;
+
+endpackage
