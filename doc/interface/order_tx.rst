@@ -59,6 +59,11 @@ Ports
    * - ``ord_time_sample_valid``, ``ord_time_sample_cycles``
      - out
      - Tick-to-trade sample of each order, one cycle after its start word.
+   * - ``ord_time_stat``
+     - out
+     - Error pulses for time and statistics (``tbt_order_stat_t``), registered: ``aborted`` with
+       every count of ORDERS_ABORTED, ``unverified`` with every count of UNVERIFIED_SENDS and
+       ``parity`` with every count of PARITY_ERRORS, one cycle after the counter moves.
    * - ``host_req``, ``host_rsp``, ``evt*``
      - in/out
      - Register window WIN_ORDER and events, as for every unit.
@@ -236,6 +241,13 @@ decision. For a parity error the pair is halted and EVT_PARITY is raised as well
 EVT_ORDER_ABORT. A parity error in a host frame's store word aborts that frame with the abort word
 in place of the word.
 
+After an order is cancelled before its start word, by its start check or by a bad verdict in S-2 or
+S-1, the next frame can start in the cycle of the cancelled order's ``ord_risk_done``, and its start
+word is on the port three cycles later. For a cancellation at the start check that is three cycles
+after the cancelled start word would have been, so an order pushed in cycle t behind an order with a
+bad body has its start word in t+7 instead of t+22. Nothing of the cancelled frame reaches the
+port, so no idle words are added for it.
+
 Host frames
 ^^^^^^^^^^^
 
@@ -319,6 +331,12 @@ bits [7:0] of word i.
      - RO
      - 0x00000000
      - Orders found standing by a bad verdict, wrapping.
+   * - 0x0020
+     - PARITY_INJECT
+     - RW
+     - 0x00000000
+     - Bit 0 inverts the parity stored by the next body commit, bit 1 that of the next header
+       commit. Each bit clears itself when its write is made.
    * - 0x0100
      - BODY_STAGE
      - RW
@@ -408,6 +426,14 @@ covers bytes 34 to 53 without the sequence number and checksum, plus the address
 TCP length 84. Any offset not listed, a session number past the last session and an instrument
 past the last instrument answer with an error.
 
+Parity errors can be injected for tests. While bit 0 of PARITY_INJECT is set, the next body write
+(the RAM write of a BODY_COMMIT) stores its parity inverted, and the bit clears in the cycle of that
+write. Bit 1 does the same for the next header commit, whose bank then fails its parity check. An
+order that reads the body or the bank is cancelled before its start word, its pair is halted and
+EVT_PARITY and EVT_ORDER_ABORT are raised, exactly as for a real parity error. A BODY_LOAD of that
+body answers with an error. Committing the body or header again, with the bit clear, repairs it.
+Writing 0 takes back an injection that has not been used.
+
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^
 
@@ -454,7 +480,7 @@ in bits [9:8] and instrument in bits [25:16].
      - data0
      - data1
    * - EVT_ORDER_SENT
-     - bit 0: sent before its verdict
+     - bit 0: sent before its verdict (below)
      - order ID [15:0]
      - pair, session, instrument
      - time of day at the start word
@@ -483,6 +509,12 @@ in bits [9:8] and instrument in bits [25:16].
      - bytes taken when the drop began
      - 0
      - 0
+
+Bit 0 of EVT_ORDER_SENT is set when no good verdict for the order's epoch had been shown by cycle
+D, the cycle of its last FCS byte. A good verdict shown in any cycle up to D, D included, leaves it
+clear, even when the verdict came after the start word. The bit is therefore set for exactly the
+orders that are kept in the table of unverified sends, and a bad verdict after the event can halt
+the pair only of an order whose bit is set.
 
 Each event source has one holding register ahead of the event output. An event that finds its
 register still full is dropped and ``evt_drop`` pulses. Unverified sends wait instead of being
