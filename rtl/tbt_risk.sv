@@ -1,8 +1,9 @@
 // Pre-trade risk gate. The lanes' actions of one message are resolved in lane
-// order in two cycles: the first sums the legs that the lanes' position samples
-// could not see and reads the buckets, the second checks every lane against
-// every combination of lower lanes passing and picks the real one by a short
-// mux chain. Passing legs go to the order queue in lane order, leg A first.
+// order in two cycles. Cycle 20 sums what the lanes' samples could not see and
+// works out every check for every set of lower lanes that could pass. Cycle 21
+// subtracts what the message just ahead passed, which is only known then, and
+// picks the real set lane by lane. Passing legs go to the order queue in lane
+// order, leg A first.
 module tbt_risk
   import tbt_pkg::*;
 #(
@@ -24,107 +25,231 @@ module tbt_risk
     input  tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue,
     input  tbt_order_done_t                          ord_risk_done,
     input  logic             [        QUEUE_IDX_W:0] ord_risk_free,
+    input  tbt_slot_upd_t                            book_risk_slot_upd,
+    output logic                                     risk_book_slot_done,
     output tbt_risk_result_t [        NUM_LANES-1:0] risk_lane_result,
     output tbt_pos_pair_t    [        NUM_LANES-1:0] risk_lane_pos,
     output tbt_order_entry_t [      2*NUM_LANES-1:0] risk_ord_push,
-    output logic                                     risk_ord_kill
+    output logic                                     risk_ord_kill,
+    output tbt_risk_stat_t                           risk_time_stat
 );
 
   localparam int unsigned NUM_LEGS = 2 * NUM_LANES;
+  localparam int unsigned NUM_SETS = 1 << NUM_LANES;
   localparam int unsigned HISTORY = 3;
-  localparam int unsigned SUM_W = QTY_W + 6;
+  localparam int unsigned NUM_RECENT = HISTORY * NUM_LEGS;
+  localparam int unsigned SUM_W = QTY_W + 9;
+  localparam int unsigned CSA_OPS = 32;
   localparam int unsigned PAIR_LEVEL_W = 8;
   localparam int unsigned GLOBAL_LEVEL_W = 16;
+  localparam int unsigned TOKEN_W = GLOBAL_LEVEL_W + 2;
+  localparam int unsigned SLOT_W = QUEUE_IDX_W + 3;
+  localparam int unsigned LEGS_W = 4;
 
-  // Host-set state, defined in the host section
-  logic [     NUM_LANES-1:0]             taken;
-  logic [     NUM_LANES-1:0][PAIR_W-1:0] taken_pair;
-  logic                                  kill_switch;
-  logic                                  heartbeat_lapse;
-  logic                                  parity_fault;
-  logic [GLOBAL_LEVEL_W-1:0]             global_level;
-  logic [  PAIR_LEVEL_W-1:0]             pair_level      [NUM_PAIRS];
+  // A pushed leg as the checks of later messages see it
+  typedef struct packed {
+    logic              valid;
+    logic [INST_W-1:0] instrument;
+    tbt_order_side_e   side;
+    logic [QTY_W-1:0]  qty;
+    logic [PAIR_W-1:0] pair;
+  } recent_t;
 
-  logic                                  bad_now;
+  // State from the host section
+  logic                      kill_switch;
+  logic                      heartbeat_lapse;
+  logic                      global_inhibit;
+  logic [     NUM_PAIRS-1:0] pair_inhibit;
+  logic [GLOBAL_LEVEL_W-1:0] global_level;
+  logic [  PAIR_LEVEL_W-1:0] pair_level      [NUM_PAIRS];
+  logic [     NUM_PAIRS-1:0] pair_row_bad;
+
+  logic                      bad_now;
   assign bad_now = arb_all_verdict.valid && !arb_all_verdict.good;
 
-  function automatic logic signed [SUM_W-1:0] signed_qty(input tbt_order_side_e side,
-                                                         input logic [QTY_W-1:0] qty);
-    return (side == ORDER_BUY) ? SUM_W'(qty) : -SUM_W'(qty);
-  endfunction
-
-  // Legs of one lane matching the instrument of another lane's leg
-  function automatic logic signed [SUM_W-1:0] lane_match_sum(input tbt_leg_order_t [1:0] legs,
-                                                             input logic [INST_W-1:0] instrument);
-    logic signed [SUM_W-1:0] sum;
-    sum = '0;
-    for (int leg = 0; leg < 2; leg++) begin
-      if (legs[leg].valid && legs[leg].instrument == instrument) begin
-        sum += signed_qty(legs[leg].side, legs[leg].qty);
+  // Sum of many operands: carry-save rows down to two, then one add
+  function automatic logic [SUM_W-1:0] add_many(input logic [CSA_OPS-1:0][SUM_W-1:0] ops);
+    logic [CSA_OPS-1:0][SUM_W-1:0] row;
+    logic [CSA_OPS-1:0][SUM_W-1:0] next;
+    int                            count;
+    int                            kept;
+    row   = ops;
+    count = CSA_OPS;
+    for (int level = 0; level < 10; level++) begin
+      if (count > 2) begin
+        next = '0;
+        kept = 0;
+        for (int group = 0; group + 2 < count; group += 3) begin
+          next[kept] = row[group] ^ row[group+1] ^ row[group+2];
+          next[kept+1] = ((row[group] & row[group+1]) | (row[group] & row[group+2])
+              | (row[group+1] & row[group+2])) << 1;
+          kept += 2;
+        end
+        for (int rest = count - (count % 3); rest < count; rest++) begin
+          next[kept] = row[rest];
+          kept += 1;
+        end
+        row   = next;
+        count = kept;
       end
     end
-    return sum;
+    return row[0] + row[1];
   endfunction
 
-  // A quantity seen from the leg's side: positive uses room for a buy
-  function automatic logic signed [SUM_W-1:0] directed(input tbt_order_side_e side,
-                                                       input logic signed [SUM_W-1:0] value);
-    return (side == ORDER_BUY) ? value : -value;
+  // Quantity of one leg of another order on the same side of the same instrument
+  function automatic logic [SUM_W-1:0] same_side_qty(
+      input logic valid, input logic [INST_W-1:0] instrument, input tbt_order_side_e side,
+      input logic [QTY_W-1:0] qty, input logic [INST_W-1:0] leg_instrument,
+      input tbt_order_side_e leg_side);
+    return (valid && instrument == leg_instrument && side == leg_side) ? SUM_W'(qty) : '0;
+  endfunction
+
+  function automatic logic [LEGS_W-1:0] leg_count(input tbt_lane_action_t action);
+    return LEGS_W'(action.leg[0].valid) + LEGS_W'(action.leg[1].valid);
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cycle 20: sums of older pushes, bucket reads
+  // Cycle 20: everything but the message just ahead
 
-  // Pushes of this and the two previous cycles
-  tbt_order_entry_t [  HISTORY-1:0][NUM_LEGS-1:0]                           push_history;
+  recent_t          [NUM_RECENT-1:0]                                         recent;
+  tbt_lane_action_t [ NUM_LANES-1:0]                                         b_action;
 
-  logic             [NUM_LANES-1:0]                                         a_active;
-  logic signed      [NUM_LANES-1:0][         1:0][    SUM_W-1:0]            a_history_sum;
-  logic             [NUM_LANES-1:0]                                         a_pair_ok;
-  logic signed      [NUM_LANES-1:0][         1:0][    SUM_W-1:0]            a_room;
-  logic signed      [NUM_LANES-1:0][         1:0][NUM_LANES-1:0][SUM_W-1:0] a_cross;
+  logic             [ NUM_LANES-1:0]                                         a_active;
+  logic             [ NUM_LANES-1:0][  LEGS_W-1:0]                           a_legs;
+  logic signed      [ NUM_LANES-1:0][         1:0][ NUM_SETS-1:0][SUM_W-1:0] a_room;
+  logic             [ NUM_LANES-1:0][         1:0][NUM_LANES-1:0][SUM_W-1:0] a_ahead_qty;
+  logic             [ NUM_LANES-1:0][NUM_SETS-1:0][   LEGS_W-1:0]            a_set_legs;
+  logic signed      [ NUM_LANES-1:0][ TOKEN_W-1:0]                           a_pair_free;
+  logic             [ NUM_LANES-1:0]                                         a_same_pair;
+  logic             [ NUM_LANES-1:0]                                         a_inhibit;
+  tbt_risk_reason_t [ NUM_LANES-1:0]                                         a_precheck;
+  logic signed      [   TOKEN_W-1:0]                                         a_global_free;
+  logic signed      [    SLOT_W-1:0]                                         a_queue_free;
 
   always_comb begin
+    logic [CSA_OPS-1:0][SUM_W-1:0] ops;
+    logic [SUM_W-1:0] lower_qty[NUM_LANES];
+    logic [SUM_W-1:0] load;
+    logic [TOKEN_W-1:0] queued;
+    logic [TOKEN_W-1:0] in_flight;
+
+    // Orders in the queue or on risk_ord_push now, for the token and slot checks
+    queued = '0;
+    for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
+      queued += TOKEN_W'(ord_all_queue[entry].valid);
+    end
+    in_flight = '0;
+    for (int slot = 0; slot < NUM_LEGS; slot++) begin
+      in_flight += TOKEN_W'(recent[slot].valid);
+    end
+    a_global_free = $signed(TOKEN_W'(global_level)) - $signed(queued) - $signed(in_flight);
+    a_queue_free  = $signed(SLOT_W'(ord_risk_free)) - $signed(SLOT_W'(in_flight));
+
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       a_active[lane] = lane_risk_action[lane].valid && lane_risk_action[lane].action != ACT_NONE
           && !lane_risk_action[lane].shadow
           && !(bad_now && arb_all_verdict.epoch == lane_risk_action[lane].epoch);
-      a_pair_ok[lane] = pair_level[lane_risk_action[lane].pair]
-          > PAIR_LEVEL_W'(taken[lane] && taken_pair[lane] == lane_risk_action[lane].pair);
+      a_legs[lane] = leg_count(lane_risk_action[lane]);
+      a_inhibit[lane] = pair_inhibit[lane_risk_action[lane].pair]
+          || pair_row_bad[lane_risk_action[lane].pair] || global_inhibit;
+      a_precheck[lane] = '0;
       for (int leg = 0; leg < 2; leg++) begin
-        a_history_sum[lane][leg] = '0;
-        for (int age = 0; age < HISTORY; age++) begin
-          for (int slot = 0; slot < NUM_LEGS; slot++) begin
-            if (push_history[age][slot].valid
-                && push_history[age][slot].instrument == lane_risk_action[lane].leg[leg].instrument) begin
-              a_history_sum[lane][leg] += SUM_W'(push_history[age][slot].qty);
+        if (lane_risk_action[lane].leg[leg].valid) begin
+          a_precheck[lane] |= lane_risk_action[lane].leg[leg].precheck_fail;
+        end
+      end
+
+      // Pair tokens: the committed level less the pair's queued and pushed legs
+      queued = '0;
+      for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
+        queued += TOKEN_W'(ord_all_queue[entry].valid
+            && ord_all_queue[entry].pair == lane_risk_action[lane].pair);
+      end
+      for (int slot = 0; slot < NUM_LEGS; slot++) begin
+        queued += TOKEN_W'(recent[slot].valid && recent[slot].pair == lane_risk_action[lane].pair);
+      end
+      a_pair_free[lane] = $signed(TOKEN_W'(pair_level[lane_risk_action[lane].pair])) -
+          $signed(queued);
+      a_same_pair[lane] = b_action[lane].pair == lane_risk_action[lane].pair;
+
+      // Legs taken by each set of lower lanes, with this lane's own
+      for (int set = 0; set < NUM_SETS; set++) begin
+        a_set_legs[lane][set] = a_legs[lane];
+        for (int lower = 0; lower < lane; lower++) begin
+          if (set[lower]) begin
+            a_set_legs[lane][set] += a_legs[lower];
+          end
+        end
+      end
+
+      // Position: the leg's quantity plus the same-side legs pushed since the
+      // lane's sample, then each set of lower lanes
+      for (int leg = 0; leg < 2; leg++) begin
+        ops = '0;
+        ops[0] = SUM_W'(lane_risk_action[lane].leg[leg].qty);
+        for (int slot = 0; slot < NUM_RECENT; slot++) begin
+          ops[slot+1] = (recent[slot].valid
+              && recent[slot].instrument == lane_risk_action[lane].leg[leg].instrument
+              && recent[slot].side == lane_risk_action[lane].leg[leg].side)
+              ? SUM_W'(recent[slot].qty) : '0;
+        end
+        load = add_many(ops);
+
+        for (int lower = 0; lower < NUM_LANES; lower++) begin
+          lower_qty[lower] = '0;
+          if (lower < lane) begin
+            for (int other = 0; other < 2; other++) begin
+              lower_qty[lower] += same_side_qty(
+                  lane_risk_action[lower].leg[other].valid,
+                  lane_risk_action[lower].leg[other].instrument,
+                  lane_risk_action[lower].leg[other].side,
+                  lane_risk_action[lower].leg[other].qty,
+                  lane_risk_action[lane].leg[leg].instrument,
+                  lane_risk_action[lane].leg[leg].side
+              );
             end
+          end
+          a_ahead_qty[lane][leg][lower] = '0;
+          for (int other = 0; other < 2; other++) begin
+            a_ahead_qty[lane][leg][lower] += same_side_qty(
+                b_action[lower].leg[other].valid,
+                b_action[lower].leg[other].instrument,
+                b_action[lower].leg[other].side,
+                b_action[lower].leg[other].qty,
+                lane_risk_action[lane].leg[leg].instrument,
+                lane_risk_action[lane].leg[leg].side
+            );
           end
         end
 
-        // Room left in the leg's direction, and what each lower lane would take of it
-        a_room[lane][leg] = SUM_W'($signed(lane_risk_action[lane].leg[leg].headroom)) -
-            SUM_W'(lane_risk_action[lane].leg[leg].qty) -
-            directed(lane_risk_action[lane].leg[leg].side, a_history_sum[lane][leg]);
-        for (int lower = 0; lower < NUM_LANES; lower++) begin
-          a_cross[lane][leg][lower] = '0;
-          if (lower < lane) begin
-            a_cross[lane][leg][lower] = directed(
-              lane_risk_action[lane].leg[leg].side,
-              lane_match_sum(
-                lane_risk_action[lower].leg, lane_risk_action[lane].leg[leg].instrument)
-            );
+        for (int set = 0; set < NUM_SETS; set++) begin
+          a_room[lane][leg][set] =
+              $signed(SUM_W'($signed(lane_risk_action[lane].leg[leg].headroom))) - $signed(load);
+          for (int lower = 0; lower < lane; lower++) begin
+            if (set[lower]) begin
+              a_room[lane][leg][set] -= $signed(lower_qty[lower]);
+            end
           end
         end
       end
     end
   end
 
-  tbt_lane_action_t [NUM_LANES-1:0]                                b_action;
-  logic             [NUM_LANES-1:0]                                b_active;
-  logic             [NUM_LANES-1:0]                                b_pair_ok;
-  logic signed      [NUM_LANES-1:0][1:0][    SUM_W-1:0]            b_room;
-  logic signed      [NUM_LANES-1:0][1:0][NUM_LANES-1:0][SUM_W-1:0] b_cross;
+  logic             [NUM_LANES-1:0]                                         b_active;
+  logic             [NUM_LANES-1:0][  LEGS_W-1:0]                           b_legs;
+  logic signed      [NUM_LANES-1:0][         1:0][ NUM_SETS-1:0][SUM_W-1:0] b_room;
+  logic             [NUM_LANES-1:0][         1:0][NUM_LANES-1:0][SUM_W-1:0] b_ahead_qty;
+  logic             [NUM_LANES-1:0][NUM_SETS-1:0][   LEGS_W-1:0]            b_set_legs;
+  logic signed      [NUM_LANES-1:0][ TOKEN_W-1:0]                           b_pair_free;
+  logic             [NUM_LANES-1:0]                                         b_same_pair;
+  logic             [NUM_LANES-1:0]                                         b_inhibit;
+  tbt_risk_reason_t [NUM_LANES-1:0]                                         b_precheck;
+  logic signed      [  TOKEN_W-1:0]                                         b_global_free;
+  logic signed      [   SLOT_W-1:0]                                         b_queue_free;
+
+  // Message just ahead: its passes and legs, as pushed now
+  logic             [NUM_LANES-1:0]                                         ahead_pass;
+  logic             [NUM_LANES-1:0][  LEGS_W-1:0]                           ahead_legs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,112 +260,78 @@ module tbt_risk
   end
 
   always_ff @(posedge clk) begin
-    b_action  <= lane_risk_action;
-    b_room    <= a_room;
-    b_cross   <= a_cross;
-    b_pair_ok <= a_pair_ok;
+    b_action      <= lane_risk_action;
+    b_legs        <= a_legs;
+    b_room        <= a_room;
+    b_ahead_qty   <= a_ahead_qty;
+    b_set_legs    <= a_set_legs;
+    b_pair_free   <= a_pair_free;
+    b_same_pair   <= a_same_pair;
+    b_inhibit     <= a_inhibit;
+    b_precheck    <= a_precheck;
+    b_global_free <= a_global_free;
+    b_queue_free  <= a_queue_free;
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 21: resolve in lane order
+  // Cycle 21: the message just ahead, then lane order
 
-  logic             [  NUM_LANES-1:0]                 b_live;
-  logic signed      [  NUM_LANES-1:0][1:0][SUM_W-1:0] b_unseen;
-  logic signed      [  NUM_LANES-1:0][1:0][SUM_W-1:0] b_room_now;
-  logic             [  NUM_LANES-1:0][1:0]            b_leg_valid;
-  logic             [  NUM_LANES-1:0][1:0]            b_leg_count;
-  logic             [QUEUE_IDX_W+1:0]                 b_queue_space;
-  logic             [  NUM_LANES-1:0]                 b_pass;
-  tbt_risk_reason_t [  NUM_LANES-1:0]                 b_reason;
-
+  logic             [NUM_LANES-1:0]               b_live;
+  logic             [NUM_LANES-1:0]               b_pass;
+  tbt_risk_reason_t [NUM_LANES-1:0]               b_reason;
+  tbt_risk_reason_t [NUM_LANES-1:0][NUM_SETS-1:0] b_set_reason;
+  logic             [NUM_LANES-1:0][NUM_SETS-1:0] b_ok;
 
   always_comb begin
-    logic [QUEUE_IDX_W+1:0] pushed_now;
+    logic             [       1:0][SUM_W-1:0] ahead_qty;
+    logic             [LEGS_W-1:0]            ahead_total;
+    logic             [LEGS_W-1:0]            ahead_own;
+    tbt_risk_reason_t                         reason;
 
-    pushed_now = '0;
-    for (int slot = 0; slot < NUM_LEGS; slot++) begin
-      pushed_now += (QUEUE_IDX_W + 2)'(push_history[0][slot].valid);
+    ahead_total = '0;
+    for (int lower = 0; lower < NUM_LANES; lower++) begin
+      ahead_total += ahead_pass[lower] ? ahead_legs[lower] : '0;
     end
-    b_queue_space = {1'b0, ord_risk_free} - pushed_now;
-    if (b_queue_space[QUEUE_IDX_W+1]) begin
-      b_queue_space = '0;
-    end
-
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      b_live[lane] = b_active[lane] && !(bad_now && arb_all_verdict.epoch == b_action[lane].epoch);
-      b_leg_count[lane] = '0;
-      for (int leg = 0; leg < 2; leg++) begin
-        b_leg_valid[lane][leg] = b_action[lane].leg[leg].valid;
-        b_leg_count[lane] += 2'(b_action[lane].leg[leg].valid);
-        // Orders pushed by the message just ahead, now on risk_ord_push
-        b_unseen[lane][leg] = '0;
-        for (int slot = 0; slot < NUM_LEGS; slot++) begin
-          if (push_history[0][slot].valid
-              && push_history[0][slot].instrument == b_action[lane].leg[leg].instrument) begin
-            b_unseen[lane][leg] += SUM_W'(push_history[0][slot].qty);
-          end
-        end
-        b_room_now[lane][leg] = b_room[lane][leg] -
-            directed(b_action[lane].leg[leg].side, b_unseen[lane][leg]);
-      end
-    end
-  end
-
-  // Each lane is checked against every set of lower lanes that could pass
-  // (bit j of the set is lane j), so the lane-order chain is only muxes.
-  logic [NUM_LANES-1:0][(1<<NUM_LANES)-1:0] b_ok;
-  tbt_risk_reason_t [NUM_LANES-1:0][(1<<NUM_LANES)-1:0] b_set_reason;
-
-  always_comb begin
-    tbt_risk_reason_t                      reason;
-    logic             [   QUEUE_IDX_W+1:0] slots_used;
-    logic             [GLOBAL_LEVEL_W-1:0] tokens_used;
-    logic signed      [         SUM_W-1:0] taken_room;
-    logic signed      [         SUM_W-1:0] room;
 
     b_set_reason = '0;
     b_ok         = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int set = 0; set < (1 << NUM_LANES); set++) begin
-        reason      = '0;
-        slots_used  = '0;
-        tokens_used = '0;
-        for (int lower = 0; lower < lane; lower++) begin
-          if (set[lower]) begin
-            slots_used += (QUEUE_IDX_W + 2)'(b_leg_count[lower]);
-            tokens_used += 1'b1;
-          end
+      b_live[lane] = b_active[lane] && !(bad_now && arb_all_verdict.epoch == b_action[lane].epoch);
+      ahead_own = (ahead_pass[lane] && b_same_pair[lane]) ? ahead_legs[lane] : '0;
+      for (int leg = 0; leg < 2; leg++) begin
+        ahead_qty[leg] = '0;
+        for (int lower = 0; lower < NUM_LANES; lower++) begin
+          ahead_qty[leg] += ahead_pass[lower] ? b_ahead_qty[lane][leg][lower] : '0;
         end
+      end
 
+      for (int set = 0; set < NUM_SETS; set++) begin
+        reason = b_precheck[lane];
         for (int leg = 0; leg < 2; leg++) begin
-          taken_room = '0;
-          for (int lower = 0; lower < lane; lower++) begin
-            if (set[lower]) begin
-              taken_room += b_cross[lane][leg][lower];
-            end
-          end
-          room = b_room_now[lane][leg];
-          if (b_leg_valid[lane][leg]) begin
-            if (taken_room > room) begin
-              reason.position = 1'b1;
-            end
-            reason |= b_action[lane].leg[leg].precheck_fail;
+          if (b_action[lane].leg[leg].valid && $signed(
+                  b_room[lane][leg][set]
+              ) < $signed(
+                  ahead_qty[leg]
+              )) begin
+            reason.position = 1'b1;
           end
         end
-
-        reason.pair_tokens = !b_pair_ok[lane];
-        reason.global_tokens = global_level - GLOBAL_LEVEL_W'($countones(taken)) <= tokens_used;
-        reason.queue_full = b_queue_space < slots_used + (QUEUE_IDX_W + 2)'(b_leg_count[lane]);
+        reason.pair_tokens = $signed(b_pair_free[lane]) <
+            $signed(TOKEN_W'(b_legs[lane]) + TOKEN_W'(ahead_own));
+        reason.global_tokens = b_global_free <
+            $signed(TOKEN_W'(b_set_legs[lane][set]) + TOKEN_W'(ahead_total));
+        reason.queue_full = b_queue_free <
+            $signed(SLOT_W'(b_set_legs[lane][set]) + SLOT_W'(ahead_total));
         reason.kill = kill_switch;
         reason.heartbeat = heartbeat_lapse;
-        reason.inhibit = reason.inhibit || parity_fault;
-
+        reason.inhibit = reason.inhibit || b_inhibit[lane];
         b_set_reason[lane][set] = reason;
         b_ok[lane][set] = reason == '0;
       end
     end
   end
 
+  // Lane order: only muxes on the pass bits of the lower lanes
   always_comb begin
     logic [NUM_LANES-1:0] lower_pass;
     lower_pass = '0;
@@ -263,17 +354,20 @@ module tbt_risk
     if (!rst_n) begin
       push_valid   <= '0;
       result_valid <= '0;
+      ahead_pass   <= '0;
     end else begin
+      ahead_pass <= b_pass;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         result_valid[lane] <= b_live[lane];
         for (int leg = 0; leg < 2; leg++) begin
-          push_valid[2*lane+leg] <= b_pass[lane] && b_leg_valid[lane][leg];
+          push_valid[2*lane+leg] <= b_pass[lane] && b_action[lane].leg[leg].valid;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    ahead_legs <= b_legs;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       result_body[lane].valid  <= 1'b1;
       result_body[lane].row    <= b_action[lane].pair[PAIR_W-1:LANE_W];
@@ -285,9 +379,8 @@ module tbt_risk
         push_body[2*lane+leg].verify <= arb_all_chan_status[b_action[lane].channel].verify_mode;
         push_body[2*lane+leg].verified <= 1'b0;
         push_body[2*lane+leg].instrument <= b_action[lane].leg[leg].instrument;
-        push_body[2*lane+leg].qty <= QTY_W'(signed_qty(
-            b_action[lane].leg[leg].side, b_action[lane].leg[leg].qty
-        ));
+        push_body[2*lane+leg].qty <= (b_action[lane].leg[leg].side == ORDER_BUY)
+            ? b_action[lane].leg[leg].qty : -b_action[lane].leg[leg].qty;
         push_body[2*lane+leg].price <= b_action[lane].leg[leg].price;
         push_body[2*lane+leg].pair <= b_action[lane].pair;
         push_body[2*lane+leg].session <= b_action[lane].leg[leg].session;
@@ -308,103 +401,94 @@ module tbt_risk
     end
   end
 
-  // History of pushes: [0] is what risk_ord_push shows now
-  logic             [HISTORY-1:1][NUM_LEGS-1:0] history_valid;
-  tbt_order_entry_t [HISTORY-1:1][NUM_LEGS-1:0] history_body;
+  // Recent pushes with their side and size kept apart: [0] is on risk_ord_push now
+  logic    [HISTORY-1:0][NUM_LEGS-1:0] recent_valid;
+  recent_t [HISTORY-1:0][NUM_LEGS-1:0] recent_body;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_valid <= '0;
+      recent_valid <= '0;
     end else begin
-      history_valid[1] <= push_valid;
-      for (int age = 2; age < HISTORY; age++) begin
-        history_valid[age] <= history_valid[age-1];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int leg = 0; leg < 2; leg++) begin
+          recent_valid[0][2*lane+leg] <= b_pass[lane] && b_action[lane].leg[leg].valid;
+        end
+      end
+      for (int age = 1; age < HISTORY; age++) begin
+        recent_valid[age] <= recent_valid[age-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    history_body[1] <= push_body;
-    for (int age = 2; age < HISTORY; age++) begin
-      history_body[age] <= history_body[age-1];
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int leg = 0; leg < 2; leg++) begin
+        recent_body[0][2*lane+leg].valid      <= 1'b1;
+        recent_body[0][2*lane+leg].instrument <= b_action[lane].leg[leg].instrument;
+        recent_body[0][2*lane+leg].side       <= b_action[lane].leg[leg].side;
+        recent_body[0][2*lane+leg].qty        <= b_action[lane].leg[leg].qty;
+        recent_body[0][2*lane+leg].pair       <= b_action[lane].pair;
+      end
+    end
+    for (int age = 1; age < HISTORY; age++) begin
+      recent_body[age] <= recent_body[age-1];
     end
   end
 
   always_comb begin
-    push_history[0] = risk_ord_push;
-    for (int age = 1; age < HISTORY; age++) begin
+    for (int age = 0; age < HISTORY; age++) begin
       for (int slot = 0; slot < NUM_LEGS; slot++) begin
-        push_history[age][slot]       = history_body[age][slot];
-        push_history[age][slot].valid = history_valid[age][slot];
+        recent[age*NUM_LEGS+slot]       = recent_body[age][slot];
+        recent[age*NUM_LEGS+slot].valid = recent_valid[age][slot];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Buckets, kill, heartbeat and the host window
+  // Host window, buckets and positions
 
-  logic pos_parity_error;
-  logic kill_event;
-  logic lapse_event;
-
-  function automatic logic [NUM_LANES-1:0][PAIR_W-1:0] pair_of_lane(
-      input tbt_lane_action_t [NUM_LANES-1:0] action);
-    logic [NUM_LANES-1:0][PAIR_W-1:0] pairs;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      pairs[lane] = action[lane].pair;
-    end
-    return pairs;
-  endfunction
-
-
+  logic [NUM_LANES-1:0] passed;
   logic [NUM_LANES-1:0] failed;
+  logic                 parity_error;
+  logic                 kill_event;
+  logic                 lapse_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      passed <= '0;
       failed <= '0;
     end else begin
+      passed <= b_pass;
       failed <= b_live & ~b_pass;
     end
-  end
-
-  // Takes reach the buckets a cycle late to keep the pass chain off the
-  // bucket update, and the reads below subtract the take still on its way.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken <= '0;
-    end else begin
-      taken <= b_pass;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    taken_pair <= pair_of_lane(b_action);
   end
 
   tbt_risk_host #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_LANES      (NUM_LANES)
   ) u_host (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .host_req        (host_req),
-      .host_rsp        (host_rsp),
-      .taken           (taken),
-      .taken_pair      (taken_pair),
-      .failed          (failed),
-      .pos_parity_error(pos_parity_error),
-      .ord_risk_done   (ord_risk_done),
-      .lane_risk_pos_rd(lane_risk_pos_rd),
-      .risk_lane_pos   (risk_lane_pos),
-      .kill_switch     (kill_switch),
-      .heartbeat_lapse (heartbeat_lapse),
-      .parity_fault    (parity_fault),
-      .global_level    (global_level),
-      .pair_level      (pair_level),
-      .kill_event      (kill_event),
-      .lapse_event     (lapse_event)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_req           (host_req),
+      .host_rsp           (host_rsp),
+      .passed             (passed),
+      .failed             (failed),
+      .ord_risk_done      (ord_risk_done),
+      .lane_risk_pos_rd   (lane_risk_pos_rd),
+      .risk_lane_pos      (risk_lane_pos),
+      .book_risk_slot_upd (book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
+      .kill_switch        (kill_switch),
+      .heartbeat_lapse    (heartbeat_lapse),
+      .global_inhibit     (global_inhibit),
+      .pair_inhibit       (pair_inhibit),
+      .pair_row_bad       (pair_row_bad),
+      .global_level       (global_level),
+      .pair_level         (pair_level),
+      .parity_error       (parity_error),
+      .kill_event         (kill_event),
+      .lapse_event        (lapse_event)
   );
-
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,7 +517,7 @@ module tbt_risk
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         queue_push[lane] <= b_live[lane] && !b_pass[lane];
       end
-      queue_push[NUM_LANES] <= kill_event || lapse_event || pos_parity_error;
+      queue_push[NUM_LANES] <= kill_event || lapse_event || parity_error;
     end
   end
 
@@ -455,7 +539,7 @@ module tbt_risk
     queue_data[NUM_LANES].aux   <= '0;
     queue_data[NUM_LANES].data0 <= '0;
     queue_data[NUM_LANES].data1 <= '0;
-    if (pos_parity_error) begin
+    if (parity_error) begin
       queue_data[NUM_LANES].code <= EVT_PARITY;
     end else if (lapse_event) begin
       queue_data[NUM_LANES].code <= EVT_HEARTBEAT_LAPSE;
@@ -505,6 +589,23 @@ module tbt_risk
       evt_drop <= 1'b0;
     end else begin
       evt_drop <= |(queue_push & ~queue_push_ready);
+    end
+  end
+
+  // Lanes failing with each reason bit, in the cycle of their results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      risk_time_stat <= '0;
+    end else begin
+      risk_time_stat.parity <= parity_error;
+      for (int bit_index = 0; bit_index < NUM_RISK_REASONS; bit_index++) begin
+        logic [LANE_W:0] count;
+        count = '0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          count += (LANE_W + 1)'(b_live[lane] && !b_pass[lane] && b_reason[lane][bit_index]);
+        end
+        risk_time_stat.fails[bit_index] <= count;
+      end
     end
   end
 

@@ -1,5 +1,5 @@
-// Host window of the risk gate with the token buckets, kill switch, heartbeat
-// watchdog and the position tables behind it
+// Host window of the risk gate with the kill switch, heartbeat watchdog and
+// parity faults, and the buckets and position tables behind it
 module tbt_risk_host
   import tbt_pkg::*;
 #(
@@ -8,27 +8,32 @@ module tbt_risk_host
     localparam int unsigned PAIR_LEVEL_W    = 8,
     localparam int unsigned GLOBAL_LEVEL_W  = 16
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  tbt_host_req_t                                    host_req,
-    output tbt_host_rsp_t                                    host_rsp,
-    input  logic            [     NUM_LANES-1:0]             taken,
-    input  logic            [     NUM_LANES-1:0][PAIR_W-1:0] taken_pair,
-    input  logic            [     NUM_LANES-1:0]             failed,
-    output logic                                             pos_parity_error,
-    input  tbt_order_done_t                                  ord_risk_done,
-    input  tbt_pos_read_t   [     NUM_LANES-1:0]             lane_risk_pos_rd,
-    output tbt_pos_pair_t   [     NUM_LANES-1:0]             risk_lane_pos,
-    output logic                                             kill_switch,
-    output logic                                             heartbeat_lapse,
-    output logic                                             parity_fault,
-    output logic            [GLOBAL_LEVEL_W-1:0]             global_level,
-    output logic            [  PAIR_LEVEL_W-1:0]             pair_level      [NUM_PAIRS],
-    output logic                                             kill_event,
-    output logic                                             lapse_event
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  tbt_host_req_t                        host_req,
+    output tbt_host_rsp_t                        host_rsp,
+    input  logic            [     NUM_LANES-1:0] passed,
+    input  logic            [     NUM_LANES-1:0] failed,
+    input  tbt_order_done_t                      ord_risk_done,
+    input  tbt_pos_read_t   [     NUM_LANES-1:0] lane_risk_pos_rd,
+    output tbt_pos_pair_t   [     NUM_LANES-1:0] risk_lane_pos,
+    input  tbt_slot_upd_t                        book_risk_slot_upd,
+    output logic                                 risk_book_slot_done,
+    output logic                                 kill_switch,
+    output logic                                 heartbeat_lapse,
+    output logic                                 global_inhibit,
+    output logic            [     NUM_PAIRS-1:0] pair_inhibit,
+    output logic            [     NUM_PAIRS-1:0] pair_row_bad,
+    output logic            [GLOBAL_LEVEL_W-1:0] global_level,
+    output logic            [  PAIR_LEVEL_W-1:0] pair_level         [NUM_PAIRS],
+    output logic                                 parity_error,
+    output logic                                 kill_event,
+    output logic                                 lapse_event
 );
 
   localparam int unsigned ADDR_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam int unsigned PAIR_PERIOD_W = 16;
+  localparam int unsigned PAIR_ROW_W = 1 + PAIR_LEVEL_W + PAIR_PERIOD_W;
 
   // Register offsets
   localparam logic [HOST_ADDR_W-1:0] CONTROL = 16'h0000;
@@ -36,25 +41,29 @@ module tbt_risk_host
   localparam logic [HOST_ADDR_W-1:0] PARITY_FAULT = 16'h0008;
   localparam logic [HOST_ADDR_W-1:0] HEARTBEAT = 16'h000C;
   localparam logic [HOST_ADDR_W-1:0] HEARTBEAT_WINDOW = 16'h0010;
+  localparam logic [HOST_ADDR_W-1:0] PARITY_INJECT = 16'h0014;
   localparam logic [HOST_ADDR_W-1:0] GLOBAL_DEPTH = 16'h0020;
   localparam logic [HOST_ADDR_W-1:0] GLOBAL_PERIOD = 16'h0024;
   localparam logic [HOST_ADDR_W-1:0] GLOBAL_LEVEL = 16'h0028;
-  localparam logic [HOST_ADDR_W-1:0] PAIR_DEPTH = 16'h0030;
-  localparam logic [HOST_ADDR_W-1:0] PAIR_PERIOD = 16'h0034;
+  localparam logic [HOST_ADDR_W-1:0] PAIR_TICK = 16'h0030;
   localparam logic [HOST_ADDR_W-1:0] ADJUST_QTY = 16'h0040;
   localparam logic [HOST_ADDR_W-1:0] ADJUST_COMMIT = 16'h0044;
   localparam logic [HOST_ADDR_W-1:0] POS_READ = 16'h0048;
   localparam logic [HOST_ADDR_W-1:0] POS_DATA = 16'h004C;
   localparam logic [HOST_ADDR_W-1:0] SLOT_DATA = 16'h0050;
-  localparam logic [HOST_ADDR_W-1:0] SLOT_STAGE = 16'h0054;
-  localparam logic [HOST_ADDR_W-1:0] SLOT_COMMIT = 16'h0058;
+  localparam logic [HOST_ADDR_W-1:0] POS_SET = 16'h005C;
   localparam logic [HOST_ADDR_W-1:0] PASS_COUNT = 16'h0060;
   localparam logic [HOST_ADDR_W-1:0] FAIL_COUNT = 16'h0064;
   localparam logic [HOST_ADDR_W-1:0] PAIR_LEVEL_BASE = 16'h0400;
+  localparam logic [HOST_ADDR_W-1:0] PAIR_TABLE_BASE = 16'h0800;
+
+  // PARITY_INJECT bits
+  localparam int unsigned INJECT_PAIR_TABLE = 3;
+  localparam int unsigned INJECT_GLOBAL = 4;
 
   // Operation kinds of the position stage
   localparam logic [1:0] OP_ADD = 2'd0;
-  localparam logic [1:0] OP_REMAP = 2'd1;
+  localparam logic [1:0] OP_SET = 2'd1;
   localparam logic [1:0] OP_READ = 2'd2;
 
   typedef enum logic [1:0] {
@@ -72,18 +81,19 @@ module tbt_risk_host
   logic        [              31:0] heartbeat_count;
   logic        [GLOBAL_LEVEL_W-1:0] global_depth;
   logic        [              31:0] global_period;
-  logic        [              31:0] global_count;
-  logic        [  PAIR_LEVEL_W-1:0] pair_depth;
-  logic        [              31:0] pair_period;
-  logic        [              31:0] pair_count;
+  logic                             global_parity;
+  logic        [              31:0] pair_tick;
   logic signed [         POS_W-1:0] adjust_qty;
-  logic        [              31:0] slot_stage;
   logic        [         POS_W-1:0] pos_data;
   logic        [              31:0] slot_data;
   logic        [              31:0] pass_count;
   logic        [              31:0] fail_count;
   logic        [               1:0] op_kind;
   logic        [        ADDR_W-1:0] op_instrument;
+  logic                             slot_fault;
+  logic                             global_table_bad;
+  logic                             inject_pair_table;
+  logic                             inject_global;
 
   logic                             host_write;
   assign host_write = (state == HOST_IDLE) && host_req.valid && host_req.write;
@@ -96,35 +106,76 @@ module tbt_risk_host
   logic                           op_error;
   logic signed    [    POS_W-1:0] op_pos;
   tbt_pair_slot_t [NUM_LANES-1:0] op_slots_read;
-  tbt_pair_slot_t [NUM_LANES-1:0] op_slots;
+  logic                           inject_write;
+  logic           [          2:0] pos_inject;
+  logic                           pos_parity_error;
+  logic                           slot_parity_error;
 
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      op_slots[lane] = slot_stage[8*lane+:8];
-    end
-  end
+  assign inject_write = host_write && host_req.addr == PARITY_INJECT;
 
   tbt_risk_pos #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_LANES      (NUM_LANES)
   ) u_pos (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ord_risk_done     (ord_risk_done),
-      .lane_risk_pos_rd  (lane_risk_pos_rd),
-      .risk_lane_pos     (risk_lane_pos),
-      .host_op_valid     (state == HOST_OP),
-      .host_op_kind      (op_kind),
-      .host_op_instrument(op_instrument),
-      .host_op_qty       (adjust_qty),
-      .host_op_slots     (op_slots),
-      .host_op_ready     (op_ready),
-      .host_op_done      (op_done),
-      .host_op_error     (op_error),
-      .host_op_pos       (op_pos),
-      .host_op_slots_read(op_slots_read),
-      .parity_error      (pos_parity_error)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ord_risk_done      (ord_risk_done),
+      .lane_risk_pos_rd   (lane_risk_pos_rd),
+      .risk_lane_pos      (risk_lane_pos),
+      .book_risk_slot_upd (book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
+      .host_op_valid      (state == HOST_OP),
+      .host_op_kind       (op_kind),
+      .host_op_instrument (op_instrument),
+      .host_op_qty        (adjust_qty),
+      .host_op_ready      (op_ready),
+      .host_op_done       (op_done),
+      .host_op_error      (op_error),
+      .host_op_pos        (op_pos),
+      .host_op_slots_read (op_slots_read),
+      .inject_set         (inject_write ? host_req.wdata[2:0] : 3'b000),
+      .inject             (pos_inject),
+      .pair_inhibit       (pair_inhibit),
+      .parity_error       (pos_parity_error),
+      .slot_parity_error  (slot_parity_error)
   );
+
+  // ---------------------------------------------------------------------------
+  // Token buckets
+
+  logic                  table_write;
+  logic [    PAIR_W-1:0] table_pair;
+  logic [PAIR_ROW_W-1:0] pair_row    [NUM_PAIRS];
+
+  assign table_pair = host_req.addr[PAIR_W+1:2];
+  assign table_write = host_write && host_req.addr >= PAIR_TABLE_BASE
+      && host_req.addr < PAIR_TABLE_BASE + 16'(4 * NUM_PAIRS);
+
+  tbt_risk_bucket #(
+      .NUM_PAIRS_P(NUM_PAIRS)
+  ) u_bucket (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .table_we        (table_write),
+      .table_pair      (table_pair),
+      .table_depth     (host_req.wdata[16+:PAIR_LEVEL_W]),
+      .table_period    (host_req.wdata[PAIR_PERIOD_W-1:0]),
+      .table_inject    (inject_pair_table),
+      .pair_tick_period(pair_tick),
+      .global_depth    (global_depth),
+      .global_period   (global_period),
+      .charge          (ord_risk_done.valid && !ord_risk_done.aborted),
+      .charge_pair     (ord_risk_done.pair),
+      .global_level    (global_level),
+      .pair_level      (pair_level),
+      .pair_row        (pair_row)
+  );
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      pair_row_bad[pair] = ^pair_row[pair];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Register reads
@@ -139,22 +190,33 @@ module tbt_risk_host
     read_hit  = 1'b1;
     read_data = '0;
     if (host_req.addr >= PAIR_LEVEL_BASE && host_req.addr < PAIR_LEVEL_BASE + 16'(4 * NUM_PAIRS)) begin
-      read_data = 32'(pair_level[read_pair]);
+      read_data = {
+        14'd0, pair_row_bad[read_pair], pair_inhibit[read_pair], 8'd0, pair_level[read_pair]
+      };
+    end else if (host_req.addr >= PAIR_TABLE_BASE
+        && host_req.addr < PAIR_TABLE_BASE + 16'(4 * NUM_PAIRS)) begin
+      read_data = 32'(pair_row[read_pair][PAIR_ROW_W-2:0]);
     end else begin
       case (host_req.addr)
         CONTROL: read_data = {30'd0, heartbeat_enable, kill_switch};
-        STATUS: read_data = {29'd0, parity_fault, heartbeat_lapse, kill_switch || heartbeat_lapse};
-        PARITY_FAULT: read_data = {31'd0, parity_fault};
+        STATUS:
+        read_data = {
+          29'd0,
+          slot_fault || global_table_bad || (|pair_inhibit) || (|pair_row_bad),
+          heartbeat_lapse,
+          kill_switch || heartbeat_lapse
+        };
+        PARITY_FAULT:
+        read_data = {28'd0, |pair_row_bad, |pair_inhibit, global_table_bad, slot_fault};
         HEARTBEAT_WINDOW: read_data = heartbeat_window;
+        PARITY_INJECT: read_data = 32'({inject_global, inject_pair_table, pos_inject});
         GLOBAL_DEPTH: read_data = 32'(global_depth);
         GLOBAL_PERIOD: read_data = global_period;
         GLOBAL_LEVEL: read_data = 32'(global_level);
-        PAIR_DEPTH: read_data = 32'(pair_depth);
-        PAIR_PERIOD: read_data = pair_period;
+        PAIR_TICK: read_data = pair_tick;
         ADJUST_QTY: read_data = adjust_qty;
         POS_DATA: read_data = pos_data;
         SLOT_DATA: read_data = slot_data;
-        SLOT_STAGE: read_data = slot_stage;
         PASS_COUNT: read_data = pass_count;
         FAIL_COUNT: read_data = fail_count;
         default: read_hit = 1'b0;
@@ -185,10 +247,10 @@ module tbt_risk_host
             state         <= HOST_ANSWER;
             if (host_req.write) begin
               case (host_req.addr)
-                CONTROL, PARITY_FAULT, HEARTBEAT, HEARTBEAT_WINDOW, GLOBAL_DEPTH, GLOBAL_PERIOD,
-                PAIR_DEPTH, PAIR_PERIOD, ADJUST_QTY, SLOT_STAGE:
+                CONTROL, PARITY_FAULT, HEARTBEAT, HEARTBEAT_WINDOW, PARITY_INJECT, GLOBAL_DEPTH,
+                GLOBAL_PERIOD, PAIR_TICK, ADJUST_QTY:
                 ;
-                ADJUST_COMMIT, POS_READ, SLOT_COMMIT: begin
+                ADJUST_COMMIT, POS_READ, POS_SET: begin
                   if (target_in_range) begin
                     state <= HOST_OP;
                   end else begin
@@ -196,11 +258,11 @@ module tbt_risk_host
                   end
                   case (host_req.addr)
                     ADJUST_COMMIT: op_kind <= OP_ADD;
-                    SLOT_COMMIT: op_kind <= OP_REMAP;
+                    POS_SET: op_kind <= OP_SET;
                     default: op_kind <= OP_READ;
                   endcase
                 end
-                default: answer_error <= 1'b1;
+                default: answer_error <= !table_write;
               endcase
             end else begin
               answer_data  <= read_data;
@@ -251,10 +313,8 @@ module tbt_risk_host
       heartbeat_window <= '0;
       global_depth     <= '0;
       global_period    <= '0;
-      pair_depth       <= '0;
-      pair_period      <= '0;
+      pair_tick        <= '0;
       adjust_qty       <= '0;
-      slot_stage       <= '0;
     end else if (host_write) begin
       case (host_req.addr)
         CONTROL: begin
@@ -264,10 +324,8 @@ module tbt_risk_host
         HEARTBEAT_WINDOW: heartbeat_window <= host_req.wdata;
         GLOBAL_DEPTH: global_depth <= host_req.wdata[GLOBAL_LEVEL_W-1:0];
         GLOBAL_PERIOD: global_period <= host_req.wdata;
-        PAIR_DEPTH: pair_depth <= host_req.wdata[PAIR_LEVEL_W-1:0];
-        PAIR_PERIOD: pair_period <= host_req.wdata;
+        PAIR_TICK: pair_tick <= host_req.wdata;
         ADJUST_QTY: adjust_qty <= host_req.wdata;
-        SLOT_STAGE: slot_stage <= host_req.wdata;
         default: ;
       endcase
     end
@@ -299,77 +357,70 @@ module tbt_risk_host
   assign lapse_event = heartbeat_enable && !heartbeat_write && !heartbeat_lapse
       && heartbeat_count >= heartbeat_window;
 
-  // Parity fault, cleared by writing one
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parity_fault <= 1'b0;
-    end else if (pos_parity_error) begin
-      parity_fault <= 1'b1;
-    end else if (host_write && host_req.addr == PARITY_FAULT && host_req.wdata[0]) begin
-      parity_fault <= 1'b0;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Token buckets: one token a period, up to the depth
+  // Parity: injection, the global bucket's registers and the slot fault
 
-  logic global_tick;
-  logic pair_tick;
+  logic global_write;
+  assign global_write = host_write && (host_req.addr == GLOBAL_DEPTH || host_req.addr == GLOBAL_PERIOD);
 
-  assign global_tick = (global_period != '0) && (global_count >= global_period - 1'b1);
-  assign pair_tick   = (pair_period != '0) && (pair_count >= pair_period - 1'b1);
-
+  // An inject bit is used by the next write of its table, then clears
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      global_count <= '0;
-      pair_count   <= '0;
+      inject_pair_table <= 1'b0;
+      inject_global     <= 1'b0;
     end else begin
-      global_count <= global_tick ? '0 : global_count + 1'b1;
-      pair_count   <= pair_tick ? '0 : pair_count + 1'b1;
+      if (table_write) begin
+        inject_pair_table <= 1'b0;
+      end else if (inject_write) begin
+        inject_pair_table <= host_req.wdata[INJECT_PAIR_TABLE];
+      end
+      if (global_write) begin
+        inject_global <= 1'b0;
+      end else if (inject_write) begin
+        inject_global <= host_req.wdata[INJECT_GLOBAL];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      global_level <= '0;
-    end else begin
-      logic [GLOBAL_LEVEL_W:0] level;
-      level = {1'b0, global_level};
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        level -= (GLOBAL_LEVEL_W + 1)'(taken[lane]);
-      end
-      if (global_tick) begin
-        level += 1'b1;
-      end
-      if (level > {1'b0, global_depth}) begin
-        level = {1'b0, global_depth};
-      end
-      global_level <= level[GLOBAL_LEVEL_W-1:0];
+      global_parity <= 1'b0;
+    end else if (global_write) begin
+      global_parity <= inject_global ^ ^(host_req.addr == GLOBAL_DEPTH
+          ? {host_req.wdata[GLOBAL_LEVEL_W-1:0], global_period}
+          : {global_depth, host_req.wdata});
     end
   end
 
+  assign global_table_bad = ^{global_parity, global_depth, global_period};
+
+  // A slot row names the pairs to stop, so a bad one stops them all
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        pair_level[pair] <= '0;
-      end
+      slot_fault <= 1'b0;
+    end else if (slot_parity_error) begin
+      slot_fault <= 1'b1;
+    end else if (host_write && host_req.addr == PARITY_FAULT && host_req.wdata[0]) begin
+      slot_fault <= 1'b0;
+    end
+  end
+
+  assign global_inhibit = slot_fault || global_table_bad;
+
+  // Table errors found in flops are reported once, when they appear
+  logic                 global_table_bad_q;
+  logic [NUM_PAIRS-1:0] pair_row_bad_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_table_bad_q <= 1'b0;
+      pair_row_bad_q     <= '0;
+      parity_error       <= 1'b0;
     end else begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        logic [PAIR_LEVEL_W:0] level;
-        level = {1'b0, pair_level[pair]};
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          if (taken[lane] && taken_pair[lane] == PAIR_W'(pair)) begin
-            level -= 1'b1;
-          end
-        end
-        if (pair_tick) begin
-          level += 1'b1;
-        end
-        if (level > {1'b0, pair_depth}) begin
-          level = {1'b0, pair_depth};
-        end
-        pair_level[pair] <= level[PAIR_LEVEL_W-1:0];
-      end
+      global_table_bad_q <= global_table_bad;
+      pair_row_bad_q <= pair_row_bad;
+      parity_error       <= pos_parity_error || (global_table_bad && !global_table_bad_q)
+          || (|(pair_row_bad & ~pair_row_bad_q));
     end
   end
 
@@ -379,7 +430,7 @@ module tbt_risk_host
       pass_count <= '0;
       fail_count <= '0;
     end else begin
-      pass_count <= pass_count + 32'($countones(taken));
+      pass_count <= pass_count + 32'($countones(passed));
       fail_count <= fail_count + 32'($countones(failed));
     end
   end

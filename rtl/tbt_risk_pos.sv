@@ -1,8 +1,10 @@
 // Committed positions: a per-instrument table, the instrument's pair slots,
 // and one mirror per lane holding the position of every leg of its pairs. All
-// of them change through one update stage (order done, host adjust, slot
-// write). Lane reads forward the update stage so that an order leaves the
-// queue and enters the position in the same cycle as the lane sees it.
+// of them change through one update stage (order done, slot copy, host adjust
+// or set). Lane reads forward the update stage so that an order leaves the
+// queue and enters the position in the same cycle as the lane sees it. A word
+// found with bad parity is written back still bad, so its fault stays until a
+// position set or a new slot row replaces it.
 module tbt_risk_pos
   import tbt_pkg::*;
 #(
@@ -15,26 +17,38 @@ module tbt_risk_pos
     input  tbt_order_done_t                 ord_risk_done,
     input  tbt_pos_read_t   [NUM_LANES-1:0] lane_risk_pos_rd,
     output tbt_pos_pair_t   [NUM_LANES-1:0] risk_lane_pos,
+    input  tbt_slot_upd_t                   book_risk_slot_upd,
+    output logic                            risk_book_slot_done,
     // Host operations, held until accepted
     input  logic                            host_op_valid,
     input  logic            [          1:0] host_op_kind,
     input  logic            [   ADDR_W-1:0] host_op_instrument,
     input  logic signed     [    POS_W-1:0] host_op_qty,
-    input  tbt_pair_slot_t  [NUM_LANES-1:0] host_op_slots,
     output logic                            host_op_ready,
     output logic                            host_op_done,
     output logic                            host_op_error,
     output logic signed     [    POS_W-1:0] host_op_pos,
     output tbt_pair_slot_t  [NUM_LANES-1:0] host_op_slots_read,
-    output logic                            parity_error
+    // Parity
+    input  logic            [          2:0] inject_set,
+    output logic            [          2:0] inject,
+    output logic            [NUM_PAIRS-1:0] pair_inhibit,
+    output logic                            parity_error,
+    output logic                            slot_parity_error
 );
 
   localparam int unsigned ROWS = 2 ** ROW_W;
 
   // Operation kinds
   localparam logic [1:0] OP_ADD = 2'd0;
-  localparam logic [1:0] OP_REMAP = 2'd1;
+  localparam logic [1:0] OP_SET = 2'd1;
   localparam logic [1:0] OP_READ = 2'd2;
+  localparam logic [1:0] OP_REMAP = 2'd3;
+
+  // Bits of inject
+  localparam int unsigned INJECT_POSITION = 0;
+  localparam int unsigned INJECT_SLOT = 1;
+  localparam int unsigned INJECT_MIRROR = 2;
 
   typedef struct packed {
     logic                           parity;
@@ -49,72 +63,126 @@ module tbt_risk_pos
   typedef struct packed {
     logic                           valid;
     logic                           host;
+    logic                           book;
     logic [1:0]                     kind;
     logic [ADDR_W-1:0]              instrument;
     logic signed [POS_W-1:0]        qty;
     tbt_pair_slot_t [NUM_LANES-1:0] slots;
   } op_t;
 
-  // One write of the update stage as it reaches the tables
+  // One write of the update stage as it reaches the tables. A poisoned
+  // position or slot row came from a word with bad parity.
   typedef struct packed {
     logic                           valid;
+    logic                           book;
     logic [1:0]                     kind;
     logic [ADDR_W-1:0]              instrument;
     logic signed [POS_W-1:0]        pos;
+    logic                           poison;
+    logic                           slot_poison;
     tbt_pair_slot_t [NUM_LANES-1:0] slots;
   } upd_t;
 
+  // The update writes the lane's mirror row named by the slot
   function automatic logic upd_hits(input logic valid, input logic [1:0] kind,
-                                    input tbt_pair_slot_t slot, input logic [ROW_W-1:0] row,
-                                    input tbt_leg_e leg);
-    return valid && (kind != OP_READ) && slot.valid && (slot.row == row) && (slot.leg == leg);
+                                    input logic slot_poison, input tbt_pair_slot_t slot,
+                                    input logic [ROW_W-1:0] row, input tbt_leg_e leg);
+    return valid && (kind != OP_READ) && !slot_poison && slot.valid && (slot.row == row)
+        && (slot.leg == leg);
+  endfunction
+
+  function automatic logic writes_pos(input logic [1:0] kind);
+    return kind == OP_ADD || kind == OP_SET;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Select: an order done goes first
+  // Select: an order done goes first, then the book's slot copy, then the host
 
-  op_t op0;
+  logic                                 slot_pending;
+  logic           [         INST_W-1:0] slot_instrument;
+  tbt_pair_slot_t [      NUM_LANES-1:0] slot_slots;
+  logic                                 done_now;
+  logic                                 slot_take;
+  op_t                                  op0;
 
-  assign host_op_ready = host_op_valid && !(ord_risk_done.valid && !ord_risk_done.aborted);
+  logic           [NUM_INSTRUMENTS-1:0] pos_valid;
+  logic           [NUM_INSTRUMENTS-1:0] slot_valid;
+  logic                                 op0_pos_valid;
+  logic                                 op0_slot_valid;
 
+  assign done_now      = ord_risk_done.valid && !ord_risk_done.aborted;
+  assign slot_take     = slot_pending && !done_now;
+  assign host_op_ready = host_op_valid && !done_now && !slot_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_pending <= 1'b0;
+    end else if (book_risk_slot_upd.valid) begin
+      slot_pending <= 1'b1;
+    end else if (slot_take) begin
+      slot_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (book_risk_slot_upd.valid) begin
+      slot_instrument <= book_risk_slot_upd.instrument;
+      slot_slots      <= book_risk_slot_upd.slots;
+    end
+  end
+
+  // Valid bits are looked up per source so the done's instrument meets only one mux
   always_comb begin
     op0 = '0;
-    if (ord_risk_done.valid && !ord_risk_done.aborted) begin
+    if (done_now) begin
       op0.valid      = 1'b1;
       op0.kind       = OP_ADD;
       op0.instrument = ADDR_W'(ord_risk_done.instrument);
       op0.qty        = ord_risk_done.qty;
-    end else if (host_op_valid) begin
+      op0_pos_valid  = pos_valid[ADDR_W'(ord_risk_done.instrument)];
+      op0_slot_valid = slot_valid[ADDR_W'(ord_risk_done.instrument)];
+    end else if (slot_pending) begin
       op0.valid      = 1'b1;
+      op0.book       = 1'b1;
+      op0.kind       = OP_REMAP;
+      op0.instrument = ADDR_W'(slot_instrument);
+      op0.slots      = slot_slots;
+      op0_pos_valid  = pos_valid[ADDR_W'(slot_instrument)];
+      op0_slot_valid = slot_valid[ADDR_W'(slot_instrument)];
+    end else begin
+      op0.valid      = host_op_valid;
       op0.host       = 1'b1;
       op0.kind       = host_op_kind;
       op0.instrument = host_op_instrument;
       op0.qty        = host_op_qty;
-      op0.slots      = host_op_slots;
+      op0_pos_valid  = pos_valid[host_op_instrument];
+      op0_slot_valid = slot_valid[host_op_instrument];
     end
   end
 
   // Tables
-  pos_word_t                        pos_rdata;
-  slot_word_t                       slot_rdata;
-  upd_t                             u2;
-  pos_word_t                        pos_wdata;
-  slot_word_t                       slot_wdata;
+  pos_word_t  pos_rdata;
+  slot_word_t slot_rdata;
+  upd_t       u2;
+  pos_word_t  pos_wdata;
+  slot_word_t slot_wdata;
+  logic       pos_we;
+  logic       slot_we;
+  logic       mirror_we_any;
 
-  logic       [NUM_INSTRUMENTS-1:0] pos_valid;
-  logic       [NUM_INSTRUMENTS-1:0] slot_valid;
-
+  assign pos_we            = u2.valid && writes_pos(u2.kind);
+  assign slot_we           = u2.valid && u2.kind == OP_REMAP;
   assign pos_wdata.pos     = u2.pos;
-  assign pos_wdata.parity  = parity_of(512'(u2.pos));
+  assign pos_wdata.parity  = parity_of(512'(u2.pos)) ^ u2.poison ^ inject[INJECT_POSITION];
   assign slot_wdata.slots  = u2.slots;
-  assign slot_wdata.parity = parity_of(512'(u2.slots));
+  assign slot_wdata.parity = parity_of(512'(u2.slots)) ^ inject[INJECT_SLOT];
 
   tbt_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
       .WIDTH($bits(pos_word_t))
   ) u_pos_ram (
       .clk  (clk),
-      .we   (u2.valid && u2.kind == OP_ADD),
+      .we   (pos_we),
       .waddr(u2.instrument),
       .wdata(pos_wdata),
       .re   (op0.valid),
@@ -127,13 +195,22 @@ module tbt_risk_pos
       .WIDTH($bits(slot_word_t))
   ) u_slot_ram (
       .clk  (clk),
-      .we   (u2.valid && u2.kind == OP_REMAP),
+      .we   (slot_we),
       .waddr(u2.instrument),
       .wdata(slot_wdata),
       .re   (op0.valid),
       .raddr(op0.instrument),
       .rdata(slot_rdata)
   );
+
+  // Injection: a bit is used by the next write of its table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject <= '0;
+    end else begin
+      inject <= (inject | inject_set) & ~{mirror_we_any, slot_we, pos_we};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Compute: newest position and slots, then the new position
@@ -144,6 +221,8 @@ module tbt_risk_pos
   logic                           last_valid;
   logic           [          1:0] last_kind;
   logic signed    [    POS_W-1:0] last_pos;
+  logic                           last_poison;
+  logic                           last_slot_poison;
   tbt_pair_slot_t [NUM_LANES-1:0] last_slots;
   upd_t                           u2_body;
   logic                           u2_valid;
@@ -171,6 +250,8 @@ module tbt_risk_pos
 
   logic                           u1_pos_bad;
   logic                           u1_slot_bad;
+  logic                           u1_poison;
+  logic                           u1_slot_poison;
   logic signed    [    POS_W-1:0] u1_old_pos;
   tbt_pair_slot_t [NUM_LANES-1:0] u1_old_slots;
   upd_t                           u1_upd;
@@ -186,17 +267,16 @@ module tbt_risk_pos
 
   always_ff @(posedge clk) begin
     if (op0.valid) begin
-      u1_pos_from_u2    <= u1.valid && u1.kind == OP_ADD && u1.instrument == op0.instrument;
-      u1_pos_from_last  <= u2.valid && u2.kind == OP_ADD && u2.instrument == op0.instrument;
-      u1_pos_valid      <= pos_valid[op0.instrument];
+      u1_pos_from_u2    <= u1.valid && writes_pos(u1.kind) && u1.instrument == op0.instrument;
+      u1_pos_from_last  <= u2.valid && writes_pos(u2.kind) && u2.instrument == op0.instrument;
+      u1_pos_valid      <= op0_pos_valid;
       u1_slot_from_u2   <= u1.valid && u1.kind == OP_REMAP && u1.instrument == op0.instrument;
       u1_slot_from_last <= u2.valid && u2.kind == OP_REMAP && u2.instrument == op0.instrument;
-      u1_slot_valid     <= slot_valid[op0.instrument];
+      u1_slot_valid     <= op0_slot_valid;
     end
   end
 
-  // Only a word taken from the RAM is checked. After a parity error the word
-  // is used as read, and the fault stops every action until the host clears it.
+  // Only a word taken from a RAM is checked; a forwarded one brings its poison
   assign u1_pos_bad = !u1_pos_from_u2 && !u1_pos_from_last && u1_pos_valid && (parity_of(
       512'(pos_rdata.pos)
   ) != pos_rdata.parity);
@@ -207,60 +287,89 @@ module tbt_risk_pos
   always_comb begin
     if (u1_pos_from_u2) begin
       u1_old_pos = u2.pos;
+      u1_poison  = u2.poison;
     end else if (u1_pos_from_last) begin
       u1_old_pos = last_pos;
+      u1_poison  = last_poison;
     end else begin
       u1_old_pos = u1_pos_valid ? pos_rdata.pos : '0;
+      u1_poison  = u1_pos_bad;
     end
     if (u1_slot_from_u2) begin
-      u1_old_slots = u2.slots;
+      u1_old_slots   = u2.slots;
+      u1_slot_poison = u2.slot_poison;
     end else if (u1_slot_from_last) begin
-      u1_old_slots = last_slots;
+      u1_old_slots   = last_slots;
+      u1_slot_poison = last_slot_poison;
     end else begin
-      u1_old_slots = u1_slot_valid ? slot_rdata.slots : '0;
+      u1_old_slots   = u1_slot_valid ? slot_rdata.slots : '0;
+      u1_slot_poison = u1_slot_bad;
     end
 
     u1_upd.valid      = u1.valid;
+    u1_upd.book       = u1.book;
     u1_upd.kind       = u1.kind;
     u1_upd.instrument = u1.instrument;
-    u1_upd.pos        = (u1.kind == OP_ADD) ? u1_old_pos + u1.qty : u1_old_pos;
-    u1_upd.slots      = (u1.kind == OP_REMAP) ? u1.slots : u1_old_slots;
+    u1_upd.pos        = u1_old_pos;
+    u1_upd.poison     = u1_poison;
+    case (u1.kind)
+      OP_ADD:  u1_upd.pos = u1_old_pos + u1.qty;
+      OP_SET: begin
+        // A set replaces only a position whose word had bad parity
+        if (u1_poison) begin
+          u1_upd.pos    = u1.qty;
+          u1_upd.poison = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+    u1_upd.slots       = (u1.kind == OP_REMAP) ? u1.slots : u1_old_slots;
+    u1_upd.slot_poison = (u1.kind == OP_REMAP) ? 1'b0 : u1_slot_poison;
   end
 
-  logic [NUM_LANES-1:0][1:0] mirror_bad;
+  logic           [NUM_LANES-1:0][1:0] mirror_bad;
 
   // Removed slots of a remap drop their mirror rows
-  tbt_pair_slot_t [NUM_LANES-1:0] u2_old_slots;
+  tbt_pair_slot_t [NUM_LANES-1:0]      u2_old_slots;
+  logic                                u2_old_slot_poison;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      u2_valid      <= 1'b0;
-      last_valid    <= 1'b0;
-      parity_error  <= 1'b0;
-      host_op_done  <= 1'b0;
-      host_op_error <= 1'b0;
+      u2_valid            <= 1'b0;
+      last_valid          <= 1'b0;
+      parity_error        <= 1'b0;
+      slot_parity_error   <= 1'b0;
+      host_op_done        <= 1'b0;
+      host_op_error       <= 1'b0;
+      risk_book_slot_done <= 1'b0;
     end else begin
-      u2_valid      <= u1.valid;
-      last_valid    <= u2.valid;
-      parity_error  <= (u1.valid && (u1_pos_bad || u1_slot_bad)) || (|mirror_bad);
-      host_op_done  <= u1.valid && u1.host;
-      host_op_error <= u1.valid && u1.host && (u1_pos_bad || u1_slot_bad);
+      u2_valid <= u1.valid;
+      last_valid <= u2.valid;
+      parity_error <= (u1.valid && (u1_pos_bad || u1_slot_bad)) || (|mirror_bad);
+      slot_parity_error <= u1.valid && u1_slot_bad;
+      host_op_done <= u1.valid && u1.host;
+      host_op_error       <= u1.valid && u1.host && (u1_slot_poison
+          || ((u1.kind == OP_SET) ? !u1_poison : u1_poison));
+      risk_book_slot_done <= u2.valid && u2.book;
     end
   end
 
   always_ff @(posedge clk) begin
     if (u1.valid) begin
-      u2_body      <= u1_upd;
-      u2_old_slots <= u1_old_slots;
+      u2_body            <= u1_upd;
+      u2_old_slots       <= u1_old_slots;
+      u2_old_slot_poison <= u1_slot_poison;
     end
     if (u1.valid && u1.host) begin
       host_op_pos        <= u1_upd.pos;
       host_op_slots_read <= u1_upd.slots;
     end
     if (u2.valid) begin
-      last_kind  <= u2.kind;
-      last_pos   <= u2.pos;
-      last_slots <= u2.slots;
+      last_kind        <= u2.kind;
+      last_pos         <= u2.pos;
+      last_poison      <= u2.poison;
+      last_slot_poison <= u2.slot_poison;
+      last_slots       <= u2.slots;
     end
   end
 
@@ -269,31 +378,37 @@ module tbt_risk_pos
     if (!rst_n) begin
       pos_valid  <= '0;
       slot_valid <= '0;
-    end else if (u2.valid) begin
-      if (u2.kind == OP_ADD) begin
+    end else begin
+      if (pos_we) begin
         pos_valid[u2.instrument] <= 1'b1;
       end
-      if (u2.kind == OP_REMAP) begin
+      if (slot_we) begin
         slot_valid[u2.instrument] <= 1'b1;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Lane mirrors, one RAM per leg
+  // Lane mirrors, one RAM per leg, and the parity faults of their rows
 
+  logic [NUM_LANES-1:0] mirror_we_lane;
+  assign mirror_we_any = |mirror_we_lane;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
 
     logic      [      1:0][ROWS-1:0] mirror_valid;
+    logic      [      1:0][ROWS-1:0] fault;
     logic      [ROW_W-1:0]           read_row;
-    logic                            mirror_we;
     pos_word_t                       mirror_wdata;
     pos_word_t [      1:0]           mirror_rdata;
+    logic                            removed;
 
-    assign mirror_we           = u2.valid && (u2.kind != OP_READ) && u2.slots[lane].valid;
-    assign mirror_wdata.pos    = u2.pos;
-    assign mirror_wdata.parity = parity_of(512'(u2.pos));
+    assign mirror_we_lane[lane] = u2.valid && (u2.kind != OP_READ) && !u2.slot_poison
+        && u2.slots[lane].valid;
+    assign mirror_wdata.pos = u2.pos;
+    assign mirror_wdata.parity = parity_of(512'(u2.pos)) ^ u2.poison ^ inject[INJECT_MIRROR];
+    assign removed = u2.valid && u2.kind == OP_REMAP && !u2_old_slot_poison
+        && u2_old_slots[lane].valid;
 
     for (genvar leg = 0; leg < 2; leg++) begin : g_leg
 
@@ -302,7 +417,7 @@ module tbt_risk_pos
           .WIDTH($bits(pos_word_t))
       ) u_mirror_ram (
           .clk  (clk),
-          .we   (mirror_we && u2.slots[lane].leg == tbt_leg_e'(leg)),
+          .we   (mirror_we_lane[lane] && u2.slots[lane].leg == tbt_leg_e'(leg)),
           .waddr(u2.slots[lane].row),
           .wdata(mirror_wdata),
           .re   (lane_risk_pos_rd[lane].valid),
@@ -315,15 +430,13 @@ module tbt_risk_pos
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         mirror_valid <= '0;
-      end else if (u2.valid && u2.kind == OP_REMAP) begin
-        if (u2_old_slots[lane].valid) begin
+      end else begin
+        if (removed) begin
           mirror_valid[u2_old_slots[lane].leg][u2_old_slots[lane].row] <= 1'b0;
         end
-        if (u2.slots[lane].valid) begin
+        if (mirror_we_lane[lane]) begin
           mirror_valid[u2.slots[lane].leg][u2.slots[lane].row] <= 1'b1;
         end
-      end else if (mirror_we) begin
-        mirror_valid[u2.slots[lane].leg][u2.slots[lane].row] <= 1'b1;
       end
     end
 
@@ -347,16 +460,47 @@ module tbt_risk_pos
 
     for (genvar leg = 0; leg < 2; leg++) begin : g_check
       assign forwarded[leg] = upd_hits(
-          last_valid, last_kind, last_slots[lane], read_row, tbt_leg_e'(leg)
+          last_valid, last_kind, last_slot_poison, last_slots[lane], read_row, tbt_leg_e'(leg)
       ) || upd_hits(
-          u2.valid, u2.kind, u2.slots[lane], read_row, tbt_leg_e'(leg)
+          u2.valid, u2.kind, u2.slot_poison, u2.slots[lane], read_row, tbt_leg_e'(leg)
       ) || upd_hits(
-          u1_upd.valid, u1_upd.kind, u1_upd.slots[lane], read_row, tbt_leg_e'(leg)
+          u1_upd.valid,
+          u1_upd.kind,
+          u1_upd.slot_poison,
+          u1_upd.slots[lane],
+          read_row,
+          tbt_leg_e'(leg)
       );
       assign mirror_bad[lane][leg] = read_valid && !forwarded[leg] && mirror_valid[leg][read_row]
           && (parity_of(
           512'(mirror_rdata[leg].pos)
       ) != mirror_rdata[leg].parity);
+    end
+
+    // A row's fault follows the poison of each write to it, and a bad read sets it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fault <= '0;
+      end else begin
+        if (removed) begin
+          fault[u2_old_slots[lane].leg][u2_old_slots[lane].row] <= 1'b0;
+        end
+        if (mirror_we_lane[lane]) begin
+          fault[u2.slots[lane].leg][u2.slots[lane].row] <= u2.poison;
+        end else if (u2.valid && u2.kind == OP_READ && u2.poison && !u2.slot_poison
+            && u2.slots[lane].valid) begin
+          fault[u2.slots[lane].leg][u2.slots[lane].row] <= 1'b1;
+        end
+        for (int leg = 0; leg < 2; leg++) begin
+          if (mirror_bad[lane][leg]) begin
+            fault[leg][read_row] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign pair_inhibit[row*NUM_LANES+lane] = fault[0][row] || fault[1][row];
     end
 
     // Read data, newest update first
@@ -365,14 +509,23 @@ module tbt_risk_pos
     always_comb begin
       for (int leg = 0; leg < 2; leg++) begin
         leg_pos[leg] = mirror_valid[leg][read_row] ? mirror_rdata[leg].pos : '0;
-        if (upd_hits(last_valid, last_kind, last_slots[lane], read_row, tbt_leg_e'(leg))) begin
+        if (upd_hits(
+                last_valid, last_kind, last_slot_poison, last_slots[lane], read_row, tbt_leg_e'(leg)
+            )) begin
           leg_pos[leg] = last_pos;
         end
-        if (upd_hits(u2.valid, u2.kind, u2.slots[lane], read_row, tbt_leg_e'(leg))) begin
+        if (upd_hits(
+                u2.valid, u2.kind, u2.slot_poison, u2.slots[lane], read_row, tbt_leg_e'(leg)
+            )) begin
           leg_pos[leg] = u2.pos;
         end
         if (upd_hits(
-                u1_upd.valid, u1_upd.kind, u1_upd.slots[lane], read_row, tbt_leg_e'(leg)
+                u1_upd.valid,
+                u1_upd.kind,
+                u1_upd.slot_poison,
+                u1_upd.slots[lane],
+                read_row,
+                tbt_leg_e'(leg)
             )) begin
           leg_pos[leg] = u1_upd.pos;
         end

@@ -325,7 +325,13 @@ module tbt_top
   end
 
   // Pre-trade risk gate
-  tbt_host_rsp_t risk_ctrl_rsp;
+  tbt_host_rsp_t  risk_ctrl_rsp;
+  tbt_slot_upd_t  book_risk_slot_upd;
+  logic           risk_book_slot_done;
+  tbt_risk_stat_t risk_time_stat;
+
+  // The book's slot copy is not wired yet
+  assign book_risk_slot_upd = '0;
 
   tbt_risk #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
@@ -346,10 +352,13 @@ module tbt_top
       .ord_all_queue      (ord_all_queue),
       .ord_risk_done      (ord_risk_done),
       .ord_risk_free      (ord_risk_free),
+      .book_risk_slot_upd (book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
       .risk_lane_result   (risk_lane_result),
       .risk_lane_pos      (risk_lane_pos),
       .risk_ord_push      (risk_ord_push_c22),
-      .risk_ord_kill      (risk_ord_kill)
+      .risk_ord_kill      (risk_ord_kill),
+      .risk_time_stat     (risk_time_stat)
   );
 
   // Order builder and transmit MAC

@@ -1,4 +1,4 @@
-// Bound checks of tbt_risk: budget, legs together, queue space, kill, handshakes
+// Bound checks of tbt_risk: budget, legs together, queue space, kill, counts, handshakes
 module tbt_risk_chk
   import tbt_pkg::*;
 #(
@@ -16,6 +16,9 @@ module tbt_risk_chk
     input tbt_risk_result_t [  NUM_LANES-1:0] risk_lane_result,
     input tbt_order_entry_t [2*NUM_LANES-1:0] risk_ord_push,
     input logic                               risk_ord_kill,
+    input tbt_slot_upd_t                      book_risk_slot_upd,
+    input logic                               risk_book_slot_done,
+    input tbt_risk_stat_t                     risk_time_stat,
     input logic             [           15:0] global_level,
     input logic             [           15:0] global_depth
 );
@@ -57,15 +60,54 @@ module tbt_risk_chk
         risk_lane_result[lane].valid |-> risk_lane_result[lane].pass == (risk_lane_result[lane].reason == '0));
   end
 
-  // Pushes fit in the queue space that was left by the previous cycle's pushes
+  // Pushes fit in the queue space sampled two cycles before, less the pushes since
   queue_space :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid != '0 |-> $countones(
       push_valid
   ) + $past(
       $countones(push_valid)
+  ) + $past(
+      $countones(push_valid), 2
   ) <= $past(
-      ord_risk_free
+      ord_risk_free, 2
   ));
+
+  // Error counts match the results shown with them
+  for (genvar reason_bit = 0; reason_bit < NUM_RISK_REASONS; reason_bit++) begin : g_stat
+    logic [LANE_W:0] failing;
+
+    always_comb begin
+      failing = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        failing += (LANE_W + 1)'(risk_lane_result[lane].valid && !risk_lane_result[lane].pass
+            && risk_lane_result[lane].reason[reason_bit]);
+      end
+    end
+
+    fails_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        risk_time_stat.fails[reason_bit] == failing);
+  end
+
+  // One answer for each slot update, and none without one
+  logic slot_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_outstanding <= 1'b0;
+    end else if (book_risk_slot_upd.valid) begin
+      slot_outstanding <= 1'b1;
+    end else if (risk_book_slot_done) begin
+      slot_outstanding <= 1'b0;
+    end
+  end
+
+  slot_done_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_book_slot_done |-> slot_outstanding);
+
+  slot_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_risk_slot_upd.valid |-> !slot_outstanding || risk_book_slot_done);
 
   // Kill and heartbeat lapse stop every new order
   no_push_when_killed :
@@ -95,18 +137,21 @@ endmodule
 bind tbt_risk tbt_risk_chk #(
     .NUM_LANES(NUM_LANES)
 ) u_tbt_risk_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .host_req        (host_req),
-    .host_rsp        (host_rsp),
-    .evt             (evt),
-    .evt_valid       (evt_valid),
-    .evt_ready       (evt_ready),
-    .lane_risk_action(lane_risk_action),
-    .ord_risk_free   (ord_risk_free),
-    .risk_lane_result(risk_lane_result),
-    .risk_ord_push   (risk_ord_push),
-    .risk_ord_kill   (risk_ord_kill),
-    .global_level    (global_level),
-    .global_depth    (u_host.global_depth)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .host_req           (host_req),
+    .host_rsp           (host_rsp),
+    .evt                (evt),
+    .evt_valid          (evt_valid),
+    .evt_ready          (evt_ready),
+    .lane_risk_action   (lane_risk_action),
+    .ord_risk_free      (ord_risk_free),
+    .risk_lane_result   (risk_lane_result),
+    .risk_ord_push      (risk_ord_push),
+    .risk_ord_kill      (risk_ord_kill),
+    .book_risk_slot_upd (book_risk_slot_upd),
+    .risk_book_slot_done(risk_book_slot_done),
+    .risk_time_stat     (risk_time_stat),
+    .global_level       (global_level),
+    .global_depth       (u_host.global_depth)
 );

@@ -12,21 +12,21 @@ module tb_risk;
   localparam logic [15:0] PARITY_FAULT = 16'h0008;
   localparam logic [15:0] HEARTBEAT = 16'h000C;
   localparam logic [15:0] HEARTBEAT_WINDOW = 16'h0010;
+  localparam logic [15:0] PARITY_INJECT = 16'h0014;
   localparam logic [15:0] GLOBAL_DEPTH = 16'h0020;
   localparam logic [15:0] GLOBAL_PERIOD = 16'h0024;
   localparam logic [15:0] GLOBAL_LEVEL = 16'h0028;
-  localparam logic [15:0] PAIR_DEPTH = 16'h0030;
-  localparam logic [15:0] PAIR_PERIOD = 16'h0034;
+  localparam logic [15:0] PAIR_TICK = 16'h0030;
   localparam logic [15:0] ADJUST_QTY = 16'h0040;
   localparam logic [15:0] ADJUST_COMMIT = 16'h0044;
   localparam logic [15:0] POS_READ = 16'h0048;
   localparam logic [15:0] POS_DATA = 16'h004C;
   localparam logic [15:0] SLOT_DATA = 16'h0050;
-  localparam logic [15:0] SLOT_STAGE = 16'h0054;
-  localparam logic [15:0] SLOT_COMMIT = 16'h0058;
+  localparam logic [15:0] POS_SET = 16'h005C;
   localparam logic [15:0] PASS_COUNT = 16'h0060;
   localparam logic [15:0] FAIL_COUNT = 16'h0064;
   localparam logic [15:0] PAIR_LEVEL_BASE = 16'h0400;
+  localparam logic [15:0] PAIR_TABLE_BASE = 16'h0800;
 
   logic                                     clk;
   logic                                     rst_n;
@@ -47,8 +47,24 @@ module tb_risk;
   tbt_pos_pair_t [NUM_LANES-1:0]            risk_lane_pos;
   tbt_order_entry_t [2*NUM_LANES-1:0]       risk_ord_push;
   logic                                     risk_ord_kill;
+  tbt_slot_upd_t                            book_risk_slot_upd;
+  logic                                     risk_book_slot_done;
+  tbt_risk_stat_t                           risk_time_stat;
 
   longint cycle;
+  bit     host_req_taken;
+  int     parity_events;
+  int     parity_counts;
+  int     slot_dones;
+  tbt_verdict_t verdict_last;
+  tbt_risk_result_t last_result[NUM_LANES];
+  longint last_push_cycle;
+  longint control_cycle;
+  longint kill_cycle;
+  longint lapse_cycle;
+  bit     control_seen;
+  bit     kill_seen;
+  bit     lapse_seen;
   int     errors;
   int     checks;
   int     passes;
@@ -79,10 +95,13 @@ module tb_risk;
       .ord_all_queue   (ord_all_queue),
       .ord_risk_done   (ord_risk_done),
       .ord_risk_free   (ord_risk_free),
+      .book_risk_slot_upd(book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
       .risk_lane_result(risk_lane_result),
       .risk_lane_pos   (risk_lane_pos),
       .risk_ord_push   (risk_ord_push),
-      .risk_ord_kill   (risk_ord_kill)
+      .risk_ord_kill   (risk_ord_kill),
+      .risk_time_stat  (risk_time_stat)
   );
 
   risk_model model;
@@ -202,9 +221,102 @@ module tb_risk;
           read_alt_b[lane] = read_expect_b[lane] + pending_of(lane, lane_risk_pos_rd[lane].row, LEG_B);
         end
       end
-      expected = model.step(cycle, lane_risk_action, arb_all_verdict, int'(ord_risk_free), arb_all_chan_status);
+      // The lapse the model holds now is the one of this cycle
+      if (model.lapse && !lapse_seen) lapse_cycle = cycle;
+      lapse_seen = model.lapse;
+      expected = model.step(cycle, lane_risk_action, arb_all_verdict, ord_all_queue, int'(ord_risk_free),
+                            ord_risk_done, arb_all_chan_status);
+
+      // A host write is taken in the first cycle of its request
+      if (host_req.valid && host_req.write && !host_req_taken) model.host_write(host_req.addr, host_req.wdata);
+      host_req_taken = host_req.valid;
+
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (risk_lane_result[lane].valid) last_result[lane] = risk_lane_result[lane];
+      end
+      foreach (risk_ord_push[slot]) if (risk_ord_push[slot].valid) last_push_cycle = cycle;
+      if (host_req.valid && host_req.write && host_req.addr == CONTROL && !control_seen) begin
+        control_cycle = cycle;
+      end
+      control_seen = host_req.valid && host_req.write && host_req.addr == CONTROL;
+      if (risk_ord_kill && !kill_seen) kill_cycle = cycle;
+      kill_seen = risk_ord_kill;
+      if (evt_valid && evt_ready && evt.code == EVT_PARITY) parity_events++;
+      if (risk_time_stat.parity) parity_counts++;
+      if (risk_book_slot_done) slot_dones++;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Order queue: holds the pushes and finishes the head when asked
+
+  bit               queue_on;
+  bit               queue_drain;
+  int               queue_abort_percent;
+  tbt_order_entry_t order_queue[$];
+  tbt_order_entry_t pushed_last[2*NUM_LANES];
+  bit               done_last;
+  int               finish_requests;
+  int               finish_aborted;
+
+  task automatic queue_driver();
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        order_queue = {};
+        done_last = 0;
+        foreach (pushed_last[slot]) pushed_last[slot] = '0;
+        continue;
+      end
+      if (!queue_on) begin
+        done_last = 0;
+        continue;
+      end
+      // The cycle just ended: its done leaves, its pushes enter, its bad verdict clears
+      if (done_last) void'(order_queue.pop_front());
+      foreach (pushed_last[slot]) begin
+        if (pushed_last[slot].valid) order_queue.push_back(pushed_last[slot]);
+      end
+      if (order_queue.size() > ORDER_QUEUE_DEPTH) fail("order queue overflow");
+      if (verdict_last.valid && !verdict_last.good) begin
+        foreach (order_queue[entry]) begin
+          if (order_queue[entry].epoch == verdict_last.epoch) order_queue[entry].valid = 1'b0;
+        end
+      end
+      foreach (pushed_last[slot]) pushed_last[slot] = risk_ord_push[slot];
+      verdict_last = arb_all_verdict;
+
+      ord_all_queue = '0;
+      foreach (order_queue[entry]) begin
+        if (entry < ORDER_QUEUE_DEPTH) ord_all_queue[entry] = order_queue[entry];
+      end
+      ord_risk_free = (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH - order_queue.size());
+
+      ord_risk_done = '0;
+      done_last = 0;
+      if (order_queue.size() != 0 && (finish_requests != 0 || (queue_drain && $urandom_range(0, 3) == 0))) begin
+        ord_risk_done.valid = 1'b1;
+        ord_risk_done.aborted = !order_queue[0].valid || (finish_requests != 0 ? finish_aborted != 0
+            : $urandom_range(0, 99) < queue_abort_percent);
+        ord_risk_done.instrument = order_queue[0].instrument;
+        ord_risk_done.qty = order_queue[0].qty;
+        ord_risk_done.pair = order_queue[0].pair;
+        ord_risk_done.epoch = order_queue[0].epoch;
+        done_last = 1;
+        if (finish_requests != 0) finish_requests--;
+      end
+    end
+  endtask
+
+  // The head order's FCS leaves (or it is aborted) in the next cycle
+  task automatic finish_head(input bit aborted);
+    finish_aborted = aborted;
+    finish_requests = 1;
+    do begin
+      @(negedge clk);
+    end while (finish_requests != 0);
+    @(negedge clk);
+  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -246,32 +358,38 @@ module tb_risk;
     repeat (cycles) @(negedge clk);
   endtask
 
-  // Buckets filled to their depth and frozen (period 0)
+  // Every pair's row written once, then buckets filled to their depth and frozen
+  bit table_written;
+
   task automatic fill_buckets(input int global_depth, input int pair_depth);
     host_write(GLOBAL_DEPTH, global_depth);
-    host_write(PAIR_DEPTH, pair_depth);
-    model.global_depth = global_depth;
-    model.pair_depth = pair_depth;
     host_write(GLOBAL_PERIOD, 1);
-    host_write(PAIR_PERIOD, 1);
+    if (!table_written || model.pair_depth[0] != pair_depth) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        host_write(PAIR_TABLE_BASE + 16'(4 * pair), {8'd0, 8'(pair_depth), 16'd1});
+      end
+      table_written = 1;
+    end
+    host_write(PAIR_TICK, 1);
     idle(global_depth + pair_depth + 20);
     host_write(GLOBAL_PERIOD, 0);
-    host_write(PAIR_PERIOD, 0);
+    host_write(PAIR_TICK, 0);
     idle(2);
-    model.global_period = 0;
-    model.pair_period = 0;
-    model.global_level = global_depth;
-    foreach (model.pair_level[p]) model.pair_level[p] = pair_depth;
   endtask
 
+  // The book's copy of an instrument's slots, answered once done
   task automatic map_slots(input int instrument, input tbt_pair_slot_t [NUM_LANES-1:0] slots);
-    logic [31:0] bits;
+    int dones;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      bits[8*lane+:8] = {slots[lane].valid, slots[lane].row, slots[lane].leg};
       model.slots[instrument][lane] = slots[lane];
     end
-    host_write(SLOT_STAGE, bits);
-    host_write(SLOT_COMMIT, 32'(instrument));
+    dones = slot_dones;
+    @(negedge clk);
+    book_risk_slot_upd = '{valid: 1'b1, instrument: INST_W'(instrument), slots: slots};
+    @(negedge clk);
+    book_risk_slot_upd = '0;
+    while (slot_dones == dones) @(negedge clk);
+    if (slot_dones != dones + 1) fail("slot update answered more than once");
   endtask
 
   function automatic tbt_leg_order_t make_leg(int instrument, tbt_order_side_e side, int qty,
@@ -367,7 +485,7 @@ module tb_risk;
         idle(8);
       end
     end
-    // Opposite side of a newer order adds headroom
+    // A newer sell gives a buy no headroom
     acts = '0;
     acts[0] = make_action(0, 9, 8'd2, make_leg(21, ORDER_SELL, 50, 100), '0);
     message(acts);
@@ -536,10 +654,11 @@ module tb_risk;
     idle(4);
   endtask
 
-  // Buckets run dry and refill
+  // Buckets run dry while their orders wait, and refill
   task automatic test_buckets();
     tbt_lane_action_t [NUM_LANES-1:0] acts;
     logic [31:0] data;
+    queue_on = 1;
     fill_buckets(5, 2);
     for (int i = 0; i < 4; i++) begin
       acts = '0;
@@ -549,20 +668,91 @@ module tb_risk;
       message(acts);
       idle(2);
     end
+    // Nothing has been sent, so the committed levels are still full
+    host_read(GLOBAL_LEVEL, data);
+    if (data != 5) fail($sformatf("global level %0d before any order left", data));
+    host_read(PAIR_LEVEL_BASE + 16'(4 * (4 * 4 + 0)), data);
+    if (data != 2) fail($sformatf("pair 16 level %0d before any order left", data));
+    // Five orders leave: both buckets are spent
+    repeat (5) finish_head(0);
     host_read(GLOBAL_LEVEL, data);
     if (data != 0) fail($sformatf("global level %0d", data));
     host_read(PAIR_LEVEL_BASE + 16'(4 * (4 * 4 + 0)), data);
     if (data != 0) fail($sformatf("pair 16 level %0d", data));
     // One tick: the counter is past the period, so the first tick comes at once
     host_write(GLOBAL_PERIOD, 32'd50);
-    host_write(PAIR_PERIOD, 32'd50);
+    host_write(PAIR_TICK, 32'd50);
     idle(20);
     host_write(GLOBAL_PERIOD, 32'd0);
-    host_write(PAIR_PERIOD, 32'd0);
-    model.global_level = 1;
-    foreach (model.pair_level[p]) if (model.pair_level[p] < 2) model.pair_level[p]++;
+    host_write(PAIR_TICK, 32'd0);
     idle(2);
     message(acts);
+    idle(4);
+    while (order_queue.size() != 0) finish_head(0);
+    idle(4);
+  endtask
+
+  // Each pair's own period and depth; a token is one leg order, charged when it
+  // is sent and given back when it is aborted or its frame is bad
+  task automatic test_pair_buckets();
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    logic [31:0] data;
+    queue_on = 1;
+    host_write(GLOBAL_DEPTH, 100);
+    host_write(GLOBAL_PERIOD, 1);
+    // Pair 4 (lane 0): depth 3, a token every 2 ticks; pair 5 (lane 1): depth 1, every tick
+    host_write(PAIR_TABLE_BASE + 16'(4 * 4), {8'd0, 8'd3, 16'd2});
+    host_write(PAIR_TABLE_BASE + 16'(4 * 5), {8'd0, 8'd1, 16'd1});
+    host_read(PAIR_TABLE_BASE + 16'(4 * 4), data);
+    if (data !== 32'h0003_0002) fail($sformatf("pair 4 row %h", data));
+    host_write(PAIR_TICK, 3);
+    idle(12);
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 4), data);
+    if (data > 3) fail($sformatf("pair 4 level %0d over its depth", data));
+    idle(20);
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 4), data);
+    if (data !== 3) fail($sformatf("pair 4 level %0d, expected 3", data));
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 5), data);
+    if (data !== 1) fail($sformatf("pair 5 level %0d, expected 1", data));
+    host_write(PAIR_TICK, 0);
+    host_write(GLOBAL_PERIOD, 0);
+    idle(2);
+
+    // Two-leg action on pair 4 takes two tokens; a second one finds only one
+    acts = '0;
+    acts[0] = make_action(0, 1, 8'd1, make_leg(130, ORDER_BUY, 1, 100), make_leg(131, ORDER_SELL, 1, 100));
+    acts[1] = make_action(1, 1, 8'd1, make_leg(132, ORDER_BUY, 1, 100), '0);
+    message(acts);
+    idle(3);
+    acts[1] = make_action(1, 1, 8'd1, make_leg(132, ORDER_BUY, 1, 100), '0);
+    message(acts);
+    idle(4);
+    if (order_queue.size() != 3) fail($sformatf("%0d orders queued, expected 3", order_queue.size()));
+
+    // Leg A is sent (charged), leg B aborted (given back): one token left on pair 4
+    finish_head(0);
+    finish_head(1);
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 4), data);
+    if (data !== 2) fail($sformatf("pair 4 level %0d after one send, expected 2", data));
+    acts = '0;
+    acts[0] = make_action(0, 1, 8'd2, make_leg(130, ORDER_BUY, 1, 100), '0);
+    message(acts);
+    idle(4);
+    message(acts);
+    idle(4);
+
+    // A bad frame clears its queued orders, and their tokens come back at once
+    @(negedge clk);
+    arb_all_verdict = '{valid: 1'b1, good: 1'b0, epoch: 8'd2};
+    @(negedge clk);
+    arb_all_verdict = '0;
+    idle(2);
+    acts[0] = make_action(0, 1, 8'd3, make_leg(130, ORDER_BUY, 1, 100), '0);
+    message(acts);
+    idle(4);
+    while (order_queue.size() != 0) finish_head(0);
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 5), data);
+    if (data !== 0) fail($sformatf("pair 5 level %0d, expected 0", data));
     idle(4);
   endtask
 
@@ -591,6 +781,7 @@ module tb_risk;
     rst_n = 1'b0;
     lane_risk_action = '0;
     stop_allowed = 0;
+    table_written = 0;
     model = new();
     expected = '{default: '0};
     foreach (read_pending[lane]) read_pending[lane] = 0;
@@ -625,11 +816,12 @@ module tb_risk;
     idle(6);
   endtask
 
-  // Global bucket with the takes of the message just ahead still on their way
+  // Global bucket with the legs of the message just ahead still on their way
   task automatic test_global_back_to_back();
     tbt_lane_action_t [NUM_LANES-1:0] first;
     tbt_lane_action_t [NUM_LANES-1:0] second;
     logic [31:0] data;
+    queue_on = 1;
     for (int gap = 0; gap <= 2; gap++) begin
       fill_buckets(3, 10);
       first  = '0;
@@ -653,14 +845,16 @@ module tb_risk;
       @(negedge clk);
       lane_risk_action = '0;
       idle(4);
+      if (order_queue.size() != 3) fail($sformatf("%0d orders after a gap of %0d", order_queue.size(), gap));
+      while (order_queue.size() != 0) finish_head(0);
       host_read(GLOBAL_LEVEL, data);
       if (data !== 0) fail($sformatf("global level %0d after a gap of %0d", data, gap));
     end
     idle(4);
   endtask
 
-  // An order done at a growing delay after a slot commit of its instrument, so
-  // that one lands in the cycle right behind the commit in the update stage
+  // An order done at a growing delay after a slot update of its instrument, so
+  // that one lands in the cycle right behind it in the update stage
   task automatic test_slot_commit_race();
     tbt_pair_slot_t [NUM_LANES-1:0] slots;
     for (int delay = 0; delay < 12; delay++) begin
@@ -680,7 +874,7 @@ module tb_risk;
         begin
           do begin
             @(posedge clk);
-          end while (!(host_req.valid && host_req.addr == SLOT_COMMIT));
+          end while (!book_risk_slot_upd.valid);
           @(negedge clk);
           repeat (delay) @(negedge clk);
           ord_risk_done = '0;
@@ -705,12 +899,298 @@ module tb_risk;
     idle(4);
   endtask
 
+  // Review DR-21: limit 100, position +100, a sell of 50 just passed. The lane
+  // sends a buy headroom of 0, and the sell must not make room for a buy of 50.
+  task automatic test_no_credit();
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    queue_on = 1;
+    fill_buckets(1000, 10);
+    for (int gap = 1; gap <= 5; gap++) begin
+      acts = '0;
+      acts[0] = make_action(0, 10 + gap, 8'd1, make_leg(140, ORDER_SELL, 50, 200), '0);
+      @(negedge clk);
+      lane_risk_action = acts;
+      repeat (gap) begin
+        @(negedge clk);
+        lane_risk_action = '0;
+      end
+      acts = '0;
+      acts[1] = make_action(1, 10 + gap, 8'd1, make_leg(140, ORDER_BUY, 50, 0), '0);
+      lane_risk_action = acts;
+      @(negedge clk);
+      lane_risk_action = '0;
+      idle(3);
+      if (last_result[1].pass || !last_result[1].reason.position) begin
+        fail($sformatf("buy of 50 at the limit passed %0d cycles after a sell", gap));
+      end
+      // With the sell queued the lane still sends 0, and the gate adds nothing
+      acts = '0;
+      acts[2] = make_action(2, 10 + gap, 8'd1, make_leg(140, ORDER_BUY, 50, 0), '0);
+      message(acts);
+      idle(3);
+      if (last_result[2].pass) fail("buy of 50 at the limit passed with a sell queued");
+      while (order_queue.size() != 0) finish_head(1);
+    end
+    // Same lanes of one message: lane 0 sells, lane 1 buys at the limit
+    acts = '0;
+    acts[0] = make_action(0, 20, 8'd1, make_leg(140, ORDER_SELL, 50, 200), '0);
+    acts[1] = make_action(1, 20, 8'd1, make_leg(140, ORDER_BUY, 50, 0), '0);
+    message(acts);
+    idle(3);
+    if (last_result[1].pass) fail("buy at the limit passed beside a sell of the same message");
+    while (order_queue.size() != 0) finish_head(1);
+    idle(4);
+  endtask
+
+  // Review DR-19: limit 100, position 90. Messages from the two lines land in
+  // consecutive cycles, one per lane, each buying 10 with 10 of headroom.
+  task automatic test_two_lines();
+    tbt_lane_action_t [NUM_LANES-1:0] line_a;
+    tbt_lane_action_t [NUM_LANES-1:0] line_b;
+    fill_buckets(1000, 10);
+    for (int round = 0; round < 4; round++) begin
+      line_a = '0;
+      line_b = '0;
+      line_a[round%NUM_LANES] = make_action(round % NUM_LANES, 30 + round, 8'd1,
+                                             make_leg(145, ORDER_BUY, 10, 10), '0);
+      line_b[(round+1)%NUM_LANES] = make_action((round + 1) % NUM_LANES, 30 + round, 8'd2,
+                                                 make_leg(145, ORDER_BUY, 10, 10), '0);
+      @(negedge clk);
+      lane_risk_action = line_a;
+      @(negedge clk);
+      lane_risk_action = line_b;
+      @(negedge clk);
+      lane_risk_action = '0;
+      idle(3);
+      if (!last_result[round%NUM_LANES].pass) fail("the first buy of 10 failed");
+      if (last_result[(round+1)%NUM_LANES].pass) fail("both buys of 10 passed with 10 of headroom");
+      idle(4);
+    end
+    // Both on one message
+    line_a = '0;
+    line_a[0] = make_action(0, 40, 8'd1, make_leg(145, ORDER_BUY, 10, 10), '0);
+    line_a[1] = make_action(1, 40, 8'd1, make_leg(145, ORDER_BUY, 10, 10), '0);
+    message(line_a);
+    idle(3);
+    if (!last_result[0].pass || last_result[1].pass) fail("lane order broken on one message");
+    idle(4);
+  endtask
+
+  // Adjust expecting an error answer
+  task automatic adjust_error(input int instrument, input int qty);
+    pending_adjust[instrument] = qty;
+    host_write(ADJUST_QTY, 32'(qty));
+    host_write(ADJUST_COMMIT, 32'(instrument), 1);
+    idle(2);
+    model.position[instrument] = (model.position.exists(instrument) ? model.position[instrument] : 0) + qty;
+    pending_adjust.delete(instrument);
+  endtask
+
+  function automatic bit pair_faulted(input logic [31:0] level_word);
+    return level_word[16] || level_word[17];
+  endfunction
+
+  // A one-leg action on row 2 of each lane (pairs 8 to 11)
+  function automatic tbt_lane_action_t [NUM_LANES-1:0] row_two_actions(input logic [7:0] epoch);
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      acts[lane] = make_action(lane, 2, epoch, make_leg(160 + lane, ORDER_BUY, 1, 100), '0);
+    end
+    return acts;
+  endfunction
+
+  // Parity errors injected into each table stop only the pairs they touch
+  task automatic test_parity();
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+    logic [31:0] data;
+    int events;
+    fill_buckets(1000, 100);
+    slots = '0;
+    slots[0] = '{valid: 1'b1, row: 6'd2, leg: LEG_A};
+    slots[1] = '{valid: 1'b1, row: 6'd2, leg: LEG_B};
+    map_slots(150, slots);
+    slots = '0;
+    slots[2] = '{valid: 1'b1, row: 6'd2, leg: LEG_A};
+    map_slots(151, slots);
+
+    // Position table: the bad word is found by the next update of instrument 150
+    host_write(PARITY_INJECT, 32'h1);
+    adjust(150, 5);
+    host_read(PARITY_INJECT, data);
+    if (data !== 0) fail($sformatf("PARITY_INJECT %h after its write", data));
+    events = parity_events;
+    adjust_error(150, 1);
+    idle(4);
+    if (parity_events == events) fail("no parity event for a position");
+    model.pair_fault[8] = 1;
+    model.pair_fault[9] = 1;
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 8), data);
+    if (!data[16]) fail("pair 8 not inhibited by its leg's position");
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 10), data);
+    if (pair_faulted(data)) fail("pair 10 inhibited by another instrument's position");
+    message(row_two_actions(8'd1));
+    idle(4);
+    // A later update leaves the fault in place
+    adjust_error(150, 2);
+    idle(4);
+    message(row_two_actions(8'd1));
+    idle(4);
+    // A set of a healthy position is refused and changes nothing
+    host_write(ADJUST_QTY, 32'd77);
+    host_write(POS_SET, 32'd151, 1);
+    host_write(POS_READ, 32'd151);
+    host_read(POS_DATA, data);
+    if (data !== 0) fail($sformatf("position 151 = %0d after a refused set", $signed(data)));
+    // The set rewrites the bad position and lifts the inhibit
+    host_write(ADJUST_QTY, 32'd40);
+    host_write(POS_SET, 32'd150);
+    model.position[150] = 40;
+    idle(4);
+    model.pair_fault[8] = 0;
+    model.pair_fault[9] = 0;
+    host_write(POS_READ, 32'd150);
+    host_read(POS_DATA, data);
+    if (data !== 40) fail($sformatf("position 150 = %0d after the set", $signed(data)));
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 9), data);
+    if (pair_faulted(data)) fail("pair 9 still inhibited after the set");
+    message(row_two_actions(8'd2));
+    @(negedge clk);
+    lane_risk_pos_rd[0] = '{valid: 1'b1, row: 6'd2};
+    @(negedge clk);
+    lane_risk_pos_rd = '0;
+    idle(4);
+
+    // Mirror: found by the lane's read, cleared by the next update of the instrument
+    host_write(PARITY_INJECT, 32'h4);
+    adjust(151, 3);
+    events = parity_events;
+    @(negedge clk);
+    lane_risk_pos_rd[2] = '{valid: 1'b1, row: 6'd2};
+    @(negedge clk);
+    lane_risk_pos_rd = '0;
+    idle(8);
+    if (parity_events == events) fail("no parity event for a mirror row");
+    model.pair_fault[10] = 1;
+    message(row_two_actions(8'd3));
+    idle(4);
+    adjust(151, 1);
+    idle(2);
+    model.pair_fault[10] = 0;
+    message(row_two_actions(8'd3));
+    idle(4);
+
+    // Pair table: only pair 9 stops until its row is written again
+    host_write(PARITY_INJECT, 32'h8);
+    host_write(PAIR_TABLE_BASE + 16'(4 * 9), {8'd0, 8'd100, 16'd1});
+    idle(2);
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 9), data);
+    if (!data[17]) fail("pair 9 row error not shown");
+    message(row_two_actions(8'd4));
+    idle(4);
+    host_write(PAIR_TABLE_BASE + 16'(4 * 9), {8'd0, 8'd100, 16'd1});
+    idle(2);
+    message(row_two_actions(8'd4));
+    idle(4);
+
+    // Global bucket registers: every pair stops until one is written again
+    host_write(PARITY_INJECT, 32'h10);
+    host_write(GLOBAL_DEPTH, 1000);
+    idle(2);
+    message(row_two_actions(8'd5));
+    idle(4);
+    host_read(PARITY_FAULT, data);
+    if (!data[1]) fail("global bucket error not shown");
+    host_write(GLOBAL_DEPTH, 1000);
+    idle(2);
+    message(row_two_actions(8'd5));
+    idle(4);
+
+    // Slot table: a bad row cannot name its pairs, so every pair stops until
+    // the row is copied again and the host clears the fault
+    host_write(PARITY_INJECT, 32'h2);
+    slots = '0;
+    slots[3] = '{valid: 1'b1, row: 6'd2, leg: LEG_A};
+    map_slots(152, slots);
+    adjust_error(152, 1);
+    idle(4);
+    model.slot_fault = 1;
+    host_read(PARITY_FAULT, data);
+    if (!data[0]) fail("slot row error not shown");
+    message(row_two_actions(8'd6));
+    idle(4);
+    map_slots(152, slots);
+    host_write(PARITY_FAULT, 32'h1);
+    idle(2);
+    model.slot_fault = 0;
+    message(row_two_actions(8'd6));
+    idle(4);
+    host_read(STATUS, data);
+    if (data[2]) fail($sformatf("parity fault still in STATUS %h", data));
+    if (parity_counts == 0) fail("no parity error counted for statistics");
+  endtask
+
+  // Kill and lapse: from the cycle the gate takes the write (or the lapse
+  // shows) to the last push and to risk_ord_kill, with a message every cycle
+  task automatic test_stop_bound();
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    stop_allowed = 1;
+    fill_buckets(1000, 100);
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        host_write(HEARTBEAT_WINDOW, 32'd30);
+        host_write(CONTROL, 32'd2);
+        host_write(HEARTBEAT, 32'd0);
+      end
+      fork
+        begin
+          for (int i = 0; i < 60; i++) begin
+            @(negedge clk);
+            acts = '0;
+            acts[i%NUM_LANES] = make_action(i % NUM_LANES, i, 8'd1, make_leg(170, ORDER_BUY, 1, 1000), '0);
+            lane_risk_action = acts;
+          end
+          @(negedge clk);
+          lane_risk_action = '0;
+        end
+        begin
+          if (round == 0) begin
+            idle(20);
+            host_write(CONTROL, 32'd1);
+          end else begin
+            while (!model.lapse) @(negedge clk);
+          end
+        end
+      join
+      idle(4);
+      if (round == 0) begin
+        $display("INFO kill: write taken in cycle %0d, last push %0d, risk_ord_kill from %0d", control_cycle,
+                 last_push_cycle, kill_cycle);
+        if (last_push_cycle != control_cycle + 1 || kill_cycle != control_cycle + 2) begin
+          fail("kill bound differs from the specification");
+        end
+        host_write(CONTROL, 32'd0);
+      end else begin
+        $display("INFO lapse: shown in cycle %0d, last push %0d, risk_ord_kill from %0d", lapse_cycle,
+                 last_push_cycle, kill_cycle);
+        if (last_push_cycle != lapse_cycle || kill_cycle != lapse_cycle + 1) begin
+          fail("lapse bound differs from the specification");
+        end
+        host_write(CONTROL, 32'd0);
+      end
+      idle(4);
+    end
+  endtask
+
   // Random traffic from the model's point of view
   task automatic test_random();
     int rounds;
     tbt_lane_action_t [NUM_LANES-1:0] acts;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2000;
     events_lossy = 1;
+    // With the queue on, orders wait, leave and abort as the order builder would
+    queue_on = $test$plusargs("queue");
+    queue_drain = queue_on;
+    queue_abort_percent = 20;
     for (int round = 0; round < rounds; round++) begin
       if (round % 20 == 0) begin
         @(negedge clk);
@@ -735,7 +1215,7 @@ module tb_risk;
       end
       @(negedge clk);
       lane_risk_action = acts;
-      ord_risk_free = (QUEUE_IDX_W + 1)'($urandom_range(0, ORDER_QUEUE_DEPTH));
+      if (!queue_on) ord_risk_free = (QUEUE_IDX_W + 1)'($urandom_range(0, ORDER_QUEUE_DEPTH));
       if ($urandom_range(0, 15) == 0) arb_all_chan_status = tbt_chan_status_t'($urandom);
       arb_all_verdict = '0;
       if ($urandom_range(0, 9) == 0) begin
@@ -769,6 +1249,12 @@ module tb_risk;
     arb_all_chan_status = '0;
     lane_risk_action = '0;
     lane_risk_pos_rd = '0;
+    book_risk_slot_upd = '0;
+    queue_on = 0;
+    queue_drain = 0;
+    queue_abort_percent = 0;
+    finish_requests = 0;
+    table_written = 0;
     ord_all_queue = '0;
     ord_risk_done = '0;
     ord_risk_free = (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH);
@@ -778,6 +1264,9 @@ module tb_risk;
     stop_allowed = 0;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    fork
+      queue_driver();
+    join_none
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -794,6 +1283,11 @@ module tb_risk;
       "reset_mid_traffic": test_reset_mid_traffic();
       "global_back_to_back": test_global_back_to_back();
       "slot_commit_race": test_slot_commit_race();
+      "pair_buckets": test_pair_buckets();
+      "no_credit": test_no_credit();
+      "two_lines": test_two_lines();
+      "parity": test_parity();
+      "stop_bound": test_stop_bound();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -10,26 +10,39 @@ package tb_risk_model_pkg;
 
   class risk_model;
 
-    // Configuration as the testbench set it
+    // Configuration as the host wrote it
     int  global_depth;
     int  global_period;
-    int  pair_depth;
-    int  pair_period;
+    int  pair_tick_period;
+    int  pair_depth[NUM_PAIRS];
+    int  pair_period[NUM_PAIRS];
+    bit  pair_row_bad[NUM_PAIRS];
+    bit  global_bad;
+    bit  inject_pair_table;
+    bit  inject_global;
     bit  kill;
     bit  lapse;
-    bit  parity_fault;
+    bit  heartbeat_enable;
+    longint heartbeat_window;
+    longint heartbeat_count;
+    // Parity faults that the testbench knows have settled
+    bit  pair_fault[NUM_PAIRS];
+    bit  slot_fault;
 
     // Buckets, stepped once a cycle
     int  global_level;
     int  global_count;
     int  pair_level[NUM_PAIRS];
-    int  pair_count;
+    int  pair_count[NUM_PAIRS];
+    int  pair_tick_count;
 
-    // Gate pipeline
+    // Message in cycle 20 and what it sampled then
     tbt_lane_action_t [NUM_LANES-1:0] stage_a;
     bit [NUM_LANES-1:0]               stage_a_active;
-    bit [NUM_LANES-1:0]               stage_a_pair_ok;
-    gate_out_t                        out_now;
+    bit [NUM_LANES-1:0]               stage_a_inhibit;
+    int                               stage_a_pair_free[NUM_LANES];
+    int                               stage_a_global_free;
+    int                               stage_a_queue_free;
     // Pushes shown on risk_ord_push, by cycle
     tbt_order_entry_t [2*NUM_LANES-1:0] pushes[longint];
 
@@ -38,58 +51,120 @@ package tb_risk_model_pkg;
     tbt_pair_slot_t slots[int][NUM_LANES];
 
     function new();
+      global_depth = 0;
+      global_period = 0;
       global_level = 0;
       global_count = 0;
-      pair_count = 0;
-      foreach (pair_level[p]) pair_level[p] = 0;
-      out_now = '{default: '0};
+      pair_tick_period = 0;
+      pair_tick_count = 0;
+      global_bad = 0;
+      inject_pair_table = 0;
+      inject_global = 0;
+      kill = 0;
+      lapse = 0;
+      heartbeat_enable = 0;
+      heartbeat_window = 0;
+      heartbeat_count = 0;
+      slot_fault = 0;
+      foreach (pair_level[p]) begin
+        pair_level[p] = 0;
+        pair_count[p] = 0;
+        pair_depth[p] = 0;
+        pair_period[p] = 0;
+        pair_row_bad[p] = 0;
+        pair_fault[p] = 0;
+      end
       stage_a = '0;
       stage_a_active = '0;
-      stage_a_pair_ok = '0;
+      stage_a_inhibit = '0;
     endfunction
 
     function automatic longint signed_qty(tbt_leg_order_t leg);
       return (leg.side == ORDER_BUY) ? longint'(leg.qty) : -longint'(leg.qty);
     endfunction
 
-    function automatic longint push_sum(longint cycle, logic [INST_W-1:0] instrument);
+    // Legs shown in one cycle
+    function automatic int push_count(longint cycle, int pair = -1);
+      int count;
+      count = 0;
+      if (pushes.exists(cycle)) begin
+        for (int slot = 0; slot < 2 * NUM_LANES; slot++) begin
+          if (pushes[cycle][slot].valid && (pair < 0 || pushes[cycle][slot].pair == pair)) count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // Quantity of the legs shown in one cycle on the leg's side of its instrument
+    function automatic longint same_side(longint cycle, tbt_leg_order_t leg);
       longint sum;
       sum = 0;
       if (pushes.exists(cycle)) begin
         for (int slot = 0; slot < 2 * NUM_LANES; slot++) begin
-          if (pushes[cycle][slot].valid && pushes[cycle][slot].instrument == instrument) begin
-            sum += longint'(pushes[cycle][slot].qty);
+          if (pushes[cycle][slot].valid && pushes[cycle][slot].instrument == leg.instrument
+              && (($signed(pushes[cycle][slot].qty) < 0) == (leg.side == ORDER_SELL))) begin
+            sum += (leg.side == ORDER_BUY) ? longint'($signed(pushes[cycle][slot].qty))
+                                           : -longint'($signed(pushes[cycle][slot].qty));
           end
         end
       end
       return sum;
     endfunction
 
+    // A host write taken in this cycle, applied after the step
+    function void host_write(logic [15:0] addr, logic [31:0] wdata);
+      if (addr >= 16'h0800 && addr < 16'h0C00) begin
+        int pair;
+        pair = (addr - 16'h0800) / 4;
+        pair_period[pair] = wdata[15:0];
+        pair_depth[pair] = wdata[23:16];
+        pair_count[pair] = 0;
+        pair_row_bad[pair] = inject_pair_table;
+        inject_pair_table = 0;
+      end
+      case (addr)
+        16'h0000: begin
+          kill = wdata[0];
+          heartbeat_enable = wdata[1];
+        end
+        16'h000C: begin
+          heartbeat_count = 0;
+          lapse = 0;
+        end
+        16'h0010: heartbeat_window = wdata;
+        16'h0014: begin
+          inject_pair_table = wdata[3];
+          inject_global = wdata[4];
+        end
+        16'h0020, 16'h0024: begin
+          if (addr == 16'h0020) global_depth = wdata[15:0];
+          else global_period = wdata;
+          global_bad = inject_global;
+          inject_global = 0;
+        end
+        16'h0030: pair_tick_period = wdata;
+        default: ;
+      endcase
+    endfunction
+
     // One clock cycle. Inputs are what the gate sees in cycle c; the return value is
     // what it shows in cycle c+1.
     function gate_out_t step(longint c, tbt_lane_action_t [NUM_LANES-1:0] actions, tbt_verdict_t verdict,
-                             int free_slots, tbt_chan_status_t [NUM_CHANNELS-1:0] status);
+                             tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue, int free_slots,
+                             tbt_order_done_t done, tbt_chan_status_t [NUM_CHANNELS-1:0] status);
       gate_out_t out;
-      int        used_slots;
-      int        used_tokens;
-      int        visible_pushes;
-      bit [NUM_LANES-1:0] taken;
+      int        used_legs;
+      int        ahead_legs;
       bit        global_tick;
       bit        pair_tick;
+      bit        charge;
 
       out = '{default: '0};
-      used_slots = 0;
-      used_tokens = 0;
-      taken = '0;
+      used_legs = 0;
+      // Legs pushed by the message just ahead, shown now
+      ahead_legs = push_count(c);
 
       // Message of cycle c-1, resolved in lane order
-      visible_pushes = 0;
-      if (pushes.exists(c)) begin
-        for (int slot = 0; slot < 2 * NUM_LANES; slot++) visible_pushes += pushes[c][slot].valid;
-      end
-      free_slots -= visible_pushes;
-      if (free_slots < 0) free_slots = 0;
-
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         tbt_lane_action_t act;
         tbt_risk_reason_t reason;
@@ -103,44 +178,42 @@ package tb_risk_model_pkg;
         for (int leg = 0; leg < 2; leg++) begin
           if (act.leg[leg].valid) begin
             longint unseen;
-            longint need;
             legs++;
-            // Pushes in cycles 18 to 21 of the message, and passing lower lanes
+            // Same-side legs shown in cycles 18 to 21 of the message, and passing lower lanes
             unseen = 0;
             for (longint age = c - 3; age <= c; age++) begin
-              unseen += push_sum(age, act.leg[leg].instrument);
+              unseen += same_side(age, act.leg[leg]);
             end
             for (int lower = 0; lower < lane; lower++) begin
               if (out.result[lower].valid && out.result[lower].pass) begin
                 for (int other = 0; other < 2; other++) begin
                   if (stage_a[lower].leg[other].valid
-                      && stage_a[lower].leg[other].instrument == act.leg[leg].instrument) begin
-                    unseen += signed_qty(stage_a[lower].leg[other]);
+                      && stage_a[lower].leg[other].instrument == act.leg[leg].instrument
+                      && stage_a[lower].leg[other].side == act.leg[leg].side) begin
+                    unseen += longint'(stage_a[lower].leg[other].qty);
                   end
                 end
               end
             end
-            need = (act.leg[leg].side == ORDER_BUY) ? unseen : -unseen;
-            need += longint'(act.leg[leg].qty);
-            if (need > longint'($signed(act.leg[leg].headroom))) reason.position = 1;
+            if (longint'(act.leg[leg].qty) + unseen > longint'($signed(act.leg[leg].headroom))) begin
+              reason.position = 1;
+            end
             reason |= act.leg[leg].precheck_fail;
           end
         end
-        reason.pair_tokens = !stage_a_pair_ok[lane];
-        reason.global_tokens = global_level <= used_tokens;
-        reason.queue_full = free_slots < used_slots + legs;
+        reason.pair_tokens = stage_a_pair_free[lane] - push_count(c, act.pair) < legs;
+        reason.global_tokens = stage_a_global_free - ahead_legs - used_legs < legs;
+        reason.queue_full = stage_a_queue_free - ahead_legs - used_legs < legs;
         reason.kill = kill;
         reason.heartbeat = lapse;
-        reason.inhibit = reason.inhibit || parity_fault;
+        reason.inhibit = reason.inhibit || stage_a_inhibit[lane];
 
         out.result[lane].valid = 1;
         out.result[lane].row = act.pair[PAIR_W-1:LANE_W];
         out.result[lane].pass = reason == '0;
         out.result[lane].reason = reason;
         if (reason == '0) begin
-          taken[lane] = 1;
-          used_slots += legs;
-          used_tokens++;
+          used_legs += legs;
           for (int leg = 0; leg < 2; leg++) begin
             if (act.leg[leg].valid) begin
               tbt_order_entry_t entry;
@@ -162,35 +235,56 @@ package tb_risk_model_pkg;
       pushes[c+1] = out.push;
       if (pushes.exists(c - 8)) pushes.delete(c - 8);
 
-      // Message of cycle c enters; pair buckets are read now
+      // Message of cycle c enters: buckets, queue and faults are sampled now
+      begin
+        int queued;
+        queued = 0;
+        foreach (queue[entry]) queued += queue[entry].valid;
+        stage_a_global_free = global_level - queued - push_count(c);
+        stage_a_queue_free = free_slots - push_count(c);
+      end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int pair;
+        int queued;
         stage_a[lane] = actions[lane];
         stage_a_active[lane] = actions[lane].valid && actions[lane].action != ACT_NONE
             && !actions[lane].shadow
             && !(verdict.valid && !verdict.good && verdict.epoch == actions[lane].epoch);
-        stage_a_pair_ok[lane] = pair_level[actions[lane].pair] != 0;
+        pair = actions[lane].pair;
+        queued = push_count(c, pair);
+        foreach (queue[entry]) queued += queue[entry].valid && queue[entry].pair == pair;
+        stage_a_pair_free[lane] = pair_level[pair] - queued;
+        stage_a_inhibit[lane] = pair_fault[pair] || pair_row_bad[pair] || global_bad || slot_fault;
+      end
+
+      // Heartbeat: lapsed once more than the window has passed without a write
+      if (!heartbeat_enable) begin
+        heartbeat_count = 0;
+        lapse = 0;
+      end else begin
+        if (heartbeat_count >= heartbeat_window) lapse = 1;
+        heartbeat_count++;
       end
 
       // Buckets at the end of the cycle
+      charge = done.valid && !done.aborted;
       global_tick = global_period != 0 && global_count >= global_period - 1;
-      pair_tick = pair_period != 0 && pair_count >= pair_period - 1;
+      pair_tick = pair_tick_period != 0 && pair_tick_count >= pair_tick_period - 1;
       global_count = global_tick ? 0 : global_count + 1;
-      pair_count = pair_tick ? 0 : pair_count + 1;
-      global_level = global_level - $countones(taken) + global_tick;
+      pair_tick_count = pair_tick ? 0 : pair_tick_count + 1;
+      if (charge && global_level > 0) global_level--;
+      global_level += global_tick;
       if (global_level > global_depth) global_level = global_depth;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (taken[lane]) pair_level[stage_a_pair(lane, out)]--;
-      end
       foreach (pair_level[p]) begin
-        pair_level[p] += pair_tick;
-        if (pair_level[p] > pair_depth) pair_level[p] = pair_depth;
+        bit refill;
+        refill = pair_tick && pair_period[p] != 0 && pair_count[p] >= pair_period[p] - 1;
+        if (refill) pair_count[p] = 0;
+        else if (pair_tick) pair_count[p]++;
+        if (charge && done.pair == p && pair_level[p] > 0) pair_level[p]--;
+        pair_level[p] += refill;
+        if (pair_level[p] > pair_depth[p]) pair_level[p] = pair_depth[p];
       end
       return out;
-    endfunction
-
-    // Pair of the lane that passed in this step
-    function automatic int stage_a_pair(int lane, gate_out_t out);
-      return out.push[2*lane].valid ? out.push[2*lane].pair : out.push[2*lane+1].pair;
     endfunction
 
     // Position of a lane row's leg
