@@ -6,7 +6,54 @@ those that every limit allows. Each lane has already checked its own orders duri
 quantity, notional, collar and position), so the gate only has to settle what the lanes share: the
 quantities of orders that a lane could not see, the global token bucket, the pair buckets and the
 order queue space. It does this exactly in lane order, in two fixed cycles. The gate also owns the
-committed positions and the lanes' position mirrors.
+committed positions, the lanes' position mirrors and the token buckets.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Use
+   * - ``lane_risk_action``
+     - in
+     - Each lane's action of one message, in cycle 20.
+   * - ``arb_all_verdict``, ``arb_all_chan_status``
+     - in
+     - Frame verdicts, and each channel's verify mode for the pushed entries.
+   * - ``ord_all_queue``, ``ord_risk_free``
+     - in
+     - The order queue's entries and free slots, sampled in cycle 20.
+   * - ``ord_risk_done``
+     - in
+     - An order's FCS has left (or the order was aborted). Updates positions and buckets.
+   * - ``book_risk_slot_upd``
+     - in
+     - New pair slots of one instrument, valid for one cycle. At most one is outstanding.
+   * - ``lane_risk_pos_rd``, ``risk_lane_pos``
+     - in/out
+     - Position reads of a lane's mirror, answered in the next cycle.
+   * - ``risk_lane_result``
+     - out
+     - Pass or fail of each action, in cycle 22.
+   * - ``risk_ord_push``
+     - out
+     - The legs of passing actions, in cycle 22, two slots a lane.
+   * - ``risk_ord_kill``
+     - out
+     - Kill switch or heartbeat lapse, registered.
+   * - ``risk_book_slot_done``
+     - out
+     - One-cycle pulse when a slot update has been done.
+   * - ``risk_time_stat``
+     - out
+     - Error counts of one cycle for time and statistics.
+   * - ``host_req``, ``host_rsp``, ``evt*``
+     - in/out
+     - Register window 0x7 and events, as for every unit.
 
 Combining the lanes
 ^^^^^^^^^^^^^^^^^^^
@@ -26,42 +73,53 @@ slot ``2*lane``, leg B in slot ``2*lane+1``). A failing lane does not delay the 
    * - Reason bit
      - The action fails when
    * - inhibit
-     - a leg's lane reported it, or a parity error has set PARITY_FAULT.
+     - a leg's lane reported it, or a parity fault in cycle 20 covers the pair (see Parity).
    * - price, qty, notional, collar
      - a leg's lane reported it in ``precheck_fail``.
    * - position
      - a leg's lane reported it, or the leg fails the position check below.
    * - pair_tokens
-     - the pair's bucket is empty in cycle 20.
+     - the pair's bucket has fewer free tokens than the action's legs.
    * - global_tokens
-     - the global bucket in cycle 21 holds no more tokens than the lower lanes that passed.
+     - the global bucket has fewer free tokens than the action's legs plus those of the lower lanes
+       that passed.
    * - queue_full
      - the free queue slots are fewer than this action's legs plus the legs of the lower lanes
        that passed.
    * - kill
-     - the kill switch is set.
+     - the kill switch is set in cycle 21.
    * - heartbeat
-     - the heartbeat has lapsed.
+     - the heartbeat has lapsed in cycle 21.
 
 ``risk_lane_result`` carries the pair's row, the pass bit and every reason bit that holds, so a
 failed action has at least one reason bit set and a passed one has none.
 
 Each pushed entry carries the leg's instrument, session and price, the signed quantity (positive
-to buy, negative to sell), the pair, and the action's epoch and stamp. ``verify`` is the verify-mode bit of the action's
-channel in ``arb_all_chan_status`` in cycle 21, and ``started`` and ``verified`` are zero.
+to buy, negative to sell), the pair, and the action's epoch and stamp. ``verify`` is the
+verify-mode bit of the action's channel in ``arb_all_chan_status`` in cycle 21, and ``started``
+and ``verified`` are zero.
+
+Everything an action needs is sampled in cycle 20 except what the message just ahead passed,
+which is only known at the end of that cycle. Cycle 20 therefore works out each check for every
+set of lower lanes that could pass, and cycle 21 subtracts the legs that the message just ahead
+pushed and picks the real set lane by lane. A message's passes thus reach the next message's checks
+through one add, one compare and the lane-order muxes.
 
 Position check across messages
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A lane samples the committed position (``risk_lane_pos``) and the valid entries of
 ``ord_all_queue`` in cycle 18 of its message and sends the leg's headroom in the order's direction.
-For a buy the headroom is MAX_POSITION minus (position plus pending), and for a sell it is
-MAX_POSITION plus (position plus pending). An entry pushed in cycle ``t`` is visible in the queue
-from ``t+1``. The sample therefore misses the orders pushed in cycles 18 to 21 of the message (by
-the four messages just ahead) and the orders of lower lanes of the same message. Call the signed
-sum of their quantities on the leg's instrument ``U``. The leg passes when
+A queued order never gives credit: for a buy the headroom is MAX_POSITION minus the position and
+the queued buys of the instrument, and for a sell it is MAX_POSITION plus the position minus the
+queued sells. An entry pushed in cycle ``t`` is visible in the queue from ``t+1``, so the sample
+misses the orders shown on ``risk_ord_push`` in cycles 18 to 21 of the message (by the four
+messages just ahead, from either line) and the orders of lower lanes of the same message. For a buy
+leg, call ``U`` the sum of the buy quantities among those orders on the leg's instrument, and for a
+sell leg the sum of the sell quantities. Orders on the other side are not counted. The leg passes
+when
 
-    qty + U <= headroom for a buy, and qty - U <= headroom for a sell.
+    qty + U <= headroom.
 
 For example, with a limit of 100 and a position of 0, message M1 makes lane 0 buy 60 of X and
 passes. Message M2, three cycles later, makes lane 1 buy 60 of X. Its lane sampled the queue before
@@ -69,29 +127,60 @@ M1's order was pushed and sends a headroom of 100, but M1's order was pushed in 
 U is 60 and M2 fails with the position bit. Five cycles later the lane sees M1's order itself, sends
 a headroom of 40, and U is 0.
 
+A sell never makes room for a buy. With a limit of 100 and a position of +100, a sell of 50 of X
+passes, and the next message buys 50 of X. Its lane sends a buy headroom of 0 whether or not it saw
+the sell, U is 0, and the buy fails. If the sell were counted and its frame then turned out bad,
+the buy would commit and X would reach +150.
+
 An order that was counted in ``U`` and then aborted (by a bad verdict or a kill) is still counted,
 so the gate can fail an action that would have passed, never the other way round.
-
-Queue space
-^^^^^^^^^^^
-
-``ord_risk_free`` in cycle 21 counts the free slots before the pushes shown in that cycle, so the
-gate subtracts those pushes before it checks the message's legs.
 
 Token buckets
 ^^^^^^^^^^^^^
 
-There is one global bucket and one bucket per pair. Each adds one token at the end of every
-GLOBAL_PERIOD (or PAIR_PERIOD) cycles up to GLOBAL_DEPTH (or PAIR_DEPTH), and a period of 0 stops
-refilling. The refill counters run from reset, so after a period is written the first token can
-come in the next cycle. All pairs share PAIR_DEPTH and PAIR_PERIOD. A passing action takes one
-token from its pair's bucket and one from the global bucket. Every action checked after cycle 21 of
-the passing one sees the take, and GLOBAL_LEVEL and PAIR_LEVEL show it from cycle 23. Buckets start
-empty after reset, so nothing passes until the host has set a depth and a period. Tokens are spent
-when an action passes and are not returned if its order is later aborted.
+There is one global bucket and one bucket per pair, and a token is one leg order. Each bucket
+holds a committed level. The level drops by one only when an order of that bucket's pair (or any
+order, for the global bucket) shows ``ord_risk_done`` with ``aborted`` clear, that is when its FCS
+has left the port. The drop is seen by every check from the next cycle, which is also the first
+cycle in which the order builder no longer lists the entry. A check subtracts from the level
+everything the bucket has promised but not yet sent:
 
-The pair bucket is read in cycle 20. A lane never has two actions of one pair in flight, so an
-action never meets the take of an earlier action of its own pair.
+* the valid entries of ``ord_all_queue`` in cycle 20 (of the pair, or all of them),
+* the legs shown on ``risk_ord_push`` in cycles 20 and 21 of the message (of the pair, or all),
+* the legs of the lower lanes of the same message that passed (global bucket only, as a lane's
+  pairs are its own).
+
+An action passes the bucket when what is left is at least its number of legs. An order that is
+dropped or aborted (bad verdict, kill, heartbeat lapse, parity abort) leaves the queue without
+lowering the level, so its token is back in the cycle its entry is cleared, and a bad frame leaves
+the buckets as they were. A queued entry that is cleared while still within the two cycles of
+``risk_ord_push`` above is counted until it reaches the queue.
+
+The global bucket adds one token at the end of every GLOBAL_PERIOD cycles. Pair buckets count in
+pair ticks, one every PAIR_TICK cycles, and pair ``p`` adds one token every PERIOD ticks of its
+PAIR_TABLE row. A period (or PAIR_TICK) of 0 stops refilling. A refill never takes the level above
+the depth, and a depth written below the level cuts the level in the next cycle. Because the level
+counts tokens that queued orders have promised, a bucket at its depth with orders queued does not
+refill further until they are sent. The global refill counter and the PAIR_TICK counter run from
+reset, so after a period is written the first token can come in the next cycle. A pair's own
+counter restarts when its row is written. If an order is sent with its level already at 0 (after
+the host lowered the depth), the level stays at 0.
+
+GLOBAL_LEVEL and PAIR_LEVEL show the committed levels, so a pass does not change them and a sent
+order lowers them by one from the cycle after its ``ord_risk_done``. Buckets start empty after
+reset, so nothing passes until the host has written the depths, the periods and PAIR_TICK.
+
+Each pair keeps its level, depth, period and refill counter in flops (8, 8, 16 and 16 bits and a
+parity bit), so every pair refills and is charged in the same cycle and the four lanes read their
+pairs in cycle 20 without a RAM port. At 256 pairs this is about 12,600 flops, about a third of the
+gate's registers.
+
+Queue space
+^^^^^^^^^^^
+
+``ord_risk_free`` in cycle 20 counts the free slots before the pushes shown in that cycle, so the
+gate subtracts the legs shown in cycles 20 and 21 of the message before it checks the message's
+legs.
 
 Kill switch and heartbeat
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -99,16 +188,28 @@ Kill switch and heartbeat
 Bit 0 of CONTROL is the kill switch. With bit 1 of CONTROL set, the heartbeat lapses when no write
 to HEARTBEAT has arrived for more than HEARTBEAT_WINDOW cycles, and the next write to HEARTBEAT ends
 the lapse. ``risk_ord_kill`` is set from the cycle after the kill switch is set or the heartbeat
-lapses, and while it is set no entry is pushed. An action whose cycle 21 comes after the change
-fails with the kill or heartbeat bit.
+lapses, and while it is set no entry is pushed and the order builder starts no order. An action
+whose cycle 21 comes after the change fails with the kill or heartbeat bit.
+
+Let ``w`` be the cycle in which the gate's window takes a write that sets the kill bit (the first
+cycle of the request on ``host_req``). The switch is set from ``w+1``, the last push is shown in
+``w+1`` and ``risk_ord_kill`` is high from ``w+2``. The order builder starts an order at the
+latest in ``w+1``, and its start word (/S/) is on ``ord_txd`` three cycles after its start, so the
+last /S/ word of a new order is on ``ord_txd`` no later than cycle ``w+4``. For the heartbeat let
+``h`` be the cycle in which the last HEARTBEAT write was taken and W the window. The lapse shows
+from cycle ``h+W+2`` (STATUS bit 1), the last push is in that cycle, ``risk_ord_kill`` is high from
+``h+W+3``, and the last /S/ word of a new order is no later than ``h+W+5``. The order already on the
+wire finishes. The push and ``risk_ord_kill`` cycles are measured in the unit testbench
+(``tbt_risk_stop_bound``). The three cycles from a start to /S/ are taken from the order builder's
+specification and are not measured here.
 
 Positions
 ^^^^^^^^^
 
 The gate keeps the committed position of every instrument, a copy of each instrument's four pair
-slots (the same values as in the book's instrument table, written by the host into SLOT_COMMIT), and
-for each lane a mirror holding the position of both legs of each of its 64 rows. Positions change
-only through one update stage, which takes one operation a cycle:
+slots (the same values as in the book's instrument table), and for each lane a mirror holding the
+position of both legs of each of its 64 rows. Positions change only through one update stage,
+which takes one operation a cycle:
 
 .. list-table::
    :header-rows: 1
@@ -119,16 +220,26 @@ only through one update stage, which takes one operation a cycle:
    * - order done
      - ``ord_risk_done`` with ``aborted`` clear adds its signed quantity to the instrument's position
        and to each mirror row the instrument's slots name.
-   * - adjust
-     - ADJUST_COMMIT adds ADJUST_QTY (signed) in the same way.
-   * - slot commit
-     - SLOT_COMMIT replaces the instrument's slots. Each new slot's mirror row takes the
+   * - slot update
+     - ``book_risk_slot_upd`` replaces the instrument's slots. Each new slot's mirror row takes the
        instrument's position, and each slot removed makes its mirror row read as zero.
+   * - adjust
+     - ADJUST_COMMIT adds ADJUST_QTY (signed) in the same way as an order done.
+   * - position set
+     - POS_SET replaces a position whose entry has a parity error with ADJUST_QTY (see Parity).
    * - position read
      - POS_READ loads POS_DATA and SLOT_DATA.
 
-An order done goes first. A host operation waits for a cycle without one. Positions and slots
-start at zero after reset.
+An order done goes first, then a slot update, then a host operation. An operation that is not
+taken waits, in order. Positions and slots start at zero after reset.
+
+The book sends a slot update with ``book_risk_slot_upd`` valid for one cycle and holds the next
+one until ``risk_book_slot_done`` has pulsed. The pulse comes in the cycle after the new slots and
+mirror rows are written, so a lane read from that cycle on sees them. The book then copies the
+instrument's limits and prices into the pair rows and lifts the pair's remap inhibit. To move a
+pair's leg to another instrument, the book sends the old instrument's slots with that slot cleared
+and then the new instrument's slots. Until then the mirror row holds the old instrument's
+position.
 
 ``lane_risk_pos_rd`` in cycle ``t`` asks for both legs of a row, and ``risk_lane_pos`` shows them in
 ``t+1``. An order done shown in cycle ``d`` is in the position read in cycle ``d`` (shown in ``d+1``)
@@ -136,25 +247,71 @@ and in every later read. The order builder removes the entry from ``ord_all_queu
 cycle ``d``, so a lane that samples both in one cycle counts every order exactly once. An adjust is
 in every read made from the cycle the update stage takes it.
 
-To move a pair's leg to another instrument, the host commits the old instrument's slots with that
-slot cleared and then commits the new instrument's slots. Until then the mirror row holds the old
-instrument's position.
+Parity
+^^^^^^
 
-Every table entry carries parity. A parity error found by an update or a lane read raises
-EVT_PARITY and sets PARITY_FAULT, and every action then fails with the inhibit bit until the host
-clears PARITY_FAULT. The position written back after a parity error in an update may be wrong, so the
-host should read and correct the positions before clearing the fault.
+Every table entry carries parity. An error stops only the pairs the entry touches, with the
+inhibit bit, until the entry is written again. Every other pair keeps trading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Table
+     - Checked
+     - Pairs stopped, and until when
+   * - positions
+     - by every update of the instrument
+     - The pairs its slots name, until POS_SET writes the position.
+   * - mirrors
+     - by every lane read
+     - The row's pair, until the next update of the instrument writes the row.
+   * - pair table
+     - continuously
+     - That pair, until its PAIR_TABLE row is written.
+   * - global bucket
+     - continuously
+     - Every pair, until GLOBAL_DEPTH or GLOBAL_PERIOD is written.
+   * - slots
+     - by every update of the instrument
+     - Every pair, until the host clears PARITY_FAULT bit 0.
+
+A position read with bad parity is used as read, and the update writes the result back with its
+parity still wrong, into the position table and into every mirror row it writes. The entry and its
+rows therefore stay faulty however many orders are done on it, and each pair they name stays
+stopped. A slot row with bad parity cannot say which pairs it names, so the update writes no mirror
+row and every pair stops. The book's next slot update of that instrument writes the row again, and
+the host then clears the fault.
+
+POS_SET takes the instrument in bits [9:0] and writes ADJUST_QTY as the position, with good
+parity, into the table and the mirror rows the slots name, which lifts the stop. It applies only to
+an entry with a parity error and answers with an error, changing nothing, on a healthy one, so it
+can never overwrite a live position. The host cannot race an order done with it either, because
+it goes through the update stage in order with them, and the entry's pairs have been stopped since
+the error was found, so only orders that were already queued can still change the position. The
+host should set the position once those have gone (the pairs' orders are at most the queue's 16
+entries) from its own record of fills.
+
+PARITY_INJECT tests the checks. While one of its bits is set, the next write to that table stores
+its parity inverted, and the bit then clears itself. A position or slot write is an update of any
+instrument, a mirror write is the next update that writes mirror rows (all rows it writes are
+inverted), and the pair table and global bucket are written by the host.
+
+Every parity error found raises EVT_PARITY and pulses ``risk_time_stat.parity``. An error in the
+pair table or the global bucket is reported once, when it appears. An update of a faulty position
+reports it again.
 
 Reset
 ^^^^^
 
 Reset drops every action in the gate and every position operation in flight. Positions and slots
 read as zero afterwards, both buckets are empty with a depth and period of zero, the kill switch is
-clear and the heartbeat is disabled. Every action therefore fails with the token bits until the
-host sets up the buckets again. The host port answers normally from the first cycle after reset.
+clear, the heartbeat is disabled and no parity fault is set. Every action therefore fails with the
+token bits until the host sets up the buckets again. The host port answers normally from the first
+cycle after reset.
 
-Events
-^^^^^^
+Events and error counts
+^^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -192,13 +349,18 @@ set and EVT_HEARTBEAT_LAPSE when the heartbeat lapses. Each lane has its own que
 events and the other events share a fifth. The queues are drained lowest lane first. An event that
 finds its queue full is dropped and ``evt_drop`` pulses.
 
+``risk_time_stat`` is shown in the cycle of the results it counts. ``fails[r]`` is the number of
+lanes whose action failed with reason bit ``r`` set, in the bit order of ``tbt_risk_reason_t``
+(``fails[0]`` is the heartbeat bit), and ``parity`` pulses in the cycle EVT_PARITY is queued.
+
 Host window
 ^^^^^^^^^^^
 
-ADJUST_COMMIT, POS_READ and SLOT_COMMIT take the instrument in bits [9:0] and answer when the update
+ADJUST_COMMIT, POS_SET and POS_READ take the instrument in bits [9:0] and answer when the update
 stage has done the operation. They answer with an error for an instrument past the last one (only
-possible with fewer than 1,024 instruments) and when an entry they read has a parity error. Any
-offset not listed answers with an error.
+possible with fewer than 1,024 instruments) and when an entry they read has a parity error, except
+that POS_SET answers with an error when the position has none. Any offset not listed answers with
+an error.
 
 .. list-table:: Risk window (0x7)
    :header-rows: 1
@@ -218,12 +380,14 @@ offset not listed answers with an error.
      - STATUS
      - RO
      - 0x00000000
-     - Bit 0 orders stopped (kill or lapse), bit 1 heartbeat lapsed, bit 2 parity fault.
+     - Bit 0 orders stopped (kill or lapse), bit 1 heartbeat lapsed, bit 2 a parity fault stops a
+       pair.
    * - 0x0008
      - PARITY_FAULT
      - W1C
      - 0x00000000
-     - Bit 0 is set by a parity error in a position table.
+     - Faults by table. Bit 0 slot row (write one to clear), bit 1 global bucket, bit 2 some pair
+       stopped by a position or mirror, bit 3 some pair table row.
    * - 0x000C
      - HEARTBEAT
      - WO
@@ -234,6 +398,12 @@ offset not listed answers with an error.
      - RW
      - 0x00000000
      - Cycles allowed between heartbeats.
+   * - 0x0014
+     - PARITY_INJECT
+     - RW
+     - 0x00000000
+     - Inverts the parity of the next write of a table. Bit 0 positions, bit 1 slots, bit 2
+       mirrors, bit 3 pair table, bit 4 global bucket. Each bit clears when used.
    * - 0x0020
      - GLOBAL_DEPTH
      - RW
@@ -248,22 +418,17 @@ offset not listed answers with an error.
      - GLOBAL_LEVEL
      - RO
      - 0x00000000
-     - Tokens in the global bucket.
+     - Committed tokens in the global bucket.
    * - 0x0030
-     - PAIR_DEPTH
+     - PAIR_TICK
      - RW
      - 0x00000000
-     - Largest number of tokens in each pair's bucket, bits [7:0].
-   * - 0x0034
-     - PAIR_PERIOD
-     - RW
-     - 0x00000000
-     - Cycles per token of every pair bucket, 0 for none.
+     - Cycles per pair tick, 0 to stop every pair's refill.
    * - 0x0040
      - ADJUST_QTY
      - RW
      - 0x00000000
-     - Signed quantity added by ADJUST_COMMIT.
+     - Signed quantity added by ADJUST_COMMIT, or position written by POS_SET.
    * - 0x0044
      - ADJUST_COMMIT
      - WO
@@ -278,22 +443,17 @@ offset not listed answers with an error.
      - POS_DATA
      - RO
      - 0x00000000
-     - Signed position after the last POS_READ, ADJUST_COMMIT or SLOT_COMMIT.
+     - Signed position after the last POS_READ, ADJUST_COMMIT or POS_SET.
    * - 0x0050
      - SLOT_DATA
      - RO
      - 0x00000000
-     - Slots loaded by POS_READ, laid out as SLOT_STAGE.
-   * - 0x0054
-     - SLOT_STAGE
-     - RW
-     - 0x00000000
-     - Slots written by SLOT_COMMIT, one byte per lane as INST_SLOTS of the book.
-   * - 0x0058
-     - SLOT_COMMIT
+     - Slots loaded by POS_READ, one byte per lane as INST_SLOTS of the book.
+   * - 0x005C
+     - POS_SET
      - WO
      - 0x00000000
-     - Writes SLOT_STAGE as an instrument's slots and reloads the mirrors.
+     - Writes ADJUST_QTY as the position of an instrument whose entry has a parity error.
    * - 0x0060
      - PASS_COUNT
      - RO
@@ -308,9 +468,16 @@ offset not listed answers with an error.
      - PAIR_LEVEL
      - RO
      - 0x00000000
-     - Tokens in each pair's bucket, 256 entries, stride 0x4.
+     - Committed tokens of each pair in bits [7:0], bit 16 stopped by a position or mirror, bit 17
+       its table row has a parity error. 256 entries, stride 0x4.
+   * - 0x0800
+     - PAIR_TABLE
+     - RW
+     - 0x00000000
+     - Each pair's PERIOD in pair ticks in bits [15:0] and DEPTH in bits [23:16]. 256 entries,
+       stride 0x4.
 
-.. list-table:: SLOT_STAGE fields (lane ``l`` in bits [8l+7:8l])
+.. list-table:: SLOT_DATA fields (lane ``l`` in bits [8l+7:8l])
    :header-rows: 1
    :widths: 15 20 65
 
@@ -338,13 +505,16 @@ Requests that meet
      - Outcome
    * - Lanes of one message on the same instrument, bucket or queue space
      - Resolved in lane order, lower lanes first.
-   * - An order done and a host operation in one cycle
-     - The order done goes first and the host operation waits a cycle.
+   * - An order done, a slot update and a host operation in one cycle
+     - The order done goes first, then the slot update, and the others wait a cycle.
    * - An order done and a lane position read of the same row in one cycle
      - The read includes the order.
+   * - An order done and a token check in one cycle
+     - The check sees the order in the queue and the level before the charge, so it counts the
+       order once.
    * - A host write of CONTROL or HEARTBEAT and an action in cycle 21
      - The action sees the old value.
-   * - A pass and a bucket refill in one cycle
+   * - A charge and a bucket refill in one cycle
      - Both apply, and the level is then limited to the depth.
    * - A bad verdict for the action's epoch in cycle 20 or 21
      - The action is dropped without a result or push. A bad verdict in cycle 22 is left to the
