@@ -2,13 +2,15 @@
 // risk pre-checks and the trigger state machines of the pairs p with p mod 4 = LANE.
 // A message reads its pair row in cycle 7, merges its own leg into the mirror and writes it
 // back in cycle 8, selects the leg prices in half ticks, and reaches the decision in cycle 19,
-// so its action is on lane_risk_action in cycle 20 whatever it carries.
+// so its action is on lane_risk_action in cycle 20 whatever it carries. A refresh record from
+// the book takes the same path, rewrites one leg of the mirror and makes no decision.
 module tbt_pair_lane
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
 #(
-    parameter int unsigned LANE     = 0,
-    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
+    parameter int unsigned                  LANE        = 0,
+    parameter int unsigned                  NUM_ROWS    = NUM_PAIRS / NUM_LANES,
+    parameter logic        [DEADLINE_W-1:0] CYCLE_START = '0
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -20,6 +22,7 @@ module tbt_pair_lane
     output logic                                     evt_drop,
     input  tbt_book_lane_t                           book_lane_msg,
     input  tbt_limit_upd_t                           book_lane_limit,
+    input  tbt_remap_t                               book_lane_remap,
     input  tbt_verdict_t                             arb_all_verdict,
     input  tbt_chan_status_t [     NUM_CHANNELS-1:0] arb_all_chan_status,
     input  tbt_risk_result_t                         risk_lane_result,
@@ -28,7 +31,8 @@ module tbt_pair_lane
     input  logic                                     ord_lane_halt_valid,
     input  logic             [           PAIR_W-1:0] ord_lane_halt_pair,
     output tbt_lane_action_t                         lane_risk_action,
-    output tbt_pos_read_t                            lane_risk_pos_rd
+    output tbt_pos_read_t                            lane_risk_pos_rd,
+    output logic                                     lane_time_parity
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
@@ -86,12 +90,17 @@ module tbt_pair_lane
   logic [  ROW_ADDR_W-1:0]      msg_row;
   logic [PARAM_ADDR_W-1:0]      msg_param_addr;
 
+  // A refresh is taken even when its epoch has turned bad, since it still owes the committed top
+  logic                         msg_bad;
+
   assign msg_row = ROW_ADDR_W'(book_lane_msg.slot.row);
-  assign msg_take = book_lane_msg.valid && book_lane_msg.slot.valid && !book_lane_msg.size_only
-      && (32'(book_lane_msg.slot.row) < NUM_ROWS)
-      && !verdict_bad_for(
+  assign msg_bad = verdict_bad_for(
       arb_all_verdict, book_lane_msg.epoch
-  ) && !(last_verdict.valid && !last_verdict.good && (last_verdict.epoch == book_lane_msg.epoch));
+  ) || verdict_bad_for(
+      last_verdict, book_lane_msg.epoch
+  );
+  assign msg_take = book_lane_msg.valid && book_lane_msg.slot.valid && !book_lane_msg.size_only
+      && (32'(book_lane_msg.slot.row) < NUM_ROWS) && (!msg_bad || book_lane_msg.refresh);
   // Row flags of the message, selected by compare so that no index passes the last row
   logic       msg_active_bank;
   logic       msg_bank_valid;
@@ -129,6 +138,10 @@ module tbt_pair_lane
 
   lane_msg_t                  msg_s1;
   logic        [HPRICE_W-1:0] mid_s1;
+  logic        [HPRICE_W-1:0] committed_mid_s1;
+  logic                       refresh_s1;
+  logic                       speculative_s1;
+  logic                       bad_s1;
   logic        [NUM_ROWS-1:0] row_hit_s1;
   logic                       valid_s1;
   logic                       closed_s1;
@@ -160,6 +173,11 @@ module tbt_pair_lane
           committed: book_lane_msg.committed
       };
       mid_s1 <= HPRICE_W'(book_lane_msg.top.bid_price) + HPRICE_W'(book_lane_msg.top.ask_price);
+      committed_mid_s1 <= HPRICE_W'(book_lane_msg.committed.bid_price)
+          + HPRICE_W'(book_lane_msg.committed.ask_price);
+      refresh_s1 <= book_lane_msg.refresh;
+      speculative_s1 <= book_lane_msg.speculative;
+      bad_s1 <= msg_bad;
       for (int r = 0; r < NUM_ROWS; r++) begin
         row_hit_s1[r] <= msg_row == ROW_ADDR_W'(r);
       end
@@ -180,6 +198,7 @@ module tbt_pair_lane
   end
 
   // RAMs
+  logic                  [    NUM_PERR-1:0] parity_inject;
   logic                                     host_param_read;
   logic                                     host_param_write;
   logic                  [PARAM_ADDR_W-1:0] host_param_addr;
@@ -209,7 +228,7 @@ module tbt_pair_lane
 
     assign limit_write_entry = '{
             limits: book_lane_limit.limits,
-            parity: parity_of(512'(book_lane_limit.limits))
+            parity: parity_of(512'(book_lane_limit.limits)) ^ parity_inject[PERR_LIMIT]
         };
 
     tbt_ram_1r1w #(
@@ -241,24 +260,30 @@ module tbt_pair_lane
   );
 
   // Mirror merge, cycle 8
-  logic                              squash_s1;
-  logic                              closed_now_s1;
-  logic             [ROW_ADDR_W-1:0] row_s1;
-  logic                              forward_hit_s1;
-  tbt_lane_mirror_t                  word_s1;
-  logic                              committed_now_s1;
-  logic                              flag_now_s1;
-  logic                              write_slot_s1;
-  tbt_lane_leg_t    [           1:0] view_s1;
-  tbt_lane_leg_t    [           1:0] merged_s1;
-  tbt_lane_leg_t                     own_leg_s1;
-  logic             [           1:0] leg_parity_error_s1;
-  logic                              mirror_valid_s2;
-  logic             [ROW_ADDR_W-1:0] mirror_row_s2;
-  tbt_lane_mirror_t                  mirror_word_s2;
+  logic                                 squash_s1;
+  logic                                 bad_now_s1;
+  logic                                 closed_now_s1;
+  logic                                 write_open_s1;
+  logic                                 refresh_top_s1;
+  logic                [ROW_ADDR_W-1:0] row_s1;
+  logic                                 forward_hit_s1;
+  tbt_lane_mirror_t                     word_s1;
+  logic                                 committed_now_s1;
+  logic                                 flag_now_s1;
+  tbt_lane_leg_t       [           1:0] view_s1;
+  tbt_lane_leg_t       [           1:0] merged_s1;
+  tbt_lane_leg_t                        own_leg_s1;
+  tbt_lane_leg_t                        own_committed_leg_s1;
+  tbt_lane_leg_t                        committed_entry_s1;
+  tbt_lane_committed_t [           1:0] committed_top_s1;
+  logic                [           1:0] leg_parity_error_s1;
+  logic                                 mirror_valid_s2;
+  logic                [ROW_ADDR_W-1:0] mirror_row_s2;
+  tbt_lane_mirror_t                     mirror_word_s2;
 
   assign row_s1 = ROW_ADDR_W'(msg_s1.slot.row);
   assign squash_s1 = verdict_bad_for(arb_all_verdict, msg_s1.epoch);
+  assign bad_now_s1 = bad_s1 || squash_s1;
   assign closed_now_s1 = closed_s1 || verdict_good_for(arb_all_verdict, msg_s1.epoch);
   assign forward_hit_s1 = mirror_valid_s2 && (mirror_row_s2 == row_s1);
 
@@ -289,19 +314,34 @@ module tbt_pair_lane
     end
   end
 
+  // A refresh writes the book's view as an open message would while its epoch is open, and the
+  // committed top into the committed slot in every case, so a bad verdict leaves the new
+  // instrument's committed prices behind.
+  assign refresh_top_s1 = speculative_s1 && !bad_now_s1;
+  assign write_open_s1  = refresh_s1 ? (refresh_top_s1 && !closed_now_s1) : !closed_now_s1;
+
   always_comb begin
-    own_leg_s1               = '0;
-    own_leg_s1.valid         = 1'b1;
-    own_leg_s1.instrument    = msg_s1.instrument;
-    own_leg_s1.session       = msg_s1.session;
-    own_leg_s1.channel       = msg_s1.channel;
-    own_leg_s1.inhibit       = msg_s1.inhibit;
-    own_leg_s1.bid           = msg_s1.top.bid_price;
-    own_leg_s1.ask           = msg_s1.top.ask_price;
-    own_leg_s1.committed_bid = msg_s1.committed.bid_price;
-    own_leg_s1.committed_ask = msg_s1.committed.ask_price;
-    own_leg_s1.mid           = mid_s1;
-    own_leg_s1.parity        = parity_of(512'(own_leg_s1));
+    own_leg_s1            = '0;
+    own_leg_s1.valid      = 1'b1;
+    own_leg_s1.instrument = msg_s1.instrument;
+    own_leg_s1.session    = msg_s1.session;
+    own_leg_s1.channel    = msg_s1.channel;
+    own_leg_s1.inhibit    = msg_s1.inhibit;
+    own_committed_leg_s1  = own_leg_s1;
+    own_leg_s1.bid        = msg_s1.top.bid_price;
+    own_leg_s1.ask        = msg_s1.top.ask_price;
+    own_leg_s1.mid        = mid_s1;
+    if (refresh_s1 && !refresh_top_s1) begin
+      own_leg_s1.bid = msg_s1.committed.bid_price;
+      own_leg_s1.ask = msg_s1.committed.ask_price;
+      own_leg_s1.mid = committed_mid_s1;
+    end
+    own_leg_s1.parity = parity_of(512'(own_leg_s1)) ^ parity_inject[PERR_MIRROR];
+    own_committed_leg_s1.bid = msg_s1.committed.bid_price;
+    own_committed_leg_s1.ask = msg_s1.committed.ask_price;
+    own_committed_leg_s1.mid = committed_mid_s1;
+    own_committed_leg_s1.parity = parity_of(512'(own_committed_leg_s1)) ^
+        parity_inject[PERR_MIRROR];
   end
 
   // A leg that fails parity is dropped from the view until its instrument updates it again
@@ -317,13 +357,41 @@ module tbt_pair_lane
     merged_s1[msg_s1.slot.leg] = own_leg_s1;
   end
 
-  assign write_slot_s1 = closed_now_s1 ? committed_now_s1 : !committed_now_s1;
-  assign mirror_write = valid_s1 && !squash_s1;
+  // Collar centres: the message's own leg takes the committed top it carries, the other leg
+  // the committed slot of the mirror
+  always_comb begin
+    committed_entry_s1 = word_s1[committed_now_s1][!msg_s1.slot.leg];
+    committed_top_s1 = '0;
+    committed_top_s1[msg_s1.slot.leg] = '{
+        bid: msg_s1.committed.bid_price,
+        ask: msg_s1.committed.ask_price
+    };
+    if (committed_entry_s1.valid && !parity_of(512'(committed_entry_s1))) begin
+      committed_top_s1[!msg_s1.slot.leg] = '{
+          bid: committed_entry_s1.bid,
+          ask: committed_entry_s1.ask
+      };
+    end
+  end
+
+  assign mirror_write = valid_s1 && (!squash_s1 || refresh_s1);
   assign mirror_write_row = row_s1;
 
+  // A closed write lands in the committed slot and, while the row has an open write, in the
+  // speculative slot as well, so that neither loses it at the verdict
   always_comb begin
     mirror_write_data = word_s1;
-    mirror_write_data[write_slot_s1] = merged_s1;
+    if (write_open_s1) begin
+      mirror_write_data[!committed_now_s1] = merged_s1;
+      if (refresh_s1) begin
+        mirror_write_data[committed_now_s1][msg_s1.slot.leg] = own_committed_leg_s1;
+      end
+    end else if (flag_now_s1) begin
+      mirror_write_data[committed_now_s1][msg_s1.slot.leg] = own_leg_s1;
+      mirror_write_data[!committed_now_s1] = merged_s1;
+    end else begin
+      mirror_write_data[committed_now_s1] = merged_s1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -355,7 +423,7 @@ module tbt_pair_lane
         end
         flag_next = 1'b0;
       end
-      if (mirror_write && row_hit_s1[r] && !closed_now_s1) begin
+      if (mirror_write && row_hit_s1[r] && write_open_s1) begin
         flag_next = 1'b1;
       end
     end
@@ -396,24 +464,25 @@ module tbt_pair_lane
   end
 
   // Operands and context, registered into cycle 9
-  logic          [    HPRICE_W-1:0]            price_a_s2;
-  logic          [    HPRICE_W-1:0]            price_b_s2;
-  logic signed   [        NB_W-1:0]            neg_beta_s2;
-  logic signed   [       NMU_W-1:0]            neg_mu_s2;
-  logic          [     RECIP_W-1:0]            recip_s2;
-  logic          [    THRESH_W-1:0]            entry_s2;
-  logic          [    THRESH_W-1:0]            exit_s2;
-  logic          [    THRESH_W-1:0]            hysteresis_s2;
-  logic          [             1:0][QTY_W-1:0] qty_s2;
-  logic          [AGGRESSION_W-1:0]            aggression_s2;
-  tbt_lane_leg_t [             1:0]            legs_s2;
-  tbt_limits_t   [             1:0]            limits_s2;
-  logic          [             1:0]            limits_ok_s2;
-  tbt_lane_ctx_t                               ctx_next_s2;
+  logic                [    HPRICE_W-1:0]            price_a_s2;
+  logic                [    HPRICE_W-1:0]            price_b_s2;
+  logic signed         [        NB_W-1:0]            neg_beta_s2;
+  logic signed         [       NMU_W-1:0]            neg_mu_s2;
+  logic                [     RECIP_W-1:0]            recip_s2;
+  logic                [    THRESH_W-1:0]            entry_s2;
+  logic                [    THRESH_W-1:0]            exit_s2;
+  logic                [    THRESH_W-1:0]            hysteresis_s2;
+  logic                [             1:0][QTY_W-1:0] qty_s2;
+  logic                [AGGRESSION_W-1:0]            aggression_s2;
+  tbt_lane_leg_t       [             1:0]            legs_s2;
+  tbt_lane_committed_t [             1:0]            committed_top_s2;
+  tbt_limits_t         [             1:0]            limits_s2;
+  logic                [             1:0]            limits_ok_s2;
+  tbt_lane_ctx_t                                     ctx_next_s2;
 
   always_comb begin
     ctx_next_s2 = '0;
-    ctx_next_s2.valid = valid_s1 && !squash_s1;
+    ctx_next_s2.valid = valid_s1 && !squash_s1 && !refresh_s1;
     ctx_next_s2.closed = closed_now_s1;
     ctx_next_s2.epoch = msg_s1.epoch;
     ctx_next_s2.channel = msg_s1.channel;
@@ -452,6 +521,7 @@ module tbt_pair_lane
     qty_s2 <= {param_s1.qty_b, param_s1.qty_a};
     aggression_s2 <= param_s1.aggression;
     legs_s2 <= merged_s1;
+    committed_top_s2 <= committed_top_s1;
     limits_s2 <= limits_s1;
     limits_ok_s2 <= limits_ok_s1;
   end
@@ -486,6 +556,99 @@ module tbt_pair_lane
   end
 
   assign lane_risk_pos_rd = '{valid: ctx_pipe[10].valid, row: ctx_pipe[10].row};
+
+  // Leg remaps. A remap marks its row and leg, and the pair makes no decision while either leg is
+  // marked. The refresh that follows clears the mark in its cycle 19, so every message ahead of
+  // it decides while the mark is set. A refresh that a later remap of its leg overtakes clears
+  // nothing, since it may carry the instrument that the leg has just left.
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] row;
+    tbt_leg_e         leg;
+  } refresh_track_t;
+
+  localparam int unsigned REFRESH_STAGES = LAT_LANE - 1;
+
+  function automatic logic remap_hits(input tbt_remap_t remap, input logic [ROW_W-1:0] row,
+                                      input tbt_leg_e leg);
+    return remap.valid && (remap.row == row) && (remap.leg == leg);
+  endfunction
+
+  refresh_track_t                     refresh_entry;
+  refresh_track_t                     refresh_pipe    [1:REFRESH_STAGES];
+  logic           [NUM_ROWS-1:0][1:0] remap_mark;
+  logic           [NUM_ROWS-1:0][1:0] remap_mark_next;
+  logic                               remap_next_s11;
+  logic                               remap_s12;
+
+  assign refresh_entry = '{
+          valid: msg_take && book_lane_msg.refresh,
+          row: book_lane_msg.slot.row,
+          leg: book_lane_msg.slot.leg
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= REFRESH_STAGES; k++) begin
+        refresh_pipe[k] <= '0;
+      end
+    end else begin
+      refresh_pipe[1] <= refresh_entry;
+      refresh_pipe[1].valid <= refresh_entry.valid && !remap_hits(
+          book_lane_remap, refresh_entry.row, refresh_entry.leg
+      );
+      for (int k = 2; k <= REFRESH_STAGES; k++) begin
+        refresh_pipe[k] <= refresh_pipe[k-1];
+        refresh_pipe[k].valid <= refresh_pipe[k-1].valid && !remap_hits(
+            book_lane_remap, refresh_pipe[k-1].row, refresh_pipe[k-1].leg
+        );
+      end
+    end
+  end
+
+  // A remap and a clear of one leg in one cycle leave it marked
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      for (int leg = 0; leg < 2; leg++) begin
+        remap_mark_next[r][leg] = remap_mark[r][leg];
+        if (refresh_pipe[REFRESH_STAGES].valid
+            && (refresh_pipe[REFRESH_STAGES].row == ROW_W'(r))
+            && (refresh_pipe[REFRESH_STAGES].leg == tbt_leg_e'(leg))) begin
+          remap_mark_next[r][leg] = 1'b0;
+        end
+        if (book_lane_remap.valid && (book_lane_remap.row == ROW_W'(r))
+            && (book_lane_remap.leg == tbt_leg_e'(leg))) begin
+          remap_mark_next[r][leg] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remap_mark <= '0;
+    end else begin
+      remap_mark <= remap_mark_next;
+    end
+  end
+
+  // The next decision's row, looked up one cycle early
+  always_comb begin
+    remap_next_s11 = 1'b0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (ctx_pipe[11].row == ROW_W'(r)) begin
+        remap_next_s11 = remap_mark_next[r] != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remap_s12 <= 1'b0;
+    end else begin
+      remap_s12 <= remap_next_s11;
+    end
+  end
 
   // Cooldown and timeout ride beside the context up to cycle 18
   localparam int unsigned DEADLINE_DELAY = 10;
@@ -527,6 +690,7 @@ module tbt_pair_lane
   tbt_pair_lane_check u_check (
       .clk                   (clk),
       .row_leg_s2            (legs_s2),
+      .row_committed_s2      (committed_top_s2),
       .row_limits_s2         (limits_s2),
       .row_limits_ok_s2      (limits_ok_s2),
       .row_qty_s2            (qty_s2),
@@ -552,6 +716,11 @@ module tbt_pair_lane
 
   logic          [           1:0] host_limit_valid;
   logic                           host_mirror_written;
+  logic          [  NUM_PERR-1:0] ram_write;
+
+  assign ram_write[PERR_MIRROR] = mirror_write;
+  assign ram_write[PERR_PARAM]  = host_param_write;
+  assign ram_write[PERR_LIMIT]  = book_lane_limit.valid && (32'(book_lane_limit.row) < NUM_ROWS);
 
   always_comb begin
     host_limit_valid    = '0;
@@ -604,6 +773,7 @@ module tbt_pair_lane
       .lane_host_mirror_written(host_mirror_written),
       .lane_host_parity_errors (parity_errors),
       .lane_host_event_drops   (event_drops),
+      .lane_host_ram_write     (ram_write),
       .host_lane_param_read    (host_param_read),
       .host_lane_param_write   (host_param_write),
       .host_lane_param_addr    (host_param_addr),
@@ -614,7 +784,8 @@ module tbt_pair_lane
       .host_lane_cooldown      (host_cooldown),
       .host_lane_timeout       (host_timeout),
       .host_lane_row           (host_row),
-      .host_lane_mirror_reset  (host_mirror_reset)
+      .host_lane_mirror_reset  (host_mirror_reset),
+      .host_lane_parity_inject (parity_inject)
   );
 
   // The risk pass clears the action flag one cycle before the action's orders show in the queue.
@@ -635,16 +806,21 @@ module tbt_pair_lane
   // Trigger state machines
   tbt_event_t fsm_evt;
   logic       fsm_evt_valid;
+  tbt_event_t timeout_evt;
+  logic       timeout_evt_valid;
 
   tbt_pair_lane_fsm #(
-      .LANE    (LANE),
-      .NUM_ROWS(NUM_ROWS)
+      .LANE       (LANE),
+      .NUM_ROWS   (NUM_ROWS),
+      .CYCLE_START(CYCLE_START)
   ) u_fsm (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .ctx_cooldown_s11        (cooldown_delay[DEADLINE_DELAY-1]),
       .ctx_timeout_s11         (timeout_delay[DEADLINE_DELAY-1]),
+      .ctx_row_s11             (ctx_pipe[11].row),
       .ctx_s12                 (ctx_pipe[12]),
+      .lane_fsm_remap_s12      (remap_s12),
       .math_fsm_compare_s12    (compare_s12),
       .math_fsm_z_report_s12   (z_report_s12),
       .math_fsm_z_saturated_s12(z_saturated_s12),
@@ -664,37 +840,51 @@ module tbt_pair_lane
       .fsm_host_status_flag    (status_flag),
       .lane_risk_action        (lane_risk_action),
       .fsm_evt_valid           (fsm_evt_valid),
-      .fsm_evt                 (fsm_evt)
+      .fsm_evt                 (fsm_evt),
+      .fsm_timeout_evt_valid   (timeout_evt_valid),
+      .fsm_timeout_evt         (timeout_evt)
   );
 
-  // Event queue
-  tbt_event_t                 evt_queue [EVT_DEPTH];
+  // Event queue, taking the decision's event and a pending timeout in one cycle. A drop that
+  // cannot be signalled in its own cycle is owed and signalled in the next free one.
+  tbt_event_t                 evt_queue    [EVT_DEPTH];
   logic       [EVT_PTR_W-1:0] evt_head;
   logic       [EVT_PTR_W-1:0] evt_tail;
   logic       [  EVT_PTR_W:0] evt_count;
+  logic       [  EVT_PTR_W:0] evt_space;
   logic                       evt_push;
+  logic                       timeout_push;
   logic                       evt_pop;
+  logic       [    COUNT_W:0] drops_owed;
+  logic       [    COUNT_W:0] drops_due;
 
-  assign evt_pop   = evt_valid && evt_ready;
-  assign evt_push  = fsm_evt_valid && ((32'(evt_count) < EVT_DEPTH) || evt_pop);
+  assign evt_pop = evt_valid && evt_ready;
+  assign evt_space = (EVT_PTR_W + 1)'(EVT_DEPTH) - evt_count + (EVT_PTR_W + 1)'(evt_pop);
+  assign evt_push = fsm_evt_valid && (evt_space != '0);
+  assign timeout_push = timeout_evt_valid && (evt_space > (EVT_PTR_W + 1)'(evt_push));
   assign evt_valid = evt_count != '0;
-  assign evt       = evt_queue[evt_head];
+  assign evt = evt_queue[evt_head];
+  assign drops_due = drops_owed + (COUNT_W + 1)'(fsm_evt_valid && !evt_push)
+      + (COUNT_W + 1)'(timeout_evt_valid && !timeout_push);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_head  <= '0;
-      evt_tail  <= '0;
-      evt_count <= '0;
-      evt_drop  <= 1'b0;
+      evt_head   <= '0;
+      evt_tail   <= '0;
+      evt_count  <= '0;
+      evt_drop   <= 1'b0;
+      drops_owed <= '0;
     end else begin
-      evt_drop <= fsm_evt_valid && !evt_push;
-      if (evt_push) begin
-        evt_tail <= evt_tail + 1'b1;
+      evt_drop <= drops_due != '0;
+      if (drops_due != '0) begin
+        drops_owed <= drops_due - 1'b1;
       end
+      evt_tail <= evt_tail + EVT_PTR_W'(evt_push) + EVT_PTR_W'(timeout_push);
       if (evt_pop) begin
         evt_head <= evt_head + 1'b1;
       end
-      evt_count <= evt_count + (EVT_PTR_W + 1)'(evt_push) - (EVT_PTR_W + 1)'(evt_pop);
+      evt_count <= evt_count + (EVT_PTR_W + 1)'(evt_push) + (EVT_PTR_W + 1)'(timeout_push)
+          - (EVT_PTR_W + 1)'(evt_pop);
     end
   end
 
@@ -702,15 +892,24 @@ module tbt_pair_lane
     if (evt_push) begin
       evt_queue[evt_tail] <= fsm_evt;
     end
+    if (timeout_push) begin
+      evt_queue[evt_tail+EVT_PTR_W'(evt_push)] <= timeout_evt;
+    end
   end
 
-  // Counters
+  // Counters, and a pulse to the statistics for every message that met a parity error
+  logic parity_found;
+
+  assign parity_found = ctx_pipe[2].valid && (ctx_pipe[2].parity_error != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parity_errors <= '0;
-      event_drops   <= '0;
+      parity_errors    <= '0;
+      event_drops      <= '0;
+      lane_time_parity <= 1'b0;
     end else begin
-      if (ctx_pipe[2].valid && (ctx_pipe[2].parity_error != '0) && (parity_errors != '1)) begin
+      lane_time_parity <= parity_found;
+      if (parity_found && (parity_errors != '1)) begin
         parity_errors <= parity_errors + 1'b1;
       end
       if (evt_drop && (event_drops != '1)) begin

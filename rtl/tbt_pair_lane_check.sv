@@ -1,13 +1,15 @@
 // Risk pre-checks of the four orders a pair could send: both legs, buying and selling.
 // Price, quantity, collar and notional are checked while the math runs. The position is
-// sampled in cycle 18 (committed position plus matching queue entries) and turned into a
-// headroom in cycle 19, when the decision picks the two orders it needs.
+// sampled in cycle 18 (committed position plus the queued orders on the same side, so that a
+// queued order never gives credit) and turned into a headroom in cycle 19, when the decision
+// picks the two orders it needs.
 module tbt_pair_lane_check
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
 (
     input logic clk,
     input tbt_lane_leg_t [1:0] row_leg_s2,
+    input tbt_lane_committed_t [1:0] row_committed_s2,
     input tbt_limits_t [1:0] row_limits_s2,
     input logic [1:0] row_limits_ok_s2,
     input logic [1:0][QTY_W-1:0] row_qty_s2,
@@ -35,6 +37,7 @@ module tbt_pair_lane_check
   // Order prices and the cheap checks, cycle 9
   tbt_lane_precheck_t [1:0][1:0] order_s3;
   logic [1:0][HPRICE_W-1:0] centre_s3;
+  logic [1:0] uncommitted_s3;
   logic [1:0][1:0][QTY_W-1:0] qty_s3;
 
   always_ff @(posedge clk) begin
@@ -52,8 +55,8 @@ module tbt_pair_lane_check
       order_s3[leg][ORDER_SELL] <= '{price: sell_price[PRICE_W-1:0], fail: common_fail};
       order_s3[leg][ORDER_SELL].fail.price <= !row_leg_s2[leg].valid || sell_price[PRICE_W]
           || (sell_price[PRICE_W-1:0] == '0);
-      centre_s3[leg] <= HPRICE_W'(row_leg_s2[leg].committed_bid)
-          + HPRICE_W'(row_leg_s2[leg].committed_ask);
+      centre_s3[leg] <= HPRICE_W'(row_committed_s2[leg].bid) + HPRICE_W'(row_committed_s2[leg].ask);
+      uncommitted_s3[leg] <= (row_committed_s2[leg].bid == '0) || (row_committed_s2[leg].ask == '0);
       qty_s3[leg][ORDER_BUY] <= row_qty_s2[leg];
       qty_s3[leg][ORDER_SELL] <= row_qty_s2[leg];
     end
@@ -69,8 +72,9 @@ module tbt_pair_lane_check
     end
   end
 
-  // Collar, cycles 10 and 11
+  // Collar, cycles 10 and 11. A leg without a committed top has no centre and fails.
   logic signed [1:0][1:0][DIFF_W-1:0] collar_diff_s4;
+  logic [1:0] uncommitted_s4;
   logic [1:0][1:0] collar_fail_s5;
 
   always_ff @(posedge clk) begin
@@ -80,6 +84,7 @@ module tbt_pair_lane_check
             - DIFF_W'(centre_s3[leg]);
       end
     end
+    uncommitted_s4 <= uncommitted_s3;
   end
 
   always_ff @(posedge clk) begin
@@ -88,7 +93,8 @@ module tbt_pair_lane_check
         logic [DIFF_W-1:0] magnitude;
         magnitude = collar_diff_s4[leg][side][DIFF_W-1] ? -collar_diff_s4[leg][side]
                                                         : collar_diff_s4[leg][side];
-        collar_fail_s5[leg][side] <= magnitude > DIFF_W'(limits_delay[1][leg].collar);
+        collar_fail_s5[leg][side] <= uncommitted_s4[leg]
+            || (magnitude > DIFF_W'(limits_delay[1][leg].collar));
       end
     end
   end
@@ -166,11 +172,12 @@ module tbt_pair_lane_check
     end
   end
 
-  // Position sample, cycle 18, kept in carry-save form until the headroom adds it up
+  // Position sample, cycle 18, one total per side kept in carry-save form until the headroom
+  // adds it up. Queued buys (positive) go into the buy total, queued sells into the sell total.
   logic [1:0][INST_W-1:0] leg_instrument;
   logic [1:0][POS_W-1:0] leg_position;
-  logic [1:0][WIDE_W-1:0] total_sum_s12;
-  logic [1:0][WIDE_W-1:0] total_carry_s12;
+  logic [1:0][1:0][WIDE_W-1:0] total_sum_s12;
+  logic [1:0][1:0][WIDE_W-1:0] total_carry_s12;
   logic [POS_W-1:0] max_position_s12[2];
 
   assign leg_instrument = {ctx_instrument_b_s11, ctx_instrument_a_s11};
@@ -178,24 +185,27 @@ module tbt_pair_lane_check
 
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < 2; leg++) begin
-      logic [WIDE_W-1:0] fold_sum;
-      logic [WIDE_W-1:0] fold_carry;
-      logic [WIDE_W-1:0] addend;
-      logic [WIDE_W-1:0] next_sum;
-      fold_sum   = WIDE_W'($signed(leg_position[leg]));
-      fold_carry = '0;
-      for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
-        addend = '0;
-        if (ord_all_queue[entry].valid && (ord_all_queue[entry].instrument == leg_instrument[leg]))
-        begin
-          addend = WIDE_W'(ord_all_queue[entry].qty);
+      for (int side = 0; side < 2; side++) begin
+        logic [WIDE_W-1:0] fold_sum;
+        logic [WIDE_W-1:0] fold_carry;
+        logic [WIDE_W-1:0] addend;
+        logic [WIDE_W-1:0] next_sum;
+        fold_sum   = WIDE_W'($signed(leg_position[leg]));
+        fold_carry = '0;
+        for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
+          addend = '0;
+          if (ord_all_queue[entry].valid
+              && (ord_all_queue[entry].instrument == leg_instrument[leg])
+              && (ord_all_queue[entry].qty[QTY_W-1] == (side == int'(ORDER_SELL)))) begin
+            addend = WIDE_W'(ord_all_queue[entry].qty);
+          end
+          next_sum = fold_sum ^ fold_carry ^ addend;
+          fold_carry = ((fold_sum & fold_carry) | (fold_sum & addend) | (fold_carry & addend)) << 1;
+          fold_sum = next_sum;
         end
-        next_sum   = fold_sum ^ fold_carry ^ addend;
-        fold_carry = ((fold_sum & fold_carry) | (fold_sum & addend) | (fold_carry & addend)) << 1;
-        fold_sum   = next_sum;
+        total_sum_s12[leg][side]   <= fold_sum;
+        total_carry_s12[leg][side] <= fold_carry;
       end
-      total_sum_s12[leg]    <= fold_sum;
-      total_carry_s12[leg]  <= fold_carry;
       max_position_s12[leg] <= limits_delay[LIMIT_DELAY-1][leg].max_position;
     end
   end
@@ -209,8 +219,8 @@ module tbt_pair_lane_check
         logic signed [WIDE_W-1:0] sum;
         logic signed [WIDE_W-1:0] carry;
         limit = WIDE_W'({1'b0, max_position_s12[leg]});
-        sum = total_sum_s12[leg];
-        carry = total_carry_s12[leg];
+        sum = total_sum_s12[leg][side];
+        carry = total_carry_s12[leg][side];
         headroom = (side == int'(ORDER_BUY)) ? limit - sum - carry : limit + sum + carry;
         if (headroom > HEADROOM_MAX) begin
           check_fsm_headroom_s12[leg][side] = {1'b0, {(HEADROOM_W - 1) {1'b1}}};

@@ -4,18 +4,22 @@
 // a host command and an order halt can all touch the state, and we apply them in that order,
 // each on the result of the one before. Open-epoch updates go to the speculative slot, every
 // other update goes to the committed slot and, when the flag is set, to the speculative one too.
+// The cooldown compare is taken one cycle ahead of the decision, so the decision only selects it.
 module tbt_pair_lane_fsm
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
 #(
-    parameter int unsigned LANE     = 0,
-    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
+    parameter int unsigned                  LANE        = 0,
+    parameter int unsigned                  NUM_ROWS    = NUM_PAIRS / NUM_LANES,
+    parameter logic        [DEADLINE_W-1:0] CYCLE_START = '0
 ) (
     input  logic                                                       clk,
     input  logic                                                       rst_n,
     input  logic               [  DEADLINE_W-1:0]                      ctx_cooldown_s11,
     input  logic               [  DEADLINE_W-1:0]                      ctx_timeout_s11,
+    input  logic               [       ROW_W-1:0]                      ctx_row_s11,
     input  tbt_lane_ctx_t                                              ctx_s12,
+    input  logic                                                       lane_fsm_remap_s12,
     input  tbt_lane_compare_t                                          math_fsm_compare_s12,
     input  logic               [      ZREP_W-1:0]                      math_fsm_z_report_s12,
     input  logic                                                       math_fsm_z_saturated_s12,
@@ -35,7 +39,9 @@ module tbt_pair_lane_fsm
     output logic                                                       fsm_host_status_flag,
     output tbt_lane_action_t                                           lane_risk_action,
     output logic                                                       fsm_evt_valid,
-    output tbt_event_t                                                 fsm_evt
+    output tbt_event_t                                                 fsm_evt,
+    output logic                                                       fsm_timeout_evt_valid,
+    output tbt_event_t                                                 fsm_timeout_evt
 );
 
   localparam int unsigned NUM_UPDATES = 4;
@@ -49,43 +55,72 @@ module tbt_pair_lane_fsm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now <= '0;
+      now <= CYCLE_START;
     end else begin
       now <= now + 1'b1;
     end
   end
 
-  // Deadlines are added up a cycle ahead, since now moves by one a cycle
+  // Deadlines are added up a cycle ahead, since now moves by one a cycle. A timeout of 0
+  // starts no deadline, so the pending state waits for the host.
   logic [DEADLINE_W-1:0] cooldown_end_s12;
   logic [DEADLINE_W-1:0] timeout_end_s12;
+  logic                  cooldown_ahead_s12;
+  logic                  timeout_ahead_s12;
+  logic                  timeout_set_s12;
 
   always_ff @(posedge clk) begin
-    cooldown_end_s12 <= now + 1'b1 + ctx_cooldown_s11;
-    timeout_end_s12  <= now + 1'b1 + ctx_timeout_s11;
+    cooldown_end_s12   <= now + 1'b1 + ctx_cooldown_s11;
+    timeout_end_s12    <= now + 1'b1 + ctx_timeout_s11;
+    cooldown_ahead_s12 <= ahead_next_cycle(ctx_cooldown_s11);
+    timeout_ahead_s12  <= ahead_next_cycle(ctx_timeout_s11);
+    timeout_set_s12    <= ctx_timeout_s11 != '0;
   end
 
+  // Cooldown compare of the next decision's row, on the deadlines as they stand now. A deadline
+  // written in this cycle is caught by the fresh bits below.
+  logic [1:0] ahead_s12;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [DEADLINE_W-1:0] deadline;
+      deadline = '0;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if (ctx_row_s11 == ROW_W'(r)) begin
+          deadline = pair_slot[r][slot].deadline;
+        end
+      end
+      ahead_s12[slot] <= !deadline_reached(now + 1'b1, deadline);
+    end
+  end
+
+  // Per slot: a deadline was written in the last cycle, and whether it is still ahead
+  logic            [1:0] deadline_fresh [NUM_ROWS];
+  logic            [1:0] fresh_ahead    [NUM_ROWS];
+
   // Decision
-  tbt_pair_state_e view_state;
-  logic            view_short;
-  logic            view_armed;
-  logic            view_halt;
-  logic            view_in_flight;
-  logic            view_active;
-  logic            valid_now;
-  logic            closed_now;
-  logic            inhibit;
-  logic            halted;
-  logic            can_act;
-  logic            cooling;
-  logic            enter_short;
-  logic            enter_long;
-  logic            leave;
-  logic            act;
-  logic            shadow;
-  logic            rearm;
-  tbt_action_e     action;
-  tbt_order_side_e side_a;
-  tbt_order_side_e side_b;
+  tbt_pair_state_e       view_state;
+  logic                  view_short;
+  logic                  view_armed;
+  logic                  view_halt;
+  logic                  view_in_flight;
+  logic                  view_active;
+  logic                  view_ahead;
+  logic                  valid_now;
+  logic                  closed_now;
+  logic                  inhibit;
+  logic                  halted;
+  logic                  can_act;
+  logic                  cooling;
+  logic                  enter_short;
+  logic                  enter_long;
+  logic                  leave;
+  logic                  act;
+  logic                  shadow;
+  logic                  rearm;
+  tbt_action_e           action;
+  tbt_order_side_e       side_a;
+  tbt_order_side_e       side_b;
 
   // The decision needs no deadline, only whether one is running
   always_comb begin
@@ -95,14 +130,18 @@ module tbt_pair_lane_fsm
     view_halt      = 1'b0;
     view_in_flight = 1'b0;
     view_active    = 1'b0;
+    view_ahead     = 1'b0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (ctx_s12.row == ROW_W'(r)) begin
-        view_state     = pair_slot[r][pair_flag[r]^pair_committed[r]].state;
-        view_short     = pair_slot[r][pair_flag[r]^pair_committed[r]].short_side;
-        view_armed     = pair_slot[r][pair_flag[r]^pair_committed[r]].armed;
-        view_halt      = pair_slot[r][pair_flag[r]^pair_committed[r]].halt;
+        view_ahead = deadline_fresh[r][pair_flag[r]^pair_committed[r]]
+            ? fresh_ahead[r][pair_flag[r]^pair_committed[r]]
+            : ahead_s12[pair_flag[r]^pair_committed[r]];
+        view_state = pair_slot[r][pair_flag[r]^pair_committed[r]].state;
+        view_short = pair_slot[r][pair_flag[r]^pair_committed[r]].short_side;
+        view_armed = pair_slot[r][pair_flag[r]^pair_committed[r]].armed;
+        view_halt = pair_slot[r][pair_flag[r]^pair_committed[r]].halt;
         view_in_flight = pair_slot[r][pair_flag[r]^pair_committed[r]].in_flight;
-        view_active    = pair_slot[r][pair_flag[r]^pair_committed[r]].deadline_active;
+        view_active = pair_slot[r][pair_flag[r]^pair_committed[r]].deadline_active;
       end
     end
   end
@@ -112,13 +151,13 @@ module tbt_pair_lane_fsm
   assign closed_now = ctx_s12.closed || (arb_all_verdict.valid && arb_all_verdict.good
                                          && (arb_all_verdict.epoch == ctx_s12.epoch));
   assign inhibit = ctx_s12.inhibit || !ctx_s12.z_valid || (ctx_s12.parity_error != '0)
+      || lane_fsm_remap_s12
       || arb_all_chan_status[ctx_s12.channel_a].stale || arb_all_chan_status[ctx_s12.channel_a].gap
       || arb_all_chan_status[ctx_s12.channel_b].stale || arb_all_chan_status[ctx_s12.channel_b].gap;
   assign halted = view_halt || (view_state == PAIR_HALTED);
   assign can_act = valid_now && !inhibit && (ctx_s12.mode != MODE_OFF) && !view_in_flight
       && !queue_fsm_busy_s12 && !halted;
-  // The scan clears a cooldown once its deadline has passed, so the decision needs no compare
-  assign cooling = view_active;
+  assign cooling = view_active && view_ahead;
   assign enter_short = (view_state == PAIR_FLAT) && view_armed && !cooling
       && math_fsm_compare_s12.at_or_above_entry;
   assign enter_long = (view_state == PAIR_FLAT) && view_armed && !cooling
@@ -127,7 +166,8 @@ module tbt_pair_lane_fsm
       || ((view_state == PAIR_SHORT) && math_fsm_compare_s12.at_or_below_exit);
   assign act = can_act && (enter_short || enter_long || leave);
   assign shadow = ctx_s12.mode == MODE_SHADOW;
-  assign rearm = valid_now && ctx_s12.z_valid && math_fsm_compare_s12.inside_rearm;
+  assign rearm = valid_now && ctx_s12.z_valid && !lane_fsm_remap_s12
+      && math_fsm_compare_s12.inside_rearm;
 
   always_comb begin
     if (enter_short) begin
@@ -157,6 +197,7 @@ module tbt_pair_lane_fsm
           decision_update.op.state           = PAIR_FLAT;
           decision_update.op.deadline_active = 1'b1;
           decision_update.op.deadline        = cooldown_end_s12;
+          decision_update.ahead              = cooldown_ahead_s12;
         end else begin
           decision_update.op.state      = enter_short ? PAIR_SHORT : PAIR_LONG;
           decision_update.op.short_side = enter_short;
@@ -165,8 +206,9 @@ module tbt_pair_lane_fsm
         decision_update.op.state = (action == ACT_EXIT) ? PAIR_EXIT_PENDING : PAIR_ENTRY_PENDING;
         decision_update.op.short_side = (action == ACT_EXIT) ? view_short : enter_short;
         decision_update.op.in_flight = 1'b1;
-        decision_update.op.deadline_active = 1'b1;
+        decision_update.op.deadline_active = timeout_set_s12;
         decision_update.op.deadline = timeout_end_s12;
+        decision_update.ahead = timeout_ahead_s12;
       end
     end else if (rearm) begin
       decision_update.op.kind  = OP_ARM;
@@ -278,6 +320,9 @@ module tbt_pair_lane_fsm
   tbt_pair_cmd_t                     host_cmd_q;
   logic             [DEADLINE_W-1:0] host_cooldown_end_q;
   logic             [DEADLINE_W-1:0] host_timeout_end_q;
+  logic                              host_cooldown_ahead_q;
+  logic                              host_timeout_ahead_q;
+  logic                              host_timeout_set_q;
   tbt_lane_update_t                  host_update;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -289,8 +334,11 @@ module tbt_pair_lane_fsm
   end
 
   always_ff @(posedge clk) begin
-    host_cooldown_end_q <= now + 1'b1 + host_fsm_cooldown;
-    host_timeout_end_q  <= now + 1'b1 + host_fsm_timeout;
+    host_cooldown_end_q   <= now + 1'b1 + host_fsm_cooldown;
+    host_timeout_end_q    <= now + 1'b1 + host_fsm_timeout;
+    host_cooldown_ahead_q <= ahead_next_cycle(host_fsm_cooldown);
+    host_timeout_ahead_q  <= ahead_next_cycle(host_fsm_timeout);
+    host_timeout_set_q    <= host_fsm_timeout != '0;
   end
 
   always_comb begin
@@ -299,8 +347,11 @@ module tbt_pair_lane_fsm
     host_update.op.state = host_cmd_q.force_state;
     host_update.op.cooldown_end = host_cooldown_end_q;
     host_update.op.deadline = host_timeout_end_q;
-    host_update.op.deadline_active = (host_cmd_q.force_state == PAIR_ENTRY_PENDING)
-        || (host_cmd_q.force_state == PAIR_EXIT_PENDING);
+    host_update.ahead = (host_cmd_q.cmd == HCMD_CONFIRM_FILL) ? host_cooldown_ahead_q
+                                                               : host_timeout_ahead_q;
+    host_update.op.deadline_active = host_timeout_set_q
+        && ((host_cmd_q.force_state == PAIR_ENTRY_PENDING)
+            || (host_cmd_q.force_state == PAIR_EXIT_PENDING));
     if (host_cmd_q.valid) begin
       case (host_cmd_q.cmd)
         HCMD_CONFIRM_FILL: host_update.op.kind = OP_CONFIRM;
@@ -323,23 +374,19 @@ module tbt_pair_lane_fsm
     end
   end
 
-  // Timeout scan, one row a cycle, waiting while the decision raises an event
+  // Timeout scan, one row every cycle. It raises pending timeouts and clears every deadline
+  // that has passed, so that no deadline is left to look ahead again after the counter wraps.
   logic           [SCAN_W-1:0] scan_row;
-  logic                        scan_enable;
-  logic                        decision_event;
   logic                        timeout_event;
   tbt_lane_pair_t [       1:0] scan_slot;
   logic                        scan_view_index;
   logic           [       1:0] scan_expired;
   logic           [       1:0] scan_halts;
 
-  assign decision_event = (act && shadow) || (valid_now && (ctx_s12.parity_error != '0));
-  assign scan_enable = !decision_event;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_row <= '0;
-    end else if (scan_enable) begin
+    end else begin
       scan_row <= (32'(scan_row) == NUM_ROWS - 1) ? '0 : scan_row + 1'b1;
     end
   end
@@ -354,7 +401,7 @@ module tbt_pair_lane_fsm
       end
     end
     for (int slot = 0; slot < 2; slot++) begin
-      scan_expired[slot] = scan_enable && scan_slot[slot].deadline_active &&
+      scan_expired[slot] = scan_slot[slot].deadline_active &&
           deadline_reached(now, scan_slot[slot].deadline);
       scan_halts[slot] = scan_expired[slot] && !scan_slot[slot].halt
           && ((scan_slot[slot].state == PAIR_ENTRY_PENDING)
@@ -373,11 +420,15 @@ module tbt_pair_lane_fsm
     tbt_lane_pair_t [1:0] slot_next;
     logic                 committed_next;
     logic                 flag_next;
+    logic           [1:0] fresh_next;
+    logic           [1:0] fresh_ahead_next;
 
     always_comb begin
-      slot_next      = pair_slot[r];
-      committed_next = pair_committed[r];
-      flag_next      = pair_flag[r];
+      slot_next        = pair_slot[r];
+      committed_next   = pair_committed[r];
+      flag_next        = pair_flag[r];
+      fresh_next       = '0;
+      fresh_ahead_next = '0;
       if (32'(scan_row) == r) begin
         for (int slot = 0; slot < 2; slot++) begin
           if (scan_expired[slot]) begin
@@ -397,10 +448,26 @@ module tbt_pair_lane_fsm
       for (int u = 0; u < NUM_UPDATES; u++) begin
         if ((updates[u].op.kind != OP_NONE) && (updates[u].row == ROW_W'(r))) begin
           if (updates[u].open) begin
+            if (writes_deadline(
+                    slot_next[committed_next^flag_next].state,
+                    updates[u].op.kind,
+                    updates[u].op.state
+                )) begin
+              fresh_next[!committed_next]       = 1'b1;
+              fresh_ahead_next[!committed_next] = updates[u].ahead;
+            end
             slot_next[!committed_next] =
                 apply_update(slot_next[committed_next^flag_next], updates[u].op);
             flag_next = 1'b1;
           end else begin
+            for (int slot = 0; slot < 2; slot++) begin
+              if (((slot == int'(committed_next)) || flag_next) && writes_deadline(
+                      slot_next[slot].state, updates[u].op.kind, updates[u].op.state
+                  )) begin
+                fresh_next[slot]       = 1'b1;
+                fresh_ahead_next[slot] = updates[u].ahead;
+              end
+            end
             slot_next[committed_next] = apply_update(slot_next[committed_next], updates[u].op);
             if (flag_next) begin
               slot_next[!committed_next] = apply_update(slot_next[!committed_next], updates[u].op);
@@ -415,10 +482,14 @@ module tbt_pair_lane_fsm
         pair_slot[r]      <= '0;
         pair_committed[r] <= 1'b0;
         pair_flag[r]      <= 1'b0;
+        deadline_fresh[r] <= '0;
+        fresh_ahead[r]    <= '0;
       end else begin
         pair_slot[r]      <= slot_next;
         pair_committed[r] <= committed_next;
         pair_flag[r]      <= flag_next;
+        deadline_fresh[r] <= fresh_next;
+        fresh_ahead[r]    <= fresh_ahead_next;
       end
     end
   end
@@ -461,14 +532,18 @@ module tbt_pair_lane_fsm
       fsm_evt.id    = 16'({ctx_s12.row, LANE_W'(LANE)});
       fsm_evt.aux   = {29'd0, ctx_s12.parity_error};
       fsm_evt.data1 = {32'd0, ctx_s12.epoch, 6'd0, ctx_s12.channel, ctx_s12.stamp};
-    end else if (timeout_event) begin
-      fsm_evt_valid = 1'b1;
-      fsm_evt.code  = EVT_PENDING_TIMEOUT;
-      fsm_evt.id    = 16'({ROW_W'(scan_row), LANE_W'(LANE)});
-      fsm_evt.aux   = {29'd0, scan_slot[scan_view_index].state};
-      fsm_evt.data0 = 64'(scan_slot[scan_view_index].deadline);
-      fsm_evt.data1 = 64'(now);
     end
+  end
+
+  always_comb begin
+    fsm_timeout_evt       = '0;
+    fsm_timeout_evt.unit  = UNIT_LANE;
+    fsm_timeout_evt.code  = EVT_PENDING_TIMEOUT;
+    fsm_timeout_evt.id    = 16'({ROW_W'(scan_row), LANE_W'(LANE)});
+    fsm_timeout_evt.aux   = {29'd0, scan_slot[scan_view_index].state};
+    fsm_timeout_evt.data0 = 64'(scan_slot[scan_view_index].deadline);
+    fsm_timeout_evt.data1 = 64'(now);
+    fsm_timeout_evt_valid = timeout_event;
   end
 
 endmodule

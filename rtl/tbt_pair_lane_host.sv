@@ -22,6 +22,7 @@ module tbt_pair_lane_host
     input  logic                                          lane_host_mirror_written,
     input  logic                  [             7:0]      lane_host_parity_errors,
     input  logic                  [             7:0]      lane_host_event_drops,
+    input  logic                  [    NUM_PERR-1:0]      lane_host_ram_write,
     output logic                                          host_lane_param_read,
     output logic                                          host_lane_param_write,
     output logic                  [PARAM_ADDR_W-1:0]      host_lane_param_addr,
@@ -32,7 +33,8 @@ module tbt_pair_lane_host
     output logic                  [  DEADLINE_W-1:0]      host_lane_cooldown,
     output logic                  [  DEADLINE_W-1:0]      host_lane_timeout,
     output logic                  [       ROW_W-1:0]      host_lane_row,
-    output logic                                          host_lane_mirror_reset
+    output logic                                          host_lane_mirror_reset,
+    output logic                  [    NUM_PERR-1:0]      host_lane_parity_inject
 );
 
   // Register indices inside a 64-byte block
@@ -40,6 +42,7 @@ module tbt_pair_lane_host
   localparam logic [3:0] REG_COMMAND = 4'd14;
   localparam logic [3:0] REG_STATUS = 4'd15;
   localparam logic [3:0] REG_SWAP = 4'd13;
+  localparam logic [3:0] REG_PARITY_INJECT = 4'd14;
   localparam logic [HOST_ADDR_W-7:0] COMMON_BLOCK = 10'h100;
   localparam logic [3:0] REG_LAST_PARAM = 4'd12;
 
@@ -138,7 +141,10 @@ module tbt_pair_lane_host
   assign host_lane_param_addr = PARAM_ADDR_W'({
     ROW_ADDR_W'(host_row), (host_state == HOST_IDLE) ? !row_active_bank : row_active_bank
   });
-  assign host_lane_param_entry = '{param: stage, parity: parity_of(512'(stage))};
+  assign host_lane_param_entry = '{
+          param: stage,
+          parity: parity_of(512'(stage)) ^ host_lane_parity_inject[PERR_PARAM]
+      };
   assign host_lane_param_write = host_new && host_req.write && host_in_pair && (host_index == REG_CONTROL)
       && host_req.wdata[0];
   assign host_is_command = host_in_pair && (host_index == REG_COMMAND);
@@ -162,11 +168,12 @@ module tbt_pair_lane_host
             end else begin
               host_rsp.ready <= 1'b1;
               if (host_in_lane) begin
-                if (!host_req.write) begin
-                  host_rsp.rdata <= (host_index <= REG_LAST_PARAM) ?
-                      param_field(stage, host_index) : '0;
+                if (!host_req.write && (host_index <= REG_LAST_PARAM)) begin
+                  host_rsp.rdata <= param_field(stage, host_index);
+                end else if (!host_req.write && (host_index == REG_PARITY_INJECT)) begin
+                  host_rsp.rdata <= 32'(host_lane_parity_inject);
                 end
-                host_rsp.error <= host_index > REG_SWAP;
+                host_rsp.error <= host_index > REG_PARITY_INJECT;
               end else if (host_in_pair) begin
                 if (host_req.write) begin
                   host_rsp.error <= host_index != REG_CONTROL;
@@ -244,6 +251,22 @@ module tbt_pair_lane_host
         default: begin
         end
       endcase
+    end
+  end
+
+  // Error injection: each bit arms one RAM and clears with that RAM's next write
+  logic inject_write;
+
+  assign inject_write = host_new && host_req.write && host_in_lane
+      && (host_index == REG_PARITY_INJECT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_lane_parity_inject <= '0;
+    end else if (inject_write) begin
+      host_lane_parity_inject <= host_req.wdata[NUM_PERR-1:0];
+    end else begin
+      host_lane_parity_inject <= host_lane_parity_inject & ~lane_host_ram_write;
     end
   end
 

@@ -10,10 +10,11 @@ package tbt_pair_lane_pkg;
   localparam int unsigned NB_W = BETA_W + 1;
   localparam int unsigned NMU_W = MU_W + 1;
 
-  // Parity error sources of one message
+  // Parity error sources of one message, also the bits of PARITY_INJECT
   localparam int unsigned PERR_MIRROR = 0;
   localparam int unsigned PERR_PARAM = 1;
   localparam int unsigned PERR_LIMIT = 2;
+  localparam int unsigned NUM_PERR = 3;
 
   // Pair parameters, one bank
   typedef struct packed {
@@ -52,11 +53,15 @@ package tbt_pair_lane_pkg;
     logic                 inhibit;
     logic [PRICE_W-1:0]   bid;
     logic [PRICE_W-1:0]   ask;
-    logic [PRICE_W-1:0]   committed_bid;
-    logic [PRICE_W-1:0]   committed_ask;
     logic [HPRICE_W-1:0]  mid;
     logic                 parity;
   } tbt_lane_leg_t;
+
+  // Committed top of a leg, the centre of its collar
+  typedef struct packed {
+    logic [PRICE_W-1:0] bid;
+    logic [PRICE_W-1:0] ask;
+  } tbt_lane_committed_t;
 
   // Mirror word: two slots of both legs, indexed [slot][leg]
   typedef tbt_lane_leg_t [1:0][1:0] tbt_lane_mirror_t;
@@ -134,18 +139,37 @@ package tbt_pair_lane_pkg;
     logic [DEADLINE_W-1:0] cooldown_end;
   } tbt_lane_op_t;
 
+  // ahead: the deadline this update writes is still ahead in the next cycle
   typedef struct packed {
     logic             open;
     logic [ROW_W-1:0] row;
+    logic             ahead;
     tbt_lane_op_t     op;
   } tbt_lane_update_t;
 
-  // Deadline reached, modulo the counter width
+  // Deadline reached, modulo the counter width: now - deadline is below 2^31
   function automatic logic deadline_reached(input logic [DEADLINE_W-1:0] now,
                                             input logic [DEADLINE_W-1:0] deadline);
     logic [DEADLINE_W-1:0] diff;
     diff = now - deadline;
     return !diff[DEADLINE_W-1];
+  endfunction
+
+  // A deadline set to now + length is still ahead one cycle later
+  function automatic logic ahead_next_cycle(input logic [DEADLINE_W-1:0] length);
+    return !deadline_reached(DEADLINE_W'(1), length);
+  endfunction
+
+  // Operations that give a slot a new deadline value
+  function automatic logic writes_deadline(input tbt_pair_state_e slot_state,
+                                           input tbt_lane_op_e kind,
+                                           input tbt_pair_state_e new_state);
+    case (kind)
+      OP_ACT:     return 1'b1;
+      OP_CONFIRM: return slot_state == PAIR_EXIT_PENDING;
+      OP_FORCE:   return new_state != PAIR_HALTED;
+      default:    return 1'b0;
+    endcase
   endfunction
 
   // One operation on one slot of a pair

@@ -106,6 +106,8 @@ module tbt_top
   // Decision path
   tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_msg_c7;
   tbt_limit_upd_t [NUM_LANES_P-1:0] book_lane_limit;
+  tbt_remap_t [NUM_LANES_P-1:0] book_lane_remap;
+  logic [NUM_LANES_P-1:0] lane_time_parity;
   tbt_lane_action_t [NUM_LANES_P-1:0] lane_risk_action_c20;
   tbt_pos_read_t [NUM_LANES_P-1:0] lane_risk_pos_rd;
   tbt_pos_pair_t [NUM_LANES_P-1:0] risk_lane_pos;
@@ -297,6 +299,8 @@ module tbt_top
   );
 
   // Pair lanes
+  assign book_lane_remap = '0;
+
   for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_lane
     tbt_pair_lane #(
         .LANE    (lane),
@@ -312,6 +316,7 @@ module tbt_top
         .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_LANE0+lane]),
         .book_lane_msg      (book_lane_msg_c7[lane]),
         .book_lane_limit    (book_lane_limit[lane]),
+        .book_lane_remap    (book_lane_remap[lane]),
         .arb_all_verdict    (arb_all_verdict),
         .arb_all_chan_status(arb_all_chan_status),
         .risk_lane_result   (risk_lane_result[lane]),
@@ -320,7 +325,8 @@ module tbt_top
         .ord_lane_halt_valid(ord_lane_halt_valid),
         .ord_lane_halt_pair (ord_lane_halt_pair),
         .lane_risk_action   (lane_risk_action_c20[lane]),
-        .lane_risk_pos_rd   (lane_risk_pos_rd[lane])
+        .lane_risk_pos_rd   (lane_risk_pos_rd[lane]),
+        .lane_time_parity   (lane_time_parity[lane])
     );
   end
 

@@ -12,6 +12,11 @@ module tb_pair_lane;
   localparam logic [3:0] REG_STATUS = 4'd15;
   localparam logic [3:0] REG_SWAP = 4'd13;
   localparam string MATH_CASES = "dv/tests/cases/pair_lane_math.txt";
+  localparam logic [3:0] REG_PARITY_INJECT = 4'd14;
+  localparam int unsigned MIRROR_LEG_W = $bits(tbt_pair_lane_pkg::tbt_lane_leg_t);
+
+  // The lane's cycle count starts close to its wrap, so every test runs across it
+  localparam logic [31:0] CYCLE_START = 32'hFFFF_F000;
 
   logic                                     clk;
   logic                                     rst_n;
@@ -23,6 +28,7 @@ module tb_pair_lane;
   logic                                     evt_drop;
   tbt_book_lane_t                           book_lane_msg;
   tbt_limit_upd_t                           book_lane_limit;
+  tbt_remap_t                               book_lane_remap;
   tbt_verdict_t                             arb_all_verdict;
   tbt_chan_status_t [     NUM_CHANNELS-1:0] arb_all_chan_status;
   tbt_risk_result_t                         risk_lane_result;
@@ -32,10 +38,12 @@ module tb_pair_lane;
   logic             [           PAIR_W-1:0] ord_lane_halt_pair;
   tbt_lane_action_t                         lane_risk_action;
   tbt_pos_read_t                            lane_risk_pos_rd;
+  logic                                     lane_time_parity;
 
   tbt_pair_lane #(
-      .LANE    (LANE),
-      .NUM_ROWS(NUM_ROWS)
+      .LANE       (LANE),
+      .NUM_ROWS   (NUM_ROWS),
+      .CYCLE_START(CYCLE_START)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -47,6 +55,7 @@ module tb_pair_lane;
       .evt_drop           (evt_drop),
       .book_lane_msg      (book_lane_msg),
       .book_lane_limit    (book_lane_limit),
+      .book_lane_remap    (book_lane_remap),
       .arb_all_verdict    (arb_all_verdict),
       .arb_all_chan_status(arb_all_chan_status),
       .risk_lane_result   (risk_lane_result),
@@ -55,7 +64,8 @@ module tb_pair_lane;
       .ord_lane_halt_valid(ord_lane_halt_valid),
       .ord_lane_halt_pair (ord_lane_halt_pair),
       .lane_risk_action   (lane_risk_action),
-      .lane_risk_pos_rd   (lane_risk_pos_rd)
+      .lane_risk_pos_rd   (lane_risk_pos_rd),
+      .lane_time_parity   (lane_time_parity)
   );
 
   initial begin
@@ -820,11 +830,12 @@ module tb_pair_lane;
     arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry against small limits");
     seen = action_log[action_log.size()-1];
 
-    // Leg A sells 10 at 1000: qty over 5, notional 10000 fine, collar |2000-2004| over 3
+    // Leg A sells 10 at 1000: qty over 5, notional 10000 fine, collar |2000-2004| over 3. The
+    // queued buy of 50 gives the sell no credit, so the headroom is 400 + 300.
     expect_a = '0;
     expect_a.qty = 1'b1;
     expect_a.collar = 1'b1;
-    check_leg(seen.leg[0], ORDER_SELL, BASE, 32'd10, 33'd750, expect_a, "precheck leg A");
+    check_leg(seen.leg[0], ORDER_SELL, BASE, 32'd10, 33'd700, expect_a, "precheck leg A");
 
     // Leg B buys 20 at 1003: notional fine, position 30 - (-5 + 20) = 15 under 20
     expect_b = '0;
@@ -1003,7 +1014,7 @@ module tb_pair_lane;
     if (value[8] != 1'b1 || value[11]) fail("bank status after swap");
 
     host_expect_error(1'b0, 16'h4040, "past the common block");
-    host_expect_error(1'b0, 16'h4038, "unlisted common register");
+    host_expect_error(1'b0, 16'h403C, "unlisted common register");
     host_expect_error(1'b1, pair_reg(ROW, REG_STATUS), "write to PAIR_STATUS");
     host_expect_error(1'b1, pair_reg(ROW, 4'd0), "write to PAIR_BETA");
     host_expect_error(1'b0, pair_reg(NUM_ROWS, REG_STATUS), "row past NUM_ROWS");
@@ -1040,7 +1051,8 @@ module tb_pair_lane;
     send_z(0, base_epoch);
     repeat (3) @(negedge clk);
     dut.u_mirror_ram.g_flops.mem[ROW][3] = !dut.u_mirror_ram.g_flops.mem[ROW][3];
-    dut.u_mirror_ram.g_flops.mem[ROW][300] = !dut.u_mirror_ram.g_flops.mem[ROW][300];
+    dut.u_mirror_ram.g_flops.mem[ROW][MIRROR_LEG_W+3] =
+        !dut.u_mirror_ram.g_flops.mem[ROW][MIRROR_LEG_W+3];
     events_before = event_log.size();
     actions_before = action_log.size();
     send_z(1, base_epoch);
@@ -1341,6 +1353,7 @@ module tb_pair_lane;
     evt_ready           = 1'b1;
     book_lane_msg       = '0;
     book_lane_limit     = '0;
+    book_lane_remap     = '0;
     arb_all_verdict     = '0;
     arb_all_chan_status = '0;
     risk_lane_result    = '0;
