@@ -65,20 +65,17 @@ module tbt_pair_lane_fsm
   // starts no deadline, so the pending state waits for the host.
   logic [DEADLINE_W-1:0] cooldown_end_s12;
   logic [DEADLINE_W-1:0] timeout_end_s12;
-  logic                  cooldown_ahead_s12;
-  logic                  timeout_ahead_s12;
   logic                  timeout_set_s12;
 
   always_ff @(posedge clk) begin
-    cooldown_end_s12   <= now + 1'b1 + ctx_cooldown_s11;
-    timeout_end_s12    <= now + 1'b1 + ctx_timeout_s11;
-    cooldown_ahead_s12 <= ahead_next_cycle(ctx_cooldown_s11);
-    timeout_ahead_s12  <= ahead_next_cycle(ctx_timeout_s11);
-    timeout_set_s12    <= ctx_timeout_s11 != '0;
+    cooldown_end_s12 <= now + 1'b1 + ctx_cooldown_s11;
+    timeout_end_s12  <= now + 1'b1 + ctx_timeout_s11;
+    timeout_set_s12  <= ctx_timeout_s11 != '0;
   end
 
-  // Cooldown compare of the next decision's row, on the deadlines as they stand now. A deadline
-  // written in this cycle is caught by the fresh bits below.
+  // Cooldown compare of the next decision's row, on the deadlines as they stand one cycle
+  // before it. A deadline written in that cycle always comes with the armed flag cleared, so
+  // the older value it is compared against can never let an entry through.
   logic [1:0] ahead_s12;
 
   always_ff @(posedge clk) begin
@@ -94,33 +91,29 @@ module tbt_pair_lane_fsm
     end
   end
 
-  // Per slot: a deadline was written in the last cycle, and whether it is still ahead
-  logic            [1:0] deadline_fresh [NUM_ROWS];
-  logic            [1:0] fresh_ahead    [NUM_ROWS];
-
   // Decision
-  tbt_pair_state_e       view_state;
-  logic                  view_short;
-  logic                  view_armed;
-  logic                  view_halt;
-  logic                  view_in_flight;
-  logic                  view_active;
-  logic                  view_ahead;
-  logic                  valid_now;
-  logic                  closed_now;
-  logic                  inhibit;
-  logic                  halted;
-  logic                  can_act;
-  logic                  cooling;
-  logic                  enter_short;
-  logic                  enter_long;
-  logic                  leave;
-  logic                  act;
-  logic                  shadow;
-  logic                  rearm;
-  tbt_action_e           action;
-  tbt_order_side_e       side_a;
-  tbt_order_side_e       side_b;
+  tbt_pair_state_e view_state;
+  logic            view_short;
+  logic            view_armed;
+  logic            view_halt;
+  logic            view_in_flight;
+  logic            view_active;
+  logic            view_ahead;
+  logic            valid_now;
+  logic            closed_now;
+  logic            inhibit;
+  logic            halted;
+  logic            can_act;
+  logic            cooling;
+  logic            enter_short;
+  logic            enter_long;
+  logic            leave;
+  logic            act;
+  logic            shadow;
+  logic            rearm;
+  tbt_action_e     action;
+  tbt_order_side_e side_a;
+  tbt_order_side_e side_b;
 
   // The decision needs no deadline, only whether one is running
   always_comb begin
@@ -133,9 +126,7 @@ module tbt_pair_lane_fsm
     view_ahead     = 1'b0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (ctx_s12.row == ROW_W'(r)) begin
-        view_ahead = deadline_fresh[r][pair_flag[r]^pair_committed[r]]
-            ? fresh_ahead[r][pair_flag[r]^pair_committed[r]]
-            : ahead_s12[pair_flag[r]^pair_committed[r]];
+        view_ahead = ahead_s12[pair_flag[r]^pair_committed[r]];
         view_state = pair_slot[r][pair_flag[r]^pair_committed[r]].state;
         view_short = pair_slot[r][pair_flag[r]^pair_committed[r]].short_side;
         view_armed = pair_slot[r][pair_flag[r]^pair_committed[r]].armed;
@@ -197,7 +188,6 @@ module tbt_pair_lane_fsm
           decision_update.op.state           = PAIR_FLAT;
           decision_update.op.deadline_active = 1'b1;
           decision_update.op.deadline        = cooldown_end_s12;
-          decision_update.ahead              = cooldown_ahead_s12;
         end else begin
           decision_update.op.state      = enter_short ? PAIR_SHORT : PAIR_LONG;
           decision_update.op.short_side = enter_short;
@@ -208,7 +198,6 @@ module tbt_pair_lane_fsm
         decision_update.op.in_flight = 1'b1;
         decision_update.op.deadline_active = timeout_set_s12;
         decision_update.op.deadline = timeout_end_s12;
-        decision_update.ahead = timeout_ahead_s12;
       end
     end else if (rearm) begin
       decision_update.op.kind  = OP_ARM;
@@ -320,8 +309,6 @@ module tbt_pair_lane_fsm
   tbt_pair_cmd_t                     host_cmd_q;
   logic             [DEADLINE_W-1:0] host_cooldown_end_q;
   logic             [DEADLINE_W-1:0] host_timeout_end_q;
-  logic                              host_cooldown_ahead_q;
-  logic                              host_timeout_ahead_q;
   logic                              host_timeout_set_q;
   tbt_lane_update_t                  host_update;
 
@@ -334,11 +321,9 @@ module tbt_pair_lane_fsm
   end
 
   always_ff @(posedge clk) begin
-    host_cooldown_end_q   <= now + 1'b1 + host_fsm_cooldown;
-    host_timeout_end_q    <= now + 1'b1 + host_fsm_timeout;
-    host_cooldown_ahead_q <= ahead_next_cycle(host_fsm_cooldown);
-    host_timeout_ahead_q  <= ahead_next_cycle(host_fsm_timeout);
-    host_timeout_set_q    <= host_fsm_timeout != '0;
+    host_cooldown_end_q <= now + 1'b1 + host_fsm_cooldown;
+    host_timeout_end_q  <= now + 1'b1 + host_fsm_timeout;
+    host_timeout_set_q  <= host_fsm_timeout != '0;
   end
 
   always_comb begin
@@ -347,8 +332,6 @@ module tbt_pair_lane_fsm
     host_update.op.state = host_cmd_q.force_state;
     host_update.op.cooldown_end = host_cooldown_end_q;
     host_update.op.deadline = host_timeout_end_q;
-    host_update.ahead = (host_cmd_q.cmd == HCMD_CONFIRM_FILL) ? host_cooldown_ahead_q
-                                                               : host_timeout_ahead_q;
     host_update.op.deadline_active = host_timeout_set_q
         && ((host_cmd_q.force_state == PAIR_ENTRY_PENDING)
             || (host_cmd_q.force_state == PAIR_EXIT_PENDING));
@@ -420,15 +403,11 @@ module tbt_pair_lane_fsm
     tbt_lane_pair_t [1:0] slot_next;
     logic                 committed_next;
     logic                 flag_next;
-    logic           [1:0] fresh_next;
-    logic           [1:0] fresh_ahead_next;
 
     always_comb begin
-      slot_next        = pair_slot[r];
-      committed_next   = pair_committed[r];
-      flag_next        = pair_flag[r];
-      fresh_next       = '0;
-      fresh_ahead_next = '0;
+      slot_next      = pair_slot[r];
+      committed_next = pair_committed[r];
+      flag_next      = pair_flag[r];
       if (32'(scan_row) == r) begin
         for (int slot = 0; slot < 2; slot++) begin
           if (scan_expired[slot]) begin
@@ -448,26 +427,10 @@ module tbt_pair_lane_fsm
       for (int u = 0; u < NUM_UPDATES; u++) begin
         if ((updates[u].op.kind != OP_NONE) && (updates[u].row == ROW_W'(r))) begin
           if (updates[u].open) begin
-            if (writes_deadline(
-                    slot_next[committed_next^flag_next].state,
-                    updates[u].op.kind,
-                    updates[u].op.state
-                )) begin
-              fresh_next[!committed_next]       = 1'b1;
-              fresh_ahead_next[!committed_next] = updates[u].ahead;
-            end
             slot_next[!committed_next] =
                 apply_update(slot_next[committed_next^flag_next], updates[u].op);
             flag_next = 1'b1;
           end else begin
-            for (int slot = 0; slot < 2; slot++) begin
-              if (((slot == int'(committed_next)) || flag_next) && writes_deadline(
-                      slot_next[slot].state, updates[u].op.kind, updates[u].op.state
-                  )) begin
-                fresh_next[slot]       = 1'b1;
-                fresh_ahead_next[slot] = updates[u].ahead;
-              end
-            end
             slot_next[committed_next] = apply_update(slot_next[committed_next], updates[u].op);
             if (flag_next) begin
               slot_next[!committed_next] = apply_update(slot_next[!committed_next], updates[u].op);
@@ -482,14 +445,10 @@ module tbt_pair_lane_fsm
         pair_slot[r]      <= '0;
         pair_committed[r] <= 1'b0;
         pair_flag[r]      <= 1'b0;
-        deadline_fresh[r] <= '0;
-        fresh_ahead[r]    <= '0;
       end else begin
         pair_slot[r]      <= slot_next;
         pair_committed[r] <= committed_next;
         pair_flag[r]      <= flag_next;
-        deadline_fresh[r] <= fresh_next;
-        fresh_ahead[r]    <= fresh_ahead_next;
       end
     end
   end

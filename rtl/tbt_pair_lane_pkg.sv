@@ -139,11 +139,9 @@ package tbt_pair_lane_pkg;
     logic [DEADLINE_W-1:0] cooldown_end;
   } tbt_lane_op_t;
 
-  // ahead: the deadline this update writes is still ahead in the next cycle
   typedef struct packed {
     logic             open;
     logic [ROW_W-1:0] row;
-    logic             ahead;
     tbt_lane_op_t     op;
   } tbt_lane_update_t;
 
@@ -153,23 +151,6 @@ package tbt_pair_lane_pkg;
     logic [DEADLINE_W-1:0] diff;
     diff = now - deadline;
     return !diff[DEADLINE_W-1];
-  endfunction
-
-  // A deadline set to now + length is still ahead one cycle later
-  function automatic logic ahead_next_cycle(input logic [DEADLINE_W-1:0] length);
-    return !deadline_reached(DEADLINE_W'(1), length);
-  endfunction
-
-  // Operations that give a slot a new deadline value
-  function automatic logic writes_deadline(input tbt_pair_state_e slot_state,
-                                           input tbt_lane_op_e kind,
-                                           input tbt_pair_state_e new_state);
-    case (kind)
-      OP_ACT:     return 1'b1;
-      OP_CONFIRM: return slot_state == PAIR_EXIT_PENDING;
-      OP_FORCE:   return new_state != PAIR_HALTED;
-      default:    return 1'b0;
-    endcase
   endfunction
 
   // One operation on one slot of a pair

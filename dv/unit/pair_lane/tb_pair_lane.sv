@@ -13,6 +13,9 @@ module tb_pair_lane;
   localparam logic [3:0] REG_SWAP = 4'd13;
   localparam string MATH_CASES = "dv/tests/cases/pair_lane_math.txt";
   localparam logic [3:0] REG_PARITY_INJECT = 4'd14;
+  localparam int PERR_MIRROR_BIT = 0;
+  localparam int PERR_PARAM_BIT = 1;
+  localparam int PERR_LIMIT_BIT = 2;
   localparam int unsigned MIRROR_LEG_W = $bits(tbt_pair_lane_pkg::tbt_lane_leg_t);
 
   // The lane's cycle count starts close to its wrap, so every test runs across it
@@ -186,6 +189,7 @@ module tb_pair_lane;
     book_lane_msg                     = '0;
     book_lane_msg.valid               = 1'b1;
     book_lane_msg.epoch               = epoch;
+    book_lane_msg.stamp               = 16'(tick);
     book_lane_msg.instrument          = INST_W'(row * 2 + int'(leg));
     book_lane_msg.session             = SESSION_W'(leg);
     book_lane_msg.slot.valid          = 1'b1;
@@ -249,13 +253,19 @@ module tb_pair_lane;
     position_read = rst_n ? lane_risk_pos_rd : '0;
   end
 
-  // Events
-  tbt_event_t event_log     [$];
-  logic       drops_allowed;
+  // Events, and the parity pulses to the statistics
+  tbt_event_t  event_log     [$];
+  int unsigned event_tick    [$];
+  logic        drops_allowed;
+  int unsigned parity_pulses;
 
   always @(negedge clk) begin
-    if (rst_n && evt_valid && evt_ready) event_log.push_back(evt);
+    if (rst_n && evt_valid && evt_ready) begin
+      event_log.push_back(evt);
+      event_tick.push_back(tick);
+    end
     if (rst_n && evt_drop && !drops_allowed) fail("event dropped");
+    if (rst_n && lane_time_parity) parity_pulses++;
   end
 
   // Math cases
@@ -1336,6 +1346,680 @@ module tb_pair_lane;
     $display("PASS queue_kill: %0d actions", action_log.size());
   endtask
 
+  // Common set-up of the newer tests: wide limits on both legs, one bank, epoch 0 closed good
+  localparam int ROW2 = 3;
+
+  function automatic tbt_limits_t wide_limits();
+    return
+    '{
+        max_qty: 32'd1000,
+        max_position: 32'd1000,
+        max_notional: 64'd1_000_000_000,
+        collar: 33'd100
+    }
+    ;
+  endfunction
+
+  task automatic pair_setup(input int row, input params_t p);
+    set_limits(row, LEG_A, wide_limits());
+    set_limits(row, LEG_B, wide_limits());
+    load_params(row, p);
+    swap_banks();
+  endtask
+
+  task automatic closed_epoch_setup();
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
+  endtask
+
+  // The lane's cycle count minus the testbench's, sampled once
+  function automatic logic [31:0] count_offset();
+    return dut.u_fsm.now - 32'(tick);
+  endfunction
+
+  function automatic logic [15:0] event_stamp(input tbt_event_t e);
+    return e.data1[15:0];
+  endfunction
+
+  // Cooldown and pending timeout. A cooldown of C started by the decision of cycle D (or by a
+  // command answered in cycle D) holds back every entry decided before cycle D + C. A pending
+  // timeout of T set in cycle D fires in the first cycle at or after D + T in which the scan
+  // visits the row, so 0 to NUM_ROWS - 1 cycles late, and a timeout of 0 never fires.
+  task automatic run_deadline();
+    params_t            p;
+    int unsigned        start;
+    int unsigned        sent;
+    int unsigned        answer;
+    int unsigned        first_entry;
+    int                 events_before;
+    int                 actions_before;
+    logic        [31:0] status;
+    logic        [31:0] offset;
+    int unsigned        cooldowns      [] = '{0, 1, 2, 3, 17};
+    int unsigned        confirms       [] = '{13, 14, 15, 40};
+    int                 phase;
+    logic               stream_on;
+
+    p = fsm_params(MODE_SHADOW);
+    pair_setup(ROW, p);
+    closed_epoch_setup();
+    offset = count_offset();
+
+    // Shadow exit starts the cooldown, then a rearm and an entry crossing every cycle. The
+    // last sweep is placed so that the deadline lies across the counter's wrap.
+    for (int round = 0; round <= cooldowns.size(); round++) begin
+      int unsigned cooldown;
+      cooldown   = (round < cooldowns.size()) ? cooldowns[round] : 17;
+      p.cooldown = 32'(cooldown);
+      load_params(ROW, p);
+      swap_banks();
+      command(ROW, HCMD_FORCE_STATE, PAIR_SHORT);
+      if (round == cooldowns.size()) begin
+        while (dut.u_fsm.now < 32'hFFFF_FFE8) @(negedge clk);
+      end
+      events_before = event_log.size();
+      start = tick;
+      send_z(0, base_epoch);
+      send_z(0, base_epoch);
+      for (int k = 2; k <= int'(cooldown) + 3; k++) send_z(1, base_epoch);
+      repeat (LAT_LANE + 5) @(negedge clk);
+      first_entry = start + ((cooldown > 2) ? cooldown : 2);
+      if (event_log.size() != events_before + 2) begin
+        fail($sformatf(
+             "cooldown %0d: %0d shadow events, expected 2",
+             cooldown,
+             event_log.size() - events_before
+             ));
+      end else begin
+        if (event_stamp(
+                event_log[events_before]
+            ) != 16'(start) || event_log[events_before].aux[1:0] != ACT_EXIT) begin
+          fail($sformatf("cooldown %0d: exit event", cooldown));
+        end
+        if (event_stamp(
+                event_log[events_before+1]
+            ) != 16'(first_entry) || event_log[events_before+1].aux[1:0] != ACT_ENTER_SHORT) begin
+          fail($sformatf(
+               "cooldown %0d: entry from the message of cycle %0d, expected %0d",
+               cooldown,
+               event_stamp(
+                   event_log[events_before+1]
+               ),
+               16'(first_entry)
+               ));
+        end
+      end
+      if (round == cooldowns.size()) begin
+        logic [31:0] decided;
+        decided = 32'(start + 12) + offset;
+        if (decided + 32'(cooldown) > decided) $fatal(1, "the last cooldown missed the wrap");
+      end
+    end
+    expect_state(ROW, PAIR_SHORT, "after the cooldown sweep");
+
+    // A cooldown started by CONFIRM_FILL of an exit, answered in cycle A: the first entry that
+    // may act is decided in cycle A + C or later, and the rearm needs a decision after A
+    p = fsm_params(MODE_BOTH_LEGS);
+    foreach (confirms[c]) begin
+      p.cooldown = 32'(confirms[c]);
+      load_params(ROW, p);
+      swap_banks();
+      command(ROW, HCMD_FORCE_STATE, PAIR_EXIT_PENDING);
+      command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+      answer = command_tick;
+      actions_before = action_log.size();
+      sent = tick;
+      send_z(0, base_epoch);
+      for (int k = 0; k < 40; k++) send_z(1, base_epoch);
+      repeat (LAT_LANE + 3) @(negedge clk);
+      first_entry = ((answer + confirms[c] - 12) > sent + 1) ? answer + confirms[c] - 12 : sent + 1;
+      if (action_log.size() != actions_before + 1
+          || action_tick[actions_before] != first_entry + LAT_LANE) begin
+        fail($sformatf(
+             "confirm cooldown %0d: entry in cycle %0d, expected %0d",
+             confirms[c],
+             (action_log.size() > actions_before) ? action_tick[actions_before] : 0,
+             first_entry + LAT_LANE
+             ));
+      end
+      command(ROW, HCMD_REJECT, PAIR_FLAT);
+    end
+
+    // Pending timeouts over NUM_ROWS consecutive lengths, with parity events raised every other
+    // cycle by a second pair whose bank is bad, so that the decision raises events meanwhile
+    pair_setup(ROW2, fsm_params(MODE_BOTH_LEGS));
+    host_write(LANE_BLOCK + {10'd0, REG_PARITY_INJECT, 2'b00}, 32'h2);
+    load_params(ROW2, fsm_params(MODE_BOTH_LEGS));
+    swap_banks();
+    phase = -1;
+    for (int length = 30; length < 30 + int'(NUM_ROWS); length++) begin
+      int unsigned fired;
+      int unsigned deadline;
+      int          found;
+      p.timeout = 32'(length);
+      load_params(ROW, p);
+      swap_banks();
+      command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+      events_before = event_log.size();
+      send_z(0, base_epoch);
+      sent = tick;
+      send_z(1, base_epoch);
+      stream_on = 1'b1;
+      fork
+        while (stream_on) begin
+          send(ROW2, LEG_A, BASE, BASE + 2, base_epoch, 1'b0);
+          @(negedge clk);
+        end
+        begin
+          repeat (LAT_LANE + length + NUM_ROWS + 10) @(negedge clk);
+          stream_on = 1'b0;
+        end
+      join
+      repeat (LAT_LANE + 5) @(negedge clk);
+      found = -1;
+      for (int e = events_before; e < event_log.size(); e++) begin
+        if (event_log[e].code == EVT_PENDING_TIMEOUT) begin
+          if (found >= 0) fail($sformatf("timeout %0d: two timeout events", length));
+          found = e;
+        end else if (event_log[e].code != EVT_PARITY || event_log[e].id != 16'(ROW2 * 4 + LANE)) begin
+          fail($sformatf("timeout %0d: unexpected event %0h", length, event_log[e].code));
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("timeout %0d: no timeout event", length));
+      end else begin
+        deadline = 32'(event_log[found].data0) - offset;
+        fired    = 32'(event_log[found].data1) - offset;
+        if (deadline != sent + 12 + length) begin
+          fail($sformatf(
+               "timeout %0d: deadline cycle %0d, expected %0d", length, deadline, sent + 12 + length
+               ));
+        end
+        if (fired < deadline || fired - deadline >= NUM_ROWS) begin
+          fail($sformatf(
+               "timeout %0d: fired %0d cycles after its deadline", length, fired - deadline));
+        end
+        if (phase < 0) phase = int'(event_log[found].data1 % NUM_ROWS);
+        else if (int'(event_log[found].data1 % NUM_ROWS) != phase) begin
+          fail($sformatf("timeout %0d: the scan visited the row out of its turn", length));
+        end
+        if (event_log[found].aux[2:0] != PAIR_ENTRY_PENDING || event_log[found].id != 16'(PAIR))
+          fail($sformatf("timeout %0d: event fields", length));
+      end
+      expect_state(ROW, PAIR_HALTED, "after the timeout");
+      command(ROW, HCMD_CLEAR_HALT, PAIR_FLAT);
+    end
+
+    // A timeout of 0 leaves both pending states waiting for the host
+    p.timeout = '0;
+    load_params(ROW, p);
+    swap_banks();
+    events_before = event_log.size();
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry with no timeout");
+    repeat (4 * NUM_ROWS + 300) @(negedge clk);
+    read_status(ROW, status);
+    if (status[2:0] != PAIR_ENTRY_PENDING || status[7]) fail("entry pending with a timeout of 0");
+    command(ROW, HCMD_FORCE_STATE, PAIR_EXIT_PENDING);
+    repeat (4 * NUM_ROWS + 300) @(negedge clk);
+    read_status(ROW, status);
+    if (status[2:0] != PAIR_EXIT_PENDING || status[7]) fail("exit pending with a timeout of 0");
+    if (event_log.size() != events_before) fail("event with a timeout of 0");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    $display("PASS deadline: %0d actions, %0d events", action_log.size(), event_log.size());
+  endtask
+
+  // Queued orders never give credit (the review case and both sides of both legs). The expected
+  // headroom is worked out here from the position, the limit and the queue.
+  function automatic logic signed [POS_W:0] model_headroom(
+      input logic signed [POS_W-1:0] position, input logic [POS_W-1:0] limit,
+      input logic [INST_W-1:0] instrument, input tbt_order_side_e side);
+    longint total;
+    total = longint'(position);
+    foreach (ord_all_queue[e]) begin
+      if (ord_all_queue[e].valid && ord_all_queue[e].instrument == instrument) begin
+        if (side == ORDER_BUY && ord_all_queue[e].qty > 0) total += longint'(ord_all_queue[e].qty);
+        if (side == ORDER_SELL && ord_all_queue[e].qty < 0) total += longint'(ord_all_queue[e].qty);
+      end
+    end
+    return (side == ORDER_BUY) ? (POS_W + 1)'(longint'(limit) - total)
+                               : (POS_W + 1)'(longint'(limit) + total);
+  endfunction
+
+  task automatic check_position(input tbt_leg_order_t leg, input logic signed [POS_W-1:0] position,
+                                input logic [POS_W-1:0] limit, input string where);
+    logic signed [POS_W:0] headroom;
+    headroom = model_headroom(position, limit, leg.instrument, leg.side);
+    if (leg.headroom != headroom || leg.precheck_fail.position != (headroom < $signed(
+            {1'b0, leg.qty}
+        ))) begin
+      fail($sformatf(
+           "%s: headroom %0d position bit %b, expected %0d",
+           where,
+           $signed(
+               leg.headroom
+           ),
+           leg.precheck_fail.position,
+           headroom
+           ));
+    end
+  endtask
+
+  task automatic run_queue_credit();
+    params_t          p;
+    tbt_limits_t      limits;
+    tbt_lane_action_t seen;
+
+    limits = wide_limits();
+    limits.max_position = 32'd100;
+    set_limits(ROW, LEG_A, limits);
+    set_limits(ROW, LEG_B, limits);
+    p = fsm_params(MODE_BOTH_LEGS);
+    p.qty_a = 32'd50;
+    p.qty_b = 32'd20;
+    load_params(ROW, p);
+    swap_banks();
+    closed_epoch_setup();
+    position_table[ROW] = '{leg_a: 32'sd100, leg_b: 32'sd10};
+    ord_all_queue[2] = '{valid: 1'b1, instrument: INST_W'(ROW * 2), qty: -32'sd50, default: '0};
+    ord_all_queue[4] = '{
+        valid: 1'b1,
+        instrument: INST_W'(ROW * 2 + 1),
+        qty: 32'sd30,
+        default: '0
+    };
+    ord_all_queue[6] = '{
+        valid: 1'b1,
+        instrument: INST_W'(ROW * 2 + 1),
+        qty: 32'sd5,
+        default: '0
+    };
+    ord_all_queue[8] = '{
+        valid: 1'b1,
+        instrument: INST_W'(ROW * 2 + 1),
+        qty: -32'sd7,
+        default: '0
+    };
+    ord_all_queue[10] = '{
+        valid: 1'b0,
+        instrument: INST_W'(ROW * 2),
+        qty: 32'sd1000,
+        default: '0
+    };
+    ord_all_queue[11] = '{valid: 1'b1, instrument: INST_W'(99), qty: -32'sd1000, default: '0};
+
+    // Enter long: leg A buys 50 with 100 held and a sell of 50 queued, so it has no headroom
+    arm_and_enter(-1, ACT_ENTER_LONG, 1'b1, "long entry against a queued sell");
+    seen = action_log[action_log.size()-1];
+    if (!seen.leg[0].precheck_fail.position || seen.leg[0].headroom != '0)
+      fail("review case: the buy of 50 must fail with no headroom");
+    check_position(seen.leg[0], 32'sd100, 32'd100, "long leg A");
+    check_position(seen.leg[1], 32'sd10, 32'd100, "long leg B");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // Enter short: leg A sells with 150 of room, leg B buys with 55
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "short entry");
+    seen = action_log[action_log.size()-1];
+    check_position(seen.leg[0], 32'sd100, 32'd100, "short leg A");
+    check_position(seen.leg[1], 32'sd10, 32'd100, "short leg B");
+    if (seen.leg[0].headroom != 33'sd150 || seen.leg[1].headroom != 33'sd55)
+      fail("short entry headrooms");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    ord_all_queue = '0;
+    position_table[ROW] = '0;
+    $display("PASS queue_credit");
+  endtask
+
+  // Leg remaps and refresh records
+  localparam logic [INST_W-1:0] NEW_INSTRUMENT = INST_W'(50);
+
+  task automatic remap(input int row, input tbt_leg_e leg);
+    book_lane_remap = '{valid: 1'b1, row: ROW_W'(row), leg: leg};
+    @(negedge clk);
+    book_lane_remap = '0;
+  endtask
+
+  // A refresh of leg B of ROW with the given view and committed tops
+  task automatic refresh_leg_b(input logic [INST_W-1:0] instrument, input logic [31:0] bid,
+                               input logic [31:0] ask, input logic [31:0] committed_bid,
+                               input logic [31:0] committed_ask, input logic [EPOCH_W-1:0] epoch,
+                               input logic speculative);
+    book_lane_msg                     = '0;
+    book_lane_msg.valid               = 1'b1;
+    book_lane_msg.refresh             = 1'b1;
+    book_lane_msg.speculative         = speculative;
+    book_lane_msg.epoch               = epoch;
+    book_lane_msg.stamp               = 16'(tick);
+    book_lane_msg.instrument          = instrument;
+    book_lane_msg.session             = SESSION_W'(3);
+    book_lane_msg.slot.valid          = 1'b1;
+    book_lane_msg.slot.row            = ROW_W'(ROW);
+    book_lane_msg.slot.leg            = LEG_B;
+    book_lane_msg.top.bid_price       = bid;
+    book_lane_msg.top.ask_price       = ask;
+    book_lane_msg.committed.bid_price = committed_bid;
+    book_lane_msg.committed.ask_price = committed_ask;
+    @(negedge clk);
+    book_lane_msg = '0;
+  endtask
+
+  // With leg B's mid at 2 * BASE + 2 + 2 * offset, leg A at BASE + offset + step gives z = 2 * step
+  task automatic send_z_from(input int offset, input int step, input logic [EPOCH_W-1:0] epoch);
+    send(ROW, LEG_A, BASE + 32'(offset + step), BASE + 32'(offset + step) + 2, epoch, 1'b0);
+  endtask
+
+  task automatic expect_leg_b(input int unsigned sent, input tbt_action_e action,
+                              input logic [INST_W-1:0] instrument, input logic [31:0] price,
+                              input string where);
+    expect_action(sent, action, 1'b1, where);
+    if (action_log[action_log.size()-1].leg[1].instrument != instrument
+        || action_log[action_log.size()-1].leg[1].session != SESSION_W'(3)
+        || action_log[action_log.size()-1].leg[1].price != price) begin
+      fail($sformatf(
+           "%s: leg B instrument %0d price %0d, expected %0d at %0d",
+           where,
+           action_log[action_log.size()-1].leg[1].instrument,
+           action_log[action_log.size()-1].leg[1].price,
+           instrument,
+           price
+           ));
+    end
+  endtask
+
+  task automatic run_remap();
+    int unsigned sent;
+    int unsigned refresh_tick;
+    int          events_before;
+    int          actions_before;
+
+    pair_setup(ROW, fsm_params(MODE_BOTH_LEGS));
+    closed_epoch_setup();
+    events_before = event_log.size();
+
+    // Marked from the cycle after the remap: a message in the rearm window arms nothing, and the
+    // refresh itself (z at the entry level) decides nothing
+    remap(ROW, LEG_B);
+    send_z(0, base_epoch);
+    set_limits(ROW, LEG_B, wide_limits());
+    refresh_leg_b(NEW_INSTRUMENT, BASE + 10, BASE + 12, BASE + 10, BASE + 12, base_epoch, 1'b0);
+    sent = tick;
+    send_z_from(10, 1, base_epoch);
+    expect_quiet(sent - 1, "no rearm while marked");
+
+    // Armed on the new prices by a decision before the next remap, then that remap: a crossing
+    // just ahead of its refresh stays quiet, and the first crossing behind it enters on the new
+    // leg B
+    send_z_from(10, 0, base_epoch);
+    repeat (LAT_LANE) @(negedge clk);
+    remap(ROW, LEG_B);
+    repeat (3) @(negedge clk);
+    sent = tick;
+    send_z_from(10, 1, base_epoch);
+    refresh_leg_b(NEW_INSTRUMENT + 1, BASE + 20, BASE + 22, BASE + 20, BASE + 22, base_epoch, 1'b0);
+    expect_quiet(sent, "crossing ahead of the refresh");
+    sent = tick;
+    send_z_from(20, 1, base_epoch);
+    expect_leg_b(sent, ACT_ENTER_SHORT, NEW_INSTRUMENT + 1, BASE + 23, "entry behind the refresh");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // A refresh that a second remap of its leg overtakes clears nothing. The message right
+    // behind it sees its prices but may not act, and the refresh after the second remap clears.
+    send_z_from(20, 0, base_epoch);
+    repeat (LAT_LANE) @(negedge clk);
+    remap(ROW, LEG_B);
+    refresh_leg_b(NEW_INSTRUMENT + 2, BASE + 30, BASE + 32, BASE + 30, BASE + 32, base_epoch, 1'b0);
+    repeat (4) @(negedge clk);
+    remap(ROW, LEG_B);
+    repeat (12) @(negedge clk);
+    sent = tick;
+    send_z_from(30, 1, base_epoch);
+    expect_quiet(sent, "crossing after an overtaken refresh");
+    refresh_leg_b(NEW_INSTRUMENT + 3, BASE + 30, BASE + 32, BASE + 30, BASE + 32, base_epoch, 1'b0);
+    sent = tick;
+    send_z_from(30, 1, base_epoch);
+    expect_leg_b(sent, ACT_ENTER_SHORT, NEW_INSTRUMENT + 3, BASE + 33,
+                 "entry after the last refresh");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // A speculative refresh whose epoch turns bad leaves the committed top behind
+    send_z_from(30, 0, base_epoch);
+    remap(ROW, LEG_B);
+    refresh_leg_b(NEW_INSTRUMENT + 4, BASE + 60, BASE + 62, BASE + 40, BASE + 42, 8'd7, 1'b1);
+    repeat (2) @(negedge clk);
+    verdict(8'd7, 1'b0);
+    repeat (LAT_LANE) @(negedge clk);
+    send_z_from(40, 0, base_epoch);
+    sent = tick;
+    send_z_from(40, 1, base_epoch);
+    expect_leg_b(sent, ACT_ENTER_SHORT, NEW_INSTRUMENT + 4, BASE + 43,
+                 "committed top after a bad verdict");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // A speculative refresh whose epoch closes good leaves the view, and one that stays open
+    // is read by later messages of its epoch
+    remap(ROW, LEG_B);
+    refresh_leg_b(NEW_INSTRUMENT + 5, BASE + 60, BASE + 62, BASE + 40, BASE + 42, 8'd8, 1'b1);
+    send_z_from(60, 0, 8'd8);
+    sent = tick;
+    send_z_from(60, 1, 8'd8);
+    expect_leg_b(sent, ACT_ENTER_SHORT, NEW_INSTRUMENT + 5, BASE + 63, "open epoch of the refresh");
+    verdict(8'd8, 1'b1);
+    base_epoch = 8'd8;
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    send_z_from(60, 0, base_epoch);
+    sent = tick;
+    send_z_from(60, 1, base_epoch);
+    expect_leg_b(sent, ACT_ENTER_SHORT, NEW_INSTRUMENT + 5, BASE + 63,
+                 "view after the good verdict");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // An action decided before the remap goes on and takes its risk result
+    send_z_from(60, 0, base_epoch);
+    sent = tick;
+    send_z_from(60, 1, base_epoch);
+    while (tick < sent + LAT_LANE) @(negedge clk);
+    remap(ROW, LEG_B);
+    expect_leg_b(sent, ACT_ENTER_SHORT, NEW_INSTRUMENT + 5, BASE + 63, "action ahead of the remap");
+    repeat (3) @(negedge clk);
+    expect_state(ROW, PAIR_ENTRY_PENDING, "action ahead of the remap");
+    refresh_leg_b(NEW_INSTRUMENT + 6, BASE + 60, BASE + 62, BASE + 60, BASE + 62, base_epoch, 1'b0);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    if (event_log.size() != events_before) fail("event raised in the remap test");
+    $display("PASS remap: %0d actions", action_log.size());
+  endtask
+
+  // Parity injection into each RAM: only the pair concerned stops, with one event and one
+  // statistics pulse per message, until its entry is written again
+  task automatic inject(input int ram);
+    logic [31:0] value;
+    host_write(LANE_BLOCK + {10'd0, REG_PARITY_INJECT, 2'b00}, 32'(1 << ram));
+    host_read(LANE_BLOCK + {10'd0, REG_PARITY_INJECT, 2'b00}, value);
+    if (value != 32'(1 << ram)) fail("PARITY_INJECT read-back");
+  endtask
+
+  task automatic expect_injection_used();
+    logic [31:0] value;
+    host_read(LANE_BLOCK + {10'd0, REG_PARITY_INJECT, 2'b00}, value);
+    if (value != '0) fail("PARITY_INJECT not cleared by the write");
+  endtask
+
+  task automatic check_parity_events(input int first, input int count, input logic [2:0] aux,
+                                     input string where);
+    if (event_log.size() != first + count) begin
+      fail($sformatf("%s: %0d events, expected %0d", where, event_log.size() - first, count));
+      return;
+    end
+    for (int e = first; e < first + count; e++) begin
+      if (event_log[e].code != EVT_PARITY || event_log[e].aux[2:0] != aux
+          || event_log[e].id != 16'(PAIR)) begin
+        fail($sformatf("%s: event %0h aux %b", where, event_log[e].code, event_log[e].aux[2:0]));
+      end
+    end
+  endtask
+
+  // The second pair still trades
+  task automatic other_pair_trades(input string where);
+    int unsigned s2;
+    send(ROW2, LEG_A, BASE, BASE + 2, base_epoch, 1'b0);
+    s2 = tick;
+    send(ROW2, LEG_A, BASE + 1, BASE + 3, base_epoch, 1'b0);
+    while (tick <= s2 + LAT_LANE) @(negedge clk);
+    if (action_tick.size() == 0 || action_tick[action_tick.size()-1] != s2 + LAT_LANE
+        || action_log[action_log.size()-1].pair != PAIR_W'(ROW2 * NUM_LANES + LANE)) begin
+      fail({where, ": the other pair did not trade"});
+    end
+    repeat (3) @(negedge clk);
+    command(ROW2, HCMD_REJECT, PAIR_FLAT);
+  endtask
+
+  task automatic run_inject();
+    int                 events_before;
+    int                 pulses_before;
+    int unsigned        sent;
+    logic        [31:0] status;
+    logic        [31:0] status_after;
+
+    pair_setup(ROW, fsm_params(MODE_BOTH_LEGS));
+    pair_setup(ROW2, fsm_params(MODE_BOTH_LEGS));
+    closed_epoch_setup();
+    send(ROW2, LEG_B, BASE, BASE + 2, base_epoch, 1'b0);
+
+    // Limits of leg A
+    inject(PERR_LIMIT_BIT);
+    set_limits(ROW, LEG_A, wide_limits());
+    expect_injection_used();
+    read_status(ROW, status);
+    events_before = event_log.size();
+    pulses_before = parity_pulses;
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_quiet(sent, "limit entry with bad parity");
+    check_parity_events(events_before, 2, 3'b100, "limit parity");
+    if (parity_pulses != pulses_before + 2) fail("limit parity pulses");
+    read_status(ROW, status_after);
+    if (status_after[23:16] != status[23:16] + 8'd2) fail("limit parity count");
+    other_pair_trades("limit parity");
+    set_limits(ROW, LEG_A, wide_limits());
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "limit entry rewritten");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // Parameter bank
+    inject(PERR_PARAM_BIT);
+    load_params(ROW, fsm_params(MODE_BOTH_LEGS));
+    expect_injection_used();
+    swap_banks();
+    host_expect_error(1'b0, pair_reg(ROW, 4'd0), "read of an injected bank");
+    events_before = event_log.size();
+    pulses_before = parity_pulses;
+    send_z(0, base_epoch);
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_quiet(sent, "parameter bank with bad parity");
+    check_parity_events(events_before, 2, 3'b010, "parameter parity");
+    if (parity_pulses != pulses_before + 2) fail("parameter parity pulses");
+    other_pair_trades("parameter parity");
+    load_params(ROW, fsm_params(MODE_BOTH_LEGS));
+    swap_banks();
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "parameter bank rewritten");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // Mirror: the next message writes its leg with bad parity, the other leg's next message
+    // finds it, and leg A's own next message writes it good again
+    inject(PERR_MIRROR_BIT);
+    send_z(0, base_epoch);
+    @(negedge clk);
+    expect_injection_used();
+    events_before = event_log.size();
+    pulses_before = parity_pulses;
+    sent = tick;
+    send(ROW, LEG_B, BASE, BASE + 2, base_epoch, 1'b0);
+    expect_quiet(sent, "mirror leg with bad parity");
+    check_parity_events(events_before, 1, 3'b001, "mirror parity");
+    if (parity_pulses != pulses_before + 1) fail("mirror parity pulses");
+    other_pair_trades("mirror parity");
+    sent = tick;
+    send_z(1, base_epoch);
+    expect_action(sent, ACT_ENTER_SHORT, 1'b1, "mirror leg rewritten");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    $display("PASS inject: %0d parity pulses", parity_pulses);
+  endtask
+
+  // Collar centres: the message's own leg takes the committed top it carries, the other leg its
+  // committed slot, and a leg with no committed top fails. Aggression is 0 and every spread is
+  // 2 ticks, so an order at the touch is 2 half ticks from a centre at the same top.
+  task automatic run_collar();
+    params_t          p;
+    tbt_limits_t      limits;
+    tbt_lane_action_t seen;
+    int unsigned      sent;
+
+    limits = wide_limits();
+    limits.collar = 33'd3;
+    set_limits(ROW, LEG_A, limits);
+    set_limits(ROW, LEG_B, limits);
+    p = fsm_params(MODE_BOTH_LEGS);
+    p.aggression = '0;
+    load_params(ROW, p);
+    swap_banks();
+    verdict('0, 1'b1);
+    base_epoch = '0;
+
+    // Leg B's first message comes in an open epoch with no committed top, then closes good
+    send(ROW, LEG_B, BASE, BASE + 2, 8'd1, 1'b0);
+    book_lane_msg = '0;
+    verdict(8'd1, 1'b1);
+    base_epoch = 8'd1;
+
+    // Leg A's message carries a committed top: both legs pass
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "collar with committed tops");
+    seen = action_log[action_log.size()-1];
+    if (seen.leg[0].precheck_fail.collar || seen.leg[1].precheck_fail.collar)
+      fail("collar failed against the committed tops");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // Leg A's message carries none: leg A fails, leg B still passes
+    send_z(0, base_epoch);
+    book_lane_msg               = '0;
+    sent                        = tick;
+    book_lane_msg               = '0;
+    book_lane_msg.valid         = 1'b1;
+    book_lane_msg.epoch         = base_epoch;
+    book_lane_msg.instrument    = INST_W'(ROW * 2);
+    book_lane_msg.slot          = '{valid: 1'b1, row: ROW_W'(ROW), leg: LEG_A};
+    book_lane_msg.top.bid_price = BASE + 1;
+    book_lane_msg.top.ask_price = BASE + 3;
+    @(negedge clk);
+    book_lane_msg = '0;
+    expect_action(sent, ACT_ENTER_SHORT, 1'b1, "leg A without a committed top");
+    seen = action_log[action_log.size()-1];
+    if (!seen.leg[0].precheck_fail.collar || seen.leg[1].precheck_fail.collar)
+      fail("collar without a committed top on leg A");
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+
+    // Leg B moves in an open epoch: its centre stays at the committed slot, so its buy at the
+    // new ask (BASE + 7) is 12 half ticks off, while leg A's own centre comes with its message
+    send(ROW, LEG_B, BASE + 5, BASE + 7, 8'd2, 1'b0);
+    send_z_from(5, 0, 8'd2);
+    sent = tick;
+    send_z_from(5, 1, 8'd2);
+    expect_action(sent, ACT_ENTER_SHORT, 1'b1, "leg B speculative");
+    seen = action_log[action_log.size()-1];
+    if (seen.leg[0].precheck_fail.collar || !seen.leg[1].precheck_fail.collar)
+      fail("collar of a speculative leg B");
+    verdict(8'd2, 1'b0);
+    repeat (3) @(negedge clk);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    $display("PASS collar");
+  endtask
+
   // Reset between tests, with a host access right behind it
   task automatic reset_lane();
     rst_n = 1'b0;
@@ -1366,6 +2050,7 @@ module tb_pair_lane;
     queue_follow        = 1'b0;
     queue_hold          = '{1, 1};
     command_tick        = 0;
+    parity_pulses       = 0;
     drops_allowed       = 1'b0;
     base_epoch          = '0;
     result_due          = '0;
@@ -1388,6 +2073,11 @@ module tb_pair_lane;
     if (test_name == "queue_confirm") run_queue_confirm();
     if (test_name == "queue_kill") run_queue_kill();
     if (test_name == "verdict") run_verdict();
+    if (test_name == "deadline") run_deadline();
+    if (test_name == "queue_credit") run_queue_credit();
+    if (test_name == "remap") run_remap();
+    if (test_name == "inject") run_inject();
+    if (test_name == "collar") run_collar();
 
     repeat (10) @(negedge clk);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
