@@ -7,7 +7,8 @@ reaches that lane in cycle 7 on ``book_lane_msg``. The lane updates its copy of 
 computes the residual r and the z-score exactly, compares z with the pair's thresholds, runs the
 pair's trigger state machine and, when the pair must trade, hands the risk gate an action in cycle
 20. Every message takes exactly 13 cycles through the lane, whatever it carries and whether or not it
-acts.
+acts. The book also sends refresh records on the same port when the host moves a leg to another
+instrument (see Leg remaps). They take the same path and make no decision.
 
 Each lane keeps three RAMs, all ``tbt_ram_1r1w``: the leg mirrors (both legs' prices in two slots per
 row), the parameters (two banks per row) and the leg limits (one RAM per leg). The trigger state of
@@ -39,6 +40,9 @@ Ports
    * - ``book_lane_limit``
      - in
      - Limit update for one row and leg.
+   * - ``book_lane_remap``
+     - in
+     - A leg whose instrument changes (valid, row, leg). See Leg remaps.
    * - ``arb_all_verdict``
      - in
      - Verdict of an epoch, applied in the cycle it is shown.
@@ -64,8 +68,14 @@ Ports
    * - ``lane_risk_pos_rd``
      - out
      - Position read request (valid and row) in cycle 17, registered.
+   * - ``lane_time_parity``
+     - out
+     - One-cycle pulse, registered, in cycle 10 of every message that met a parity error. The
+       statistics unit counts it.
 
-The module is ``tbt_pair_lane #(LANE, NUM_ROWS)``.
+The module is ``tbt_pair_lane #(LANE, NUM_ROWS, CYCLE_START)``. ``CYCLE_START`` is the value the
+lane's 32-bit cycle count takes at reset (0 in the block). The unit testbench starts it 4,096 cycles
+before its wrap so that every test runs across the wrap.
 
 Pipeline
 ^^^^^^^^
@@ -90,7 +100,8 @@ is on ``book_lane_msg`` in cycle 7.
    * - 14 to 17
      - z = r * (1/sigma). The position read is requested in cycle 17.
    * - 18
-     - Exact compares of z with the thresholds, the reported z, and the position sample.
+     - Exact compares of z with the thresholds, the reported z, the position sample, and the
+       cooldown compare of the pair's deadlines.
    * - 19
      - Decision, trigger state update and the choice of the two leg orders.
    * - 20
@@ -117,7 +128,9 @@ the speculative slot while the flag is set and the committed slot otherwise.
 In cycle 8 the message's own leg replaces that leg in the view and the result is written back:
 
 * to the speculative slot, setting the flag, when the message's epoch is open,
-* to the committed slot when it has closed good.
+* to the committed slot when it has closed good. While the row's flag is set, the message's leg is
+  also written into the speculative slot, so the row's open write keeps the new leg whatever its
+  verdict, and the committed slot never takes the open write's other leg.
 
 A good verdict moves every flagged row's pointer to the speculative slot and clears the flag. A bad
 verdict clears every flag. A message one cycle behind another on the same row gets the newer word by
@@ -186,7 +199,7 @@ A message decides in cycle 19 on the view of its pair. The pair may act only if 
 holds:
 
 * the message is valid and not squashed, and z is valid (both legs present, the active bank
-  committed and its parity good, no parity error in the message),
+  committed and its parity good, no parity error in the message, neither leg marked by a remap),
 * neither leg's inhibit bit is set (crossed or parity error in the book),
 * neither leg's channel is stale or in a gap on ``arb_all_chan_status`` in cycle 19,
 * the mode is not off, no action is in flight and the pair is not halted,
@@ -215,13 +228,14 @@ The actions are then:
      - Exit: buy leg A, sell leg B.
 
 A message that does not act sets the armed flag when z is valid and inside the rearm window,
-whatever the mode and inhibits. Every action clears the armed flag, so after an exit, a risk failure
+whatever the mode and inhibits. A z taken while a leg is marked by a remap is not valid, so it arms
+nothing. Every action clears the armed flag, so after an exit, a risk failure
 or a rejected entry the pair needs z to come back inside the rearm window before it can enter again.
 The pair leaves reset disarmed.
 
 When the pair acts outside shadow mode, it moves to ENTRY_PENDING or EXIT_PENDING with the action in
-flight and the pending deadline set to the decision cycle plus the timeout, and the action goes to
-the gate. In shadow mode it moves at once as if filled (entry to LONG or SHORT, exit to FLAT with
+flight and the pending deadline set to the decision cycle plus the timeout (none when the timeout
+is 0), and the action goes to the gate. In shadow mode it moves at once as if filled (entry to LONG or SHORT, exit to FLAT with
 the cooldown started), raises EVT_SHADOW and sends nothing. In lead leg only mode the action carries
 leg A only.
 
@@ -248,18 +262,44 @@ The remaining updates are:
      - A halted pair goes to FLAT, disarmed, with no deadline. Other pairs are unchanged.
    * - Host FORCE_STATE
      - HALTED sets the halt flag. Any other state clears it, clears armed and becomes the state. LONG
-       and SHORT set the direction, and the pending states start the timeout.
+       and SHORT set the direction, and the pending states start the timeout unless it is 0.
    * - ``ord_lane_halt``
      - Sets the halt flag.
    * - Timeout scan
      - Visits one row a cycle. A deadline that has passed is cleared. In a pending state it also sets
        the halt flag and raises EVT_PENDING_TIMEOUT.
 
-The scan visits every row once in ``NUM_ROWS`` cycles and waits for one cycle whenever the decision
-raises an event. A cooldown counts as running until the scan has cleared it, so it lasts from the
-cooldown to the cooldown plus ``NUM_ROWS`` cycles (a little more while events are raised), and a
-pending timeout fires up to the same margin late. Deadlines are 32-bit cycle counts, so cooldown and
-timeout must stay below 2^31 cycles.
+Deadlines
+^^^^^^^^^
+
+The lane counts cycles in 32 bits (``now``), and a deadline is the count at which a cooldown or a
+pending timeout ends. A deadline D counts as reached in the cycle with count N when (N - D) mod
+2^32 is below 2^31, and as still ahead otherwise. Cooldown and timeout must therefore stay below
+2^31 cycles.
+
+The cooldown is compared exactly at the decision. A cooldown of C started in cycle S has the
+deadline S + C, and it holds back every entry decided in cycles S + 1 to S + C - 1. An entry decided
+in cycle S + C or later may act, so a cooldown of 0 or 1 holds back nothing. S is the decision cycle
+for a shadow exit, and for CONFIRM_FILL of an exit it is the cycle in which the command's write is
+answered. For example, with a cooldown of 40 and the command answered in cycle A, a message reaching
+its decision (cycle 19) in cycle A + 39 cannot enter and one in cycle A + 40 can. We compare the
+cooldown one cycle before the decision, on the deadlines as they stand then, so that the decision
+only selects the result. A deadline written in that cycle always comes with the armed flag cleared,
+so the older value cannot let an entry through.
+
+A pending timeout of T set in cycle S (the decision, or the answer of FORCE_STATE) has the deadline
+S + T. The scan visits every row once every ``NUM_ROWS`` cycles, in a fixed order and without ever
+waiting, and fires the timeout in the first visit of the pair's row in a cycle whose count has
+reached the deadline. A timeout therefore fires 0 to ``NUM_ROWS`` - 1 cycles after its deadline (63
+at the full size). The halt flag is set at the end of that cycle, so the decision of the next cycle
+sees the pair halted. A timeout of 0 starts no deadline, and the pending state then waits for the
+host (CONFIRM_FILL, REJECT or FORCE_STATE) however long it takes.
+
+The scan also clears every cooldown that has passed. The decision does not need this, but it keeps
+a finished cooldown from counting as ahead again once the count has moved on by 2^31.
+
+Updates of one cycle
+^^^^^^^^^^^^^^^^^^^^
 
 A result from the gate, a host command, the halt input and the scan are written to the committed
 slot and, when the pair's flag is set, to the speculative slot too, so none of them is lost at the
@@ -313,16 +353,94 @@ leg's limits from the last ``book_lane_limit`` update for that row and leg, are:
    * - notional
      - quantity * price > ``max_notional`` (64 bits, exact).
    * - collar
-     - \|2 * price - (committed bid + committed ask)\| > ``collar`` (half ticks), using the committed
-       top from the leg's last message.
+     - The leg has no committed top, or \|2 * price - (committed bid + committed ask)\| >
+       ``collar`` (half ticks).
    * - position
      - headroom < quantity.
 
-The position is sampled in cycle 18: ``risk_lane_pos`` (requested in cycle 17) plus the signed
-quantities of every valid ``ord_all_queue`` entry on the leg's instrument. The headroom in the
-order's direction is ``max_position - (position + pending)`` for a buy and
-``max_position + (position + pending)`` for a sell, saturated to 33 bits signed. The gate subtracts
-the orders it passed after cycle 18. The lane sets no other reason bits.
+The collar is centred on the leg's committed mid, taken in cycle 8. The message's own leg uses the
+committed top that the message carries. The other leg uses the bid and ask of its entry in the
+mirror's committed slot, which hold its last message whose epoch closed good. A leg has no committed
+top when its committed bid or ask is zero, when its committed entry is absent, or when that entry
+fails parity, and both its orders then fail the collar. This is the case for the first message of
+an instrument after reset (the book has committed nothing yet), so a pair does not trade on a leg
+until one of that leg's frames has been verified. A centre taken from the view would let an order
+through on prices that no frame has verified yet.
+
+For example, leg B's first quote (1000/1002) arrives in an open frame with no committed top and
+that frame then closes good. A later message on leg A finds leg B's committed entry at 1000/1002,
+so leg B's buy at 1002 is 2 half ticks from its centre. Had leg B moved to 1005/1007 in a frame
+that is still open, its buy at 1007 would be 12 half ticks from the same centre.
+
+The position is sampled in cycle 18 from ``risk_lane_pos`` (requested in cycle 17) and the valid
+``ord_all_queue`` entries on the leg's instrument. A queued order never gives credit, because a bad
+verdict or an abort can still remove it, so queued buys count only against the long limit and
+queued sells only against the short one. The headroom in the order's direction is
+
+* ``max_position - (position + queued buys)`` for a buy,
+* ``max_position + (position + queued sells)`` for a sell, the queued sells being negative,
+
+saturated to 33 bits signed. For example, with a limit of 100, a position of +100 and a sell of 50
+queued, a buy has a headroom of 0 and a buy of 50 fails, while a sell has a headroom of 150. The
+gate subtracts the orders it passed on the same side after cycle 18. The lane sets no other reason
+bits.
+
+Leg remaps
+^^^^^^^^^^
+
+When the host moves a pair's leg to another instrument, the mirror still holds the old
+instrument's prices, and the limits and the position mirror still belong to it. The lane holds the
+pair until all of it has been copied for the new instrument. The book drives the copy:
+
+#. It sends ``book_lane_remap`` for the row and leg in one cycle. The lane marks the leg from the
+   next cycle on.
+#. The risk gate reloads the leg's position mirror, and the book sends the new instrument's limits
+   on ``book_lane_limit`` as for any limit update.
+#. The book then sends a refresh record on ``book_lane_msg`` with ``refresh`` set and ``slot``
+   naming the row and leg. Its ``top`` is the book row's view, ``committed`` its committed top,
+   ``epoch`` the writer epoch of the speculative slot, and ``speculative`` is set while that slot is
+   live. The other fields are those of a message of the instrument.
+
+A decision in cycle 19 finds the pair marked when either leg was marked at the start of the cycle,
+and a z taken while marked is not valid. The pair then neither acts nor arms. The trigger state is
+not touched.
+
+The refresh takes the 13-cycle path of a message and occupies its own slot only. In cycle 8 it
+writes its leg into the mirror:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Refresh
+     - Mirror write
+   * - ``speculative`` clear
+     - The committed top, written as a message of a closed epoch writes its leg.
+   * - ``speculative`` set, epoch open
+     - The view, written as a message of that epoch writes its leg, and the committed top into the
+       leg's entry of the committed slot.
+   * - ``speculative`` set, epoch closed good
+     - The view, written as a message of a closed epoch writes its leg.
+   * - ``speculative`` set, epoch bad
+     - The committed top, as for ``speculative`` clear. The refresh is never squashed.
+
+A bad verdict for the refresh's epoch therefore always leaves the new instrument's committed top in
+the committed slot. The refresh makes no decision, requests no position, counts no parity error and
+raises no event. It clears the mark of its leg at the end of its cycle 19, so every message that
+entered ahead of it decides while the mark is set, and every message behind it sees the new prices
+(by forwarding when it follows one cycle behind). A remap and a clear of one leg in the same cycle
+leave the leg marked.
+
+A second remap of the leg before its refresh has cleared the mark keeps the leg marked. A refresh
+clears the mark only when no remap of its leg came between its entry in cycle 7 and its cycle 19
+(both included), because it may carry the instrument that the leg has just left. The book must
+therefore send a refresh after the last remap of a leg. It may send one after every remap, and
+then the refresh of the last remap clears the mark.
+
+An action decided before the leg was marked goes on. It keeps the old instrument, takes its risk
+result in cycle 22, and its orders hold the pair through the queue as usual. A pair in a pending
+state stays there until its fill, reject or timeout, so the host usually remaps a leg while its pair
+is flat.
 
 Parameters
 ^^^^^^^^^^
@@ -513,6 +631,11 @@ only the host writes that RAM. Reads of WO registers return zero.
      - WO
      - 0x00000000
      - Bit 0 swaps the banks of every pair with a swap request.
+   * - 0x4038
+     - PARITY_INJECT
+     - RW
+     - 0x00000000
+     - Error injection, one bit per RAM.
 
 .. list-table:: PAIR_CONFIG and STAGE_CONFIG
    :header-rows: 1
@@ -530,6 +653,29 @@ only the host writes that RAM. Reads of WO registers return zero.
    * - [9:8]
      - SELECT_B
      - Leg B price, as SELECT_A.
+
+.. list-table:: PARITY_INJECT
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Description
+   * - [0]
+     - MIRROR
+     - The next mirror write stores the parity of the message's leg inverted, in every slot it
+       writes that leg to.
+   * - [1]
+     - PARAMETERS
+     - The next COMMIT stores the bank's parity inverted.
+   * - [2]
+     - LIMITS
+     - The next ``book_lane_limit`` write, of either leg, stores its parity inverted.
+
+Each bit clears itself in the cycle of the write it armed, so exactly one entry is stored with bad
+parity. A write to PARITY_INJECT replaces all three bits. Like the other common registers it is
+written in all four lanes at once, so each lane corrupts its own next write, and it is read from
+lane 0.
 
 .. list-table:: PAIR_CONTROL
    :header-rows: 1
@@ -615,9 +761,11 @@ only the host writes that RAM. Reads of WO registers return zero.
 Events
 ^^^^^^
 
-Each lane queues four events. An event that finds the queue full is dropped and ``evt_drop`` pulses
-for one cycle. The decision raises at most one event per message. In every event ``unit`` is
-UNIT_LANE and ``id`` is the pair number.
+Each lane queues four events. The decision raises at most one event per message, and the scan at
+most one pending timeout a cycle. The queue takes both in one cycle, the decision's first. An event
+that finds the queue full is dropped, and ``evt_drop`` pulses for one cycle for each dropped event.
+When two are dropped in one cycle, the second pulse comes in the next cycle without a drop of its
+own. In every event ``unit`` is UNIT_LANE and ``id`` is the pair number.
 
 .. list-table::
    :header-rows: 1
@@ -674,20 +822,29 @@ Meetings on one resource
      - Applied in the same cycle: bad squashes the message, good closes it.
    * - A decision and an order of the same pair in ``ord_all_queue``
      - The pair does not act. The message may still set the armed flag.
+   * - ``book_lane_remap`` and a decision on the pair in one cycle
+     - The decision is not held. The next one is.
+   * - ``book_lane_remap`` and the refresh of the same leg in its cycle 19
+     - The leg stays marked.
+   * - A decision, the pair's cooldown deadline and the scan of its row
+     - The decision compares the deadline itself, so the scan's clear changes nothing for it.
+   * - A parity event and a pending timeout in one cycle
+     - Both are queued, the parity event first.
 
 Errors and limits
 ^^^^^^^^^^^^^^^^^
 
 Every RAM entry carries one parity bit, generated on write and checked on every read. A message
-that meets a parity error does not act, raises EVT_PARITY and counts in PARITY_ERRORS. A mirror leg
-with bad parity is dropped until its instrument writes it again, a parameter bank with bad parity
-stays bad until the host commits it again, and a limit entry with bad parity stays bad until the
-next ``book_lane_limit`` for it. A host read of a parameter with bad parity answers with an error, and
-a command on such a pair is refused with an error.
+that meets a parity error does not act, raises EVT_PARITY, counts in PARITY_ERRORS and pulses
+``lane_time_parity`` once, whatever the number of RAMs at fault. Only the message's own pair is
+affected, since every entry belongs to one pair. A mirror leg with bad parity is dropped until its
+instrument writes it again, a parameter bank with bad parity stays bad until the host commits a
+bank and swaps it in, and a limit entry with bad parity stays bad until the next
+``book_lane_limit`` for it. Each message on the pair meets the error again and raises its own
+event. A host read of a parameter with bad parity answers with an error, and a command on such a
+pair is refused with an error. PARITY_INJECT stores one bad entry in a chosen RAM for tests.
 
-The lane trusts the host to place an instrument on at most one leg of one pair per lane. A pair
-whose leg moves to another instrument keeps the old instrument's prices in its mirror until the
-first message on the new one, so the host should use MIRROR_RESET and keep the pair off until then.
+The lane trusts the host to place an instrument on at most one leg of one pair per lane.
 
 Verification
 ^^^^^^^^^^^^
@@ -714,7 +871,7 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        verdict squashing an entry.
    * - tbt_pair_lane_precheck
      - Leg order prices, quantity, collar and position failures, and headroom from the position and
-       the queue.
+       the queue (a queued buy of 50 gives a sell no credit).
    * - tbt_pair_lane_all_with_reset
      - The three above in one run with a reset between them and a host read in the first cycles
        after it.
@@ -738,8 +895,38 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        FCS, or dropped at a bad verdict. After a good verdict the confirmed state is committed and
        the next crossing exits, and after the bad verdict the entry is rolled back and the next
        crossing enters.
+   * - tbt_pair_lane_deadline
+     - Shadow cooldowns of 0, 1, 2, 3 and 17 cycles, the last with its deadline across the count's
+       wrap: the entry comes from the first message allowed and no earlier one. Cooldowns of 13,
+       14, 15 and 40 cycles started by CONFIRM_FILL, against a crossing every cycle. Pending
+       timeouts of 30 to 37 cycles while another pair raises a parity event every other cycle:
+       each deadline as specified, each timeout 0 to 7 cycles late and in the same scan phase, the
+       pair halted. A timeout of 0 in both pending states never fires.
+   * - tbt_pair_lane_queue_credit
+     - The review case (limit 100, position +100, a queued sell of 50: a buy of 50 fails with no
+       headroom) and both sides of both legs with buys and sells queued, invalid entries and
+       another instrument, against a model of the headroom rule.
+   * - tbt_pair_lane_remap
+     - No rearm while marked, a refresh that decides nothing, a crossing just ahead of the refresh
+       held and the first one behind it acting on the new instrument and prices, a refresh
+       overtaken by a second remap that clears nothing, speculative refreshes whose epoch turns bad
+       (committed top left) and closes good (view kept), and an action decided before the remap
+       that takes its risk result. No event is raised.
+   * - tbt_pair_lane_parity_inject
+     - PARITY_INJECT for the limits, a parameter bank and the mirror: read-back and self-clearing,
+       EVT_PARITY with its RAM bit for every message on the pair, the PARITY_ERRORS count and one
+       ``lane_time_parity`` pulse per message, another pair trading meanwhile, and recovery once
+       the entry is written again.
+   * - tbt_pair_lane_collar
+     - Collar centres from the committed tops: a leg whose first quote came in a frame that then
+       closed good passes, a message with no committed top fails on its own leg only, and a leg
+       moved in an open frame is measured from its committed entry.
 
 The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
 position read, one action in flight per pair (no second action in the two cycles before the risk
-result, and no action while ``ord_all_queue`` holds an order of the pair), and the host and event
-handshakes.
+result, and no action while ``ord_all_queue`` holds an order of the pair), no action from a refresh
+record or from a decision in the cycle after a remap of the pair's row, and the host and event handshakes.
+
+The expected values of the newer tests are worked out in the testbench from the rules above: the
+first entry a cooldown allows, the deadline and the lateness bound of a timeout, the headroom from
+the position, the limit and the queue, and the order prices of a remapped leg.

@@ -11,6 +11,9 @@ module tbt_pair_lane_chk
     input tbt_event_t                               evt,
     input logic                                     evt_drop,
     input logic                                     msg_take,
+    input tbt_book_lane_t                           book_lane_msg,
+    input tbt_remap_t                               book_lane_remap,
+    input logic                                     lane_time_parity,
     input tbt_lane_action_t                         lane_risk_action,
     input tbt_pos_read_t                            lane_risk_pos_rd,
     input tbt_risk_result_t                         risk_lane_result,
@@ -31,7 +34,14 @@ module tbt_pair_lane_chk
   // Known control after reset
   control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {host_rsp.ready, evt_valid, evt_drop, lane_risk_action.valid, lane_risk_pos_rd.valid}
+      {
+        host_rsp.ready,
+        evt_valid,
+        evt_drop,
+        lane_risk_action.valid,
+        lane_risk_pos_rd.valid,
+        lane_time_parity
+      }
   ));
 
   // Host port: one answer per request, one cycle long
@@ -59,6 +69,20 @@ module tbt_pair_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) lane_risk_pos_rd.valid |-> $past(
       msg_take, 10
   ));
+
+  // A refresh record never decides
+  no_action_from_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> !$past(
+      msg_take && book_lane_msg.refresh, LAT_LANE
+  ));
+
+  // A remapped leg holds its pair from the next decision on
+  no_action_after_remap :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> !($past(
+      book_lane_remap.valid, 2
+  ) && ($past(
+      book_lane_remap.row, 2
+  ) == lane_risk_action.pair[PAIR_W-1:LANE_W])));
 
   // Both legs of an action belong to one decision
   action_leg_a_present :
@@ -110,6 +134,9 @@ bind tbt_pair_lane tbt_pair_lane_chk u_pair_lane_chk (
     .evt             (evt),
     .evt_drop        (evt_drop),
     .msg_take        (msg_take),
+    .book_lane_msg   (book_lane_msg),
+    .book_lane_remap (book_lane_remap),
+    .lane_time_parity(lane_time_parity),
     .lane_risk_action(lane_risk_action),
     .lane_risk_pos_rd(lane_risk_pos_rd),
     .risk_lane_result(risk_lane_result),
