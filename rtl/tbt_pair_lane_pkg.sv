@@ -10,10 +10,11 @@ package tbt_pair_lane_pkg;
   localparam int unsigned NB_W = BETA_W + 1;
   localparam int unsigned NMU_W = MU_W + 1;
 
-  // Parity error sources of one message
+  // Parity error sources of one message, also the bits of PARITY_INJECT
   localparam int unsigned PERR_MIRROR = 0;
   localparam int unsigned PERR_PARAM = 1;
   localparam int unsigned PERR_LIMIT = 2;
+  localparam int unsigned NUM_PERR = 3;
 
   // Pair parameters, one bank
   typedef struct packed {
@@ -52,11 +53,15 @@ package tbt_pair_lane_pkg;
     logic                 inhibit;
     logic [PRICE_W-1:0]   bid;
     logic [PRICE_W-1:0]   ask;
-    logic [PRICE_W-1:0]   committed_bid;
-    logic [PRICE_W-1:0]   committed_ask;
     logic [HPRICE_W-1:0]  mid;
     logic                 parity;
   } tbt_lane_leg_t;
+
+  // Committed top of a leg, the centre of its collar
+  typedef struct packed {
+    logic [PRICE_W-1:0] bid;
+    logic [PRICE_W-1:0] ask;
+  } tbt_lane_committed_t;
 
   // Mirror word: two slots of both legs, indexed [slot][leg]
   typedef tbt_lane_leg_t [1:0][1:0] tbt_lane_mirror_t;
@@ -140,7 +145,7 @@ package tbt_pair_lane_pkg;
     tbt_lane_op_t     op;
   } tbt_lane_update_t;
 
-  // Deadline reached, modulo the counter width
+  // Deadline reached, modulo the counter width: now - deadline is below 2^31
   function automatic logic deadline_reached(input logic [DEADLINE_W-1:0] now,
                                             input logic [DEADLINE_W-1:0] deadline);
     logic [DEADLINE_W-1:0] diff;
