@@ -3,7 +3,8 @@
 // shows the result to every lane while the merged row is placed for the write,
 // which reaches the RAM one cycle later. Each book row keeps a committed and a
 // speculative slot; the per-row pointer and flag live in flops so a verdict
-// swaps or drops every flagged row at once.
+// swaps or drops every flagged row at once. A leg remap sends its refresh down
+// the same pipeline as a token that merges nothing and writes nothing.
 module tbt_book
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -22,7 +23,11 @@ module tbt_book
     input  tbt_msg_token_t                 ext_book_token,
     input  tbt_verdict_t                   arb_all_verdict,
     output tbt_book_lane_t [NUM_LANES-1:0] book_lane_msg,
-    output tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit
+    output tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit,
+    output tbt_remap_t     [NUM_LANES-1:0] book_lane_remap,
+    output tbt_slot_upd_t                  book_risk_slot_upd,
+    input  logic                           risk_book_slot_done,
+    output tbt_book_stat_t                 book_time_stat
 );
 
   localparam int unsigned ADDR_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
@@ -60,7 +65,10 @@ module tbt_book
   logic                                 host_inst_we;
   logic           [         ADDR_W-1:0] host_inst_waddr;
   tbt_book_inst_t                       host_inst_wdata;
-  logic                                 host_fanout;
+  logic                                 host_refresh;
+  logic           [      NUM_LANES-1:0] host_refresh_lanes;
+  logic                                 inject_book_parity;
+  logic                                 inject_inst_parity;
 
   // Per-row state
   logic           [NUM_INSTRUMENTS-1:0] row_valid;
@@ -127,13 +135,29 @@ module tbt_book
 
   assign inst_re        = token_take || host_inst_re;
   assign inst_raddr     = token_take ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
-  assign book_re        = token_take || host_book_re;
+  assign book_re        = token_take || host_book_re || host_refresh;
   assign book_raddr     = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
+
+  // A refresh enters as a size-only token with no sizes, so the merge leaves
+  // the row as it is and the band check passes
+  logic           read_take;
+  tbt_msg_token_t read_token;
+
+  assign read_take = token_take || host_refresh;
+
+  always_comb begin
+    read_token = ext_book_token;
+    if (!token_take) begin
+      read_token            = '0;
+      read_token.kind       = TOK_SIZE_ONLY;
+      read_token.instrument = INST_W'(host_book_raddr);
+    end
+  end
 
   tbt_book_inst_word_t host_inst_wword;
 
   assign host_inst_wword.entry  = host_inst_wdata;
-  assign host_inst_wword.parity = parity_of(512'(host_inst_wdata));
+  assign host_inst_wword.parity = parity_of(512'(host_inst_wdata)) ^ inject_inst_parity;
 
   tbt_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
@@ -171,18 +195,21 @@ module tbt_book
   tbt_msg_token_t s1_token;
   tbt_msg_token_t s1_token_body;
   logic           s1_token_valid;
+  logic           s1_refresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_token_valid <= 1'b0;
+      s1_refresh     <= 1'b0;
     end else begin
       s1_token_valid <= token_take;
+      s1_refresh     <= host_refresh;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (token_take) begin
-      s1_token_body <= ext_book_token;
+    if (read_take) begin
+      s1_token_body <= read_token;
     end
   end
 
@@ -228,12 +255,13 @@ module tbt_book
 
   // Newest view of the book row: the write decided in cycle 7, then the one
   // waiting for the RAM, then the one the RAM took last cycle, then the RAM
-  book_fwd_t              s2_fwd;
-  book_fwd_t              last_fwd;
-  book_row_t              older_fwd;
-  logic      [ADDR_W-1:0] s2_addr;
-  logic                   good_now;
-  logic                   bad_now;
+  book_fwd_t               s2_fwd;
+  book_fwd_t               last_fwd;
+  book_row_t               older_fwd;
+  logic      [ ADDR_W-1:0] s2_addr;
+  logic      [EPOCH_W-1:0] s2_epoch;
+  logic                    good_now;
+  logic                    bad_now;
 
   assign good_now = arb_all_verdict.valid && arb_all_verdict.good;
   assign bad_now  = arb_all_verdict.valid && !arb_all_verdict.good;
@@ -255,10 +283,10 @@ module tbt_book
   logic     s1_hit_older;
 
   always_ff @(posedge clk) begin
-    if (token_take) begin
-      s1_match_write <= ADDR_W'(ext_book_token.instrument) == s1_addr;
-      s1_match_last  <= ADDR_W'(ext_book_token.instrument) == s2_addr;
-      s1_match_older <= ADDR_W'(ext_book_token.instrument) == last_fwd.addr;
+    if (read_take) begin
+      s1_match_write <= ADDR_W'(read_token.instrument) == s1_addr;
+      s1_match_last  <= ADDR_W'(read_token.instrument) == s2_addr;
+      s1_match_older <= ADDR_W'(read_token.instrument) == last_fwd.addr;
     end
   end
 
@@ -266,6 +294,17 @@ module tbt_book
   assign s1_hit_last = last_fwd.valid && s1_match_last;
   assign s1_hit_older = older_fwd.valid && s1_match_older;
   assign s1_book_forwarded = s1_hit_write || s1_hit_last || s1_hit_older;
+
+  // Whether the row is still speculative after this cycle's verdict, and the
+  // epoch that wrote it. Every verdict clears every flag, so all flagged rows
+  // share one writer epoch, kept in one register.
+  logic               s1_flagged;
+  logic [EPOCH_W-1:0] spec_epoch;
+  logic [EPOCH_W-1:0] s1_spec_epoch;
+
+  assign s1_flagged = s1_hit_write ? s2_fwd.flagged
+      : (row_flag[s1_addr] && !arb_all_verdict.valid && !s1_book_parity_error);
+  assign s1_spec_epoch = (s1_hit_write && s2_fwd.flagged) ? s2_epoch : spec_epoch;
   assign s1_book_parity_error = !s1_book_forwarded && row_valid[s1_addr] && (parity_of(
       512'({book_rdata.slot1, book_rdata.slot0})
   ) != book_rdata.parity);
@@ -342,9 +381,9 @@ module tbt_book
   logic s1_newly_crossed;
 
   assign s1_squash = epoch_bad(s1_token.epoch, arb_all_verdict, verdict_history);
-  assign s1_closed = epoch_closed_good(
+  assign s1_closed = !s1_refresh && (epoch_closed_good(
       s1_token.epoch, verdict_history
-  ) || (good_now && arb_all_verdict.epoch == s1_token.epoch);
+  ) || (good_now && arb_all_verdict.epoch == s1_token.epoch));
   assign s1_apply = s1_token.valid && !s1_squash && s1_inst_ok && !s1_band_fail;
   assign s1_crossed = top_crossed(s1_new.bid_price, s1_new.ask_price);
   assign s1_newly_crossed = s1_crossed && !top_crossed(base_view.bid_price, base_view.ask_price);
@@ -352,11 +391,10 @@ module tbt_book
   // ---------------------------------------------------------------------------
   // Cycle 7: lane messages and the row write
 
-  logic                   s2_valid;
-  logic     [EPOCH_W-1:0] s2_epoch;
-  tbt_top_t               s2_view;
-  tbt_top_t               s2_committed;
-  logic                   s2_parity_error;
+  logic     s2_valid;
+  tbt_top_t s2_view;
+  tbt_top_t s2_committed;
+  logic     s2_parity_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,12 +402,12 @@ module tbt_book
       s2_parity_error <= 1'b0;
     end else begin
       s2_valid        <= s1_apply;
-      s2_parity_error <= s1_token.valid && s1_book_parity_error;
+      s2_parity_error <= (s1_token.valid || s1_refresh) && s1_book_parity_error;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_token.valid) begin
+    if (s1_token.valid || s1_refresh) begin
       s2_addr      <= s1_addr;
       s2_epoch     <= s1_token.epoch;
       s2_view      <= s1_new;
@@ -378,29 +416,42 @@ module tbt_book
   end
 
   logic                           msg_valid;
+  logic           [NUM_LANES-1:0] refresh_valid;
   tbt_book_lane_t [NUM_LANES-1:0] msg_body;
+  logic           [CHANNEL_W-1:0] s1_msg_channel;
+  logic           [SESSION_W-1:0] s1_msg_session;
+  tbt_pair_slot_t [NUM_LANES-1:0] s1_msg_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      msg_valid <= 1'b0;
+      msg_valid     <= 1'b0;
+      refresh_valid <= '0;
     end else begin
-      msg_valid <= s1_apply;
+      msg_valid     <= s1_apply;
+      refresh_valid <= s1_refresh ? host_refresh_lanes : '0;
     end
   end
 
+  // A refresh takes the entry the host is committing, not the table
+  assign s1_msg_channel = s1_refresh ? host_inst_wdata.channel : s1_inst.channel;
+  assign s1_msg_session = s1_refresh ? host_inst_wdata.session : s1_inst.session;
+  assign s1_msg_slot    = s1_refresh ? host_inst_wdata.slot : s1_inst.slot;
+
   always_ff @(posedge clk) begin
-    if (s1_token.valid) begin
+    if (s1_token.valid || s1_refresh) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         msg_body[lane].valid <= 1'b1;
-        msg_body[lane].size_only <= s1_size_only;
-        msg_body[lane].epoch <= s1_token.epoch;
-        msg_body[lane].channel <= s1_inst.channel;
+        msg_body[lane].size_only <= s1_size_only && !s1_refresh;
+        msg_body[lane].epoch <= s1_refresh ? s1_spec_epoch : s1_token.epoch;
+        msg_body[lane].channel <= s1_msg_channel;
         msg_body[lane].replay <= s1_token.replay;
         msg_body[lane].stamp <= s1_token.stamp;
         msg_body[lane].instrument <= s1_token.instrument;
-        msg_body[lane].session <= s1_inst.session;
-        msg_body[lane].slot <= s1_inst.slot[lane];
+        msg_body[lane].session <= s1_msg_session;
+        msg_body[lane].slot <= s1_msg_slot[lane];
         msg_body[lane].inhibit <= s1_crossed || row_parity_inhibit[s1_addr] || s1_book_parity_error;
+        msg_body[lane].refresh <= s1_refresh;
+        msg_body[lane].speculative <= s1_refresh && s1_flagged;
         msg_body[lane].top <= s1_new;
         msg_body[lane].committed <= s1_closed ? s1_new : base_committed;
       end
@@ -410,7 +461,7 @@ module tbt_book
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       book_lane_msg[lane]       = msg_body[lane];
-      book_lane_msg[lane].valid = msg_valid;
+      book_lane_msg[lane].valid = msg_valid || refresh_valid[lane];
     end
   end
 
@@ -459,9 +510,21 @@ module tbt_book
     end
   end
 
-  assign book_we    = s3_we;
-  assign book_waddr = s3_addr;
-  assign book_wdata = s3_wdata;
+  always_comb begin
+    book_we           = s3_we;
+    book_waddr        = s3_addr;
+    book_wdata        = s3_wdata;
+    book_wdata.parity = s3_wdata.parity ^ inject_book_parity;
+  end
+
+  // Writer epoch of the flagged rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_epoch <= '0;
+    end else if (s2_write && s2_fwd.flagged) begin
+      spec_epoch <= s2_epoch;
+    end
+  end
 
   always_comb begin
     s2_fwd.valid     = s2_write;
@@ -563,27 +626,28 @@ module tbt_book
   logic             s2_event_valid;
   logic       [3:0] s1_event_flags;
 
-  assign s1_event_flags = {2'b00, s1_inst_parity_error, s1_book_parity_error};
+  assign s1_event_flags = {2'b00, s1_token.valid && s1_inst_parity_error, s1_book_parity_error};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_event_valid <= 1'b0;
     end else begin
-      s2_event_valid <= s1_token.valid && !s1_squash
+      s2_event_valid <= (s1_token.valid && !s1_squash
           && (s1_inst_parity_error || s1_book_parity_error
-              || (s1_inst_ok && (s1_band_fail || s1_newly_crossed)));
+              || (s1_inst_ok && (s1_band_fail || s1_newly_crossed))))
+          || (s1_refresh && s1_book_parity_error);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_token.valid) begin
+    if (s1_token.valid || s1_refresh) begin
       s2_event.unit <= UNIT_BOOK;
       s2_event.flags <= s1_event_flags;
       s2_event.id <= 16'(s1_token.instrument);
       s2_event.aux <= {
         s1_token.stamp, 2'd0, s1_token.template_id, s1_token.channel, s1_token.epoch
       };
-      if (s1_inst_parity_error || s1_book_parity_error) begin
+      if (s1_event_flags != '0) begin
         s2_event.code  <= EVT_PARITY;
         s2_event.data0 <= '0;
         s2_event.data1 <= '0;
@@ -625,6 +689,21 @@ module tbt_book
     end
   end
 
+  // Error counts to the statistics unit, one cycle after the counters
+  tbt_book_stat_t stat_next;
+
+  assign stat_next.band    = s2_event_valid && s2_event.code == EVT_BAND;
+  assign stat_next.crossed = s2_event_valid && s2_event.code == EVT_CROSSED;
+  assign stat_next.parity  = s2_event_valid && s2_event.code == EVT_PARITY;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      book_time_stat <= '0;
+    end else begin
+      book_time_stat <= stat_next;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Host window
 
@@ -654,10 +733,18 @@ module tbt_book
       .host_inst_we        (host_inst_we),
       .host_inst_waddr     (host_inst_waddr),
       .host_inst_wdata     (host_inst_wdata),
-      .host_fanout         (host_fanout),
-      .count_band          (s2_event_valid && s2_event.code == EVT_BAND),
-      .count_crossed       (s2_event_valid && s2_event.code == EVT_CROSSED),
-      .count_parity        (s2_event_valid && s2_event.code == EVT_PARITY)
+      .host_refresh        (host_refresh),
+      .host_refresh_lanes  (host_refresh_lanes),
+      .book_lane_limit     (book_lane_limit),
+      .book_lane_remap     (book_lane_remap),
+      .book_risk_slot_upd  (book_risk_slot_upd),
+      .risk_book_slot_done (risk_book_slot_done),
+      .book_we             (book_we),
+      .inject_book_parity  (inject_book_parity),
+      .inject_inst_parity  (inject_inst_parity),
+      .count_band          (stat_next.band),
+      .count_crossed       (stat_next.crossed),
+      .count_parity        (stat_next.parity)
   );
 
   // Instrument valid bits: a commit makes the entry whole
@@ -666,38 +753,6 @@ module tbt_book
       inst_valid <= '0;
     end else if (host_inst_we) begin
       inst_valid[host_inst_waddr] <= 1'b1;
-    end
-  end
-
-  // Limit fan-out to the lanes that hold a slot of the instrument
-  logic           [NUM_LANES-1:0] limit_valid;
-  tbt_limit_upd_t [NUM_LANES-1:0] limit_body;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limit_valid <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        limit_valid[lane] <= host_inst_we && host_fanout && host_inst_wdata.slot[lane].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_inst_we) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        limit_body[lane].valid  <= 1'b1;
-        limit_body[lane].row    <= host_inst_wdata.slot[lane].row;
-        limit_body[lane].leg    <= host_inst_wdata.slot[lane].leg;
-        limit_body[lane].limits <= host_inst_wdata.limits;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      book_lane_limit[lane]       = limit_body[lane];
-      book_lane_limit[lane].valid = limit_valid[lane];
     end
   end
 

@@ -1,7 +1,9 @@
 // Host window of the book: instrument staging and commit, row read-back and
 // clear, counters. Table reads take the RAM read port only in a cycle with no
 // token, and row reads and clears also wait for an empty pipeline, so the
-// datapath always goes first.
+// datapath always goes first. A commit that selects the slots also runs the
+// leg remap: marks to the lanes, the slot copy to the risk gate, the limit
+// fan-out and one refresh read through the token pipeline.
 module tbt_book_host
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -32,7 +34,15 @@ module tbt_book_host
     output logic                                      host_inst_we,
     output logic                [         ADDR_W-1:0] host_inst_waddr,
     output tbt_book_inst_t                            host_inst_wdata,
-    output logic                                      host_fanout,
+    output logic                                      host_refresh,
+    output logic                [      NUM_LANES-1:0] host_refresh_lanes,
+    output tbt_limit_upd_t      [      NUM_LANES-1:0] book_lane_limit,
+    output tbt_remap_t          [      NUM_LANES-1:0] book_lane_remap,
+    output tbt_slot_upd_t                             book_risk_slot_upd,
+    input  logic                                      risk_book_slot_done,
+    input  logic                                      book_we,
+    output logic                                      inject_book_parity,
+    output logic                                      inject_inst_parity,
     input  logic                                      count_band,
     input  logic                                      count_crossed,
     input  logic                                      count_parity
@@ -54,6 +64,7 @@ module tbt_book_host
   localparam logic [HOST_ADDR_W-1:0] BOOK_READ = 16'h0040;
   localparam logic [HOST_ADDR_W-1:0] BOOK_CLEAR = 16'h0044;
   localparam logic [HOST_ADDR_W-1:0] BOOK_FLAGS = 16'h0048;
+  localparam logic [HOST_ADDR_W-1:0] PARITY_INJECT = 16'h004C;
   localparam logic [HOST_ADDR_W-1:0] BOOK_BID_PRICE = 16'h0050;
   localparam logic [HOST_ADDR_W-1:0] BOOK_ASK_PRICE = 16'h0054;
   localparam logic [HOST_ADDR_W-1:0] BOOK_BID_SIZE = 16'h0058;
@@ -75,23 +86,31 @@ module tbt_book_host
     HOST_BOOK_SELECT,
     HOST_CLEAR_WAIT,
     HOST_INST_WRITE,
+    HOST_MARK_OLD,
+    HOST_MARK_NEW,
+    HOST_SLOT_WAIT,
+    HOST_REFRESH_WAIT,
+    HOST_REFRESH_READ,
+    HOST_REFRESH_SEND,
     HOST_ANSWER
   } host_state_e;
 
-  host_state_e                        state;
-  tbt_book_inst_t                     staging;
-  logic                  [ADDR_W-1:0] target;
-  logic                               target_in_range;
-  logic                               commit;
-  tbt_book_commit_mask_t              mask;
-  logic                               answer_error;
-  logic                  [      31:0] answer_data;
-  tbt_top_t                           read_committed;
-  tbt_top_t                           read_view;
-  logic                  [       3:0] read_flags;
-  logic                  [      31:0] band_count;
-  logic                  [      31:0] crossed_count;
-  logic                  [      31:0] parity_count;
+  host_state_e                           state;
+  tbt_book_inst_t                        staging;
+  logic                  [   ADDR_W-1:0] target;
+  logic                                  target_in_range;
+  logic                                  commit;
+  tbt_book_commit_mask_t                 mask;
+  logic                                  answer_error;
+  logic                  [         31:0] answer_data;
+  tbt_top_t                              read_committed;
+  tbt_top_t                              read_view;
+  logic                  [          3:0] read_flags;
+  logic                  [         31:0] band_count;
+  logic                  [         31:0] crossed_count;
+  logic                  [         31:0] parity_count;
+  logic                  [          1:0] parity_inject;
+  tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
   assign target_in_range      = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
 
@@ -141,16 +160,147 @@ module tbt_book_host
     end
   end
 
-  assign host_inst_we = state == HOST_INST_WRITE;
+  assign host_inst_we    = state == HOST_INST_WRITE;
   assign host_inst_waddr = target;
-  assign host_fanout     = mask.slots || mask.max_qty || mask.max_position || mask.max_notional
-      || mask.collar;
 
   // The merged entry is written one cycle after the read, which keeps the
   // parity tree off the RAM read path
   always_ff @(posedge clk) begin
     if (state == HOST_INST_DATA) begin
       host_inst_wdata <= merged;
+      old_slots       <= inst_old.slot;
+    end
+  end
+
+  // Lanes whose slot the commit moves
+  logic [NUM_LANES-1:0] slot_moved;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      slot_moved[lane] = (old_slots[lane].valid != host_inst_wdata.slot[lane].valid)
+          || (old_slots[lane].valid && (old_slots[lane].row != host_inst_wdata.slot[lane].row
+                                        || old_slots[lane].leg != host_inst_wdata.slot[lane].leg));
+      host_refresh_lanes[lane] = slot_moved[lane] && host_inst_wdata.slot[lane].valid;
+    end
+  end
+
+  // Leg marks: old slots first, new slots in the next cycle
+  logic       [NUM_LANES-1:0] remap_valid;
+  tbt_remap_t [NUM_LANES-1:0] remap_body;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remap_valid <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        remap_valid[lane] <= slot_moved[lane]
+            && ((state == HOST_MARK_OLD && old_slots[lane].valid)
+                || (state == HOST_MARK_NEW && host_inst_wdata.slot[lane].valid));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (state == HOST_MARK_OLD) begin
+        remap_body[lane].row <= old_slots[lane].row;
+        remap_body[lane].leg <= old_slots[lane].leg;
+      end else if (state == HOST_MARK_NEW) begin
+        remap_body[lane].row <= host_inst_wdata.slot[lane].row;
+        remap_body[lane].leg <= host_inst_wdata.slot[lane].leg;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      book_lane_remap[lane]       = remap_body[lane];
+      book_lane_remap[lane].valid = remap_valid[lane];
+    end
+  end
+
+  // Slot copy to the risk gate, in the cycle after the entry write
+  logic          slot_upd_valid;
+  tbt_slot_upd_t slot_upd_body;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_upd_valid <= 1'b0;
+    end else begin
+      slot_upd_valid <= host_inst_we && mask.slots;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_inst_we) begin
+      slot_upd_body.valid      <= 1'b1;
+      slot_upd_body.instrument <= INST_W'(target);
+      slot_upd_body.slots      <= host_inst_wdata.slot;
+    end
+  end
+
+  always_comb begin
+    book_risk_slot_upd       = slot_upd_body;
+    book_risk_slot_upd.valid = slot_upd_valid;
+  end
+
+  // Limit fan-out: at the write for a commit that keeps the slots, after the
+  // gate's answer for one that selects them
+  logic                           limit_send;
+  logic           [NUM_LANES-1:0] limit_valid;
+  tbt_limit_upd_t [NUM_LANES-1:0] limit_body;
+
+  assign limit_send = (host_inst_we && !mask.slots
+                       && (mask.max_qty || mask.max_position || mask.max_notional || mask.collar))
+      || (state == HOST_SLOT_WAIT && risk_book_slot_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_valid <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        limit_valid[lane] <= limit_send && host_inst_wdata.slot[lane].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (limit_send) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        limit_body[lane].row    <= host_inst_wdata.slot[lane].row;
+        limit_body[lane].leg    <= host_inst_wdata.slot[lane].leg;
+        limit_body[lane].limits <= host_inst_wdata.limits;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      book_lane_limit[lane]       = limit_body[lane];
+      book_lane_limit[lane].valid = limit_valid[lane];
+    end
+  end
+
+  // Refresh read, in the first cycle without a token
+  assign host_refresh = (state == HOST_REFRESH_WAIT) && !token_busy;
+
+  // Error injection
+  assign inject_book_parity = parity_inject[0];
+  assign inject_inst_parity = parity_inject[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_inject <= '0;
+    end else if (state == HOST_IDLE && host_req.valid && host_req.write
+                 && host_req.addr == PARITY_INJECT) begin
+      parity_inject <= host_req.wdata[1:0];
+    end else begin
+      if (book_we) begin
+        parity_inject[0] <= 1'b0;
+      end
+      if (host_inst_we) begin
+        parity_inject[1] <= 1'b0;
+      end
     end
   end
 
@@ -201,6 +351,7 @@ module tbt_book_host
       INST_COLLAR_LO: read_data = staging.limits.collar[31:0];
       INST_COLLAR_HI: read_data = 32'(staging.limits.collar[HPRICE_W-1:32]);
       BOOK_FLAGS: read_data = 32'(read_flags);
+      PARITY_INJECT: read_data = 32'(parity_inject);
       BOOK_BID_PRICE: read_data = read_committed.bid_price;
       BOOK_ASK_PRICE: read_data = read_committed.ask_price;
       BOOK_BID_SIZE: read_data = read_committed.bid_size;
@@ -237,7 +388,7 @@ module tbt_book_host
               case (host_req.addr)
                 INST_CHANNEL, INST_SLOTS, INST_BAND_LOW, INST_BAND_HIGH, INST_MAX_QTY,
                 INST_MAX_POSITION, INST_MAX_NOTIONAL_LO, INST_MAX_NOTIONAL_HI, INST_COLLAR_LO,
-                INST_COLLAR_HI:
+                INST_COLLAR_HI, PARITY_INJECT:
                 ;
                 INST_COMMIT, INST_READ: begin
                   commit <= host_req.addr == INST_COMMIT;
@@ -270,9 +421,37 @@ module tbt_book_host
         end
         HOST_INST_DATA: begin
           answer_error <= inst_old_bad;
-          state        <= commit ? HOST_INST_WRITE : HOST_ANSWER;
+          if (!commit) begin
+            state <= HOST_ANSWER;
+          end else if (mask.slots) begin
+            state <= HOST_MARK_OLD;
+          end else begin
+            state <= HOST_INST_WRITE;
+          end
+        end
+        HOST_MARK_OLD: begin
+          state <= HOST_MARK_NEW;
+        end
+        HOST_MARK_NEW: begin
+          state <= HOST_INST_WRITE;
         end
         HOST_INST_WRITE: begin
+          state <= mask.slots ? HOST_SLOT_WAIT : HOST_ANSWER;
+        end
+        HOST_SLOT_WAIT: begin
+          if (risk_book_slot_done) begin
+            state <= (host_refresh_lanes != '0) ? HOST_REFRESH_WAIT : HOST_ANSWER;
+          end
+        end
+        HOST_REFRESH_WAIT: begin
+          if (host_refresh) begin
+            state <= HOST_REFRESH_READ;
+          end
+        end
+        HOST_REFRESH_READ: begin
+          state <= HOST_REFRESH_SEND;
+        end
+        HOST_REFRESH_SEND: begin
           state <= HOST_ANSWER;
         end
         HOST_BOOK_WAIT: begin

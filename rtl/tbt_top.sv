@@ -106,6 +106,10 @@ module tbt_top
   // Decision path
   tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_msg_c7;
   tbt_limit_upd_t [NUM_LANES_P-1:0] book_lane_limit;
+  tbt_remap_t [NUM_LANES_P-1:0] book_lane_remap;
+  tbt_slot_upd_t book_risk_slot_upd;
+  logic risk_book_slot_done;
+  tbt_book_stat_t book_time_stat;
   tbt_lane_action_t [NUM_LANES_P-1:0] lane_risk_action_c20;
   tbt_pos_read_t [NUM_LANES_P-1:0] lane_risk_pos_rd;
   tbt_pos_pair_t [NUM_LANES_P-1:0] risk_lane_pos;
@@ -282,19 +286,33 @@ module tbt_top
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
       .NUM_LANES      (NUM_LANES_P)
   ) u_book (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .host_req       (ctrl_unit_req[WIN_BOOK]),
-      .host_rsp       (book_ctrl_rsp),
-      .evt            (unit_ctrl_evt[EVT_SRC_BOOK]),
-      .evt_valid      (unit_ctrl_evt_valid[EVT_SRC_BOOK]),
-      .evt_ready      (ctrl_unit_evt_ready[EVT_SRC_BOOK]),
-      .evt_drop       (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
-      .ext_book_token (ext_book_token_c5),
-      .arb_all_verdict(arb_all_verdict),
-      .book_lane_msg  (book_lane_msg_c7),
-      .book_lane_limit(book_lane_limit)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .host_req           (ctrl_unit_req[WIN_BOOK]),
+      .host_rsp           (book_ctrl_rsp),
+      .evt                (unit_ctrl_evt[EVT_SRC_BOOK]),
+      .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_BOOK]),
+      .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_BOOK]),
+      .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
+      .ext_book_token     (ext_book_token_c5),
+      .arb_all_verdict    (arb_all_verdict),
+      .book_lane_msg      (book_lane_msg_c7),
+      .book_lane_limit    (book_lane_limit),
+      .book_lane_remap    (book_lane_remap),
+      .book_risk_slot_upd (book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
+      .book_time_stat     (book_time_stat)
   );
+
+  // Temporary: the slot copy is answered one cycle later until the risk gate
+  // takes book_risk_slot_upd and drives risk_book_slot_done itself
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      risk_book_slot_done <= 1'b0;
+    end else begin
+      risk_book_slot_done <= book_risk_slot_upd.valid;
+    end
+  end
 
   // Pair lanes
   for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_lane

@@ -1,4 +1,4 @@
-// Bound checks of tbt_book: budget, lane fan-out, flags at verdicts, handshakes
+// Bound checks of tbt_book: budget, lane fan-out, flags at verdicts, remaps, handshakes
 module tbt_book_chk
   import tbt_pkg::*;
 #(
@@ -17,6 +17,9 @@ module tbt_book_chk
     input tbt_verdict_t                         arb_all_verdict,
     input tbt_book_lane_t [      NUM_LANES-1:0] book_lane_msg,
     input tbt_limit_upd_t [      NUM_LANES-1:0] book_lane_limit,
+    input tbt_remap_t     [      NUM_LANES-1:0] book_lane_remap,
+    input tbt_slot_upd_t                        book_risk_slot_upd,
+    input logic                                 risk_book_slot_done,
     input logic           [NUM_INSTRUMENTS-1:0] row_valid,
     input logic           [NUM_INSTRUMENTS-1:0] row_flag,
     input logic                                 s2_write,
@@ -30,7 +33,8 @@ module tbt_book_chk
 
   // Budget: a lane message shows the token read exactly LAT_BOOK cycles before
   message_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) book_lane_msg[0].valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_lane_msg[0].valid && !book_lane_msg[0].refresh |-> $past(
       ext_book_token.valid, LAT_BOOK
   ) && book_lane_msg[0].instrument == $past(
       ext_book_token.instrument, LAT_BOOK
@@ -38,13 +42,21 @@ module tbt_book_chk
       ext_book_token.epoch, LAT_BOOK
   ));
 
-  // Every lane gets the same message
-  for (genvar lane = 1; lane < NUM_LANES; lane++) begin : g_lane
+  // Every lane gets the same message, and a refresh only takes a cycle the
+  // token stream left free
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     lanes_agree :
     assert property (@(posedge clk) disable iff (!rst_n)
-        book_lane_msg[lane].valid == book_lane_msg[0].valid
-        && (!book_lane_msg[0].valid || (book_lane_msg[lane].top == book_lane_msg[0].top
-                                        && book_lane_msg[lane].committed == book_lane_msg[0].committed)));
+        (book_lane_msg[lane].valid && !book_lane_msg[lane].refresh)
+        == (book_lane_msg[0].valid && !book_lane_msg[0].refresh)
+        && (!book_lane_msg[lane].valid || (book_lane_msg[lane].top == book_lane_msg[0].top
+                                           && book_lane_msg[lane].committed == book_lane_msg[0].committed)));
+
+    refresh_in_free_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        book_lane_msg[lane].valid && book_lane_msg[lane].refresh |-> !$past(
+        ext_book_token.valid, LAT_BOOK
+    ) && book_lane_msg[lane].slot.valid && !book_lane_msg[lane].size_only);
   end
 
   // A flag lives only on a written row, and a verdict clears every flag but
@@ -65,13 +77,45 @@ module tbt_book_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_book_re || host_book_clear |-> !book_we && !s2_write);
 
-  // Limit updates only follow a commit
+  // Limit updates only follow a commit or the gate's answer to a slot copy
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_limit
     limit_after_commit :
     assert property (@(posedge clk) disable iff (!rst_n) book_lane_limit[lane].valid |-> $past(
-        host_inst_we
+        host_inst_we || risk_book_slot_done
     ));
   end
+
+  // One slot copy open at a time, and the gate answers only an open one
+  logic slot_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open <= 1'b0;
+    end else if (book_risk_slot_upd.valid) begin
+      slot_open <= 1'b1;
+    end else if (risk_book_slot_done) begin
+      slot_open <= 1'b0;
+    end
+  end
+
+  slot_update_held :
+  assert property (@(posedge clk) disable iff (!rst_n) book_risk_slot_upd.valid |-> !slot_open);
+
+  slot_done_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_book_slot_done |-> slot_open);
+
+  // Marks come only while a slot commit is on its way to the table
+  logic [NUM_LANES-1:0] remap_valid;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      remap_valid[lane] = book_lane_remap[lane].valid;
+    end
+  end
+
+  remap_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      remap_valid != '0 |-> !slot_open && !book_risk_slot_upd.valid);
 
   // Host answers only a held request
   host_answer_held :
@@ -95,24 +139,27 @@ bind tbt_book tbt_book_chk #(
     .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
     .NUM_LANES      (NUM_LANES)
 ) u_tbt_book_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .host_req        (host_req),
-    .host_rsp        (host_rsp),
-    .evt             (evt),
-    .evt_valid       (evt_valid),
-    .evt_ready       (evt_ready),
-    .ext_book_token  (ext_book_token),
-    .arb_all_verdict (arb_all_verdict),
-    .book_lane_msg   (book_lane_msg),
-    .book_lane_limit (book_lane_limit),
-    .row_valid       (row_valid),
-    .row_flag        (row_flag),
-    .s2_write        (s2_write),
-    .s2_closed_before(s2_closed_before),
-    .s2_closing_now  (s2_closing_now),
-    .book_we         (book_we),
-    .host_book_re    (host_book_re),
-    .host_book_clear (host_book_clear),
-    .host_inst_we    (host_inst_we)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .host_req           (host_req),
+    .host_rsp           (host_rsp),
+    .evt                (evt),
+    .evt_valid          (evt_valid),
+    .evt_ready          (evt_ready),
+    .ext_book_token     (ext_book_token),
+    .arb_all_verdict    (arb_all_verdict),
+    .book_lane_msg      (book_lane_msg),
+    .book_lane_limit    (book_lane_limit),
+    .book_lane_remap    (book_lane_remap),
+    .book_risk_slot_upd (book_risk_slot_upd),
+    .risk_book_slot_done(risk_book_slot_done),
+    .row_valid          (row_valid),
+    .row_flag           (row_flag),
+    .s2_write           (s2_write),
+    .s2_closed_before   (s2_closed_before),
+    .s2_closing_now     (s2_closing_now),
+    .book_we            (book_we),
+    .host_book_re       (host_book_re),
+    .host_book_clear    (host_book_clear),
+    .host_inst_we       (host_inst_we)
 );

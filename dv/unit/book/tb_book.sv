@@ -22,6 +22,7 @@ module tb_book;
   localparam logic [15:0] BOOK_READ = 16'h0040;
   localparam logic [15:0] BOOK_CLEAR = 16'h0044;
   localparam logic [15:0] BOOK_FLAGS = 16'h0048;
+  localparam logic [15:0] PARITY_INJECT = 16'h004C;
   localparam logic [15:0] BOOK_BID_PRICE = 16'h0050;
   localparam logic [15:0] SPEC_BID_PRICE = 16'h0060;
   localparam logic [15:0] BAND_COUNT = 16'h0080;
@@ -40,6 +41,10 @@ module tb_book;
   tbt_verdict_t                   arb_all_verdict;
   tbt_book_lane_t [NUM_LANES-1:0] book_lane_msg;
   tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit;
+  tbt_remap_t     [NUM_LANES-1:0] book_lane_remap;
+  tbt_slot_upd_t                  book_risk_slot_upd;
+  logic                           risk_book_slot_done;
+  tbt_book_stat_t                 book_time_stat;
 
   longint cycle;
   int     errors;
@@ -65,8 +70,12 @@ module tb_book;
       .evt_drop       (evt_drop),
       .ext_book_token (ext_book_token),
       .arb_all_verdict(arb_all_verdict),
-      .book_lane_msg  (book_lane_msg),
-      .book_lane_limit(book_lane_limit)
+      .book_lane_msg      (book_lane_msg),
+      .book_lane_limit    (book_lane_limit),
+      .book_lane_remap    (book_lane_remap),
+      .book_risk_slot_upd (book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
+      .book_time_stat     (book_time_stat)
   );
 
   book_model model;
@@ -83,10 +92,158 @@ module tb_book;
   tbt_limit_upd_t      expected_limit[$];
   int                  limit_seen;
 
+  // Slot commits the host has started, oldest first
+  typedef struct {
+    int          instrument;
+    model_inst_t old_entry;
+    model_inst_t entry;
+    bit          corrupt;
+  } expected_seq_t;
+
+  expected_seq_t seq_queue[$];
+  expected_seq_t seq;
+  bit            seq_active;
+  longint        seq_update_cycle;
+  longint        seq_done_cycle;
+  longint        seq_refresh_read;
+  longint        seq_answer_due;
+  bit            seq_refresh_pending;
+  logic [NUM_LANES-1:0] seq_lanes;
+  tbt_remap_t [NUM_LANES-1:0] marks_by_cycle[longint];
+  tbt_book_lane_t refresh_want;
+  longint        refresh_due;
+  int            refresh_seen;
+  int            remap_seen;
+
+  // Model of the risk gate's answer to a slot copy
+  int            gate_delay;
+  longint        gate_done_cycle;
+
+  // Error counts, from the statistics output and from the model's events
+  int            stat_count[3];
+  int            model_event_count[3];
+
+  function automatic void seq_reset();
+    seq_queue = {};
+    seq_active = 0;
+    seq_refresh_pending = 0;
+    marks_by_cycle.delete();
+    refresh_due = -1;
+    seq_refresh_read = -1;
+    seq_done_cycle = -1;
+    gate_done_cycle = -1;
+  endfunction
+
+  always @(negedge clk) begin
+    risk_book_slot_done = rst_n && (cycle == gate_done_cycle);
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+      // Refresh records of this cycle
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (book_lane_msg[lane].valid && book_lane_msg[lane].refresh) begin
+          refresh_seen++;
+          if (refresh_due != cycle || !seq_lanes[lane]) begin
+            fail($sformatf("unexpected refresh on lane %0d", lane));
+          end else begin
+            tbt_book_lane_t want;
+            want = refresh_want;
+            want.slot = seq.entry.slot[lane];
+            // The epoch means something only while the slot is speculative
+            if (!want.speculative) want.epoch = book_lane_msg[lane].epoch;
+            checks++;
+            if (book_lane_msg[lane] !== want) begin
+              fail($sformatf("lane %0d refresh %h, expected %h", lane, book_lane_msg[lane], want));
+            end
+          end
+        end else if (refresh_due == cycle && seq_lanes[lane]) begin
+          fail($sformatf("missing refresh on lane %0d", lane));
+        end
+      end
+
+      // Marks, checked against the slot copy that follows them
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (book_lane_remap[lane].valid) begin
+          remap_seen++;
+          if (!marks_by_cycle.exists(cycle)) marks_by_cycle[cycle] = '0;
+          marks_by_cycle[cycle][lane] = book_lane_remap[lane];
+        end
+      end
+
+      if (book_risk_slot_upd.valid) begin
+        if (seq_active || seq_queue.size() == 0) begin
+          fail("unexpected slot update");
+        end else begin
+          tbt_remap_t [NUM_LANES-1:0] want_old;
+          tbt_remap_t [NUM_LANES-1:0] want_new;
+          tbt_remap_t [NUM_LANES-1:0] got_old;
+          tbt_remap_t [NUM_LANES-1:0] got_new;
+          seq = seq_queue.pop_front();
+          seq_active = 1;
+          seq_update_cycle = cycle;
+          seq_done_cycle = -1;
+          gate_done_cycle = cycle + gate_delay;
+          checks++;
+          if (book_risk_slot_upd.instrument !== INST_W'(seq.instrument)
+              || book_risk_slot_upd.slots !== seq.entry.slot) begin
+            fail($sformatf("slot update %h, expected instrument %0d slots %h", book_risk_slot_upd,
+                           seq.instrument, seq.entry.slot));
+          end
+          want_old = '0;
+          want_new = '0;
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            seq_lanes[lane] = 1'b0;
+            if (model.slot_moved(seq.old_entry.slot[lane], seq.entry.slot[lane])) begin
+              if (seq.old_entry.slot[lane].valid) begin
+                want_old[lane] = '{valid: 1'b1, row: seq.old_entry.slot[lane].row,
+                                   leg: seq.old_entry.slot[lane].leg};
+              end
+              if (seq.entry.slot[lane].valid) begin
+                want_new[lane] = '{valid: 1'b1, row: seq.entry.slot[lane].row,
+                                   leg: seq.entry.slot[lane].leg};
+                seq_lanes[lane] = 1'b1;
+              end
+            end
+          end
+          got_old = marks_by_cycle.exists(cycle - 2) ? marks_by_cycle[cycle-2] : '0;
+          got_new = marks_by_cycle.exists(cycle - 1) ? marks_by_cycle[cycle-1] : '0;
+          marks_by_cycle.delete(cycle - 2);
+          marks_by_cycle.delete(cycle - 1);
+          checks++;
+          if (got_old !== want_old || got_new !== want_new) begin
+            fail($sformatf("marks %h then %h, expected %h then %h", got_old, got_new, want_old,
+                           want_new));
+          end
+          if (marks_by_cycle.size() != 0) begin
+            fail($sformatf("%0d cycles of marks outside a slot commit", marks_by_cycle.size()));
+            marks_by_cycle.delete();
+          end
+          // The entry is written in the cycle before the slot copy
+          model.commit(seq.instrument, seq.entry);
+        end
+      end
+      if (seq.corrupt && seq_active && cycle == seq_update_cycle + 1) begin
+        model.inst_corrupt[seq.instrument] = 1;
+      end
+
+      if (risk_book_slot_done) begin
+        seq_done_cycle = cycle;
+        seq_refresh_pending = seq_lanes != '0;
+        seq_answer_due = seq_refresh_pending ? -1 : cycle + 1;
+      end
+
+      // Host answer of a slot commit
+      if (host_rsp.ready && seq_active) begin
+        checks++;
+        if (cycle != seq_answer_due) begin
+          fail($sformatf("slot commit answered in cycle %0d, expected %0d", cycle, seq_answer_due));
+        end
+        seq_active = 0;
+      end
+
       // Lane messages of this cycle
-      if (book_lane_msg[0].valid) begin
+      if (book_lane_msg[0].valid && !book_lane_msg[0].refresh) begin
         expected_msg_t m;
         if (model.msgs.size() == 0) begin
           fail($sformatf("unexpected message for instrument %0d", book_lane_msg[0].instrument));
@@ -100,7 +257,7 @@ module tb_book;
           for (int lane = 0; lane < NUM_LANES; lane++) begin
             tbt_book_lane_t want;
             want = m.msg;
-            want.slot = model.inst[m.msg.instrument].slot[lane];
+            want.slot = m.slots[lane];
             if (book_lane_msg[lane] !== want) begin
               fail($sformatf("lane %0d message %h, expected %h", lane, book_lane_msg[lane], want));
             end
@@ -119,6 +276,9 @@ module tb_book;
         end else begin
           e = model.evts.pop_front();
           checks++;
+          if (e.code == EVT_PARITY) model_event_count[0]++;
+          if (e.code == EVT_CROSSED) model_event_count[1]++;
+          if (e.code == EVT_BAND) model_event_count[2]++;
           if (evt.code !== e.code || evt.unit !== UNIT_BOOK || evt.id !== e.id || evt.flags !== e.flags
               || evt.data0 !== e.data0 || evt.data1 !== e.data1) begin
             fail($sformatf("event %s id %0d flags %b data %h %h, expected %s id %0d flags %b data %h %h",
@@ -131,8 +291,17 @@ module tb_book;
         fail("event dropped");
       end
 
-      // Limit fan-out
+      if (book_time_stat.parity) stat_count[0]++;
+      if (book_time_stat.crossed) stat_count[1]++;
+      if (book_time_stat.band) stat_count[2]++;
+
+      // Limit fan-out, in the cycle after the gate's answer for a slot commit
       for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (seq_active && book_lane_limit[lane].valid != (cycle == seq_done_cycle + 1
+                                                          && seq.entry.slot[lane].valid)) begin
+          fail($sformatf("limit update on lane %0d is %0d, slot commit answered in cycle %0d",
+                         lane, book_lane_limit[lane].valid, seq_done_cycle));
+        end
         if (book_lane_limit[lane].valid) begin
           limit_seen++;
           if (expected_limit.size() == 0) begin
@@ -151,6 +320,20 @@ module tb_book;
       // Model steps: this cycle's verdict, then last cycle's token
       model.verdict(arb_all_verdict);
       model.token(pending_token, cycle);
+
+      // A refresh read last cycle sees what a token read then would see
+      if (seq_refresh_read == cycle - 1) begin
+        refresh_want = model.refresh(seq.instrument, seq.entry);
+        refresh_due = cycle + 1;
+        seq_answer_due = cycle + 2;
+      end
+
+      // The refresh reads in the first cycle without a token after the limits
+      if (seq_active && seq_refresh_pending && seq_done_cycle >= 0 && cycle > seq_done_cycle
+          && !ext_book_token.valid) begin
+        seq_refresh_pending = 0;
+        seq_refresh_read = cycle;
+      end
       pending_token = ext_book_token;
     end
   end
@@ -203,9 +386,28 @@ module tb_book;
     return bits;
   endfunction
 
+  // A commit that selects the slots runs the remap sequence. The old slots
+  // are zero when the entry was never written or fails parity.
+  function automatic void expect_slot_commit(input int instrument, input model_inst_t entry,
+                                             input bit corrupt = 0);
+    expected_seq_t item;
+    item.instrument = instrument;
+    item.old_entry = (model.inst.exists(instrument) && !model.inst_corrupt.exists(instrument))
+        ? model.inst[instrument] : '0;
+    item.entry = entry;
+    item.corrupt = corrupt;
+    seq_queue.push_back(item);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (entry.slot[lane].valid) begin
+        expected_limit.push_back('{valid: 1'b1, row: entry.slot[lane].row, leg: entry.slot[lane].leg,
+                                   limits: entry.limits});
+      end
+    end
+  endfunction
+
   // Full commit of an instrument entry; the fan-out goes to every valid slot
   task automatic commit_instrument(input int instrument, input model_inst_t entry,
-                                   input bit expect_error = 0);
+                                   input bit expect_error = 0, input bit corrupt = 0);
     host_write(INST_CHANNEL, 32'({entry.session, 2'b00, entry.channel}));
     host_write(INST_SLOTS, slot_bits(entry));
     host_write(INST_BAND_LOW, entry.band_low);
@@ -216,14 +418,8 @@ module tb_book;
     host_write(INST_MAX_NOTIONAL_HI, entry.limits.max_notional[63:32]);
     host_write(INST_COLLAR_LO, entry.limits.collar[31:0]);
     host_write(INST_COLLAR_HI, 32'(entry.limits.collar[32]));
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (entry.slot[lane].valid) begin
-        expected_limit.push_back('{valid: 1'b1, row: entry.slot[lane].row, leg: entry.slot[lane].leg,
-                                   limits: entry.limits});
-      end
-    end
+    expect_slot_commit(instrument, entry, corrupt);
     host_write(INST_COMMIT, 32'h007F_0000 | 32'(instrument), expect_error);
-    model.commit(instrument, entry);
   endtask
 
   function automatic model_inst_t random_entry();
@@ -650,14 +846,8 @@ module tb_book;
     // A pair leg moves: the slots rewrite fans out the limits to the new slot
     update.slot[1] = '{valid: 1'b1, row: 6'd33, leg: LEG_B};
     host_write(INST_SLOTS, slot_bits(update));
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (update.slot[lane].valid) begin
-        expected_limit.push_back('{valid: 1'b1, row: update.slot[lane].row, leg: update.slot[lane].leg,
-                                   limits: update.limits});
-      end
-    end
+    expect_slot_commit(5, update);
     host_write(INST_COMMIT, 32'h0002_0005);
-    model.commit(5, update);
     // Band only: no fan-out
     host_write(INST_BAND_LOW, 32'd10);
     host_write(INST_COMMIT, 32'h0004_0005);
@@ -700,6 +890,9 @@ module tb_book;
       arb_all_verdict = '0;
       model = new();
       expected_limit = {};
+      seq_reset();
+      stat_count = '{0, 0, 0};
+      model_event_count = '{0, 0, 0};
       pending_token = '0;
       idle(3);
       // First cycle out of reset: a register read
@@ -781,6 +974,282 @@ module tb_book;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Leg remaps
+
+  // New slots for an instrument: each lane keeps, clears, moves or flips its slot
+  function automatic model_inst_t moved_entry(input model_inst_t entry);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      case ($urandom_range(0, 3))
+        0: ;
+        1: entry.slot[lane].valid = 1'b0;
+        2: entry.slot[lane] = '{valid: 1'b1, row: ROW_W'($urandom), leg: tbt_leg_e'($urandom)};
+        default: entry.slot[lane].leg = tbt_leg_e'(!entry.slot[lane].leg);
+      endcase
+    end
+    return entry;
+  endfunction
+
+  task automatic commit_slots(input int instrument, input model_inst_t entry, input bit corrupt = 0);
+    host_write(INST_SLOTS, slot_bits(entry));
+    expect_slot_commit(instrument, entry, corrupt);
+    host_write(INST_COMMIT, 32'h0002_0000 | 32'(instrument));
+  endtask
+
+  // Slot commits while tokens on the instrument and on others run, with a
+  // verdict somewhere in the sequence and the gate's answer 1 to 6 cycles late
+  task automatic test_remap();
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 60;
+    setup_instruments(6);
+    epoch = 8'($urandom);
+    for (int round = 0; round < rounds; round++) begin
+      int          instrument;
+      int          verdict_step;
+      int          burst_start;
+      int          burst_length;
+      bit          good;
+      model_inst_t entry;
+      instrument = $urandom_range(0, 5);
+      entry = moved_entry(model.inst[instrument]);
+      gate_delay = $urandom_range(1, 6);
+      good = $urandom_range(0, 3) != 0;
+      verdict_step = $urandom_range(0, 50);
+      burst_start = $urandom_range(0, 30);
+      burst_length = $urandom_range(0, 12);
+      model.epoch_status.delete(epoch);
+      model.epoch_status.delete(epoch + 1);
+      fork
+        begin
+          idle($urandom_range(0, 6));
+          commit_slots(instrument, entry);
+        end
+        begin
+          for (int step = 0; step < 45; step++) begin
+            logic [EPOCH_W-1:0] token_epoch;
+            int                 target;
+            token_epoch = (step > verdict_step) ? epoch + 1 : epoch;
+            target = $urandom_range(0, 1) ? instrument : $urandom_range(0, 5);
+            arb_all_verdict = (step == verdict_step) ? '{valid: 1'b1, good: good, epoch: epoch} : '0;
+            if ($urandom_range(0, 2) != 0 || (step >= burst_start && step < burst_start + burst_length)) begin
+              ext_book_token = make_token(target, token_epoch, tbt_token_kind_e'($urandom_range(0, 2)),
+                                          tbt_side_e'($urandom), $urandom_range(900, 9100),
+                                          $urandom_range(900, 9100), 1'($urandom),
+                                          $urandom_range(1, 99), 1'($urandom), $urandom_range(1, 99));
+            end else begin
+              ext_book_token = '0;
+            end
+            @(negedge clk);
+          end
+          ext_book_token  = '0;
+          arb_all_verdict = '0;
+        end
+      join
+      if (verdict_step >= 45) verdict(epoch, good);
+      verdict(epoch + 1, $urandom_range(0, 3) != 0);
+      epoch += 2;
+      idle(3);
+      if (round % 5 == 0) check_row(instrument);
+    end
+  endtask
+
+  // Directed cases: a commit that keeps the slots, a refresh held back by a
+  // run of tokens, two instruments trading a slot, a slow gate
+  task automatic test_remap_directed();
+    model_inst_t entry;
+    model_inst_t other;
+    setup_instruments(4);
+    epoch = 8'd20;
+    send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100, 1, 5, 1, 6));
+    verdict(epoch, 1'b1);
+    epoch++;
+
+    // Same slots: slot copy and limits only
+    entry = model.inst[1];
+    commit_slots(1, entry);
+    idle(2);
+    // Band only: no slot copy and no limits
+    host_write(INST_BAND_LOW, 32'd900);
+    host_write(INST_COMMIT, 32'h0004_0001);
+    entry.band_low = 32'd900;
+    model.commit(1, entry);
+
+    // Every lane moves; tokens in every cycle from before the gate answers
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      entry.slot[lane] = '{valid: 1'b1, row: ROW_W'(10 + lane), leg: tbt_leg_e'(lane % 2)};
+    end
+    gate_delay = 1;
+    fork
+      commit_slots(1, entry);
+      begin
+        idle(6);
+        for (int step = 0; step < 30; step++) begin
+          ext_book_token = make_token(step % 3, epoch, TOK_ONE_SIDED, SIDE_BID, 2000 + step, 0);
+          @(negedge clk);
+        end
+        ext_book_token = '0;
+      end
+    join
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+
+    // Instrument 2 gives up its lane 0 slot and instrument 3 takes it, in an open epoch
+    other = model.inst[2];
+    other.slot[0] = '{valid: 1'b1, row: 6'd40, leg: LEG_A};
+    commit_instrument(2, other);
+    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 3000, 3100, 1, 7, 1, 8));
+    other.slot[0].valid = 1'b0;
+    commit_slots(2, other);
+    entry = model.inst[3];
+    entry.slot[0] = '{valid: 1'b1, row: 6'd40, leg: LEG_A};
+    commit_slots(3, entry);
+    verdict(epoch, 1'b0);
+    epoch++;
+    idle(3);
+
+    // A slow gate holds the answer
+    gate_delay = 40;
+    entry.slot[1] = '{valid: 1'b1, row: 6'd41, leg: LEG_B};
+    commit_slots(3, entry);
+    gate_delay = 1;
+    check_row(3);
+  endtask
+
+  // Reset while the book waits for the gate, and while a refresh waits for a
+  // free cycle, then an access in the first cycle after reset
+  task automatic test_remap_reset();
+    model_inst_t entry;
+    logic [31:0] data;
+    for (int round = 0; round < 2; round++) begin
+      setup_instruments(4);
+      entry = model.inst[2];
+      entry.slot[3] = '{valid: 1'b1, row: ROW_W'(round + 3), leg: LEG_B};
+      entry.slot[0].valid = !entry.slot[0].valid;
+      gate_delay = (round == 0) ? 30 : 1;
+      host_write(INST_SLOTS, slot_bits(entry));
+      expect_slot_commit(2, entry);
+      @(negedge clk);
+      host_req = '{valid: 1'b1, write: 1'b1, addr: INST_COMMIT, wdata: 32'h0002_0002};
+      if (round == 0) begin
+        do @(negedge clk); while (!seq_active);
+        idle(4);
+      end else begin
+        do @(negedge clk); while (seq_done_cycle < 0);
+        for (int step = 0; step < 4; step++) begin
+          ext_book_token = make_token(step % 2, 8'd5, TOK_ONE_SIDED, SIDE_ASK, 0, 3000 + step);
+          @(negedge clk);
+        end
+      end
+      rst_n = 1'b0;
+      host_req = '0;
+      ext_book_token = '0;
+      model = new();
+      expected_limit = {};
+      seq_reset();
+      stat_count = '{0, 0, 0};
+      model_event_count = '{0, 0, 0};
+      pending_token = '0;
+      idle(3);
+      rst_n = 1'b1;
+      host_req = '{valid: 1'b1, write: 1'b0, addr: PARITY_INJECT, wdata: '0};
+      do begin
+        @(posedge clk);
+      end while (!host_rsp.ready);
+      data = host_rsp.rdata;
+      @(negedge clk);
+      host_req = '0;
+      checks++;
+      if (data !== 0 || host_rsp.error) fail($sformatf("parity inject %0d after reset", data));
+      // Nothing of the sequence comes out after reset
+      send(make_token(2, 8'd6, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+      idle(40);
+    end
+    setup_instruments(4);
+    entry = moved_entry(model.inst[2]);
+    commit_slots(2, entry);
+  endtask
+
+  // PARITY_INJECT: one bad write per set bit, then the bit clears
+  task automatic test_parity_inject();
+    logic [31:0] data;
+    model_inst_t entry;
+    setup_instruments(4);
+    epoch = 8'd50;
+    for (int i = 0; i < 4; i++) send(make_token(i, epoch, TOK_TWO_SIDED, SIDE_BID, 2000 + i, 2100, 1, 3, 1, 4));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+
+    // Book row 3: the next row write stores bad parity
+    host_write(PARITY_INJECT, 32'd1);
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'd1) fail($sformatf("parity inject reads %0d before the write", data));
+    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2030, 0));
+    idle(3);
+    model.book_corrupt[3] = 1;
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the write", data));
+    // Only instrument 3 is inhibited, from its next read until BOOK_CLEAR
+    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
+    idle(3);
+    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
+    idle(3);
+    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    host_write(BOOK_READ, 32'd3);
+    host_read(BOOK_FLAGS, data);
+    if (data[3] !== 1'b1) fail("parity inhibit not set");
+    host_write(BOOK_CLEAR, 32'd3);
+    model.clear_row(3);
+    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 2040, 2140));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+
+    // A refresh that reads a corrupted row finds the error itself
+    host_write(PARITY_INJECT, 32'd1);
+    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2050, 0));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    model.book_corrupt[0] = 1;
+    entry = model.inst[0];
+    entry.slot[2] = '{valid: 1'b1, row: 6'd21, leg: LEG_B};
+    entry.slot[1].valid = 1'b0;
+    commit_slots(0, entry);
+    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2060, 0));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+
+    // Instrument table: the commit stores bad parity, and tokens are dropped
+    // until the next commit
+    host_write(PARITY_INJECT, 32'd2);
+    entry = model.inst[1];
+    entry.slot[3] = '{valid: 1'b1, row: 6'd50, leg: LEG_A};
+    commit_instrument(1, entry, 1'b0, 1'b1);
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the commit", data));
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
+    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
+    idle(3);
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2170));
+    idle(3);
+    host_write(INST_READ, 32'd1, 1'b1);
+    commit_instrument(1, entry, 1'b1);
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2180));
+    verdict(epoch, 1'b1);
+    idle(3);
+    host_read(PARITY_COUNT, data);
+    if (data != model_event_count[0]) begin
+      fail($sformatf("parity count %0d, model %0d", data, model_event_count[0]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -788,6 +1257,12 @@ module tb_book;
     errors = 0;
     checks = 0;
     limit_seen = 0;
+    refresh_seen = 0;
+    remap_seen = 0;
+    gate_delay = 1;
+    seq_reset();
+    stat_count = '{0, 0, 0};
+    model_event_count = '{0, 0, 0};
     cycle = 0;
     pending_token = '0;
     host_req = '0;
@@ -812,6 +1287,10 @@ module tb_book;
       "limit_fanout": test_limit_fanout();
       "random": test_random();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "remap": test_remap();
+      "remap_directed": test_remap_directed();
+      "remap_reset": test_remap_reset();
+      "parity_inject": test_parity_inject();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -819,11 +1298,18 @@ module tb_book;
     if (model.msgs.size() != 0) fail($sformatf("%0d messages never came", model.msgs.size()));
     if (model.evts.size() != 0) fail($sformatf("%0d events never came", model.evts.size()));
     if (expected_limit.size() != 0) fail($sformatf("%0d limit updates never came", expected_limit.size()));
+    if (seq_queue.size() != 0 || seq_active) fail("slot commit never finished");
+    if (stat_count != model_event_count) begin
+      fail($sformatf("statistics parity %0d crossed %0d band %0d, events %0d %0d %0d", stat_count[0],
+                     stat_count[1], stat_count[2], model_event_count[0], model_event_count[1],
+                     model_event_count[2]));
+    end
     if (errors != 0) begin
       $display("FAIL %s: %0d errors, %0d checks", test_name, errors, checks);
       $fatal(1, "tb_book failed");
     end
-    $display("PASS %s: %0d checks, %0d limit updates", test_name, checks, limit_seen);
+    $display("PASS %s: %0d checks, %0d limit updates, %0d marks, %0d refreshes", test_name, checks,
+             limit_seen, remap_seen, refresh_seen);
     $display("TEST PASSED");
     $finish;
   end

@@ -13,8 +13,9 @@ package tb_book_model_pkg;
   } model_inst_t;
 
   typedef struct {
-    tbt_book_lane_t msg;
-    longint         cycle;
+    tbt_book_lane_t       msg;
+    tbt_pair_slot_t [3:0] slots;
+    longint               cycle;
   } expected_msg_t;
 
   typedef struct {
@@ -36,6 +37,8 @@ package tb_book_model_pkg;
     bit          inst_corrupt[int];
     // 1 = closed good, 0 = closed bad
     bit          epoch_status[int];
+    // Epoch of the last write to a speculative slot
+    logic [EPOCH_W-1:0] spec_epoch;
 
     expected_msg_t msgs[$];
     expected_evt_t evts[$];
@@ -145,6 +148,7 @@ package tb_book_model_pkg;
       m.msg.instrument = tok.instrument;
       m.msg.session = inst[i].session;
       m.msg.inhibit = crossed(next) || parity_inhibit.exists(i);
+      m.slots = inst[i].slot;
       m.msg.top = next;
       m.msg.committed = closed ? next : get_committed(i);
       msgs.push_back(m);
@@ -156,7 +160,42 @@ package tb_book_model_pkg;
         flagged[i] = 0;
       end else begin
         flagged[i] = 1;
+        spec_epoch = tok.epoch;
       end
+    endfunction
+
+    // A slot moves when its valid bit changes, or a valid slot changes row or leg
+    function automatic bit slot_moved(tbt_pair_slot_t old_slot, tbt_pair_slot_t new_slot);
+      return old_slot.valid != new_slot.valid
+          || (old_slot.valid && (old_slot.row != new_slot.row || old_slot.leg != new_slot.leg));
+    endfunction
+
+    // Refresh of a remapped instrument, read like a token in the same cycle.
+    // The slot is left for the caller. A parity error found here leaves the
+    // row stored as it is, so the next read finds it again.
+    function tbt_book_lane_t refresh(int i, model_inst_t entry);
+      tbt_book_lane_t r;
+      expected_evt_t  e;
+      if (book_corrupt.exists(i) && view.exists(i)) begin
+        view[i] = '0;
+        committed[i] = '0;
+        flagged[i] = 0;
+        parity_inhibit[i] = 1;
+        e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0001, data0: 0, data1: 0};
+        evts.push_back(e);
+      end
+      r = '0;
+      r.valid = 1;
+      r.epoch = spec_epoch;
+      r.channel = entry.channel;
+      r.session = entry.session;
+      r.instrument = INST_W'(i);
+      r.inhibit = crossed(get_view(i)) || parity_inhibit.exists(i);
+      r.refresh = 1;
+      r.speculative = flagged.exists(i) && flagged[i];
+      r.top = get_view(i);
+      r.committed = get_committed(i);
+      return r;
     endfunction
 
   endclass
