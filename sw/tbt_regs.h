@@ -118,6 +118,7 @@
 #define TBT_BOOK_READ 0x0040u /* WO, reset 0x00000000 */
 #define TBT_BOOK_CLEAR 0x0044u /* WO, reset 0x00000000 */
 #define TBT_BOOK_FLAGS 0x0048u /* RO, reset 0x00000000 */
+#define TBT_BOOK_PARITY_INJECT 0x004Cu /* RW, reset 0x00000000 */
 #define TBT_BOOK_BID_PRICE 0x0050u /* RO, reset 0x00000000 */
 #define TBT_BOOK_ASK_PRICE 0x0054u /* RO, reset 0x00000000 */
 #define TBT_BOOK_BID_SIZE 0x0058u /* RO, reset 0x00000000 */

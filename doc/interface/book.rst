@@ -6,7 +6,55 @@ owns the instrument table (channel, session, the four pair slots, the price band
 Every message token from the extractor is merged into its instrument's row, and the result goes to
 all four pair lanes two cycles later. Each book row holds two copies of the top of book. One is the
 committed copy and the other is written by the epoch that is still open, so a bad frame is undone
-by dropping a flag rather than by rewriting rows.
+by dropping a flag rather than by rewriting rows. The book is also the one place the host writes an
+instrument's pair slots. When a commit moves a slot, the book brings the lanes and the risk gate
+over to the new mapping in hardware (see Slot commits and leg remaps).
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronized active-low reset.
+   * - ``host_req``, ``host_rsp``
+     - in, out
+     - Host window WIN_BOOK (see Host window).
+   * - ``evt``, ``evt_valid``, ``evt_ready``, ``evt_drop``
+     - out, out, in, out
+     - Events (see Events).
+   * - ``ext_book_token``
+     - in
+     - One token a cycle at most, in cycle 5. There is no ready.
+   * - ``arb_all_verdict``
+     - in
+     - Verdict of an epoch, applied in the cycle it is shown.
+   * - ``book_lane_msg[4]``
+     - out
+     - Message or refresh record to each lane, in cycle 7 of its token or refresh.
+   * - ``book_lane_limit[4]``
+     - out
+     - Limits of an instrument for one row and leg of a lane.
+   * - ``book_lane_remap[4]``
+     - out
+     - Mark of one row and leg of a lane whose instrument changes.
+   * - ``book_risk_slot_upd``
+     - out
+     - An instrument and its four new slots, valid for one cycle.
+   * - ``risk_book_slot_done``
+     - in
+     - One-cycle answer of the risk gate to ``book_risk_slot_upd``.
+   * - ``book_time_stat``
+     - out
+     - One pulse per parity error, crossed book and band drop (see Events).
+
+The module is ``tbt_book #(NUM_INSTRUMENTS, NUM_LANES)``.
 
 Operation
 ^^^^^^^^^
@@ -67,9 +115,10 @@ one commits it.
 Lane messages
 ^^^^^^^^^^^^^
 
-All four ``book_lane_msg`` entries are valid together and carry the same message, except for the
-slot, which is the instrument's slot for that lane. A lane whose slot is not valid ignores the
-message.
+All four ``book_lane_msg`` entries of a token are valid together and carry the same message, except
+for the slot, which is the instrument's slot for that lane. A lane whose slot is not valid ignores
+the message. A refresh record (``refresh`` set) is valid only on the lanes it is meant for and never
+shares a cycle with a message.
 
 .. list-table::
    :header-rows: 1
@@ -92,6 +141,8 @@ message.
    * - ``committed``
      - The committed top after the merge. It equals ``top`` when the epoch has closed good, and
        otherwise it is the committed copy read in cycle 6.
+   * - ``refresh``, ``speculative``
+     - Zero in a message.
 
 No message is sent for a token whose epoch is bad, whose instrument is past the last one, whose
 instrument entry was never committed or has a parity error, or whose price is outside the band.
@@ -108,23 +159,148 @@ A crossed update is applied and sent with ``inhibit`` set. EVT_CROSSED is raised
 that turns an uncrossed view into a crossed one.
 
 Both tables carry one parity bit per entry, generated on write and checked on every read that comes
-from the RAM. A parity error in a book row makes the row read as empty: the token is merged into
-zeros, the message is sent with ``inhibit`` set, and the row stays inhibited until the host clears it
-with BOOK_CLEAR. A parity error in an instrument entry drops the token and raises EVT_PARITY. The
-entry keeps failing until the host commits it again. Such a commit takes the unselected fields as
-zero, so it normally selects every field.
+from the RAM. A read served by forwarding is not checked. The two cases differ in what reaches the
+lanes:
 
-Limit fan-out
-^^^^^^^^^^^^^
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
 
-When a commit changes the slots or any limit field, the book writes ``book_lane_limit`` in the next
-cycle to every lane whose new slot of that instrument is valid. The update carries the slot's row
-and leg and the whole limit record. When a pair's leg moves to another instrument, the host first
-commits the old instrument with that slot cleared and then commits the new instrument's slots, so
-the lane receives the new instrument's limits. The lane's leg mirror still holds the old
-instrument's prices until the first message on the new instrument, and the risk gate's position
-mirror follows its own slot table (see the risk gate). The host should therefore keep the pair
-disabled until a message on the new instrument has arrived.
+   * - Table
+     - Effect
+     - Until
+   * - book row
+     - The row reads as empty. A token is merged into zeros and written back with good parity, and
+       its message carries ``inhibit``, as does every later message and refresh record on the
+       instrument. The lane holds the leg's inhibit bit from the last message, so the instrument's
+       pairs are inhibited and no other pair is. EVT_PARITY is raised with flag bit 0.
+     - BOOK_CLEAR of the row. The next message on the instrument then clears the lanes' inhibit
+       bit, unless the book is crossed.
+   * - instrument entry
+     - Every token on the instrument is dropped with EVT_PARITY (flag bit 1) and sends no message.
+       The slots cannot be trusted, so the lanes are not told, and they keep the instrument's last
+       prices.
+     - The next commit of the entry. It takes the unselected fields as zero, so it normally selects
+       every field.
+
+A refresh read that finds a book row parity error sets the row's inhibit and raises EVT_PARITY like
+a token, but it writes nothing, so every later read finds the error again until a token rewrites the
+row.
+
+Error injection
+^^^^^^^^^^^^^^^
+
+PARITY_INJECT has one bit per table. While a bit is set, the next write to that table stores its
+parity inverted, and the bit then clears itself in the cycle of that write. For the book rows that is
+the next row write of any token (cycle 8), and for the instrument table the next commit. BOOK_CLEAR
+writes no RAM word and does not take the bit. A host write to PARITY_INJECT replaces both bits. A
+top-level test uses the register to make a parity error on a chosen row. To hit row ``i``, it sets
+bit 0 and then sends a token on ``i`` before any other token writes a row. Because reads up to three
+cycles behind a write are forwarded, the error is found by the first read from the RAM after that.
+
+Slot commits and leg remaps
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The host writes an instrument's four pair slots once, into INST_SLOTS, and commits them with the SLOTS
+bit of INST_COMMIT. The book then runs one sequence that brings every copy over. A lane whose slot
+changes is said to move. A slot moves when its valid bit changes, or when it stays valid and its row
+or leg changes. The old slots are those stored before the commit, taken as invalid when the entry
+was never written or fails parity.
+
+In the table below, cycle C is the cycle in which the commit reads the old entry (the first cycle
+without a token after the request is taken), D is the cycle of ``risk_book_slot_done``, and R is the
+refresh read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Event
+   * - C
+     - The old entry is read.
+   * - C+3
+     - ``book_lane_remap`` marks the old row and leg of every lane that moves from a valid slot.
+   * - C+4
+     - ``book_lane_remap`` marks the new row and leg of every lane that moves to a valid slot. The
+       new entry is written, and a token read in C+4 or later uses it.
+   * - C+5
+     - ``book_risk_slot_upd`` shows the instrument and all four new slots. The gate reloads its
+       position mirrors through its update stage and answers with ``risk_book_slot_done``.
+   * - D+1
+     - ``book_lane_limit`` carries the limits to every valid new slot, moved or not.
+   * - R
+     - The first cycle from D+1 on with no token on ``ext_book_token``. The refresh reads the book
+       row like a token that merges nothing.
+   * - R+2
+     - A refresh record goes to every lane that moved to a valid slot.
+   * - R+3
+     - The host write answers. Without a refresh it answers in D+1.
+
+When the gate answers one cycle after the update (D = C+6) and no token is in the way, the write
+answers in C+10. A lane can get two marks, old slot then new slot, in consecutive cycles. The lane
+inhibits a pair while either of its legs is marked, and it clears a mark when a refresh for that row
+and leg arrives. A mark also applies to a message shown on ``book_lane_msg`` in its own cycle. The marks reach the lanes before any message that carries a new slot, and the
+refresh comes after the new limits and after the gate has reloaded its mirrors. A pair that gets a
+new leg therefore makes no decision before all three copies belong to the new instrument.
+
+A commit with the SLOTS bit that moves no lane still sends ``book_risk_slot_upd``, so the host can
+rewrite the gate's copy, and fans out the limits at D+1. It sends no mark and no refresh. A commit
+without the SLOTS bit sends no slot update. It fans out the limits in the cycle after its write when
+it selects a limit field, and otherwise nothing. The book takes no other host request during a
+sequence, so a second slot update never starts before the gate has answered the first.
+
+The refresh record carries what a token read in cycle R would see:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``refresh``
+     - Set.
+   * - ``slot``
+     - The lane's new slot.
+   * - ``instrument``, ``channel``, ``session``
+     - From the new entry.
+   * - ``top``
+     - The row's newest view, with every write still in flight and the verdict of cycle R+1
+       applied.
+   * - ``committed``
+     - The committed top, with the same writes and verdict applied.
+   * - ``speculative``, ``epoch``
+     - ``speculative`` is set while the row holds a speculative copy. ``epoch`` is then the epoch
+       that wrote it, and it has no meaning otherwise. The book keeps one writer epoch for all
+       flagged rows, because every verdict clears every flag.
+   * - ``inhibit``
+     - The view is crossed, or the row has a parity error.
+   * - ``size_only``, ``replay``, ``stamp``
+     - Zero.
+
+The lane writes both copies of the leg's mirror from the record, makes no decision on it, and clears
+the mark. A verdict shown in R+2 or later is applied by the lane to the refreshed leg as to any
+message of that epoch.
+
+The refresh has no ready from the extractor and waits for a free cycle, as every host table access
+does. Its wait is the run of back-to-back tokens in progress at D+1. The extractor does not bound
+such a run, so neither does the book. The host write answers only after the refresh, so a long run
+delays the answer but never the tokens.
+
+Tokens on the instrument may arrive at any point of the sequence. A token read before C+4 uses the
+old entry and reaches the old slots, which are marked from C+3 on (a token read in C or earlier
+reaches the lanes before the marks and still sees the old mapping everywhere). A token read from C+4
+on carries the new slots and writes the new leg's mirror while the pair is still marked. The refresh
+follows every token read before R through forwarding, and the tokens read after R reach the lanes
+after it. The lane therefore ends with the same view of the leg as the book.
+
+To move a leg from instrument X to instrument Y, the host commits X without the slot and then Y with
+it. The pair stays marked from X's commit to Y's refresh. The other order leaves the slot marked after
+X's commit with no refresh to follow, until Y is committed again.
+
+Reset drops a sequence wherever it is. Every unit takes the same reset, so the lanes' marks and the
+gate's slot copy start again from reset, and the instrument entry reads as not written until the
+host commits it again. The host write is not answered.
 
 Events
 ^^^^^^
@@ -155,15 +331,22 @@ Events
      - 0
 
 For every event ``aux`` holds the token's stamp in bits [31:16], its template in bits [13:10], its
-channel in bits [9:8] and its epoch in bits [7:0]. One event at most is raised per token, with
-parity first, then band, then crossed. The book queues four events. An event that finds the queue
-full is dropped, and ``evt_drop`` pulses for one cycle.
+channel in bits [9:8] and its epoch in bits [7:0]. A refresh raises only EVT_PARITY, with ``aux``
+zero. One event at most is raised per token, with parity first, then band, then crossed. The book
+queues four events. An event that finds the queue full is dropped, and ``evt_drop`` pulses for one
+cycle.
+
+``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``). The bit pulses in
+cycle 8 of the token or refresh that raised the event, whether or not the queue takes the event, and
+the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. At most one bit is set
+in a cycle.
 
 Reset
 ^^^^^
 
-Reset drops every token in flight and marks every book row and every instrument entry as not
-written, so the RAM contents left from before are never used. Until the host commits an instrument
+Reset drops every token in flight and any slot commit sequence, clears PARITY_INJECT, and marks
+every book row and every instrument entry as not written, so the RAM contents left from before are
+never used. Until the host commits an instrument
 again its tokens are dropped without a message, and its first token afterwards merges into an empty
 row. Counters and staging registers return to zero. The host port answers normally from the first
 cycle after reset.
@@ -178,7 +361,8 @@ the unselected fields as zero. A commit of an entry with a parity error also tak
 writes the entry, and answers with an error. INST_READ loads the staging registers from the table,
 so a read-modify-write by the host starts with it.
 
-Table accesses use the RAM read port only in a cycle without a token. BOOK_READ and BOOK_CLEAR also
+Table accesses, and the refresh of a slot commit, use the RAM read port only in a cycle without a
+token. BOOK_READ and BOOK_CLEAR also
 wait until no token is in cycle 6 or 7 and no row write is in cycle 8, so they never meet a write in
 flight. A token that reads an instrument entry in the cycle of a commit sees the new entry, and a
 token that read it earlier uses the old one whole. The commands take the instrument in bits [9:0].
@@ -269,6 +453,11 @@ error, as does any offset not listed.
      - RO
      - 0x00000000
      - State of the row loaded by BOOK_READ.
+   * - 0x004C
+     - PARITY_INJECT
+     - RW
+     - 0x00000000
+     - Inverts the parity of the next write to a table (see Error injection).
    * - 0x0050
      - BOOK_BID_PRICE
      - RO
@@ -357,7 +546,7 @@ error, as does any offset not listed.
      - Take channel and session.
    * - 17
      - SLOTS
-     - Take the four pair slots.
+     - Take the four pair slots and run the remap sequence.
    * - 18
      - BAND
      - Take the band, low and high.
@@ -396,3 +585,17 @@ error, as does any offset not listed.
 
 BOOK_READ answers with an error when the row has a parity error, and the BOOK_* and SPEC_*
 registers then read as zero.
+
+.. list-table:: PARITY_INJECT fields
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - BOOK_ROW
+     - The next book row write stores inverted parity. Clears with that write.
+   * - 1
+     - INSTRUMENT
+     - The next instrument entry commit stores inverted parity. Clears with that commit.
