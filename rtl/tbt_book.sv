@@ -437,6 +437,14 @@ module tbt_book
   assign s1_msg_session = s1_refresh ? host_inst_wdata.session : s1_inst.session;
   assign s1_msg_slot    = s1_refresh ? host_inst_wdata.slot : s1_inst.slot;
 
+  // The row's parity inhibit, with the one the read ahead of us sets in this
+  // cycle forwarded, so a token right behind the one that finds the error is
+  // inhibited too
+  logic s1_parity_inhibit;
+
+  assign s1_parity_inhibit = row_parity_inhibit[s1_addr] || (s2_parity_error && s1_match_write)
+      || s1_book_parity_error;
+
   always_ff @(posedge clk) begin
     if (s1_token.valid || s1_refresh) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -449,7 +457,7 @@ module tbt_book
         msg_body[lane].instrument <= s1_token.instrument;
         msg_body[lane].session <= s1_msg_session;
         msg_body[lane].slot <= s1_msg_slot[lane];
-        msg_body[lane].inhibit <= s1_crossed || row_parity_inhibit[s1_addr] || s1_book_parity_error;
+        msg_body[lane].inhibit <= s1_crossed || s1_parity_inhibit;
         msg_body[lane].refresh <= s1_refresh;
         msg_body[lane].speculative <= s1_refresh && s1_flagged;
         msg_body[lane].top <= s1_new;

@@ -1192,7 +1192,13 @@ module tb_book;
     // Only instrument 3 is inhibited, from its next read until BOOK_CLEAR
     send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
     idle(3);
-    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
+    // The token right behind the one that finds the error is inhibited too
+    @(negedge clk);
+    ext_book_token = make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200);
+    @(negedge clk);
+    ext_book_token = make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2005, 0);
+    @(negedge clk);
+    ext_book_token = '0;
     idle(3);
     send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
     send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
