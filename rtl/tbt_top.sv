@@ -89,16 +89,8 @@ module tbt_top
 
   // Error counts of each cycle
   tbt_arb_stat_t arb_time_stat;
-  tbt_book_stat_t book_time_stat;
-  logic [NUM_LANES-1:0] lane_time_parity;
-  tbt_risk_stat_t risk_time_stat;
   tbt_order_stat_t ord_time_stat;
   logic [$clog2(NUM_EVT_SOURCES+2)-1:0] ctrl_time_evt_drop;
-
-  // The book, the lanes and the risk gate report no error counts yet
-  assign book_time_stat   = '0;
-  assign lane_time_parity = '0;
-  assign risk_time_stat   = '0;
 
   // Receive path
   tbt_seq_cfg_t ext_mac_seq_cfg;
@@ -121,6 +113,9 @@ module tbt_top
   tbt_limit_upd_t [NUM_LANES_P-1:0] book_lane_limit;
   tbt_remap_t [NUM_LANES_P-1:0] book_lane_remap;
   logic [NUM_LANES_P-1:0] lane_time_parity;
+  tbt_slot_upd_t book_risk_slot_upd;
+  logic risk_book_slot_done;
+  tbt_book_stat_t book_time_stat;
   tbt_lane_action_t [NUM_LANES_P-1:0] lane_risk_action_c20;
   tbt_pos_read_t [NUM_LANES_P-1:0] lane_risk_pos_rd;
   tbt_pos_pair_t [NUM_LANES_P-1:0] risk_lane_pos;
@@ -307,23 +302,25 @@ module tbt_top
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
       .NUM_LANES      (NUM_LANES_P)
   ) u_book (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .host_req       (ctrl_unit_req[WIN_BOOK]),
-      .host_rsp       (book_ctrl_rsp),
-      .evt            (unit_ctrl_evt[EVT_SRC_BOOK]),
-      .evt_valid      (unit_ctrl_evt_valid[EVT_SRC_BOOK]),
-      .evt_ready      (ctrl_unit_evt_ready[EVT_SRC_BOOK]),
-      .evt_drop       (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
-      .ext_book_token (ext_book_token_c5),
-      .arb_all_verdict(arb_all_verdict),
-      .book_lane_msg  (book_lane_msg_c7),
-      .book_lane_limit(book_lane_limit)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .host_req           (ctrl_unit_req[WIN_BOOK]),
+      .host_rsp           (book_ctrl_rsp),
+      .evt                (unit_ctrl_evt[EVT_SRC_BOOK]),
+      .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_BOOK]),
+      .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_BOOK]),
+      .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
+      .ext_book_token     (ext_book_token_c5),
+      .arb_all_verdict    (arb_all_verdict),
+      .book_lane_msg      (book_lane_msg_c7),
+      .book_lane_limit    (book_lane_limit),
+      .book_lane_remap    (book_lane_remap),
+      .book_risk_slot_upd (book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
+      .book_time_stat     (book_time_stat)
   );
 
   // Pair lanes
-  assign book_lane_remap = '0;
-
   for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_lane
     tbt_pair_lane #(
         .LANE    (lane),
@@ -355,12 +352,7 @@ module tbt_top
 
   // Pre-trade risk gate
   tbt_host_rsp_t  risk_ctrl_rsp;
-  tbt_slot_upd_t  book_risk_slot_upd;
-  logic           risk_book_slot_done;
   tbt_risk_stat_t risk_time_stat;
-
-  // The book's slot copy is not wired yet
-  assign book_risk_slot_upd = '0;
 
   tbt_risk #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
