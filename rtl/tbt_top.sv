@@ -89,6 +89,7 @@ module tbt_top
 
   // Error counts of each cycle
   tbt_arb_stat_t arb_time_stat;
+  tbt_risk_stat_t risk_time_stat;
   tbt_order_stat_t ord_time_stat;
   logic [$clog2(NUM_EVT_SOURCES+2)-1:0] ctrl_time_evt_drop;
 
@@ -351,8 +352,7 @@ module tbt_top
   end
 
   // Pre-trade risk gate
-  tbt_host_rsp_t  risk_ctrl_rsp;
-  tbt_risk_stat_t risk_time_stat;
+  tbt_host_rsp_t risk_ctrl_rsp;
 
   tbt_risk #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
