@@ -107,6 +107,7 @@ module tbt_top
   tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_msg_c7;
   tbt_limit_upd_t [NUM_LANES_P-1:0] book_lane_limit;
   tbt_remap_t [NUM_LANES_P-1:0] book_lane_remap;
+  tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_record_c7;
   logic [NUM_LANES_P-1:0] lane_time_parity;
   tbt_lane_action_t [NUM_LANES_P-1:0] lane_risk_action_c20;
   tbt_pos_read_t [NUM_LANES_P-1:0] lane_risk_pos_rd;
@@ -298,8 +299,16 @@ module tbt_top
       .book_lane_limit(book_lane_limit)
   );
 
-  // Pair lanes
+  // Pair lanes. The book sends no remaps or refresh records yet, so both are held off here.
   assign book_lane_remap = '0;
+
+  always_comb begin
+    book_lane_record_c7 = book_lane_msg_c7;
+    for (int lane = 0; lane < NUM_LANES_P; lane++) begin
+      book_lane_record_c7[lane].refresh     = 1'b0;
+      book_lane_record_c7[lane].speculative = 1'b0;
+    end
+  end
 
   for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_lane
     tbt_pair_lane #(
@@ -314,7 +323,7 @@ module tbt_top
         .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_LANE0+lane]),
         .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_LANE0+lane]),
         .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_LANE0+lane]),
-        .book_lane_msg      (book_lane_msg_c7[lane]),
+        .book_lane_msg      (book_lane_record_c7[lane]),
         .book_lane_limit    (book_lane_limit[lane]),
         .book_lane_remap    (book_lane_remap[lane]),
         .arb_all_verdict    (arb_all_verdict),
