@@ -5,6 +5,9 @@ rtl/tbt_pair_lane_pkg.sv
 rtl/tbt_pair_lane_mult.sv
 rtl/tbt_pair_lane_math.sv
 rtl/tbt_pair_lane_check.sv
+rtl/tbt_pair_lane_merge.sv
 rtl/tbt_pair_lane_fsm.sv
 rtl/tbt_pair_lane_host.sv
+rtl/tbt_pair_lane_remap.sv
+rtl/tbt_pair_lane_evt.sv
 rtl/tbt_pair_lane.sv

@@ -40,8 +40,6 @@ module tbt_pair_lane
   localparam int unsigned PARAM_ENTRY_W = $bits(tbt_lane_param_entry_t);
   localparam int unsigned LIMIT_ENTRY_W = $bits(tbt_lane_limit_entry_t);
   localparam int unsigned MIRROR_W = $bits(tbt_lane_mirror_t);
-  localparam int unsigned EVT_DEPTH = 4;
-  localparam int unsigned EVT_PTR_W = $clog2(EVT_DEPTH);
   localparam int unsigned COUNT_W = 8;
 
   // Verdict as seen by a message of one epoch
@@ -270,11 +268,7 @@ module tbt_pair_lane
   tbt_lane_mirror_t                     word_s1;
   logic                                 committed_now_s1;
   logic                                 flag_now_s1;
-  tbt_lane_leg_t       [           1:0] view_s1;
   tbt_lane_leg_t       [           1:0] merged_s1;
-  tbt_lane_leg_t                        own_leg_s1;
-  tbt_lane_leg_t                        own_committed_leg_s1;
-  tbt_lane_leg_t                        committed_entry_s1;
   tbt_lane_committed_t [           1:0] committed_top_s1;
   logic                [           1:0] leg_parity_error_s1;
   logic                                 mirror_valid_s2;
@@ -314,11 +308,13 @@ module tbt_pair_lane
     end
   end
 
-  // A refresh writes the book's view as an open message would while its epoch is open, and the
-  // committed top into the committed slot in every case, so a bad verdict leaves the new
-  // instrument's committed prices behind.
+  // A refresh record writes the view only while its epoch is not bad
   assign refresh_top_s1 = speculative_s1 && !bad_now_s1;
   assign write_open_s1  = refresh_s1 ? (refresh_top_s1 && !closed_now_s1) : !closed_now_s1;
+
+  tbt_lane_leg_t       own_leg_s1;
+  tbt_lane_committed_t own_top_s1;
+  tbt_lane_committed_t own_committed_s1;
 
   always_comb begin
     own_leg_s1            = '0;
@@ -327,72 +323,33 @@ module tbt_pair_lane
     own_leg_s1.session    = msg_s1.session;
     own_leg_s1.channel    = msg_s1.channel;
     own_leg_s1.inhibit    = msg_s1.inhibit;
-    own_committed_leg_s1  = own_leg_s1;
-    own_leg_s1.bid        = msg_s1.top.bid_price;
-    own_leg_s1.ask        = msg_s1.top.ask_price;
-    own_leg_s1.mid        = mid_s1;
-    if (refresh_s1 && !refresh_top_s1) begin
-      own_leg_s1.bid = msg_s1.committed.bid_price;
-      own_leg_s1.ask = msg_s1.committed.ask_price;
-      own_leg_s1.mid = committed_mid_s1;
-    end
-    own_leg_s1.parity = parity_of(512'(own_leg_s1)) ^ parity_inject[PERR_MIRROR];
-    own_committed_leg_s1.bid = msg_s1.committed.bid_price;
-    own_committed_leg_s1.ask = msg_s1.committed.ask_price;
-    own_committed_leg_s1.mid = committed_mid_s1;
-    own_committed_leg_s1.parity = parity_of(512'(own_committed_leg_s1)) ^
-        parity_inject[PERR_MIRROR];
   end
 
-  // A leg that fails parity is dropped from the view until its instrument updates it again
-  always_comb begin
-    view_s1 = word_s1[committed_now_s1^flag_now_s1];
-    for (int leg = 0; leg < 2; leg++) begin
-      leg_parity_error_s1[leg] = view_s1[leg].valid && parity_of(512'(view_s1[leg]));
-      if (leg_parity_error_s1[leg]) begin
-        view_s1[leg].valid = 1'b0;
-      end
-    end
-    merged_s1 = view_s1;
-    merged_s1[msg_s1.slot.leg] = own_leg_s1;
-  end
+  assign own_top_s1 = '{bid: msg_s1.top.bid_price, ask: msg_s1.top.ask_price};
+  assign own_committed_s1 = '{bid: msg_s1.committed.bid_price, ask: msg_s1.committed.ask_price};
 
-  // Collar centres: the message's own leg takes the committed top it carries, the other leg
-  // the committed slot of the mirror
-  always_comb begin
-    committed_entry_s1 = word_s1[committed_now_s1][!msg_s1.slot.leg];
-    committed_top_s1 = '0;
-    committed_top_s1[msg_s1.slot.leg] = '{
-        bid: msg_s1.committed.bid_price,
-        ask: msg_s1.committed.ask_price
-    };
-    if (committed_entry_s1.valid && !parity_of(512'(committed_entry_s1))) begin
-      committed_top_s1[!msg_s1.slot.leg] = '{
-          bid: committed_entry_s1.bid,
-          ask: committed_entry_s1.ask
-      };
-    end
-  end
+  tbt_pair_lane_merge u_merge (
+      .row_leg_s1            (msg_s1.slot.leg),
+      .row_identity_s1       (own_leg_s1),
+      .row_top_s1            (own_top_s1),
+      .row_committed_s1      (own_committed_s1),
+      .row_mid_s1            (mid_s1),
+      .row_committed_mid_s1  (committed_mid_s1),
+      .row_refresh_s1        (refresh_s1),
+      .row_refresh_top_s1    (refresh_top_s1),
+      .row_write_open_s1     (write_open_s1),
+      .row_word_s1           (word_s1),
+      .row_committed_now_s1  (committed_now_s1),
+      .row_flag_now_s1       (flag_now_s1),
+      .host_merge_inject     (parity_inject[PERR_MIRROR]),
+      .merge_legs_s1         (merged_s1),
+      .merge_parity_error_s1 (leg_parity_error_s1),
+      .merge_committed_top_s1(committed_top_s1),
+      .merge_write_data_s1   (mirror_write_data)
+  );
 
   assign mirror_write = valid_s1 && (!squash_s1 || refresh_s1);
   assign mirror_write_row = row_s1;
-
-  // A closed write lands in the committed slot and, while the row has an open write, in the
-  // speculative slot as well, so that neither loses it at the verdict
-  always_comb begin
-    mirror_write_data = word_s1;
-    if (write_open_s1) begin
-      mirror_write_data[!committed_now_s1] = merged_s1;
-      if (refresh_s1) begin
-        mirror_write_data[committed_now_s1][msg_s1.slot.leg] = own_committed_leg_s1;
-      end
-    end else if (flag_now_s1) begin
-      mirror_write_data[committed_now_s1][msg_s1.slot.leg] = own_leg_s1;
-      mirror_write_data[!committed_now_s1] = merged_s1;
-    end else begin
-      mirror_write_data[committed_now_s1] = merged_s1;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -557,98 +514,26 @@ module tbt_pair_lane
 
   assign lane_risk_pos_rd = '{valid: ctx_pipe[10].valid, row: ctx_pipe[10].row};
 
-  // Leg remaps. A remap marks its row and leg, and the pair makes no decision while either leg is
-  // marked. The refresh that follows clears the mark in its cycle 19, so every message ahead of
-  // it decides while the mark is set. A refresh that a later remap of its leg overtakes clears
-  // nothing, since it may carry the instrument that the leg has just left.
-  typedef struct packed {
-    logic             valid;
-    logic [ROW_W-1:0] row;
-    tbt_leg_e         leg;
-  } refresh_track_t;
+  // Leg remap marks
+  tbt_lane_refresh_t refresh_c7;
+  logic              remap_s12;
 
-  localparam int unsigned REFRESH_STAGES = LAT_LANE - 1;
-
-  function automatic logic remap_hits(input tbt_remap_t remap, input logic [ROW_W-1:0] row,
-                                      input tbt_leg_e leg);
-    return remap.valid && (remap.row == row) && (remap.leg == leg);
-  endfunction
-
-  refresh_track_t                     refresh_entry;
-  refresh_track_t                     refresh_pipe    [1:REFRESH_STAGES];
-  logic           [NUM_ROWS-1:0][1:0] remap_mark;
-  logic           [NUM_ROWS-1:0][1:0] remap_mark_next;
-  logic                               remap_next_s11;
-  logic                               remap_s12;
-
-  assign refresh_entry = '{
+  assign refresh_c7 = '{
           valid: msg_take && book_lane_msg.refresh,
           row: book_lane_msg.slot.row,
           leg: book_lane_msg.slot.leg
       };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= REFRESH_STAGES; k++) begin
-        refresh_pipe[k] <= '0;
-      end
-    end else begin
-      refresh_pipe[1] <= refresh_entry;
-      refresh_pipe[1].valid <= refresh_entry.valid && !remap_hits(
-          book_lane_remap, refresh_entry.row, refresh_entry.leg
-      );
-      for (int k = 2; k <= REFRESH_STAGES; k++) begin
-        refresh_pipe[k] <= refresh_pipe[k-1];
-        refresh_pipe[k].valid <= refresh_pipe[k-1].valid && !remap_hits(
-            book_lane_remap, refresh_pipe[k-1].row, refresh_pipe[k-1].leg
-        );
-      end
-    end
-  end
-
-  // A remap and a clear of one leg in one cycle leave it marked
-  always_comb begin
-    for (int r = 0; r < NUM_ROWS; r++) begin
-      for (int leg = 0; leg < 2; leg++) begin
-        remap_mark_next[r][leg] = remap_mark[r][leg];
-        if (refresh_pipe[REFRESH_STAGES].valid
-            && (refresh_pipe[REFRESH_STAGES].row == ROW_W'(r))
-            && (refresh_pipe[REFRESH_STAGES].leg == tbt_leg_e'(leg))) begin
-          remap_mark_next[r][leg] = 1'b0;
-        end
-        if (book_lane_remap.valid && (book_lane_remap.row == ROW_W'(r))
-            && (book_lane_remap.leg == tbt_leg_e'(leg))) begin
-          remap_mark_next[r][leg] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      remap_mark <= '0;
-    end else begin
-      remap_mark <= remap_mark_next;
-    end
-  end
-
-  // The next decision's row, looked up one cycle early
-  always_comb begin
-    remap_next_s11 = 1'b0;
-    for (int r = 0; r < NUM_ROWS; r++) begin
-      if (ctx_pipe[11].row == ROW_W'(r)) begin
-        remap_next_s11 = remap_mark_next[r] != '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      remap_s12 <= 1'b0;
-    end else begin
-      remap_s12 <= remap_next_s11;
-    end
-  end
+  tbt_pair_lane_remap #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_remap (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .book_lane_remap     (book_lane_remap),
+      .lane_remap_refresh  (refresh_c7),
+      .ctx_row_s11         (ctx_pipe[11].row),
+      .remap_fsm_marked_s12(remap_s12)
+  );
 
   // Cooldown and timeout ride beside the context up to cycle 18
   localparam int unsigned DEADLINE_DELAY = 10;
@@ -845,57 +730,19 @@ module tbt_pair_lane
       .fsm_timeout_evt         (timeout_evt)
   );
 
-  // Event queue, taking the decision's event and a pending timeout in one cycle. A drop that
-  // cannot be signalled in its own cycle is owed and signalled in the next free one.
-  tbt_event_t                 evt_queue    [EVT_DEPTH];
-  logic       [EVT_PTR_W-1:0] evt_head;
-  logic       [EVT_PTR_W-1:0] evt_tail;
-  logic       [  EVT_PTR_W:0] evt_count;
-  logic       [  EVT_PTR_W:0] evt_space;
-  logic                       evt_push;
-  logic                       timeout_push;
-  logic                       evt_pop;
-  logic       [    COUNT_W:0] drops_owed;
-  logic       [    COUNT_W:0] drops_due;
-
-  assign evt_pop = evt_valid && evt_ready;
-  assign evt_space = (EVT_PTR_W + 1)'(EVT_DEPTH) - evt_count + (EVT_PTR_W + 1)'(evt_pop);
-  assign evt_push = fsm_evt_valid && (evt_space != '0);
-  assign timeout_push = timeout_evt_valid && (evt_space > (EVT_PTR_W + 1)'(evt_push));
-  assign evt_valid = evt_count != '0;
-  assign evt = evt_queue[evt_head];
-  assign drops_due = drops_owed + (COUNT_W + 1)'(fsm_evt_valid && !evt_push)
-      + (COUNT_W + 1)'(timeout_evt_valid && !timeout_push);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evt_head   <= '0;
-      evt_tail   <= '0;
-      evt_count  <= '0;
-      evt_drop   <= 1'b0;
-      drops_owed <= '0;
-    end else begin
-      evt_drop <= drops_due != '0;
-      if (drops_due != '0) begin
-        drops_owed <= drops_due - 1'b1;
-      end
-      evt_tail <= evt_tail + EVT_PTR_W'(evt_push) + EVT_PTR_W'(timeout_push);
-      if (evt_pop) begin
-        evt_head <= evt_head + 1'b1;
-      end
-      evt_count <= evt_count + (EVT_PTR_W + 1)'(evt_push) + (EVT_PTR_W + 1)'(timeout_push)
-          - (EVT_PTR_W + 1)'(evt_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (evt_push) begin
-      evt_queue[evt_tail] <= fsm_evt;
-    end
-    if (timeout_push) begin
-      evt_queue[evt_tail+EVT_PTR_W'(evt_push)] <= timeout_evt;
-    end
-  end
+  // Event queue
+  tbt_pair_lane_evt u_evt (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .fsm_evt_valid        (fsm_evt_valid),
+      .fsm_evt              (fsm_evt),
+      .fsm_timeout_evt_valid(timeout_evt_valid),
+      .fsm_timeout_evt      (timeout_evt),
+      .evt                  (evt),
+      .evt_valid            (evt_valid),
+      .evt_ready            (evt_ready),
+      .evt_drop             (evt_drop)
+  );
 
   // Counters, and a pulse to the statistics for every message that met a parity error
   logic parity_found;

@@ -66,6 +66,13 @@ package tbt_pair_lane_pkg;
   // Mirror word: two slots of both legs, indexed [slot][leg]
   typedef tbt_lane_leg_t [1:0][1:0] tbt_lane_mirror_t;
 
+  // A refresh record entering the lane, for the remap marks
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] row;
+    tbt_leg_e         leg;
+  } tbt_lane_refresh_t;
+
   // Trigger state of one pair in one slot
   typedef struct packed {
     tbt_pair_state_e       state;
