@@ -401,8 +401,8 @@ pair until all of it has been copied for the new instrument. The book drives the
    ``epoch`` the writer epoch of the speculative slot, and ``speculative`` is set while that slot is
    live. The other fields are those of a message of the instrument.
 
-A decision in cycle 19 finds the pair marked when either leg was marked at the start of the cycle,
-and a z taken while marked is not valid. The pair then neither acts nor arms. The trigger state is
+No leg is marked after reset. A decision in cycle 19 finds the pair marked when either leg was
+marked at the start of the cycle, and a z taken while marked is not valid. The pair then neither acts nor arms. The trigger state is
 not touched.
 
 The refresh takes the 13-cycle path of a message and occupies its own slot only. In cycle 8 it
@@ -434,8 +434,9 @@ leave the leg marked.
 A second remap of the leg before its refresh has cleared the mark keeps the leg marked. A refresh
 clears the mark only when no remap of its leg came between its entry in cycle 7 and its cycle 19
 (both included), because it may carry the instrument that the leg has just left. The book must
-therefore send a refresh after the last remap of a leg. It may send one after every remap, and
-then the refresh of the last remap clears the mark.
+therefore send a refresh after the last remap of a leg, and every refresh must carry the
+instrument that the slot names when the refresh is sent. It may send one refresh after every
+remap, and then the refresh that follows the last remap clears the mark.
 
 An action decided before the leg was marked goes on. It keeps the old instrument, takes its risk
 result in cycle 22, and its orders hold the pair through the queue as usual. A pair in a pending
@@ -763,9 +764,8 @@ Events
 
 Each lane queues four events. The decision raises at most one event per message, and the scan at
 most one pending timeout a cycle. The queue takes both in one cycle, the decision's first. An event
-that finds the queue full is dropped, and ``evt_drop`` pulses for one cycle for each dropped event.
-When two are dropped in one cycle, the second pulse comes in the next cycle without a drop of its
-own. In every event ``unit`` is UNIT_LANE and ``id`` is the pair number.
+that finds the queue full is dropped. ``evt_drop`` pulses once for every dropped event, one pulse
+a cycle, so the second of two drops in one cycle is signalled in a later cycle. In every event ``unit`` is UNIT_LANE and ``id`` is the pair number.
 
 .. list-table::
    :header-rows: 1
