@@ -68,7 +68,8 @@ module tbt_book
   logic                                 host_refresh;
   logic           [      NUM_LANES-1:0] host_refresh_lanes;
   logic                                 inject_book_parity;
-  logic                                 inject_inst_parity;
+  logic                                 inject_limit_parity;
+  logic                                 inject_route_parity;
 
   // Per-row state
   logic           [NUM_INSTRUMENTS-1:0] row_valid;
@@ -156,8 +157,13 @@ module tbt_book
 
   tbt_book_inst_word_t host_inst_wword;
 
-  assign host_inst_wword.entry  = host_inst_wdata;
-  assign host_inst_wword.parity = parity_of(512'(host_inst_wdata)) ^ inject_inst_parity;
+  assign host_inst_wword.entry = host_inst_wdata;
+  assign host_inst_wword.route_parity = parity_of(
+      512'({host_inst_wdata.channel, host_inst_wdata.session, host_inst_wdata.slot})
+  ) ^ inject_route_parity;
+  assign host_inst_wword.limit_parity = parity_of(
+      512'({host_inst_wdata.band_low, host_inst_wdata.band_high, host_inst_wdata.limits})
+  ) ^ inject_limit_parity;
 
   tbt_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
@@ -221,7 +227,8 @@ module tbt_book
   logic [ADDR_W-1:0] s1_addr;
   assign s1_addr = ADDR_W'(s1_token.instrument);
 
-  // Instrument entry, with the host write of the read cycle forwarded
+  // Instrument entry, with the host write of the read cycle forwarded. A
+  // refresh does not read the table, so its checks are off.
   logic                        inst_fwd_valid;
   logic           [ADDR_W-1:0] inst_fwd_addr;
   tbt_book_inst_t              inst_fwd_entry;
@@ -244,13 +251,19 @@ module tbt_book
   logic           s1_inst_forwarded;
   tbt_book_inst_t s1_inst;
   logic           s1_inst_parity_error;
+  logic           s1_route_error;
+  logic           s1_limit_error;
   logic           s1_inst_ok;
 
   assign s1_inst_forwarded = inst_fwd_valid && (inst_fwd_addr == s1_addr);
   assign s1_inst = s1_inst_forwarded ? inst_fwd_entry : inst_rdata.entry;
-  assign s1_inst_parity_error = !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
-      512'(inst_rdata.entry)
-  ) != inst_rdata.parity);
+  assign s1_route_error = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
+      512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
+  ) != inst_rdata.route_parity);
+  assign s1_limit_error = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
+      512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
+  ) != inst_rdata.limit_parity);
+  assign s1_inst_parity_error = s1_route_error || s1_limit_error;
   assign s1_inst_ok = inst_valid[s1_addr] && !s1_inst_parity_error;
 
   // Newest view of the book row: the write decided in cycle 7, then the one
@@ -385,6 +398,13 @@ module tbt_book
       s1_token.epoch, verdict_history
   ) || (good_now && arb_all_verdict.epoch == s1_token.epoch));
   assign s1_apply = s1_token.valid && !s1_squash && s1_inst_ok && !s1_band_fail;
+
+  // A token whose entry fails only in the band or limits is not merged, but
+  // its slots are good, so it still tells the lanes to inhibit the leg
+  logic s1_inhibit_only;
+
+  assign s1_inhibit_only = s1_token.valid && !s1_squash && inst_valid[s1_addr] && !s1_route_error
+      && s1_limit_error;
   assign s1_crossed = top_crossed(s1_new.bid_price, s1_new.ask_price);
   assign s1_newly_crossed = s1_crossed && !top_crossed(base_view.bid_price, base_view.ask_price);
 
@@ -427,7 +447,7 @@ module tbt_book
       msg_valid     <= 1'b0;
       refresh_valid <= '0;
     end else begin
-      msg_valid     <= s1_apply;
+      msg_valid     <= s1_apply || s1_inhibit_only;
       refresh_valid <= s1_refresh ? host_refresh_lanes : '0;
     end
   end
@@ -457,11 +477,11 @@ module tbt_book
         msg_body[lane].instrument <= s1_token.instrument;
         msg_body[lane].session <= s1_msg_session;
         msg_body[lane].slot <= s1_msg_slot[lane];
-        msg_body[lane].inhibit <= s1_crossed || s1_parity_inhibit;
+        msg_body[lane].inhibit <= s1_crossed || s1_parity_inhibit || s1_limit_error;
         msg_body[lane].refresh <= s1_refresh;
         msg_body[lane].speculative <= s1_refresh && s1_flagged;
-        msg_body[lane].top <= s1_new;
-        msg_body[lane].committed <= s1_closed ? s1_new : base_committed;
+        msg_body[lane].top <= s1_limit_error ? base_view : s1_new;
+        msg_body[lane].committed <= (s1_closed && !s1_limit_error) ? s1_new : base_committed;
       end
     end
   end
@@ -634,7 +654,7 @@ module tbt_book
   logic             s2_event_valid;
   logic       [3:0] s1_event_flags;
 
-  assign s1_event_flags = {2'b00, s1_token.valid && s1_inst_parity_error, s1_book_parity_error};
+  assign s1_event_flags = {1'b0, s1_route_error, s1_limit_error, s1_book_parity_error};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -749,7 +769,8 @@ module tbt_book
       .risk_book_slot_done (risk_book_slot_done),
       .book_we             (book_we),
       .inject_book_parity  (inject_book_parity),
-      .inject_inst_parity  (inject_inst_parity),
+      .inject_limit_parity (inject_limit_parity),
+      .inject_route_parity (inject_route_parity),
       .count_band          (stat_next.band),
       .count_crossed       (stat_next.crossed),
       .count_parity        (stat_next.parity)

@@ -42,7 +42,8 @@ module tbt_book_host
     input  logic                                      risk_book_slot_done,
     input  logic                                      book_we,
     output logic                                      inject_book_parity,
-    output logic                                      inject_inst_parity,
+    output logic                                      inject_limit_parity,
+    output logic                                      inject_route_parity,
     input  logic                                      count_band,
     input  logic                                      count_crossed,
     input  logic                                      count_parity
@@ -109,7 +110,7 @@ module tbt_book_host
   logic                  [         31:0] band_count;
   logic                  [         31:0] crossed_count;
   logic                  [         31:0] parity_count;
-  logic                  [          1:0] parity_inject;
+  logic                  [          2:0] parity_inject;
   tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
   assign target_in_range      = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
@@ -127,8 +128,10 @@ module tbt_book_host
   tbt_book_inst_t inst_old;
 
   assign inst_old_bad = inst_valid[target] && (parity_of(
-      512'(inst_rdata.entry)
-  ) != inst_rdata.parity);
+      512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
+  ) != inst_rdata.route_parity || parity_of(
+      512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
+  ) != inst_rdata.limit_parity);
 
   tbt_book_inst_t merged;
 
@@ -286,20 +289,21 @@ module tbt_book_host
 
   // Error injection
   assign inject_book_parity = parity_inject[0];
-  assign inject_inst_parity = parity_inject[1];
+  assign inject_limit_parity = parity_inject[1];
+  assign inject_route_parity = parity_inject[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_inject <= '0;
     end else if (state == HOST_IDLE && host_req.valid && host_req.write
                  && host_req.addr == PARITY_INJECT) begin
-      parity_inject <= host_req.wdata[1:0];
+      parity_inject <= host_req.wdata[2:0];
     end else begin
       if (book_we) begin
         parity_inject[0] <= 1'b0;
       end
       if (host_inst_we) begin
-        parity_inject[1] <= 1'b0;
+        parity_inject[2:1] <= 2'b00;
       end
     end
   end

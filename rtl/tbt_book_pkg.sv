@@ -13,8 +13,12 @@ package tbt_book_pkg;
     tbt_limits_t                    limits;
   } tbt_book_inst_t;
 
+  // Two parity bits, so a fault in the band or limits still leaves the slots
+  // trusted and the lanes can be told. Route covers channel, session and
+  // slots, limit covers the band and the limits.
   typedef struct packed {
-    logic           parity;
+    logic           route_parity;
+    logic           limit_parity;
     tbt_book_inst_t entry;
   } tbt_book_inst_word_t;
 

@@ -145,7 +145,9 @@ shares a cycle with a message.
      - Zero in a message.
 
 No message is sent for a token whose epoch is bad, whose instrument is past the last one, whose
-instrument entry was never committed or has a parity error, or whose price is outside the band.
+instrument entry was never committed or fails parity over its slots, or whose price is outside the
+band. A token whose entry fails parity only over band and limits sends its message unmerged, with
+``inhibit`` set (see Checks).
 
 Checks
 ^^^^^^
@@ -158,9 +160,10 @@ The book is crossed when both prices are present and the bid is greater than or 
 A crossed update is applied and sent with ``inhibit`` set. EVT_CROSSED is raised only by an update
 that turns an uncrossed view into a crossed one.
 
-Both tables carry one parity bit per entry, generated on write and checked on every read that comes
-from the RAM. A read served by forwarding is not checked. The two cases differ in what reaches the
-lanes:
+A book row carries one parity bit. An instrument entry carries two, one over the channel, session and
+slots and one over the band and limits, so that a fault in the larger part still leaves the slots
+trusted. Parity is generated on write and checked on every read that comes from the RAM. A read
+served by forwarding is not checked. The cases differ in what reaches the lanes:
 
 .. list-table::
    :header-rows: 1
@@ -176,12 +179,17 @@ lanes:
        pairs are inhibited and no other pair is. EVT_PARITY is raised with flag bit 0.
      - BOOK_CLEAR of the row. The next message on the instrument then clears the lanes' inhibit
        bit, unless the book is crossed.
-   * - instrument entry
-     - Every token on the instrument is dropped with EVT_PARITY (flag bit 1) and sends no message.
+   * - instrument entry, band or limits
+     - A token on the instrument is not merged and writes nothing, and EVT_PARITY is raised with
+       flag bit 1. Its message is still sent, with the row's view unchanged and ``inhibit`` set, so
+       the instrument's pairs are inhibited and no other pair is.
+     - The next commit of the entry. It takes the unselected fields as zero, so it normally selects
+       every field. The next message after it clears the lanes' inhibit bit.
+   * - instrument entry, channel, session or slots
+     - Every token on the instrument is dropped with EVT_PARITY (flag bit 2) and sends no message.
        The slots cannot be trusted, so the lanes are not told, and they keep the instrument's last
        prices.
-     - The next commit of the entry. It takes the unselected fields as zero, so it normally selects
-       every field.
+     - The next commit of the entry, as above.
 
 A refresh read that finds a book row parity error sets the row's inhibit and raises EVT_PARITY like
 a token, but it writes nothing, so every later read finds the error again until a token rewrites the
@@ -190,9 +198,10 @@ row.
 Error injection
 ^^^^^^^^^^^^^^^
 
-PARITY_INJECT has one bit per table. While a bit is set, the next write to that table stores its
-parity inverted, and the bit then clears itself in the cycle of that write. For the book rows that is
-the next row write of any token (cycle 8), and for the instrument table the next commit. BOOK_CLEAR
+PARITY_INJECT has one bit for the book rows and one for each parity bit of the instrument table. While
+a bit is set, the next write to that table stores that parity inverted, and the bit then clears itself
+in the cycle of that write. For the book rows that is the next row write of any token (cycle 8), and
+for the instrument table the next commit. BOOK_CLEAR
 writes no RAM word and does not take the bit. A host write to PARITY_INJECT replaces both bits. A
 top-level test uses the register to make a parity error on a chosen row. To hit row ``i``, it sets
 bit 0 and then sends a token on ``i`` before any other token writes a row. Because reads up to three
@@ -325,7 +334,7 @@ Events
      - {bid_price, ask_price} after the update
      - {bid_size, ask_size} after the update
    * - EVT_PARITY
-     - bit 0 book row, bit 1 instrument entry
+     - bit 0 book row, bit 1 band or limits, bit 2 channel, session or slots
      - instrument
      - 0
      - 0
@@ -597,5 +606,10 @@ registers then read as zero.
      - BOOK_ROW
      - The next book row write stores inverted parity. Clears with that write.
    * - 1
-     - INSTRUMENT
-     - The next instrument entry commit stores inverted parity. Clears with that commit.
+     - INST_LIMITS
+     - The next instrument entry commit stores inverted parity over band and limits. Clears with
+       that commit.
+   * - 2
+     - INST_SLOTS
+     - The next instrument entry commit stores inverted parity over channel, session and slots.
+       Clears with that commit.

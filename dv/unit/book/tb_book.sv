@@ -97,7 +97,7 @@ module tb_book;
     int          instrument;
     model_inst_t old_entry;
     model_inst_t entry;
-    bit          corrupt;
+    int          corrupt;
   } expected_seq_t;
 
   expected_seq_t seq_queue[$];
@@ -223,8 +223,8 @@ module tb_book;
           model.commit(seq.instrument, seq.entry);
         end
       end
-      if (seq.corrupt && seq_active && cycle == seq_update_cycle + 1) begin
-        model.inst_corrupt[seq.instrument] = 1;
+      if (seq.corrupt != 0 && seq_active && cycle == seq_update_cycle + 1) begin
+        model.inst_corrupt[seq.instrument] = seq.corrupt;
       end
 
       if (risk_book_slot_done) begin
@@ -389,7 +389,7 @@ module tb_book;
   // A commit that selects the slots runs the remap sequence. The old slots
   // are zero when the entry was never written or fails parity.
   function automatic void expect_slot_commit(input int instrument, input model_inst_t entry,
-                                             input bit corrupt = 0);
+                                             input int corrupt = 0);
     expected_seq_t item;
     item.instrument = instrument;
     item.old_entry = (model.inst.exists(instrument) && !model.inst_corrupt.exists(instrument))
@@ -407,7 +407,7 @@ module tb_book;
 
   // Full commit of an instrument entry; the fan-out goes to every valid slot
   task automatic commit_instrument(input int instrument, input model_inst_t entry,
-                                   input bit expect_error = 0, input bit corrupt = 0);
+                                   input bit expect_error = 0, input int corrupt = 0);
     host_write(INST_CHANNEL, 32'({entry.session, 2'b00, entry.channel}));
     host_write(INST_SLOTS, slot_bits(entry));
     host_write(INST_BAND_LOW, entry.band_low);
@@ -989,7 +989,7 @@ module tb_book;
     return entry;
   endfunction
 
-  task automatic commit_slots(input int instrument, input model_inst_t entry, input bit corrupt = 0);
+  task automatic commit_slots(input int instrument, input model_inst_t entry, input int corrupt = 0);
     host_write(INST_SLOTS, slot_bits(entry));
     expect_slot_commit(instrument, entry, corrupt);
     host_write(INST_COMMIT, 32'h0002_0000 | 32'(instrument));
@@ -1231,22 +1231,41 @@ module tb_book;
     epoch++;
     idle(3);
 
-    // Instrument table: the commit stores bad parity, and tokens are dropped
-    // until the next commit
+    // Instrument table, band and limits: tokens on the instrument are not
+    // merged but still inhibit its pairs, until the next commit
     host_write(PARITY_INJECT, 32'd2);
     entry = model.inst[1];
     entry.slot[3] = '{valid: 1'b1, row: 6'd50, leg: LEG_A};
-    commit_instrument(1, entry, 1'b0, 1'b1);
+    commit_instrument(1, entry, 1'b0, 1);
     host_read(PARITY_INJECT, data);
     if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the commit", data));
     send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
     send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
     idle(3);
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2170));
+    @(negedge clk);
+    ext_book_token = make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2170);
+    @(negedge clk);
+    ext_book_token = make_token(1, epoch, TOK_SIZE_ONLY, SIDE_ASK, 0, 0, 1, 9, 0, 0);
+    @(negedge clk);
+    ext_book_token = '0;
     idle(3);
     host_write(INST_READ, 32'd1, 1'b1);
     commit_instrument(1, entry, 1'b1);
     send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2180));
+    idle(3);
+
+    // Channel, session and slots: tokens are dropped, because the lanes
+    // cannot be found
+    host_write(PARITY_INJECT, 32'd4);
+    entry.slot[0] = '{valid: 1'b1, row: 6'd51, leg: LEG_B};
+    commit_instrument(1, entry, 1'b0, 2);
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
+    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
+    idle(3);
+    // The host's next commit finds the bad entry and marks no old slot
+    entry.slot[0] = '{valid: 1'b1, row: 6'd52, leg: LEG_B};
+    commit_instrument(1, entry, 1'b1);
+    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2085, 0));
     verdict(epoch, 1'b1);
     idle(3);
     host_read(PARITY_COUNT, data);

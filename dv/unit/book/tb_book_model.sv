@@ -34,7 +34,8 @@ package tb_book_model_pkg;
     bit          flagged[int];
     bit          parity_inhibit[int];
     bit          book_corrupt[int];
-    bit          inst_corrupt[int];
+    // 1 = band or limits fail parity, 2 = channel, session or slots fail
+    int          inst_corrupt[int];
     // 1 = closed good, 0 = closed bad
     bit          epoch_status[int];
     // Epoch of the last write to a speculative slot
@@ -97,8 +98,8 @@ package tb_book_model_pkg;
       i = tok.instrument;
       if (epoch_status.exists(tok.epoch) && !epoch_status[tok.epoch]) return;
       if (!inst.exists(i)) return;
-      if (inst_corrupt.exists(i)) begin
-        e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0010, data0: 0, data1: 0};
+      if (inst_corrupt.exists(i) && inst_corrupt[i] == 2) begin
+        e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0100, data0: 0, data1: 0};
         evts.push_back(e);
         return;
       end
@@ -107,9 +108,32 @@ package tb_book_model_pkg;
       if (book_parity) begin
         view[i] = '0;
         committed[i] = '0;
-        book_corrupt.delete(i);
       end
       base = get_view(i);
+
+      // Band or limits lost: no merge and no write, but the lanes are told
+      if (inst_corrupt.exists(i)) begin
+        e = '{code: EVT_PARITY, id: 16'(i), flags: book_parity ? 4'b0011 : 4'b0010, data0: 0,
+              data1: 0};
+        evts.push_back(e);
+        if (book_parity) parity_inhibit[i] = 1;
+        m.cycle = cycle + 1;
+        m.msg = '0;
+        m.msg.valid = 1;
+        m.msg.size_only = tok.kind == TOK_SIZE_ONLY;
+        m.msg.epoch = tok.epoch;
+        m.msg.channel = inst[i].channel;
+        m.msg.replay = tok.replay;
+        m.msg.stamp = tok.stamp;
+        m.msg.instrument = tok.instrument;
+        m.msg.session = inst[i].session;
+        m.msg.inhibit = 1;
+        m.slots = inst[i].slot;
+        m.msg.top = base;
+        m.msg.committed = get_committed(i);
+        msgs.push_back(m);
+        return;
+      end
 
       bid_priced = tok.kind == TOK_TWO_SIDED || (tok.kind == TOK_ONE_SIDED && tok.side == SIDE_BID);
       ask_priced = tok.kind == TOK_TWO_SIDED || (tok.kind == TOK_ONE_SIDED && tok.side == SIDE_ASK);
@@ -135,6 +159,8 @@ package tb_book_model_pkg;
       end
       if (book_parity) parity_inhibit[i] = 1;
       if (band_fail) return;
+      // The write stores good parity again
+      book_corrupt.delete(i);
 
       closed = epoch_status.exists(tok.epoch) && epoch_status[tok.epoch];
       m.cycle = cycle + 1;
