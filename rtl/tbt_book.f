@@ -1,5 +1,6 @@
 // top: tbt_book
 -f rtl/tbt_common.f
 rtl/tbt_book_pkg.sv
+rtl/tbt_book_rows.sv
 rtl/tbt_book_host.sv
 rtl/tbt_book.sv

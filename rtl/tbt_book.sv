@@ -49,61 +49,30 @@ module tbt_book
     tbt_top_t committed;
   } book_row_t;
 
-  typedef struct packed {
-    logic               valid;
-    logic               good;
-    logic [EPOCH_W-1:0] epoch;
-  } verdict_rec_t;
-
   // Host side of the window, defined in tbt_book_host
-  logic                                 host_inst_re;
-  logic           [         ADDR_W-1:0] host_inst_raddr;
-  logic                                 host_book_re;
-  logic           [         ADDR_W-1:0] host_book_raddr;
-  logic                                 host_book_clear;
-  logic           [         ADDR_W-1:0] host_book_clear_addr;
-  logic                                 host_inst_we;
-  logic           [         ADDR_W-1:0] host_inst_waddr;
-  tbt_book_inst_t                       host_inst_wdata;
-  logic                                 host_refresh;
-  logic           [      NUM_LANES-1:0] host_refresh_lanes;
-  logic                                 inject_book_parity;
-  logic                                 inject_limit_parity;
-  logic                                 inject_route_parity;
+  logic                                    host_inst_re;
+  logic              [         ADDR_W-1:0] host_inst_raddr;
+  logic                                    host_book_re;
+  logic              [         ADDR_W-1:0] host_book_raddr;
+  logic                                    host_book_clear;
+  logic              [         ADDR_W-1:0] host_book_clear_addr;
+  logic                                    host_inst_we;
+  logic              [         ADDR_W-1:0] host_inst_waddr;
+  tbt_book_inst_t                          host_inst_wdata;
+  logic                                    host_refresh;
+  logic              [      NUM_LANES-1:0] host_refresh_lanes;
+  logic                                    inject_book_parity;
+  logic                                    inject_limit_parity;
+  logic                                    inject_route_parity;
 
   // Per-row state
-  logic           [NUM_INSTRUMENTS-1:0] row_valid;
-  logic           [NUM_INSTRUMENTS-1:0] row_pointer;
-  logic           [NUM_INSTRUMENTS-1:0] row_flag;
-  logic           [NUM_INSTRUMENTS-1:0] row_parity_inhibit;
-  logic           [NUM_INSTRUMENTS-1:0] inst_valid;
+  logic              [NUM_INSTRUMENTS-1:0] row_valid;
+  logic              [NUM_INSTRUMENTS-1:0] row_pointer;
+  logic              [NUM_INSTRUMENTS-1:0] row_flag;
+  logic              [NUM_INSTRUMENTS-1:0] row_parity_inhibit;
+  logic              [NUM_INSTRUMENTS-1:0] inst_valid;
 
-  verdict_rec_t   [                1:0] verdict_history;
-
-  function automatic logic epoch_bad(input logic [EPOCH_W-1:0] epoch, input tbt_verdict_t now,
-                                     input verdict_rec_t [1:0] history);
-    logic bad;
-    bad = now.valid && !now.good && (now.epoch == epoch);
-    for (int i = 0; i < 2; i++) begin
-      bad |= history[i].valid && !history[i].good && (history[i].epoch == epoch);
-    end
-    return bad;
-  endfunction
-
-  function automatic logic epoch_closed_good(input logic [EPOCH_W-1:0] epoch,
-                                             input verdict_rec_t [1:0] history);
-    logic good;
-    good = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      good |= history[i].valid && history[i].good && (history[i].epoch == epoch);
-    end
-    return good;
-  endfunction
-
-  function automatic logic top_crossed(input logic [PRICE_W-1:0] bid,
-                                       input logic [PRICE_W-1:0] ask);
-    return (bid != '0) && (ask != '0) && (bid >= ask);
-  endfunction
+  tbt_book_verdict_t [                1:0] verdict_history;
 
   // Last two verdicts, to class late tokens
   always_ff @(posedge clk or negedge rst_n) begin
@@ -611,41 +580,27 @@ module tbt_book
     older_fwd.valid = older_fwd_valid;
   end
 
-  // Row flags: the write first, then the verdict on every other flagged row
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_valid          <= '0;
-      row_pointer        <= '0;
-      row_flag           <= '0;
-      row_parity_inhibit <= '0;
-    end else begin
-      for (int row = 0; row < NUM_INSTRUMENTS; row++) begin
-        if (s2_write && s2_addr == ADDR_W'(row)) begin
-          row_valid[row] <= 1'b1;
-          if (s2_closing_now) begin
-            row_pointer[row] <= s2_target;
-            row_flag[row]    <= 1'b0;
-          end else if (!s2_closed_before) begin
-            row_flag[row] <= 1'b1;
-          end
-        end else if (host_book_clear && host_book_clear_addr == ADDR_W'(row)) begin
-          row_valid[row] <= 1'b0;
-          row_flag[row]  <= 1'b0;
-        end else if (good_now && row_flag[row]) begin
-          row_pointer[row] <= !row_pointer[row];
-          row_flag[row]    <= 1'b0;
-        end else if (bad_now) begin
-          row_flag[row] <= 1'b0;
-        end
-
-        if (s2_parity_error && s2_addr == ADDR_W'(row)) begin
-          row_parity_inhibit[row] <= 1'b1;
-        end else if (host_book_clear && host_book_clear_addr == ADDR_W'(row)) begin
-          row_parity_inhibit[row] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Row flags
+  tbt_book_rows #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_rows (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s2_write            (s2_write),
+      .s2_addr             (s2_addr),
+      .s2_closing_now      (s2_closing_now),
+      .s2_closed_before    (s2_closed_before),
+      .s2_target           (s2_target),
+      .s2_parity_error     (s2_parity_error),
+      .host_book_clear     (host_book_clear),
+      .host_book_clear_addr(host_book_clear_addr),
+      .good_now            (good_now),
+      .bad_now             (bad_now),
+      .row_valid           (row_valid),
+      .row_pointer         (row_pointer),
+      .row_flag            (row_flag),
+      .row_parity_inhibit  (row_parity_inhibit)
+  );
 
   // ---------------------------------------------------------------------------
   // Events

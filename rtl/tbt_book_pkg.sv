@@ -40,4 +40,37 @@ package tbt_book_pkg;
     logic channel;
   } tbt_book_commit_mask_t;
 
+  // A verdict kept to class late tokens
+  typedef struct packed {
+    logic               valid;
+    logic               good;
+    logic [EPOCH_W-1:0] epoch;
+  } tbt_book_verdict_t;
+
+  // Epoch state of a token from the verdict of this cycle and the last two
+  function automatic logic epoch_bad(input logic [EPOCH_W-1:0] epoch, input tbt_verdict_t now,
+                                     input tbt_book_verdict_t [1:0] history);
+    logic bad;
+    bad = now.valid && !now.good && (now.epoch == epoch);
+    for (int i = 0; i < 2; i++) begin
+      bad |= history[i].valid && !history[i].good && (history[i].epoch == epoch);
+    end
+    return bad;
+  endfunction
+
+  function automatic logic epoch_closed_good(input logic [EPOCH_W-1:0] epoch,
+                                             input tbt_book_verdict_t [1:0] history);
+    logic good;
+    good = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      good |= history[i].valid && history[i].good && (history[i].epoch == epoch);
+    end
+    return good;
+  endfunction
+
+  function automatic logic top_crossed(input logic [PRICE_W-1:0] bid,
+                                       input logic [PRICE_W-1:0] ask);
+    return (bid != '0) && (ask != '0) && (bid >= ask);
+  endfunction
+
 endpackage
