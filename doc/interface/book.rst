@@ -160,10 +160,10 @@ The book is crossed when both prices are present and the bid is greater than or 
 A crossed update is applied and sent with ``inhibit`` set. EVT_CROSSED is raised only by an update
 that turns an uncrossed view into a crossed one.
 
-A book row carries one parity bit. An instrument entry carries two, one over the channel, session and
-slots and one over the band and limits, so that a fault in the larger part still leaves the slots
-trusted. Parity is generated on write and checked on every read that comes from the RAM. A read
-served by forwarding is not checked. The cases differ in what reaches the lanes:
+A book row carries one parity bit. An instrument entry carries two, one over the channel, session
+and slots and one over the band and limits, so that a fault in the larger part still leaves the
+slots trusted. Parity is generated on write and checked on every read that comes from the RAM. A
+read served by forwarding is not checked. The cases differ in what reaches the lanes:
 
 .. list-table::
    :header-rows: 1
@@ -173,8 +173,8 @@ served by forwarding is not checked. The cases differ in what reaches the lanes:
      - Effect
      - Until
    * - book row
-     - The row reads as empty. A token is merged into zeros and written back with good parity, and
-       its message carries ``inhibit``, as does every later message and refresh record on the
+     - The row reads as empty. A token is merged into zeros, its write stores good parity again,
+       and its message carries ``inhibit``, as does every later message and refresh record on the
        instrument. The lane holds the leg's inhibit bit from the last message, so the instrument's
        pairs are inhibited and no other pair is. EVT_PARITY is raised with flag bit 0.
      - BOOK_CLEAR of the row. The next message on the instrument then clears the lanes' inhibit
@@ -198,23 +198,25 @@ row.
 Error injection
 ^^^^^^^^^^^^^^^
 
-PARITY_INJECT has one bit for the book rows and one for each parity bit of the instrument table. While
-a bit is set, the next write to that table stores that parity inverted, and the bit then clears itself
-in the cycle of that write. For the book rows that is the next row write of any token (cycle 8), and
-for the instrument table the next commit. BOOK_CLEAR
-writes no RAM word and does not take the bit. A host write to PARITY_INJECT replaces both bits. A
-top-level test uses the register to make a parity error on a chosen row. To hit row ``i``, it sets
-bit 0 and then sends a token on ``i`` before any other token writes a row. Because reads up to three
-cycles behind a write are forwarded, the error is found by the first read from the RAM after that.
+PARITY_INJECT has one bit for the book rows and one for each parity bit of the instrument table.
+While a bit is set, the next write to that table stores that parity inverted, and the bit then
+clears itself in the cycle of that write. For the book rows that is the next row write of any token
+(cycle 8), and for the instrument table the next commit. BOOK_CLEAR writes no RAM word and does not
+take the bit. A host write to PARITY_INJECT replaces every bit.
+
+A top-level test uses the register to make a parity error on a chosen entry. To hit book row ``i``,
+it sets bit 0 and then sends a token on ``i`` before any other token writes a row. Reads up to three
+cycles behind a write are forwarded, so the error is found by the first read from the RAM after
+that.
 
 Slot commits and leg remaps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The host writes an instrument's four pair slots once, into INST_SLOTS, and commits them with the SLOTS
-bit of INST_COMMIT. The book then runs one sequence that brings every copy over. A lane whose slot
-changes is said to move. A slot moves when its valid bit changes, or when it stays valid and its row
-or leg changes. The old slots are those stored before the commit, taken as invalid when the entry
-was never written or fails parity.
+The host writes an instrument's four pair slots once, into INST_SLOTS, and commits them with the
+SLOTS bit of INST_COMMIT. The book then runs one sequence that brings every copy over. A lane whose
+slot changes is said to move. A slot moves when its valid bit changes, or when it stays valid and
+its row or leg changes. The old slots are those stored before the commit, taken as invalid when the
+entry was never written or fails parity.
 
 In the table below, cycle C is the cycle in which the commit reads the old entry (the first cycle
 without a token after the request is taken), D is the cycle of ``risk_book_slot_done``, and R is the
@@ -249,9 +251,10 @@ refresh read.
 When the gate answers one cycle after the update (D = C+6) and no token is in the way, the write
 answers in C+10. A lane can get two marks, old slot then new slot, in consecutive cycles. The lane
 inhibits a pair while either of its legs is marked, and it clears a mark when a refresh for that row
-and leg arrives. A mark also applies to a message shown on ``book_lane_msg`` in its own cycle. The marks reach the lanes before any message that carries a new slot, and the
-refresh comes after the new limits and after the gate has reloaded its mirrors. A pair that gets a
-new leg therefore makes no decision before all three copies belong to the new instrument.
+and leg arrives. A mark also applies to a message shown on ``book_lane_msg`` in its own cycle. The
+marks reach the lanes before any message that carries a new slot, and the refresh comes after the
+new limits and after the gate has reloaded its mirrors. A pair that gets a new leg therefore makes
+no decision before all three copies belong to the new instrument.
 
 A commit with the SLOTS bit that moves no lane still sends ``book_risk_slot_upd``, so the host can
 rewrite the gate's copy, and fans out the limits at D+1. It sends no mark and no refresh. A commit
@@ -304,8 +307,8 @@ follows every token read before R through forwarding, and the tokens read after 
 after it. The lane therefore ends with the same view of the leg as the book.
 
 To move a leg from instrument X to instrument Y, the host commits X without the slot and then Y with
-it. The pair stays marked from X's commit to Y's refresh. The other order leaves the slot marked after
-X's commit with no refresh to follow, until Y is committed again.
+it. The pair stays marked from X's commit to Y's refresh. The other order leaves the slot marked
+after X's commit with no refresh to follow, until Y is committed again.
 
 Reset drops a sequence wherever it is. Every unit takes the same reset, so the lanes' marks and the
 gate's slot copy start again from reset, and the instrument entry reads as not written until the
@@ -347,8 +350,8 @@ cycle.
 
 ``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``). The bit pulses in
 cycle 8 of the token or refresh that raised the event, whether or not the queue takes the event, and
-the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. At most one bit is set
-in a cycle.
+the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. At most one bit is
+set in a cycle.
 
 Reset
 ^^^^^
