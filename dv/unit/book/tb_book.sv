@@ -113,6 +113,7 @@ module tb_book;
   tbt_book_lane_t refresh_want;
   longint        refresh_due;
   int            refresh_seen;
+  int            refresh_speculative;
   int            remap_seen;
 
   // Model of the risk gate's answer to a slot copy
@@ -144,6 +145,7 @@ module tb_book;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (book_lane_msg[lane].valid && book_lane_msg[lane].refresh) begin
           refresh_seen++;
+          if (book_lane_msg[lane].speculative) refresh_speculative++;
           if (refresh_due != cycle || !seq_lanes[lane]) begin
             fail($sformatf("unexpected refresh on lane %0d", lane));
           end else begin
@@ -1283,6 +1285,7 @@ module tb_book;
     checks = 0;
     limit_seen = 0;
     refresh_seen = 0;
+    refresh_speculative = 0;
     remap_seen = 0;
     gate_delay = 1;
     seq_reset();
@@ -1333,8 +1336,8 @@ module tb_book;
       $display("FAIL %s: %0d errors, %0d checks", test_name, errors, checks);
       $fatal(1, "tb_book failed");
     end
-    $display("PASS %s: %0d checks, %0d limit updates, %0d marks, %0d refreshes", test_name, checks,
-             limit_seen, remap_seen, refresh_seen);
+    $display("PASS %s: %0d checks, %0d limit updates, %0d marks, %0d refreshes (%0d speculative)",
+             test_name, checks, limit_seen, remap_seen, refresh_seen, refresh_speculative);
     $display("TEST PASSED");
     $finish;
   end
