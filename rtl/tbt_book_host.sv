@@ -127,11 +127,16 @@ module tbt_book_host
   logic           inst_old_bad;
   tbt_book_inst_t inst_old;
 
-  assign inst_old_bad = inst_valid[target] && (parity_of(
+  logic           inst_old_route_bad;
+  logic           inst_old_limit_bad;
+
+  assign inst_old_route_bad = inst_valid[target] && (parity_of(
       512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
-  ) != inst_rdata.route_parity || parity_of(
+  ) != inst_rdata.route_parity);
+  assign inst_old_limit_bad = inst_valid[target] && (parity_of(
       512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
   ) != inst_rdata.limit_parity);
+  assign inst_old_bad = inst_old_route_bad || inst_old_limit_bad;
 
   tbt_book_inst_t merged;
 
@@ -167,11 +172,12 @@ module tbt_book_host
   assign host_inst_waddr = target;
 
   // The merged entry is written one cycle after the read, which keeps the
-  // parity tree off the RAM read path
+  // parity tree off the RAM read path. The old slots stay trusted when only
+  // the band or limits fail, so their lanes still get marks.
   always_ff @(posedge clk) begin
     if (state == HOST_INST_DATA) begin
       host_inst_wdata <= merged;
-      old_slots       <= inst_old.slot;
+      old_slots       <= (inst_valid[target] && !inst_old_route_bad) ? inst_rdata.entry.slot : '0;
     end
   end
 

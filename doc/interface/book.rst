@@ -216,7 +216,8 @@ The host writes an instrument's four pair slots once, into INST_SLOTS, and commi
 SLOTS bit of INST_COMMIT. The book then runs one sequence that brings every copy over. A lane whose
 slot changes is said to move. A slot moves when its valid bit changes, or when it stays valid and
 its row or leg changes. The old slots are those stored before the commit, taken as invalid when the
-entry was never written or fails parity.
+entry was never written or fails parity over its slots. A fault only over band and limits leaves
+them trusted, so the lanes of the old slots still get their marks.
 
 In the table below, cycle C is the cycle in which the commit reads the old entry (the first cycle
 without a token after the request is taken), D is the cycle of ``risk_book_slot_done``, and R is the

@@ -394,7 +394,8 @@ module tb_book;
                                              input int corrupt = 0);
     expected_seq_t item;
     item.instrument = instrument;
-    item.old_entry = (model.inst.exists(instrument) && !model.inst_corrupt.exists(instrument))
+    item.old_entry = (model.inst.exists(instrument)
+                      && !(model.inst_corrupt.exists(instrument) && model.inst_corrupt[instrument] == 2))
         ? model.inst[instrument] : '0;
     item.entry = entry;
     item.corrupt = corrupt;
@@ -1252,6 +1253,8 @@ module tb_book;
     ext_book_token = '0;
     idle(3);
     host_write(INST_READ, 32'd1, 1'b1);
+    // The slots are still good, so the commit marks the old slot it moves
+    entry.slot[3] = '{valid: 1'b1, row: 6'd53, leg: LEG_B};
     commit_instrument(1, entry, 1'b1);
     send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2180));
     idle(3);
@@ -1264,7 +1267,7 @@ module tb_book;
     send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
     send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
     idle(3);
-    // The host's next commit finds the bad entry and marks no old slot
+    // The host's next commit finds the slots bad and marks no old slot
     entry.slot[0] = '{valid: 1'b1, row: 6'd52, leg: LEG_B};
     commit_instrument(1, entry, 1'b1);
     send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2085, 0));
