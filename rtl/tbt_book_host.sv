@@ -42,7 +42,8 @@ module tbt_book_host
     input  logic                                      risk_book_slot_done,
     input  logic                                      book_we,
     output logic                                      inject_book_parity,
-    output logic                                      inject_inst_parity,
+    output logic                                      inject_limit_parity,
+    output logic                                      inject_route_parity,
     input  logic                                      count_band,
     input  logic                                      count_crossed,
     input  logic                                      count_parity
@@ -109,7 +110,7 @@ module tbt_book_host
   logic                  [         31:0] band_count;
   logic                  [         31:0] crossed_count;
   logic                  [         31:0] parity_count;
-  logic                  [          1:0] parity_inject;
+  logic                  [          2:0] parity_inject;
   tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
   assign target_in_range      = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
@@ -126,9 +127,16 @@ module tbt_book_host
   logic           inst_old_bad;
   tbt_book_inst_t inst_old;
 
-  assign inst_old_bad = inst_valid[target] && (parity_of(
-      512'(inst_rdata.entry)
-  ) != inst_rdata.parity);
+  logic           inst_old_route_bad;
+  logic           inst_old_limit_bad;
+
+  assign inst_old_route_bad = inst_valid[target] && (parity_of(
+      512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
+  ) != inst_rdata.route_parity);
+  assign inst_old_limit_bad = inst_valid[target] && (parity_of(
+      512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
+  ) != inst_rdata.limit_parity);
+  assign inst_old_bad = inst_old_route_bad || inst_old_limit_bad;
 
   tbt_book_inst_t merged;
 
@@ -164,11 +172,12 @@ module tbt_book_host
   assign host_inst_waddr = target;
 
   // The merged entry is written one cycle after the read, which keeps the
-  // parity tree off the RAM read path
+  // parity tree off the RAM read path. The old slots stay trusted when only
+  // the band or limits fail, so their lanes still get marks.
   always_ff @(posedge clk) begin
     if (state == HOST_INST_DATA) begin
       host_inst_wdata <= merged;
-      old_slots       <= inst_old.slot;
+      old_slots       <= (inst_valid[target] && !inst_old_route_bad) ? inst_rdata.entry.slot : '0;
     end
   end
 
@@ -286,20 +295,21 @@ module tbt_book_host
 
   // Error injection
   assign inject_book_parity = parity_inject[0];
-  assign inject_inst_parity = parity_inject[1];
+  assign inject_limit_parity = parity_inject[1];
+  assign inject_route_parity = parity_inject[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_inject <= '0;
     end else if (state == HOST_IDLE && host_req.valid && host_req.write
                  && host_req.addr == PARITY_INJECT) begin
-      parity_inject <= host_req.wdata[1:0];
+      parity_inject <= host_req.wdata[2:0];
     end else begin
       if (book_we) begin
         parity_inject[0] <= 1'b0;
       end
       if (host_inst_we) begin
-        parity_inject[1] <= 1'b0;
+        parity_inject[2:1] <= 2'b00;
       end
     end
   end

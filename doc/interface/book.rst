@@ -145,7 +145,9 @@ shares a cycle with a message.
      - Zero in a message.
 
 No message is sent for a token whose epoch is bad, whose instrument is past the last one, whose
-instrument entry was never committed or has a parity error, or whose price is outside the band.
+instrument entry was never committed or fails parity over its slots, or whose price is outside the
+band. A token whose entry fails parity only over band and limits sends its message unmerged, with
+``inhibit`` set (see Checks).
 
 Checks
 ^^^^^^
@@ -158,9 +160,10 @@ The book is crossed when both prices are present and the bid is greater than or 
 A crossed update is applied and sent with ``inhibit`` set. EVT_CROSSED is raised only by an update
 that turns an uncrossed view into a crossed one.
 
-Both tables carry one parity bit per entry, generated on write and checked on every read that comes
-from the RAM. A read served by forwarding is not checked. The two cases differ in what reaches the
-lanes:
+A book row carries one parity bit. An instrument entry carries two, one over the channel, session
+and slots and one over the band and limits, so that a fault in the larger part still leaves the
+slots trusted. Parity is generated on write and checked on every read that comes from the RAM. A
+read served by forwarding is not checked. The cases differ in what reaches the lanes:
 
 .. list-table::
    :header-rows: 1
@@ -170,18 +173,23 @@ lanes:
      - Effect
      - Until
    * - book row
-     - The row reads as empty. A token is merged into zeros and written back with good parity, and
-       its message carries ``inhibit``, as does every later message and refresh record on the
+     - The row reads as empty. A token is merged into zeros, its write stores good parity again,
+       and its message carries ``inhibit``, as does every later message and refresh record on the
        instrument. The lane holds the leg's inhibit bit from the last message, so the instrument's
        pairs are inhibited and no other pair is. EVT_PARITY is raised with flag bit 0.
      - BOOK_CLEAR of the row. The next message on the instrument then clears the lanes' inhibit
        bit, unless the book is crossed.
-   * - instrument entry
-     - Every token on the instrument is dropped with EVT_PARITY (flag bit 1) and sends no message.
+   * - instrument entry, band or limits
+     - A token on the instrument is not merged and writes nothing, and EVT_PARITY is raised with
+       flag bit 1. Its message is still sent, with the row's view unchanged and ``inhibit`` set, so
+       the instrument's pairs are inhibited and no other pair is.
+     - The next commit of the entry. It takes the unselected fields as zero, so it normally selects
+       every field. The next message after it clears the lanes' inhibit bit.
+   * - instrument entry, channel, session or slots
+     - Every token on the instrument is dropped with EVT_PARITY (flag bit 2) and sends no message.
        The slots cannot be trusted, so the lanes are not told, and they keep the instrument's last
        prices.
-     - The next commit of the entry. It takes the unselected fields as zero, so it normally selects
-       every field.
+     - The next commit of the entry, as above.
 
 A refresh read that finds a book row parity error sets the row's inhibit and raises EVT_PARITY like
 a token, but it writes nothing, so every later read finds the error again until a token rewrites the
@@ -190,22 +198,26 @@ row.
 Error injection
 ^^^^^^^^^^^^^^^
 
-PARITY_INJECT has one bit per table. While a bit is set, the next write to that table stores its
-parity inverted, and the bit then clears itself in the cycle of that write. For the book rows that is
-the next row write of any token (cycle 8), and for the instrument table the next commit. BOOK_CLEAR
-writes no RAM word and does not take the bit. A host write to PARITY_INJECT replaces both bits. A
-top-level test uses the register to make a parity error on a chosen row. To hit row ``i``, it sets
-bit 0 and then sends a token on ``i`` before any other token writes a row. Because reads up to three
-cycles behind a write are forwarded, the error is found by the first read from the RAM after that.
+PARITY_INJECT has one bit for the book rows and one for each parity bit of the instrument table.
+While a bit is set, the next write to that table stores that parity inverted, and the bit then
+clears itself in the cycle of that write. For the book rows that is the next row write of any token
+(cycle 8), and for the instrument table the next commit. BOOK_CLEAR writes no RAM word and does not
+take the bit. A host write to PARITY_INJECT replaces every bit.
+
+A top-level test uses the register to make a parity error on a chosen entry. To hit book row ``i``,
+it sets bit 0 and then sends a token on ``i`` before any other token writes a row. Reads up to three
+cycles behind a write are forwarded, so the error is found by the first read from the RAM after
+that.
 
 Slot commits and leg remaps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The host writes an instrument's four pair slots once, into INST_SLOTS, and commits them with the SLOTS
-bit of INST_COMMIT. The book then runs one sequence that brings every copy over. A lane whose slot
-changes is said to move. A slot moves when its valid bit changes, or when it stays valid and its row
-or leg changes. The old slots are those stored before the commit, taken as invalid when the entry
-was never written or fails parity.
+The host writes an instrument's four pair slots once, into INST_SLOTS, and commits them with the
+SLOTS bit of INST_COMMIT. The book then runs one sequence that brings every copy over. A lane whose
+slot changes is said to move. A slot moves when its valid bit changes, or when it stays valid and
+its row or leg changes. The old slots are those stored before the commit, taken as invalid when the
+entry was never written or fails parity over its slots. A fault only over band and limits leaves
+them trusted, so the lanes of the old slots still get their marks.
 
 In the table below, cycle C is the cycle in which the commit reads the old entry (the first cycle
 without a token after the request is taken), D is the cycle of ``risk_book_slot_done``, and R is the
@@ -240,9 +252,10 @@ refresh read.
 When the gate answers one cycle after the update (D = C+6) and no token is in the way, the write
 answers in C+10. A lane can get two marks, old slot then new slot, in consecutive cycles. The lane
 inhibits a pair while either of its legs is marked, and it clears a mark when a refresh for that row
-and leg arrives. A mark also applies to a message shown on ``book_lane_msg`` in its own cycle. The marks reach the lanes before any message that carries a new slot, and the
-refresh comes after the new limits and after the gate has reloaded its mirrors. A pair that gets a
-new leg therefore makes no decision before all three copies belong to the new instrument.
+and leg arrives. A mark also applies to a message shown on ``book_lane_msg`` in its own cycle. The
+marks reach the lanes before any message that carries a new slot, and the refresh comes after the
+new limits and after the gate has reloaded its mirrors. A pair that gets a new leg therefore makes
+no decision before all three copies belong to the new instrument.
 
 A commit with the SLOTS bit that moves no lane still sends ``book_risk_slot_upd``, so the host can
 rewrite the gate's copy, and fans out the limits at D+1. It sends no mark and no refresh. A commit
@@ -295,8 +308,8 @@ follows every token read before R through forwarding, and the tokens read after 
 after it. The lane therefore ends with the same view of the leg as the book.
 
 To move a leg from instrument X to instrument Y, the host commits X without the slot and then Y with
-it. The pair stays marked from X's commit to Y's refresh. The other order leaves the slot marked after
-X's commit with no refresh to follow, until Y is committed again.
+it. The pair stays marked from X's commit to Y's refresh. The other order leaves the slot marked
+after X's commit with no refresh to follow, until Y is committed again.
 
 Reset drops a sequence wherever it is. Every unit takes the same reset, so the lanes' marks and the
 gate's slot copy start again from reset, and the instrument entry reads as not written until the
@@ -325,7 +338,7 @@ Events
      - {bid_price, ask_price} after the update
      - {bid_size, ask_size} after the update
    * - EVT_PARITY
-     - bit 0 book row, bit 1 instrument entry
+     - bit 0 book row, bit 1 band or limits, bit 2 channel, session or slots
      - instrument
      - 0
      - 0
@@ -338,8 +351,8 @@ cycle.
 
 ``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``). The bit pulses in
 cycle 8 of the token or refresh that raised the event, whether or not the queue takes the event, and
-the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. At most one bit is set
-in a cycle.
+the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. At most one bit is
+set in a cycle.
 
 Reset
 ^^^^^
@@ -597,5 +610,10 @@ registers then read as zero.
      - BOOK_ROW
      - The next book row write stores inverted parity. Clears with that write.
    * - 1
-     - INSTRUMENT
-     - The next instrument entry commit stores inverted parity. Clears with that commit.
+     - INST_LIMITS
+     - The next instrument entry commit stores inverted parity over band and limits. Clears with
+       that commit.
+   * - 2
+     - INST_SLOTS
+     - The next instrument entry commit stores inverted parity over channel, session and slots.
+       Clears with that commit.
