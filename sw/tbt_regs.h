@@ -194,6 +194,7 @@
 #define TBT_LANE_STAGE_TIMEOUT 0x402Cu /* RW, reset 0x00000000 */
 #define TBT_LANE_STAGE_CONFIG 0x4030u /* RW, reset 0x00000000 */
 #define TBT_LANE_SWAP 0x4034u /* WO, reset 0x00000000 */
+#define TBT_LANE_PARITY_INJECT 0x4038u /* RW, reset 0x00000000 */
 
 #define TBT_RISK_BASE 0x70000u
 #define TBT_RISK_CONTROL 0x0000u /* RW, reset 0x00000000 */
