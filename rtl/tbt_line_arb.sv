@@ -44,11 +44,7 @@ module tbt_line_arb
   localparam int unsigned PAGE_COUNT_W = $clog2(NUM_PAGES + 1);
   localparam int unsigned SKID_WORDS = 4;
   localparam int unsigned SKID_COUNT_W = 3;
-  localparam int unsigned NUM_EVT_KINDS = 4 + NUM_CHANNELS;
-  localparam int unsigned EVT_BAD_A = 0;
-  localparam int unsigned EVT_GAP_SRC = 2;
-  localparam int unsigned EVT_REPLAY_SRC = 3;
-  localparam int unsigned EVT_STALE_SRC = 4;
+  localparam int unsigned NUM_EVT_KINDS = EVT_STALE_SRC + NUM_CHANNELS;
   localparam int unsigned NUM_DESC = NUM_LINES * REPLAY_FRAMES;
 
   typedef struct packed {
@@ -174,7 +170,6 @@ module tbt_line_arb
   logic [NUM_LINES-1:0] count_overflow;
   logic [NUM_LINES-1:0] count_line_duplicate;
   logic [NUM_EVT_KINDS-1:0] event_valid;
-  tbt_event_t event_record[NUM_EVT_KINDS];
 
   tbt_verdict_t verdict_out;
   logic [NUM_LINES-1:0] early_request;
@@ -368,7 +363,6 @@ module tbt_line_arb
     for (int c = 0; c < NUM_CHANNELS; c++) count_duplicate[c] = '0;
     count_line_duplicate = '0;
     event_valid = '0;
-    for (int k = 0; k < NUM_EVT_KINDS; k++) event_record[k] = '0;
     early_request = '0;
     move_taken = 1'b0;
 
@@ -410,15 +404,6 @@ module tbt_line_arb
         if (!verdict_good) begin
           count_bad[l] = 1'b1;
           event_valid[EVT_BAD_A+l] = 1'b1;
-          event_record[EVT_BAD_A+l] = '{
-              code: EVT_FRAME_BAD,
-              unit: UNIT_ARB,
-              flags: {2'b00, line_d[l].landed, 1'(l)},
-              id: 16'(line_d[l].channel),
-              aux: {24'd0, verdict_in[l].reason},
-              data0: 64'(line_d[l].seq),
-              data1: '0
-          };
         end
         if (line_d[l].landed && (line_d[l].route == ROUTE_LIVE)) begin
           if (epoch_open_q && epoch_live_q && (epoch_line_q == 1'(l))) begin
@@ -746,15 +731,6 @@ module tbt_line_arb
         epoch_chan_d = own_chan_d;
         count_replay[own_chan_d] = 1'b1;
         event_valid[EVT_REPLAY_SRC] = 1'b1;
-        event_record[EVT_REPLAY_SRC] = '{
-            code: EVT_REPLAY,
-            unit: UNIT_ARB,
-            flags: {3'b000, own_line_d},
-            id: 16'(own_chan_d),
-            aux: 32'(epoch_q + 1'b1),
-            data0: 64'(desc_d[own_line_d][own_slot_d].seq),
-            data1: '0
-        };
       end
       out_d = '{
           valid: 1'b1,
@@ -810,15 +786,6 @@ module tbt_line_arb
         && !(beat[move_line].valid && beat[move_line].sof)) begin
       move_taken = 1'b1;
       event_valid[EVT_GAP_SRC] = 1'b1;
-      event_record[EVT_GAP_SRC] = '{
-          code: EVT_GAP,
-          unit: UNIT_ARB,
-          flags: {3'b000, move_early},
-          id: 16'(move_channel),
-          aux: '0,
-          data0: 64'(move_from),
-          data1: 64'(move_to)
-      };
       count_gap[move_channel] = 1'b1;
       chan_d[move_channel].expected = move_to;
       chan_d[move_channel].stale = 1'b1;
@@ -830,15 +797,6 @@ module tbt_line_arb
       if (silence_expired[c]) begin
         chan_d[c].stale = 1'b1;
         event_valid[EVT_STALE_SRC+c] = 1'b1;
-        event_record[EVT_STALE_SRC+c] = '{
-            code: EVT_STALE,
-            unit: UNIT_ARB,
-            flags: '0,
-            id: 16'(c),
-            aux: '0,
-            data0: 64'(chan_q[c].expected),
-            data1: 64'(cfg_silence_window[c])
-        };
       end
     end
 
@@ -1030,7 +988,18 @@ module tbt_line_arb
       .count_overflow      (count_overflow),
       .count_line_duplicate(count_line_duplicate),
       .event_valid         (event_valid),
-      .event_record        (event_record),
+      .bad_landed          ({line_q[1].landed, line_q[0].landed}),
+      .bad_channel         ({line_q[1].channel, line_q[0].channel}),
+      .bad_seq             ({line_q[1].seq, line_q[0].seq}),
+      .bad_reason          ({verdict_in[1].reason, verdict_in[0].reason}),
+      .replay_line         (own_line_q),
+      .replay_chan         (own_chan_q),
+      .replay_epoch        (epoch_q + 1'b1),
+      .replay_seq          (desc_q[own_line_q][own_slot_q].seq),
+      .move_channel        (move_channel),
+      .move_from           (move_from),
+      .move_to             (move_to),
+      .move_early          (move_early),
       .arb_time_stat       (arb_time_stat)
   );
 

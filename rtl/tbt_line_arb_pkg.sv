@@ -4,6 +4,12 @@ package tbt_line_arb_pkg;
 
   localparam int unsigned NUM_LINES = 2;
 
+  // Event sources, lowest drained first; the silence windows follow from EVT_STALE_SRC
+  localparam int unsigned EVT_BAD_A = 0;
+  localparam int unsigned EVT_GAP_SRC = 2;
+  localparam int unsigned EVT_REPLAY_SRC = 3;
+  localparam int unsigned EVT_STALE_SRC = 4;
+
   // Descriptor of a frame held in a line's replay buffer
   typedef enum logic [1:0] {
     SLOT_FREE   = 2'd0,

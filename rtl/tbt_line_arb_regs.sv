@@ -1,6 +1,7 @@
 // Host window, counters and event queue of the line arbiter
 module tbt_line_arb_regs
   import tbt_pkg::*;
+  import tbt_line_arb_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS  = tbt_pkg::NUM_CHANNELS,
     parameter int unsigned NUM_EVT_KINDS = 4 + NUM_CHANNELS,
@@ -39,8 +40,20 @@ module tbt_line_arb_regs
     input logic [             1:0] count_overflow,
     input logic [             1:0] count_line_duplicate,
 
-    input logic       [NUM_EVT_KINDS-1:0] event_valid,
-    input tbt_event_t                     event_record[NUM_EVT_KINDS],
+    // Events of this cycle and their contents
+    input logic           [NUM_EVT_KINDS-1:0]                event_valid,
+    input logic           [    NUM_LINES-1:0]                bad_landed,
+    input logic           [    NUM_LINES-1:0][CHANNEL_W-1:0] bad_channel,
+    input logic           [    NUM_LINES-1:0][    SEQ_W-1:0] bad_seq,
+    input tbt_rx_reason_t [    NUM_LINES-1:0]                bad_reason,
+    input logic                                              replay_line,
+    input logic           [    CHANNEL_W-1:0]                replay_chan,
+    input logic           [      EPOCH_W-1:0]                replay_epoch,
+    input logic           [        SEQ_W-1:0]                replay_seq,
+    input logic           [    CHANNEL_W-1:0]                move_channel,
+    input logic           [        SEQ_W-1:0]                move_from,
+    input logic           [        SEQ_W-1:0]                move_to,
+    input logic                                              move_early,
 
     output tbt_arb_stat_t arb_time_stat
 );
@@ -223,6 +236,53 @@ module tbt_line_arb_regs
 
   // Events: staged once, then one holding register per source, lowest source first into the
   // output register
+  // Event records
+  tbt_event_t event_record[NUM_EVT_KINDS];
+
+  always_comb begin
+    for (int k = 0; k < NUM_EVT_KINDS; k++) event_record[k] = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      event_record[EVT_BAD_A+l] = '{
+          code: EVT_FRAME_BAD,
+          unit: UNIT_ARB,
+          flags: {2'b00, bad_landed[l], 1'(l)},
+          id: 16'(bad_channel[l]),
+          aux: {24'd0, bad_reason[l]},
+          data0: 64'(bad_seq[l]),
+          data1: '0
+      };
+    end
+    event_record[EVT_REPLAY_SRC] = '{
+        code: EVT_REPLAY,
+        unit: UNIT_ARB,
+        flags: {3'b000, replay_line},
+        id: 16'(replay_chan),
+        aux: 32'(replay_epoch),
+        data0: 64'(replay_seq),
+        data1: '0
+    };
+    event_record[EVT_GAP_SRC] = '{
+        code: EVT_GAP,
+        unit: UNIT_ARB,
+        flags: {3'b000, move_early},
+        id: 16'(move_channel),
+        aux: '0,
+        data0: 64'(move_from),
+        data1: 64'(move_to)
+    };
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      event_record[EVT_STALE_SRC+c] = '{
+          code: EVT_STALE,
+          unit: UNIT_ARB,
+          flags: '0,
+          id: 16'(c),
+          aux: '0,
+          data0: 64'(status_expected[c]),
+          data1: 64'(silence_window_q[c])
+      };
+    end
+  end
+
   logic [NUM_EVT_KINDS-1:0] stage_valid_q;
   tbt_event_t stage_q[NUM_EVT_KINDS];
 
