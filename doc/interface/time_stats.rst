@@ -8,7 +8,54 @@ fraction reaches the nanosecond count one cycle late. Writing TIME_TOD_SET_HI lo
 TIME_TOD_SET_HI and TIME_TOD_SET_LO and clears the fraction. Reading TIME_TOD_LO also captures the
 upper half, which a following read of TIME_TOD_HI returns, so the two reads give one consistent value.
 
-The tick-to-trade histogram counts, for every order of a live frame, the cycles from cycle 0 of its
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``host_req``, ``host_rsp``
+     - in, out
+     - Host window WIN_TIME, answered one cycle after the request is first seen.
+   * - ``time_all_tod``
+     - out
+     - Time of day in nanoseconds, registered.
+   * - ``time_all_cycle``
+     - out
+     - Free-running 16-bit cycle counter for latency stamps.
+   * - ``ord_time_sample_valid``, ``ord_time_sample_cycles``
+     - in
+     - Tick-to-trade sample of one order.
+   * - ``mac_time_verdict_a``, ``mac_time_verdict_b``
+     - in
+     - Frame verdicts of the receive MACs (``tbt_rx_verdict_t``).
+   * - ``arb_time_stat``
+     - in
+     - Line arbiter errors of one cycle (``tbt_arb_stat_t``).
+   * - ``book_time_stat``
+     - in
+     - Book errors of one cycle (``tbt_book_stat_t``).
+   * - ``lane_time_parity[3:0]``
+     - in
+     - Parity errors of the four pair lanes, one bit each.
+   * - ``risk_time_stat``
+     - in
+     - Risk gate parity errors and fail counts by reason (``tbt_risk_stat_t``).
+   * - ``ord_time_stat``
+     - in
+     - Order builder errors of one cycle (``tbt_order_stat_t``).
+   * - ``ctrl_time_evt_drop[3:0]``
+     - in
+     - Events dropped in one cycle, 0 to 12.
+
+Tick-to-trade histogram
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The histogram counts, for every order of a live frame, the cycles from cycle 0 of its
 deciding price to the cycle of its /S/ word. Bin ``i`` counts the orders whose latency is
 TIME_HIST_BASE + ``i``. Latencies below the base count in bin 0 and latencies of TIME_HIST_BASE + 31
 or more count in bin 31. Bins and the count saturate at 0xFFFFFFFF.
@@ -87,6 +134,11 @@ frame with both ``fcs`` and ``xgmii_error`` adds one to TIME_ERR_FCS_A. Verdicts
 (good frames) are not counted. The same pulse feeds a unit's own counter and this one, so
 TIME_ERR_ABORT, for example, moves with ORDERS_ABORTED. The line arbiter can mark several channels
 stale in one cycle and reports them one a cycle, so TIME_ERR_STALE may lag by a few cycles.
+
+Register window
+^^^^^^^^^^^^^^^
+
+Any offset not listed answers with an error. Writes to read-only registers are ignored.
 
 .. list-table:: Time and statistics window (0x9)
    :header-rows: 1
