@@ -190,6 +190,7 @@ module tbt_time_stats
   logic err_snapshot;
   logic err_clear;
   logic [NUM_ERR_COUNTERS-1:0][ERR_COUNT_W-1:0] err_host_snapshot;
+  logic [2**ERR_INDEX_W-1:0][ERR_COUNT_W-1:0] err_read_table;
 
   assign host_write = host_req.valid && host_req.write && !host_done_q;
   assign host_read = host_req.valid && !host_req.write && !host_done_q;
@@ -198,6 +199,8 @@ module tbt_time_stats
   assign bin_offset = host_req.addr - REG_HIST_BIN0;
   assign err_offset = host_req.addr - REG_ERR0;
   assign err_snapshot = host_write && (host_req.addr == REG_ERR_CTRL) && host_req.wdata[0];
+  // Padded to a power of two, so the read index never passes the end
+  assign err_read_table = $bits(err_read_table)'(err_host_snapshot);
   assign err_clear = host_write && (host_req.addr == REG_ERR_CTRL) && host_req.wdata[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,7 +253,7 @@ module tbt_time_stats
         if ((host_req.addr >= REG_HIST_BIN0) && (bin_offset < 16'(4 * HIST_BINS))) begin
           read_data = hist_bin_q[bin_offset[BIN_W+1:2]];
         end else if ((host_req.addr >= REG_ERR0) && (err_offset < 16'(4 * NUM_ERR_COUNTERS))) begin
-          read_data = 32'(err_host_snapshot[err_offset[ERR_INDEX_W+1:2]]);
+          read_data = 32'(err_read_table[err_offset[ERR_INDEX_W+1:2]]);
         end else begin
           read_error = 1'b1;
         end
