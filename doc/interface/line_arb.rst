@@ -473,6 +473,11 @@ and its last beat is read only after the frame's ``eof`` is stored. Since A is a
 frame is lost, ``gap`` must stay low for the whole test. The ``_backpressure`` variant also holds
 back replay beats at random.
 
+At the end of every test the ``arb_time_stat`` pulses must add up to CHAN_DUPLICATES and CHAN_GAPS
+and to the number of times a channel's stale flag rose. In ``tbt_line_arb_silence_together`` no frame
+arrives and the four silence windows are written so that they run out in the same cycle, so four
+stale markings queue up and leave one a cycle.
+
 A second testbench (``tb_line_arb_model``) runs the directed tests of the arbitration rules with two
 descriptor slots and 1,024 bytes per line. The expected frames, gap events and overflow counts of
 each test follow from the rules alone.

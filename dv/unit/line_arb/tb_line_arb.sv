@@ -369,6 +369,7 @@ module tb_line_arb;
   int stat_gaps;
   int stat_stale;
   int stale_rises;
+  int stale_rise_cycle[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] stale_before;
 
   always @(posedge clk) begin
@@ -383,7 +384,10 @@ module tb_line_arb;
       stat_gaps += arb_time_stat.gap;
       stat_stale += arb_time_stat.stale;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (status[c].stale && !stale_before[c]) stale_rises++;
+        if (status[c].stale && !stale_before[c]) begin
+          stale_rises++;
+          stale_rise_cycle[c] = cycle;
+        end
         stale_before[c] = status[c].stale;
       end
     end
@@ -576,6 +580,9 @@ module tb_line_arb;
           t += (1400 + FRAME_OVERHEAD + 7) / 8;
         end
       end
+      "silence_together": begin
+        // No traffic: the four silence windows run out in one cycle
+      end
       "silence": begin
         for (int n = 0; n < 20; n++) begin
           publish_both(2, seq[2], random_len(), t, t + 14, 1'b1, 1'b1);
@@ -731,6 +738,16 @@ module tb_line_arb;
       if (rdata != start_seq[c]) fail("expected number does not read back");
     end
     host_access(1'b1, 16'h014C, 32'(silence_window), rdata);
+    if (scenario == "silence_together") begin
+      int first_write;
+      // Each later window is shorter by the cycles since the first write
+      running = 1'b1;
+      @(posedge clk);
+      first_write = cycle;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        host_access(1'b1, 16'h010C + 16'(c * 32), 32'd600 - 32'(cycle - first_write), rdata);
+      end
+    end
     running = 1'b1;
     while (cycle < last_cycle + gap_window + 2000) begin
       @(posedge clk);
@@ -804,8 +821,17 @@ module tb_line_arb;
       host_access(1'b0, 16'h0100, 32'd0, rdata);
       if ((rdata != 32'd1) || !status[0].verify_mode) fail("verify mode not set");
     end
+    // Four stale markings in one cycle leave as four error pulses
+    if (scenario == "silence_together") begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (stale_events[c] != 1) fail($sformatf("%0d stale events on channel %0d", stale_events[c], c));
+        if (stale_rise_cycle[c] != stale_rise_cycle[0]) fail("silence windows ran out apart");
+      end
+      if (stale_rises != NUM_CHANNELS) fail($sformatf("%0d stale markings", stale_rises));
+    end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if ((scenario != "silence" || c != 2) && (stale_events[c] != 0))
+      if ((scenario != "silence" || c != 2) && (scenario != "silence_together")
+          && (stale_events[c] != 0))
         fail("unexpected stale event");
     end
     $display("%0d frames live, %0d replayed, %0d replay events, %0d bad copies", live_frames,
