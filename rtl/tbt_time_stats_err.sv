@@ -43,13 +43,11 @@ module tbt_time_stats_err
   localparam int unsigned CNT_RISK_FAIL = 18;
   localparam int unsigned LINE_STRIDE = CNT_FCS_B - CNT_FCS_A;
 
-  // Widest increment of one cycle: the event drops, or seven parity pulses
+  // Widest increment of one cycle: the event drops, seven parity pulses or four risk fails
   localparam int unsigned PARITY_SOURCES = NUM_LANES + 3;
-  localparam int unsigned INC_W = (EVT_DROP_W > $clog2(
-      PARITY_SOURCES + 1
-  )) ? EVT_DROP_W : $clog2(
-      PARITY_SOURCES + 1
-  );
+  localparam int unsigned PARITY_COUNT_W = $clog2(PARITY_SOURCES + 1);
+  localparam int unsigned SMALL_W = (PARITY_COUNT_W > LANE_W + 1) ? PARITY_COUNT_W : LANE_W + 1;
+  localparam int unsigned INC_W = (EVT_DROP_W > SMALL_W) ? EVT_DROP_W : SMALL_W;
 
   // Input stage
   tbt_rx_verdict_t [1:0] verdict_s1;
