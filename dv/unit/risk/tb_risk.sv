@@ -1197,7 +1197,8 @@ module tb_risk;
         lane_risk_action = '0;
         arb_all_verdict = '0;
         idle(4);
-        fill_buckets(40, 3);
+        // With the queue on, a small global bucket binds as often as the pair buckets
+        fill_buckets(queue_on ? $urandom_range(4, 12) : 40, 3);
       end
       acts = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
