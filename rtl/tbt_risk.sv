@@ -1,9 +1,9 @@
 // Pre-trade risk gate. The lanes' actions of one message are resolved in lane
 // order in two cycles. Cycle 20 sums what the lanes' samples could not see and
-// works out every check for every set of lower lanes that could pass. Cycle 21
-// subtracts what the message just ahead passed, which is only known then, and
-// picks the real set lane by lane. Passing legs go to the order queue in lane
-// order, leg A first.
+// what each lower lane would take. Cycle 21 adds what the message just ahead
+// passed, which is only known then, checks every set of lower lanes that could
+// pass and picks the real set lane by lane. Passing legs go to the order queue
+// in lane order, leg A first.
 module tbt_risk
   import tbt_pkg::*;
 #(
@@ -116,7 +116,8 @@ module tbt_risk
 
   logic             [ NUM_LANES-1:0]                                         a_active;
   logic             [ NUM_LANES-1:0][  LEGS_W-1:0]                           a_legs;
-  logic signed      [ NUM_LANES-1:0][         1:0][ NUM_SETS-1:0][SUM_W-1:0] a_room;
+  logic signed      [ NUM_LANES-1:0][         1:0][    SUM_W-1:0]            a_room;
+  logic             [ NUM_LANES-1:0][         1:0][NUM_LANES-1:0][SUM_W-1:0] a_lower_qty;
   logic             [ NUM_LANES-1:0][         1:0][NUM_LANES-1:0][SUM_W-1:0] a_ahead_qty;
   logic             [ NUM_LANES-1:0][NUM_SETS-1:0][   LEGS_W-1:0]            a_set_legs;
   logic signed      [ NUM_LANES-1:0][ TOKEN_W-1:0]                           a_pair_free;
@@ -128,7 +129,6 @@ module tbt_risk
 
   always_comb begin
     logic [CSA_OPS-1:0][SUM_W-1:0] ops;
-    logic [SUM_W-1:0] lower_qty[NUM_LANES];
     logic [SUM_W-1:0] load;
     logic [TOKEN_W-1:0] queued;
     logic [TOKEN_W-1:0] in_flight;
@@ -183,7 +183,7 @@ module tbt_risk
       end
 
       // Position: the leg's quantity plus the same-side legs pushed since the
-      // lane's sample, then each set of lower lanes
+      // lane's sample, and what each lower lane and the message ahead would add
       for (int leg = 0; leg < 2; leg++) begin
         ops = '0;
         ops[0] = SUM_W'(lane_risk_action[lane].leg[leg].qty);
@@ -196,10 +196,10 @@ module tbt_risk
         load = add_many(ops);
 
         for (int lower = 0; lower < NUM_LANES; lower++) begin
-          lower_qty[lower] = '0;
+          a_lower_qty[lane][leg][lower] = '0;
           if (lower < lane) begin
             for (int other = 0; other < 2; other++) begin
-              lower_qty[lower] += same_side_qty(
+              a_lower_qty[lane][leg][lower] += same_side_qty(
                   lane_risk_action[lower].leg[other].valid,
                   lane_risk_action[lower].leg[other].instrument,
                   lane_risk_action[lower].leg[other].side,
@@ -222,22 +222,16 @@ module tbt_risk
           end
         end
 
-        for (int set = 0; set < NUM_SETS; set++) begin
-          a_room[lane][leg][set] =
-              $signed(SUM_W'($signed(lane_risk_action[lane].leg[leg].headroom))) - $signed(load);
-          for (int lower = 0; lower < lane; lower++) begin
-            if (set[lower]) begin
-              a_room[lane][leg][set] -= $signed(lower_qty[lower]);
-            end
-          end
-        end
+        a_room[lane][leg] = $signed(SUM_W'($signed(lane_risk_action[lane].leg[leg].headroom))) -
+            $signed(load);
       end
     end
   end
 
   logic             [NUM_LANES-1:0]                                         b_active;
   logic             [NUM_LANES-1:0][  LEGS_W-1:0]                           b_legs;
-  logic signed      [NUM_LANES-1:0][         1:0][ NUM_SETS-1:0][SUM_W-1:0] b_room;
+  logic signed      [NUM_LANES-1:0][         1:0][    SUM_W-1:0]            b_room;
+  logic             [NUM_LANES-1:0][         1:0][NUM_LANES-1:0][SUM_W-1:0] b_lower_qty;
   logic             [NUM_LANES-1:0][         1:0][NUM_LANES-1:0][SUM_W-1:0] b_ahead_qty;
   logic             [NUM_LANES-1:0][NUM_SETS-1:0][   LEGS_W-1:0]            b_set_legs;
   logic signed      [NUM_LANES-1:0][ TOKEN_W-1:0]                           b_pair_free;
@@ -263,6 +257,7 @@ module tbt_risk
     b_action      <= lane_risk_action;
     b_legs        <= a_legs;
     b_room        <= a_room;
+    b_lower_qty   <= a_lower_qty;
     b_ahead_qty   <= a_ahead_qty;
     b_set_legs    <= a_set_legs;
     b_pair_free   <= a_pair_free;
@@ -286,6 +281,7 @@ module tbt_risk
     logic             [       1:0][SUM_W-1:0] ahead_qty;
     logic             [LEGS_W-1:0]            ahead_total;
     logic             [LEGS_W-1:0]            ahead_own;
+    logic             [ SUM_W-1:0]            set_qty;
     tbt_risk_reason_t                         reason;
 
     ahead_total = '0;
@@ -308,10 +304,14 @@ module tbt_risk
       for (int set = 0; set < NUM_SETS; set++) begin
         reason = b_precheck[lane];
         for (int leg = 0; leg < 2; leg++) begin
+          set_qty = '0;
+          for (int lower = 0; lower < lane; lower++) begin
+            set_qty += set[lower] ? b_lower_qty[lane][leg][lower] : '0;
+          end
           if (b_action[lane].leg[leg].valid && $signed(
-                  b_room[lane][leg][set]
+                  b_room[lane][leg]
               ) < $signed(
-                  ahead_qty[leg]
+                  ahead_qty[leg] + set_qty
               )) begin
             reason.position = 1'b1;
           end

@@ -169,13 +169,14 @@ module tbt_risk_pos
   logic       pos_we;
   logic       slot_we;
   logic       mirror_we_any;
+  logic       u2_slot_parity;
 
   assign pos_we            = u2.valid && writes_pos(u2.kind);
   assign slot_we           = u2.valid && u2.kind == OP_REMAP;
   assign pos_wdata.pos     = u2.pos;
   assign pos_wdata.parity  = parity_of(512'(u2.pos)) ^ u2.poison ^ inject[INJECT_POSITION];
   assign slot_wdata.slots  = u2.slots;
-  assign slot_wdata.parity = parity_of(512'(u2.slots)) ^ inject[INJECT_SLOT];
+  assign slot_wdata.parity = u2_slot_parity ^ inject[INJECT_SLOT];
 
   tbt_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
@@ -359,6 +360,8 @@ module tbt_risk_pos
       u2_body            <= u1_upd;
       u2_old_slots       <= u1_old_slots;
       u2_old_slot_poison <= u1_slot_poison;
+      // Only a slot update writes the slot table, and it writes the slots it brought
+      u2_slot_parity     <= parity_of(512'(u1.slots));
     end
     if (u1.valid && u1.host) begin
       host_op_pos        <= u1_upd.pos;

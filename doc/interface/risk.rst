@@ -100,10 +100,11 @@ verify-mode bit of the action's channel in ``arb_all_chan_status`` in cycle 21, 
 and ``verified`` are zero.
 
 Everything an action needs is sampled in cycle 20 except what the message just ahead passed,
-which is only known at the end of that cycle. Cycle 20 therefore works out each check for every
-set of lower lanes that could pass, and cycle 21 subtracts the legs that the message just ahead
-pushed and picks the real set lane by lane. A message's passes thus reach the next message's checks
-through one add, one compare and the lane-order muxes.
+which is only known at the end of that cycle. Cycle 20 therefore works out each leg's room and
+what each lower lane and each lane of the message ahead would take of it. Cycle 21 checks every set
+of lower lanes that could pass, with the legs that the message just ahead pushed, and picks the
+real set lane by lane. A message's passes thus reach the next message's checks through one add, one
+compare and the lane-order muxes.
 
 Position check across messages
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
