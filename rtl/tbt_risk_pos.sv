@@ -142,12 +142,13 @@ module tbt_risk_pos
       op0_pos_valid  = pos_valid[ADDR_W'(ord_risk_done.instrument)];
       op0_slot_valid = slot_valid[ADDR_W'(ord_risk_done.instrument)];
     end else if (slot_pending) begin
-      op0.valid      = 1'b1;
-      op0.book       = 1'b1;
-      op0.kind       = OP_REMAP;
+      op0.valid = 1'b1;
+      op0.book = 1'b1;
+      // An instrument past the last one is answered without a change
+      op0.kind = ({1'b0, slot_instrument} < (INST_W + 1)'(NUM_INSTRUMENTS)) ? OP_REMAP : OP_READ;
       op0.instrument = ADDR_W'(slot_instrument);
-      op0.slots      = slot_slots;
-      op0_pos_valid  = pos_valid[ADDR_W'(slot_instrument)];
+      op0.slots = slot_slots;
+      op0_pos_valid = pos_valid[ADDR_W'(slot_instrument)];
       op0_slot_valid = slot_valid[ADDR_W'(slot_instrument)];
     end else begin
       op0.valid      = host_op_valid;

@@ -236,7 +236,9 @@ taken waits, in order. Positions and slots start at zero after reset.
 
 The book sends a slot update with ``book_risk_slot_upd`` valid for one cycle and holds the next
 one until ``risk_book_slot_done`` has pulsed. The pulse comes in the cycle after the new slots and
-mirror rows are written, so a lane read from that cycle on sees them. The book then copies the
+mirror rows are written, so a lane read from that cycle on sees them. An update for an instrument
+past the last one (only possible with fewer than 1,024 instruments) changes nothing and is answered
+all the same. The book then copies the
 instrument's limits and prices into the pair rows and lifts the pair's remap inhibit. To move a
 pair's leg to another instrument, the book sends the old instrument's slots with that slot cleared
 and then the new instrument's slots. Until then the mirror row holds the old instrument's
