@@ -142,12 +142,13 @@ module tbt_risk_pos
       op0_pos_valid  = pos_valid[ADDR_W'(ord_risk_done.instrument)];
       op0_slot_valid = slot_valid[ADDR_W'(ord_risk_done.instrument)];
     end else if (slot_pending) begin
-      op0.valid      = 1'b1;
-      op0.book       = 1'b1;
-      op0.kind       = OP_REMAP;
+      op0.valid = 1'b1;
+      op0.book = 1'b1;
+      // An instrument past the last one is answered without a change
+      op0.kind = ({1'b0, slot_instrument} < (INST_W + 1)'(NUM_INSTRUMENTS)) ? OP_REMAP : OP_READ;
       op0.instrument = ADDR_W'(slot_instrument);
-      op0.slots      = slot_slots;
-      op0_pos_valid  = pos_valid[ADDR_W'(slot_instrument)];
+      op0.slots = slot_slots;
+      op0_pos_valid = pos_valid[ADDR_W'(slot_instrument)];
       op0_slot_valid = slot_valid[ADDR_W'(slot_instrument)];
     end else begin
       op0.valid      = host_op_valid;
@@ -169,13 +170,14 @@ module tbt_risk_pos
   logic       pos_we;
   logic       slot_we;
   logic       mirror_we_any;
+  logic       u2_slot_parity;
 
   assign pos_we            = u2.valid && writes_pos(u2.kind);
   assign slot_we           = u2.valid && u2.kind == OP_REMAP;
   assign pos_wdata.pos     = u2.pos;
   assign pos_wdata.parity  = parity_of(512'(u2.pos)) ^ u2.poison ^ inject[INJECT_POSITION];
   assign slot_wdata.slots  = u2.slots;
-  assign slot_wdata.parity = parity_of(512'(u2.slots)) ^ inject[INJECT_SLOT];
+  assign slot_wdata.parity = u2_slot_parity ^ inject[INJECT_SLOT];
 
   tbt_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
@@ -359,6 +361,8 @@ module tbt_risk_pos
       u2_body            <= u1_upd;
       u2_old_slots       <= u1_old_slots;
       u2_old_slot_poison <= u1_slot_poison;
+      // Only a slot update writes the slot table, and it writes the slots it brought
+      u2_slot_parity     <= parity_of(512'(u1.slots));
     end
     if (u1.valid && u1.host) begin
       host_op_pos        <= u1_upd.pos;

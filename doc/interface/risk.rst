@@ -100,10 +100,11 @@ verify-mode bit of the action's channel in ``arb_all_chan_status`` in cycle 21, 
 and ``verified`` are zero.
 
 Everything an action needs is sampled in cycle 20 except what the message just ahead passed,
-which is only known at the end of that cycle. Cycle 20 therefore works out each check for every
-set of lower lanes that could pass, and cycle 21 subtracts the legs that the message just ahead
-pushed and picks the real set lane by lane. A message's passes thus reach the next message's checks
-through one add, one compare and the lane-order muxes.
+which is only known at the end of that cycle. Cycle 20 therefore works out each leg's room and
+what each lower lane and each lane of the message ahead would take of it. Cycle 21 checks every set
+of lower lanes that could pass, with the legs that the message just ahead pushed, and picks the
+real set lane by lane. A message's passes thus reach the next message's checks through one add, one
+compare and the lane-order muxes.
 
 Position check across messages
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -235,7 +236,9 @@ taken waits, in order. Positions and slots start at zero after reset.
 
 The book sends a slot update with ``book_risk_slot_upd`` valid for one cycle and holds the next
 one until ``risk_book_slot_done`` has pulsed. The pulse comes in the cycle after the new slots and
-mirror rows are written, so a lane read from that cycle on sees them. The book then copies the
+mirror rows are written, so a lane read from that cycle on sees them. An update for an instrument
+past the last one (only possible with fewer than 1,024 instruments) changes nothing and is answered
+all the same. The book then copies the
 instrument's limits and prices into the pair rows and lifts the pair's remap inhibit. To move a
 pair's leg to another instrument, the book sends the old instrument's slots with that slot cleared
 and then the new instrument's slots. Until then the mirror row holds the old instrument's
