@@ -10,8 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_ram_1r*_tiles.sv" -match "*row_rdata
 lint_off -rule VARHIDDEN -file "*rtl/tbt_*.sv" -match "*NUM_*"
 lint_off -rule VARHIDDEN -file "*rtl/tbt_*.sv" -match "*REPLAY_*"
 
-// The gate takes the order queue port for the top's wiring; the lanes sample it themselves
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk.sv" -match "*ord_all_queue*"
 // Pair, session and epoch of a finished order do not change a position
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk_pos.sv" -match "*ord_risk_done*"
 // Occupancy of the event queues is not needed

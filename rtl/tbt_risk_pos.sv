@@ -99,7 +99,8 @@ module tbt_risk_pos
   // Select: an order done goes first, then the book's slot copy, then the host
 
   logic                                 slot_pending;
-  logic           [         INST_W-1:0] slot_instrument;
+  logic           [         ADDR_W-1:0] slot_instrument;
+  logic                                 slot_in_range;
   tbt_pair_slot_t [      NUM_LANES-1:0] slot_slots;
   logic                                 done_now;
   logic                                 slot_take;
@@ -126,7 +127,8 @@ module tbt_risk_pos
 
   always_ff @(posedge clk) begin
     if (book_risk_slot_upd.valid) begin
-      slot_instrument <= book_risk_slot_upd.instrument;
+      slot_instrument <= ADDR_W'(book_risk_slot_upd.instrument);
+      slot_in_range   <= {1'b0, book_risk_slot_upd.instrument} < (INST_W + 1)'(NUM_INSTRUMENTS);
       slot_slots      <= book_risk_slot_upd.slots;
     end
   end
@@ -145,11 +147,11 @@ module tbt_risk_pos
       op0.valid = 1'b1;
       op0.book = 1'b1;
       // An instrument past the last one is answered without a change
-      op0.kind = ({1'b0, slot_instrument} < (INST_W + 1)'(NUM_INSTRUMENTS)) ? OP_REMAP : OP_READ;
-      op0.instrument = ADDR_W'(slot_instrument);
+      op0.kind = slot_in_range ? OP_REMAP : OP_READ;
+      op0.instrument = slot_instrument;
       op0.slots = slot_slots;
-      op0_pos_valid = pos_valid[ADDR_W'(slot_instrument)];
-      op0_slot_valid = slot_valid[ADDR_W'(slot_instrument)];
+      op0_pos_valid = pos_valid[slot_instrument];
+      op0_slot_valid = slot_valid[slot_instrument];
     end else begin
       op0.valid      = host_op_valid;
       op0.host       = 1'b1;
