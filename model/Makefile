@@ -7,7 +7,7 @@ MODEL_CC ?= cc
 BUILD_DIR ?= ../build/models
 TIME_LIMIT ?= 300
 
-MODELS := tbt_arb tbt_spec
+MODELS := tbt_arb tbt_spec tbt_arb_live tbt_spec_live
 
 # Both models end in a state with a rule still enabled, so only a state
 # with no enabled rule at all is a deadlock.
