@@ -9,7 +9,7 @@ TIME_LIMIT ?= 300
 
 MODELS := tbt_arb tbt_spec tbt_arb_live tbt_spec_live
 
-# Both models end in a state with a rule still enabled, so only a state
+# Every model ends in a state with a rule still enabled, so only a state
 # with no enabled rule at all is a deadlock.
 RUMUR_FLAGS := --deadlock-detection stuck
 MODEL_CFLAGS := -O2 -mcx16

@@ -1,5 +1,4 @@
--- Speculation with both lines live, cycle by cycle: one pair whose legs X and Y
--- belong to channels 0 and 1
+-- Speculation pipeline with an open frame on each leg's channel, cycle by cycle
 
 const
   -- Two channels with lowest-free allocation never hold more than two ids

@@ -14,6 +14,11 @@ rules below settle what the architecture description leaves open, and they are p
 specification.
 Every counterexample we met calls for a directed test, which is listed with it.
 
+The sections from here to Results check the design as the RTL builds it today, with one epoch open
+at a time. The design that carries both lines at once on the merged stream is not built yet. Its two
+models (``tbt_arb_live.m`` and ``tbt_spec_live.m``) also run under ``make model`` and are described
+in `Models of the design with both lines live`_.
+
 Arbitration model
 ^^^^^^^^^^^^^^^^^
 
@@ -377,3 +382,279 @@ fault in each model. In ``tbt_arb.m`` a freed slot returned to the free list whi
 still reading, and the checker stopped on the invariant that a replay reads only its own slot. In
 ``tbt_spec.m`` the book read forwarded the older of two in-flight writes, and the checker stopped
 on a book read that saw a wrong value. Both runs failed ``make model``, and neither copy was kept.
+
+Models of the design with both lines live
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In the planned design the merged stream carries three frame contexts (live A, live B and buffer),
+so a winner on one line never waits for a frame on the other. Every frame on the merged stream takes
+an epoch id from a pool of four, and a decision carries a dependency mask over the pool. The two
+models below check that protocol before its RTL is written. The RTL still builds the design of the
+sections above, so nothing here describes the current ports or registers.
+
+Arbitration with both lines live
+""""""""""""""""""""""""""""""""
+
+``tbt_arb_live.m`` extends the arbitration model to two channels (X and Y) on lines A and B. The
+arbiter keeps per channel the expected number, the frame in flight and its verdict, and per line the
+two descriptor slots, which the two channels share. The merged stream is three context records, each
+holding the channel, the frame and the epoch id of what it carries. An epoch pool of four ids hands
+out the lowest free id. The messages are those of the arbitration model, plus one more.
+
+.. list-table:: Added arbitration message
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Message
+     - From, to
+     - Expected by the receiver when
+   * - verdict broadcast (good mask, bad mask)
+     - arbiter, every state unit
+     - every frame named has its verdict, a good verdict of a replay has its last beat behind it,
+       and its id is held by exactly that frame
+
+A winner goes live in its own line's context when its channel is not busy and no copy of its
+number is held. A channel is busy from the cycle its frame starts on a context until its verdict
+has been broadcast and its last beat has left the context. Otherwise the winner is stored, as a
+standby or behind its channel's frame. The buffer context takes the next frame of any channel that
+is not busy, one frame at a time. A replay whose verdict is already good delivers its frame and
+advances the expected number at its start and takes no id, but its channel stays busy until its
+last beat. The verdict broadcast step may apply any set of ready verdicts at once, and each channel
+named in it is re-sorted in the same step. When a line finds no free slot, any channel with a held
+ahead frame on that line may take the early gap, which includes the owner of the oldest one.
+
+.. list-table:: Added arbitration checks
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - How it is checked
+   * - one open frame per channel
+     - No two contexts carry one channel, and a context that carries a channel with a frame in flight
+       carries that frame.
+   * - epoch ids
+     - No two frames in flight hold one id, an id is taken exactly while a frame in flight holds it,
+       and every open context carries its frame's id.
+   * - live winner never waits
+     - At every landing, a copy of the expected number whose channel is not busy and has no held
+       copy must go live.
+
+The checks of the arbitration model (delivery once and in order per channel, storage ownership,
+descriptors, no deadlock) are kept, each taken per channel.
+
+Channel X publishes two frames and Y one, both starting at number 3, so X's number wraps at its
+first advance. Y never sends a bad copy. With two frames on each channel the model passed 19
+million states in ten minutes without finishing. With one frame on Y, whose bad copies carried
+their own number, it finished at 4.6 million states in 929 s on the loaded machine. Y's bad copies
+add nothing that X's do not already exercise, because a bad verdict takes the same path on every
+channel. Besides what the arbitration model leaves out, this model leaves out a third channel, so at
+most two contexts carry a frame at once. The case in which the buffer context yields to two live winners, and an id taken while three
+frames are open, are therefore not covered. The yield itself is a matter of data rate, which the
+model does not carry. It also leaves out the host's write of the expected number and the rule that
+re-sorts one channel a cycle.
+
+Speculation with two open frames
+""""""""""""""""""""""""""""""""
+
+``tbt_spec_live.m`` is stepped one cycle at a time like the speculation model. It has one pair
+whose legs are instrument X of channel X and instrument Y of channel Y, so a frame of each channel
+can be open on it at once. It holds one leg mirror entry per leg (two slots, committed pointer, flag and writer id),
+the pair's trigger state as the committed version plus up to two speculative versions with their
+masks, the halt flag, a one-entry order queue, the order being built, the order on the wire,
+snd_nxt and the mask of the orders that left before their frames closed. Each cycle it chooses what
+enters the lane (a price on X or Y, a host command, the timeout scan, or nothing), a verdict for each
+open frame (none, good or bad), the decision or the risk result, and one event of the order port.
+Channel X runs cut-through and channel Y verify.
+
+The pipeline has three stages. Stage 1 reads the other leg's mirror, forwarded from the write in
+stage 2. Stage 2 writes the message's own leg mirror, and makes the decision from the newest pair
+version. Stage 3 is the risk result. The message's mask is its own id, the writer's id of the
+mirror it read when that entry is flagged or the forwarded write is open, and the newest version's
+mask at the decision.
+
+We check rollback against reference worlds. For each set of open frames (none, X, Y, both) the model
+keeps the pair state as it would be had only the closed frames and the frames of that set been
+received, with everything that read another frame left out. A write that depends on a set of
+frames goes into every world that contains that set, and a write to every version goes into every
+world. A bad verdict keeps only the worlds without the bad frame, and a good one keeps the worlds
+with it. The reference tracks which open frames each value came from by channel, not by id, so a
+mask that names the wrong frame is found.
+
+.. list-table:: Checks of the two-frame speculation model
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - How it is checked
+   * - rollback
+     - After every verdict, the mirror and pair state seen in each world (the newest version whose
+       mask lies within it, and a flagged mirror slot only when its writer lies within it) equal
+       that world's reference.
+   * - masks
+     - Every mirror read returns the reference value, and the message's mask names exactly the
+       open frames that the reference says it read. A decision reads the reference state of the
+       newest world, with the same set of frames. No mask anywhere names a free id.
+   * - versions
+     - At most two speculative versions, the older mask a strict subset of the newer, none empty.
+   * - orders
+     - At most one action of the pair in flight, the action flag of the newest version and of the
+       newest world set exactly while one is, snd_nxt contiguous, and a verify-mode order leaves
+       the queue only with an empty mask.
+   * - no deadlock
+     - From every reachable state a state with no open frame, an empty pipeline and no order can
+       be reached.
+
+The model leaves out the book rows, late size writes, the second leg of each action, the host
+commands other than confirm fill and clear halt, verify mode on channel X and cut-through on
+channel Y, and host commands in the cycle of a verdict. A frame of channel X has at most two
+messages and one of channel Y only one. The book keeps one open writer per row in this design too,
+so the speculation model above still covers its forwarding and late writes. Both legs of an action
+carry one mask, so the second leg adds no case to the mask rules. Two ids of the pool are enough,
+because two channels never hold more than two at once and the lowest free id is reissued at once.
+Like the speculation model, it also leaves out shadow and lead-leg-only modes, cooldown, positions
+and token buckets, parameter banks and swaps, parity, the other lanes and the order port's host
+frames, and a token and a port event never share a cycle.
+
+Rules for the design with both lines live
+"""""""""""""""""""""""""""""""""""""""""
+
+These rules come on top of those above. A12 takes the place of A4, A13 narrows A6, and S14 takes
+the place of the width rule in S1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - Statement
+   * - A12
+     - A winner goes live in its own line's context unless its channel is busy or a copy of its
+       number is held. A channel is busy from its frame's first beat until the frame's verdict has
+       been broadcast and its last beat has left its context. Nothing on the other line or on the
+       buffer context holds a winner back.
+   * - A13
+     - A replay whose verdict is already good delivers its frame at its start and takes no epoch
+       id, and its beats are marked committed. Its channel stays busy until the last beat.
+   * - A14
+     - An epoch id returns to the pool when its verdict has been broadcast, never when the frame ends
+       or its verdict arrives. Any free id may be given out.
+   * - A15
+     - Verdicts that are ready in one cycle are broadcast together as a good and a bad mask, and the
+       re-sort of every channel named follows as in A11.
+   * - A16
+     - The buffer context carries one frame at a time and starts a held frame only for a channel
+       that is not busy.
+   * - A17
+     - When a line has no free slot, the early gap of A10 goes to the channel that owns the line's
+       oldest held ahead frame, which can be a channel other than the dropped copy's.
+   * - S12
+     - A message carries its own epoch for its own row writes and a dependency mask for its
+       decision. A bad verdict squashes the messages of the bad frame. A message that only read
+       the bad frame keeps its own row writes and loses its decision, which is not made again.
+   * - S13
+     - Each leg mirror is an entry of its own with its flag and writer id, so it has one open
+       writer. A read of the other leg's mirror adds the writer's id to the mask when the entry is
+       flagged or the forwarded write's epoch is open.
+   * - S14
+     - A good verdict clears its id's bit in every mask (messages, actions, versions, queued orders,
+       the order being built, the order on the wire and the mask of standing orders) in the cycle it
+       is applied, so a reissued id never names an older frame.
+   * - S15
+     - A decision whose mask equals the newest version's overwrites that version, and one with a
+       larger mask adds a version. Two speculative versions are enough for two open frames.
+   * - S16
+     - Risk results, host commands, the timeout scan and the end of an action write the committed
+       version and every speculative one, each from its own value.
+   * - S17
+     - When verdicts meet in one cycle, everything whose mask meets the bad mask is dropped first,
+       then the good bits are cleared. A version whose mask becomes empty becomes the committed one,
+       and of two versions left with equal masks the newer is kept.
+   * - S18
+     - A bad verdict drops the queued orders and the order being built whose masks meet the bad
+       mask, and aborts such an order on the wire. An order whose FCS leaves while its mask is not
+       empty stands, and its pair is halted when any id of that mask later turns bad.
+   * - S19
+     - An order in verify mode starts only when its mask is empty, so it waits for the good verdict
+       of every frame in it, whichever channel the frame belongs to.
+
+Counterexamples and directed tests for both lines live
+""""""""""""""""""""""""""""""""""""""""""""""""""""""
+
+The first row came up in the first run of the speculation model. For each of the others we ran the
+model once with the rule replaced by the obvious alternative. A risk failure written only into the
+newest version also passed every check, because an older version never holds the action (S16 stands
+as a choice).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Counterexample
+     - Rule
+     - Directed test
+   * - A Y message read X's mirror through forwarding, one cycle behind an X message, and X's frame
+       then failed. Squashing the whole Y message dropped its own write of leg Y, so the pair row
+       lost a price of a good frame.
+     - S12
+     - Line A carries a frame of channel X with a message on leg X of pair P, and line B a frame of
+       channel Y whose message on leg Y of P reaches the lane one cycle later. X's FCS is bad and
+       Y's good. The next message on leg X must compute its z from Y's new price, and the Y message
+       must not trigger.
+   * - With the current design's rule, a winner of X on line B was stored because line A's frame
+       of Y was live, and its messages missed the fixed latency. This is the design review's
+       DR-15.
+     - A12
+     - Line A streams a 1,500-byte datagram of channel Y while the first copy of channel X's next
+       frame lands on line B 10 cycles later. X's frame must go live and its order start in cycle
+       26.
+   * - A channel counted as free once its replay's epoch had closed at the start. The next frame
+       of the channel went live beside the replay, so two frames of one channel were open and their
+       messages interleaved.
+     - A12, A13
+     - With N-1 of channel X live on line A, line B holds N, whose verdict is good before N-1 ends.
+       When N-1 closes good, N replays from B's buffer, and N+1 lands on line A during the replay.
+       N+1 must be stored and delivered after N's last beat, and every message of N must reach the
+       extractor before any of N+1.
+   * - The id of a live frame returned to the pool when the frame ended. The first copy of Y's
+       frame then went live before that verdict was broadcast, and took the same id.
+     - A14
+     - Channel X's frame N is replayed while it still arrives, and its good verdict comes before
+       the last replay beat is taken (hold ``ext_arb_ready`` low). In that window the first copy
+       of a Y frame lands on the other line. Its epoch id must differ from N's, N's verdict must be
+       broadcast after its last beat, and both frames must be delivered once.
+   * - A good verdict left its id's bit in a mask. The id was reissued to the next frame of X, whose
+       bad verdict then dropped state and an action of the closed frame.
+     - S14
+     - Hold the order port with a long host frame. Frame N of X triggers pair P and closes good
+       while P's order waits. Frame N+1 of X, which takes the same id, fails its FCS. The order of
+       N must be sent with the next sequence number and P must stay in ENTRY_PENDING.
+   * - A decision with a larger mask overwrote the newest version. When the Y frame in the larger
+       mask failed, X's own state went with it.
+     - S15
+     - A message of X's open frame triggers P's entry and the host confirms the fill. A message
+       of Y, whose frame is also open, reads that state and triggers P's exit. Y's FCS fails and
+       then X's frame closes good. P must be LONG, and the exit's order must be dropped or
+       aborted.
+
+Results for both lines live
+"""""""""""""""""""""""""""
+
+The figures come from ``make model`` on the same 8-core machine, which other jobs loaded heavily at
+the time, so the run times are only a guide. Every cover point was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Model
+     - States
+     - Run time
+     - Checks
+   * - ``tbt_arb_live.m``
+     - 1,242,660
+     - 81 s
+     - 8 invariants, liveness, 6 cover points
+   * - ``tbt_spec_live.m``
+     - 254,872
+     - 131 s
+     - 7 invariants, liveness, 10 cover points
