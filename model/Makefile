@@ -7,7 +7,7 @@ MODEL_CC ?= cc
 BUILD_DIR ?= ../build/models
 TIME_LIMIT ?= 300
 
-MODELS := tbt_arb tbt_spec tbt_arb_live tbt_spec_live
+MODELS := tbt_arb tbt_spec tbt_arb_live tbt_arb_live_three tbt_spec_live
 
 # Every model ends in a state with a rule still enabled, so only a state
 # with no enabled rule at all is a deadlock.
@@ -24,6 +24,17 @@ $(BUILD_DIR):
 $(BUILD_DIR)/%.c: %.m | $(BUILD_DIR)
 	@command -v $(RUMUR) > /dev/null || { echo "FAIL: $(RUMUR) not found, install the Debian package rumur"; exit 1; }
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+# Three channels with one frame each, the only build that fills all three
+# contexts. The two cover points that need a second frame on a channel go.
+$(BUILD_DIR)/tbt_arb_live_three.c: tbt_arb_live.m | $(BUILD_DIR)
+	@command -v $(RUMUR) > /dev/null || { echo "FAIL: $(RUMUR) not found, install the Debian package rumur"; exit 1; }
+	sed -e 's/^  CHANNEL_COUNT: 2;/  CHANNEL_COUNT: 3;/' -e 's/^  FRAME_COUNT: 2;/  FRAME_COUNT: 1;/' \
+	  -e '/cover "gap declared early for another channel"/d' \
+	  -e "/cover \"winner stored behind its channel's replay\"/d" $< > $(BUILD_DIR)/tbt_arb_live_three.m
+	@grep -q '^  CHANNEL_COUNT: 3;' $(BUILD_DIR)/tbt_arb_live_three.m && grep -q '^  FRAME_COUNT: 1;' $(BUILD_DIR)/tbt_arb_live_three.m \
+	  || { echo "FAIL: three-channel build of tbt_arb_live.m not made"; exit 1; }
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $(BUILD_DIR)/tbt_arb_live_three.m
 
 $(BUILD_DIR)/%: $(BUILD_DIR)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
@@ -49,3 +60,4 @@ $(MODELS:%=check-%): check-%: $(BUILD_DIR)/%
 
 clean:
 	rm -f $(MODELS:%=$(BUILD_DIR)/%.c) $(MODELS:%=$(BUILD_DIR)/%) $(MODELS:%=$(BUILD_DIR)/%.log)
+	rm -f $(BUILD_DIR)/tbt_arb_live_three.m

@@ -21,6 +21,8 @@ type
   slot_t: 0..SLOT_COUNT - 1;
   epoch_t: 0..EPOCH_COUNT - 1;
   context_t: 0..2;
+  -- a set of channels, bit c for channel c
+  channel_set_t: 1..7;
 
   copy_t: enum { NO_COPY, GOOD_COPY, BAD_COPY };
   verdict_t: enum { PENDING, GOOD, BAD };
@@ -498,6 +500,30 @@ begin
          & (chan[c].in_flight.verdict = BAD | !chan[c].in_flight.on_stream);
 end;
 
+function set_limit(): 0..8;
+var
+  limit: 0..8;
+begin
+  limit := 1;
+  for c: channel_t do
+    limit := limit * 2;
+  endfor;
+  return limit;
+end;
+
+function in_set(chosen: channel_set_t; c: channel_t): boolean;
+var
+  rest: 0..7;
+begin
+  rest := chosen;
+  for d: channel_t do
+    if d < c then
+      rest := rest / 2;
+    endif;
+  endfor;
+  return rest % 2 = 1;
+end;
+
 function quiescent(): boolean;
 begin
   return (forall l: line_t do
@@ -513,12 +539,15 @@ end;
 
 -- Publisher
 
--- Channel 1 publishes a single frame, and never a bad copy.
+-- Channel 1 publishes a single frame, and never a bad copy. Channel 2
+-- sends one frame, bad on line A and good on line B, so that its good
+-- copy replays beside two live frames.
 ruleset c: channel_t; copy_a: copy_t; copy_b: copy_t do
   rule "publish"
     chan[c].next_publish < (c = 0 ? FRAME_COUNT : 1)
     & chan[c].next_publish <= chan[c].expected_frame + 1
     & (c = 1 -> (copy_a != BAD_COPY & copy_b != BAD_COPY))
+    & (c = 2 -> (copy_a = BAD_COPY & copy_b = GOOD_COPY))
   ==>
   begin
     wire[0][c][chan[c].next_publish] := copy_a;
@@ -532,11 +561,11 @@ endruleset;
 ruleset line: line_t; c: channel_t; frame: frame_t; seen: seq_t; victim: channel_t do
   rule "sequence field lands"
     rx[line].state = RX_IDLE & wire[line][c][frame] != NO_COPY
-    & (wire[line][c][frame] = BAD_COPY | seen = (frame + FIRST_SEQ) % SEQ_COUNT)
+    & ((c = 0 & wire[line][c][frame] = BAD_COPY) | seen = (frame + FIRST_SEQ) % SEQ_COUNT)
     & victim_ok(line, c, victim)
   ==>
   begin
-    -- A bad frame may carry any sequence number.
+    -- A bad frame of channel 0 may carry any sequence number.
     rx[line].state := RX_WAIT_ROUTE;
     rx[line].channel := c;
     rx[line].frame := frame;
@@ -600,20 +629,22 @@ ruleset line: line_t; slot: slot_t do
 endruleset;
 
 -- Any set of ready verdicts goes out in one broadcast.
-ruleset apply_0: boolean; apply_1: boolean do
+ruleset chosen: channel_set_t do
   rule "verdict broadcast"
-    (apply_0 | apply_1)
-    & (apply_0 -> broadcast_ready(0)) & (apply_1 -> broadcast_ready(1))
+    chosen < set_limit()
+    & forall c: channel_t do in_set(chosen, c) -> broadcast_ready(c) endforall
   ==>
   begin
     cover "two verdicts in one broadcast, one bad"
-      apply_0 & apply_1 & (chan[0].in_flight.verdict = BAD | chan[1].in_flight.verdict = BAD);
-    if apply_0 then
-      apply_verdict(0);
-    endif;
-    if apply_1 then
-      apply_verdict(1);
-    endif;
+      (exists c: channel_t do exists d: channel_t do
+         c != d & in_set(chosen, c) & in_set(chosen, d)
+       endexists endexists)
+      & exists c: channel_t do in_set(chosen, c) & chan[c].in_flight.verdict = BAD endexists;
+    for c: channel_t do
+      if in_set(chosen, c) then
+        apply_verdict(c);
+      endif;
+    endfor;
   end;
 endruleset;
 
@@ -648,6 +679,10 @@ ruleset line: line_t; slot: slot_t do
     arb_slot_free(line, slot);
   end;
 endruleset;
+
+-- Only the three-channel build can fill every context.
+cover "three contexts busy"
+  CHANNEL_COUNT < 3 | forall k: context_t do ctx[k].busy endforall;
 
 rule "quiescent"
   quiescent()

@@ -395,11 +395,12 @@ sections above, so nothing here describes the current ports or registers.
 Arbitration with both lines live
 """"""""""""""""""""""""""""""""
 
-``tbt_arb_live.m`` extends the arbitration model to two channels (X and Y) on lines A and B. The
-arbiter keeps per channel the expected number, the frame in flight and its verdict, and per line the
-two descriptor slots, which the two channels share. The merged stream is three context records, each
-holding the channel, the frame and the epoch id of what it carries. An epoch pool of four ids hands
-out the lowest free id. The messages are those of the arbitration model, plus one more.
+``tbt_arb_live.m`` extends the arbitration model to two channels (X and Y) on lines A and B, and to
+three in a second build. The arbiter keeps per channel the expected number, the frame in flight and
+its verdict, and per line the two descriptor slots, which the channels share. The merged stream is
+three context records, each holding the channel, the frame and the epoch id of what it carries. An
+epoch pool of four ids hands out the lowest free id. The messages are those of the arbitration
+model, plus one more.
 
 .. list-table:: Added arbitration message
    :header-rows: 1
@@ -442,16 +443,25 @@ ahead frame on that line may take the early gap, which includes the owner of the
 The checks of the arbitration model (delivery once and in order per channel, storage ownership,
 descriptors, no deadlock) are kept, each taken per channel.
 
-Channel X publishes two frames and Y one, both starting at number 3, so X's number wraps at its
-first advance. Y never sends a bad copy. With two frames on each channel the model passed 19
-million states in ten minutes without finishing. With one frame on Y, whose bad copies carried
-their own number, it finished at 4.6 million states in 929 s on the loaded machine. Y's bad copies
-add nothing that X's do not already exercise, because a bad verdict takes the same path on every
-channel. Besides what the arbitration model leaves out, this model leaves out a third channel, so at
-most two contexts carry a frame at once. The case in which the buffer context yields to two live winners, and an id taken while three
-frames are open, are therefore not covered. The yield itself is a matter of data rate, which the
-model does not carry. It also leaves out the host's write of the expected number and the rule that
-re-sorts one channel a cycle.
+In the main build, channel X publishes two frames and Y one, both starting at number 3, so X's
+number wraps at its first advance. Y never sends a bad copy. With two frames on each channel the
+model passed 19 million states in ten minutes without finishing. With one frame on Y, whose bad
+copies carried their own number, it finished at 4.6 million states in 929 s on the loaded machine.
+Y's bad copies add nothing that X's do not already exercise, because a bad verdict takes the same
+path on every channel. Two channels fill at most two contexts at once.
+
+The three-channel build (``make model`` sets ``CHANNEL_COUNT`` to 3 and ``FRAME_COUNT`` to 1) adds
+channel Z, whose one frame is bad on line A and good on line B. Z's standby then replays on the
+buffer context while X and Y are live, and three ids are held at once. Every channel has a single
+frame there, so no winner can be stored behind its own channel's replay and no early gap can go to
+another channel, and the build drops those two cover points. The cover point for three busy
+contexts counts only in this build. With two frames on X as well, the
+three-channel model passed 25 million states in seven minutes without finishing.
+
+Besides what the arbitration model leaves out, both builds leave out the data rate of the contexts,
+so the buffer context's yield to a live winner appears only as a free order of steps. They also
+leave out the host's write of the expected number and the rule that re-sorts one channel a
+cycle.
 
 Speculation with two open frames
 """"""""""""""""""""""""""""""""
@@ -652,8 +662,12 @@ the time, so the run times are only a guide. Every cover point was hit.
      - Checks
    * - ``tbt_arb_live.m``
      - 1,242,660
-     - 81 s
+     - 89 s
      - 8 invariants, liveness, 6 cover points
+   * - ``tbt_arb_live.m``, three channels
+     - 343,978
+     - 30 s
+     - 8 invariants, liveness, 5 cover points
    * - ``tbt_spec_live.m``
      - 254,872
      - 131 s
