@@ -431,8 +431,8 @@ ahead frame on that line may take the early gap, which includes the owner of the
    * - Property
      - How it is checked
    * - one open frame per channel
-     - No two contexts carry one channel, and a context that carries a channel with a frame in flight
-       carries that frame.
+     - No two contexts carry one channel, and a context that carries a channel with a frame in
+       flight carries that frame.
    * - epoch ids
      - No two frames in flight hold one id, an id is taken exactly while a frame in flight holds it,
        and every open context carries its frame's id.
@@ -454,9 +454,9 @@ The three-channel build (``make model`` sets ``CHANNEL_COUNT`` to 3 and ``FRAME_
 channel Z, whose one frame is bad on line A and good on line B. Z's standby then replays on the
 buffer context while X and Y are live, and three ids are held at once. Every channel has a single
 frame there, so no winner can be stored behind its own channel's replay and no early gap can go to
-another channel, and the build drops those two cover points. The cover point for three busy
-contexts counts only in this build. With two frames on X as well, the
-three-channel model passed 25 million states in seven minutes without finishing.
+another channel, and the build drops those two cover points. The cover point for three busy contexts
+counts only in this build. With two frames on X as well, the three-channel model passed 25 million
+states in seven minutes without finishing.
 
 Besides what the arbitration model leaves out, both builds leave out the data rate of the contexts,
 so the buffer context's yield to a live winner appears only as a free order of steps. They also
@@ -466,15 +466,15 @@ cycle.
 Speculation with two open frames
 """"""""""""""""""""""""""""""""
 
-``tbt_spec_live.m`` is stepped one cycle at a time like the speculation model. It has one pair
-whose legs are instrument X of channel X and instrument Y of channel Y, so a frame of each channel
-can be open on it at once. It holds one leg mirror entry per leg (two slots, committed pointer, flag and writer id),
-the pair's trigger state as the committed version plus up to two speculative versions with their
-masks, the halt flag, a one-entry order queue, the order being built, the order on the wire,
-snd_nxt and the mask of the orders that left before their frames closed. Each cycle it chooses what
-enters the lane (a price on X or Y, a host command, the timeout scan, or nothing), a verdict for each
-open frame (none, good or bad), the decision or the risk result, and one event of the order port.
-Channel X runs cut-through and channel Y verify.
+``tbt_spec_live.m`` is stepped one cycle at a time like the speculation model. It has one pair whose
+legs are instrument X of channel X and instrument Y of channel Y, so a frame of each channel can be
+open on it at once. It holds one leg mirror entry per leg (two slots, committed pointer, flag and
+writer id), the pair's trigger state as the committed version plus up to two speculative versions
+with their masks, the halt flag, a one-entry order queue, the order being built, the order on the
+wire, snd_nxt and the mask of the orders that left before their frames closed. Each cycle it chooses
+what enters the lane (a price on X or Y, a host command, the timeout scan, or nothing), a verdict
+for each open frame (none, good or bad), the decision or the risk result, and one event of the order
+port. Channel X runs cut-through and channel Y verify.
 
 The pipeline has three stages. Stage 1 reads the other leg's mirror, forwarded from the write in
 stage 2. Stage 2 writes the message's own leg mirror, and makes the decision from the newest pair
@@ -546,8 +546,8 @@ the place of the width rule in S1.
      - A replay whose verdict is already good delivers its frame at its start and takes no epoch
        id, and its beats are marked committed. Its channel stays busy until the last beat.
    * - A14
-     - An epoch id returns to the pool when its verdict has been broadcast, never when the frame ends
-       or its verdict arrives. Any free id may be given out.
+     - An epoch id returns to the pool when its verdict has been broadcast, never when the frame
+       ends or its verdict arrives. Any free id may be given out.
    * - A15
      - Verdicts that are ready in one cycle are broadcast together as a good and a bad mask, and the
        re-sort of every channel named follows as in A11.
