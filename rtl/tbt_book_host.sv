@@ -100,6 +100,7 @@ module tbt_book_host
   tbt_book_inst_t                        staging;
   logic                  [   ADDR_W-1:0] target;
   logic                                  target_in_range;
+  logic                                  target_valid;
   logic                                  commit;
   tbt_book_commit_mask_t                 mask;
   logic                                  answer_error;
@@ -123,6 +124,14 @@ module tbt_book_host
   assign host_book_clear      = (state == HOST_CLEAR_WAIT) && !token_busy && !pipe_busy;
   assign host_book_clear_addr = target;
 
+  // The entry's valid bit is taken with the table read, so the wide select on
+  // target stays off the parity and merge path into staging
+  always_ff @(posedge clk) begin
+    if (host_inst_re) begin
+      target_valid <= inst_valid[target];
+    end
+  end
+
   // Commit merge
   logic           inst_old_bad;
   tbt_book_inst_t inst_old;
@@ -130,10 +139,10 @@ module tbt_book_host
   logic           inst_old_route_bad;
   logic           inst_old_limit_bad;
 
-  assign inst_old_route_bad = inst_valid[target] && (parity_of(
+  assign inst_old_route_bad = target_valid && (parity_of(
       512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
   ) != inst_rdata.route_parity);
-  assign inst_old_limit_bad = inst_valid[target] && (parity_of(
+  assign inst_old_limit_bad = target_valid && (parity_of(
       512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
   ) != inst_rdata.limit_parity);
   assign inst_old_bad = inst_old_route_bad || inst_old_limit_bad;
@@ -141,7 +150,7 @@ module tbt_book_host
   tbt_book_inst_t merged;
 
   always_comb begin
-    inst_old = (inst_valid[target] && !inst_old_bad) ? inst_rdata.entry : '0;
+    inst_old = (target_valid && !inst_old_bad) ? inst_rdata.entry : '0;
     merged   = inst_old;
     if (mask.channel) begin
       merged.channel = staging.channel;
@@ -177,7 +186,7 @@ module tbt_book_host
   always_ff @(posedge clk) begin
     if (state == HOST_INST_DATA) begin
       host_inst_wdata <= merged;
-      old_slots       <= (inst_valid[target] && !inst_old_route_bad) ? inst_rdata.entry.slot : '0;
+      old_slots       <= (target_valid && !inst_old_route_bad) ? inst_rdata.entry.slot : '0;
     end
   end
 
