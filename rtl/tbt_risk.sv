@@ -592,7 +592,8 @@ module tbt_risk
     end
   end
 
-  // Lanes failing with each reason bit, in the cycle of their results
+  // Lanes failing with each reason bit, one cycle after their results. The
+  // count is taken from the registered results to keep it off the pass chain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       risk_time_stat <= '0;
@@ -602,7 +603,7 @@ module tbt_risk
         logic [LANE_W:0] count;
         count = '0;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          count += (LANE_W + 1)'(b_live[lane] && !b_pass[lane] && b_reason[lane][bit_index]);
+          count += (LANE_W + 1)'(failed[lane] && result_body[lane].reason[bit_index]);
         end
         risk_time_stat.fails[bit_index] <= count;
       end

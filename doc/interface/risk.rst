@@ -352,9 +352,10 @@ set and EVT_HEARTBEAT_LAPSE when the heartbeat lapses. Each lane has its own que
 events and the other events share a fifth. The queues are drained lowest lane first. An event that
 finds its queue full is dropped and ``evt_drop`` pulses.
 
-``risk_time_stat`` is shown in the cycle of the results it counts. ``fails[r]`` is the number of
-lanes whose action failed with reason bit ``r`` set, in the bit order of ``tbt_risk_reason_t``
-(``fails[0]`` is the heartbeat bit), and ``parity`` pulses in the cycle EVT_PARITY is queued.
+``risk_time_stat.fails`` is shown in the cycle after the results it counts. ``fails[r]`` is the
+number of lanes whose action failed with reason bit ``r`` set, in the bit order of
+``tbt_risk_reason_t`` (``fails[0]`` is the heartbeat bit), and ``parity`` pulses in the cycle
+EVT_PARITY is queued.
 
 Host window
 ^^^^^^^^^^^

@@ -72,9 +72,10 @@ module tbt_risk_chk
       ord_risk_free, 2
   ));
 
-  // Error counts match the results shown with them
+  // Error counts match the results shown a cycle earlier
   for (genvar reason_bit = 0; reason_bit < NUM_RISK_REASONS; reason_bit++) begin : g_stat
     logic [LANE_W:0] failing;
+    logic [LANE_W:0] failing_q;
 
     always_comb begin
       failing = '0;
@@ -84,9 +85,17 @@ module tbt_risk_chk
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        failing_q <= '0;
+      end else begin
+        failing_q <= failing;
+      end
+    end
+
     fails_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        risk_time_stat.fails[reason_bit] == failing);
+        risk_time_stat.fails[reason_bit] == failing_q);
   end
 
   // One answer for each slot update, and none without one
