@@ -10,15 +10,12 @@ Features not yet built
 
 - The ``coverage``, ``formal`` and ``pnr`` targets and the equivalence check of a routed netlist do
   not exist yet, because every unit first had to run at the top level.
-- A pair whose leg the host moves to another instrument is not inhibited until its position mirror,
-  limits and prices have been copied for the new instrument. The host must disable the pair while
-  it remaps a slot (see the book and risk gate sections).
-- Token buckets are charged when an action passes risk, not when its order's FCS leaves, and an
-  aborted order gets no refund. All pairs share one bucket depth and one period.
-- The risk gate keeps its own copy of the instruments' pair slots, so the host writes each slot to
-  the book and to the risk gate.
-- Error counters are kept in the window of the unit that detects the error, not in the time and
-  statistics unit.
+- Both feed lines are not yet carried at once. The merged stream holds one open frame, so the three
+  frame contexts, the epoch pool with good and bad verdict masks, the dependency masks and pair
+  versions, the size-only write path into the book (review DR-17), the qualifying rule of a price
+  end at message offset 15 or later (DR-18) and the start of the oldest ready order with the IPv4
+  ID and snd_nxt assigned at start (DR-20) are not built. The Murphi models of that design run
+  under ``make model``.
 
 Targets not yet met or measured
 -------------------------------
@@ -29,8 +26,7 @@ Targets not yet met or measured
 
 - A winner whose first copy arrives while the other line's frame is live on the merged stream waits
   for that frame, so its orders can start up to one frame time after cycle 26 with the order port
-  idle. Carrying both lines on the merged stream needs speculative state per line in the book, the
-  lanes and the risk gate.
+  idle (review DR-15 and R-6). The fix is the design with both lines live, listed above.
 - Unit synthesis left the line arbiter about 0.14 ns short, and the pair lane's result varied by up
   to 0.4 ns between runs of nearly the same RTL.
 - The sequence field must end within the first two payload words for the arbiter's one-cycle figure.
@@ -43,9 +39,29 @@ Weaknesses found by reasoning
   fails. Feed datagrams are long enough that they are never padded.
 - A frame with more than 2,048 payload bytes is cut off in the replay buffer and counted as a bad
   copy.
-- A parity error in the risk gate's position table fails every action until the host clears it.
-- Cooldown and pending timeout end through a scan of one row a cycle, so either can end up to 64
-  cycles late.
+- A parity error in the risk gate's slot table stops every pair until the book copies the row again
+  and the host clears PARITY_FAULT, because a bad slot row cannot name its pairs.
+- A parity error over an instrument entry's channel, session or slots in the book drops the
+  instrument's tokens, and the lanes cannot be told which pairs to inhibit, so they keep its last
+  prices until the host commits the entry again.
+- An order pushed by the risk gate and cleared by a bad verdict before it reaches the queue is still
+  counted against the buckets and the queue space for up to two cycles. The error is on the safe
+  side.
+- A bucket's level counts the tokens that queued orders have promised, so a bucket at its depth
+  with orders queued does not refill until they are sent. Bucket levels and refill counters carry
+  no parity, only the pair table rows and the global settings do.
+- The refresh of a slot commit waits for a cycle without a token, and a run of tokens has no bound,
+  so neither has the answer to the host's write.
+- A host that commits a slot on a new instrument before clearing it on the old one leaves that pair
+  marked until the new instrument is committed again.
+- The lane's exact cooldown compare relies on every update that writes a deadline also clearing the
+  armed flag. No assertion checks this yet.
+- PAIR_STATUS has no bit that shows a leg's remap mark.
+- A lane keeps one speculative mirror slot per pair row and one speculative trigger state per pair,
+  and applies every verdict to them whatever its epoch. This holds while the merged stream carries
+  one open frame, and it must change with both lines live.
+- TIME_ERR_STALE can count a marking a few cycles late, because the line arbiter reports
+  simultaneous stale markings one a cycle.
 - Lint is run at the default sizes and at the proof sizes named in the requirements (4 instruments,
   2 pairs, 2 sessions, 2 replay frames). At two lanes or two channels the arbiter and the book still
   give width warnings.
@@ -53,12 +69,12 @@ Weaknesses found by reasoning
 Verification gaps
 -----------------
 
-- No top-level test yet covers silence windows, replay buffer exhaustion, parity errors, kill and
-  heartbeat, host pair commands or a full event queue. The reference model does not model them.
-- The design review's verify-mode case with several queued two-leg orders and a bad FCS, checking
-  positions and tokens right after, has no test yet.
 - Line and branch coverage is not measured yet.
-- ``tbt_line_arb.sv`` holds about 700 lines of logic, over the team's limit of about 600 for one file.
+- The line arbiter was split into three files without a change of behaviour. Its unit and top-level
+  tests and its mutants pass, but a bounded equivalence check against the unsplit version ran out of
+  memory, and its unit synthesis was not repeated after the split.
+- No test covers the EVT_MSG_OVERRUN that a bad live frame raises for the bytes the line arbiter
+  blanks after its verdict.
 - A bad verdict that arrives while the last beat of a good replay still waits for the extractor is
   broadcast at once, and that beat is taken after it. No test covers this case.
 - The lanes treat a channel's gap status as an inhibit in every cycle, so a short glitch of that
@@ -67,10 +83,6 @@ Verification gaps
 Open questions of the specification
 -----------------------------------
 
-- Whether the ORDER_SENT flag for a send before the verdict is set when a good verdict arrives
-  between the start word and the last FCS byte.
-- Whether a bad live frame may raise MSG_OVERRUN for the bytes the arbiter blanks after its verdict.
-- What a pending timeout of 0 means.
-- When the next order may start after an order is cancelled just before its start word.
-- The collar uses the committed top carried by the leg's last message, which is zero right after a
-  book-load frame, so near-maximum prices fail the collar unless it is set very wide.
+None are open. The last five (the ORDER_SENT flag of a send before the verdict, MSG_OVERRUN for
+blanked bytes, a pending timeout of 0, the start after a cancelled order and the collar's centre)
+are settled in the order builder, extractor and pair lane sections of the specification.
