@@ -182,7 +182,6 @@ module tbt_line_arb
   logic [SEQ_W-1:0] chan_expected[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] chan_busy_q;
   logic [NUM_CHANNELS-1:0] chan_busy_d;
-  logic [SEQ_W-1:0] chan_expected_d[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] chan_buffered_q;
   logic [NUM_CHANNELS-1:0] chan_resort_q;
   logic [NUM_CHANNELS-1:0] chan_line_q;
@@ -206,7 +205,6 @@ module tbt_line_arb
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       chan_expected[c] = chan_q[c].expected;
-      chan_expected_d[c] = chan_d[c].expected;
       chan_busy_q[c] = chan_q[c].busy;
       chan_busy_d[c] = chan_d[c].busy;
       chan_buffered_q[c] = chan_q[c].buffered;
@@ -246,9 +244,6 @@ module tbt_line_arb
       .chan_line_q    (chan_line_q),
       .chan_slot_q    (chan_slot_q),
       .seq_in         (seq_in),
-      .desc_d         (desc_d),
-      .chan_expected_d(chan_expected_d),
-      .chan_busy_d    (chan_busy_d),
       .resort_found   (resort_found),
       .resort_chan    (resort_chan),
       .resort_take    (resort_take),

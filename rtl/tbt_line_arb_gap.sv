@@ -1,6 +1,6 @@
 // Gap and silence windows of the line arbiter.
 // A channel's gap window runs while it holds frames and has none in flight. When it expires, or a
-// full buffer declares it early, we walk every descriptor for the held frame with the smallest
+// full buffer declares it early in the cycle after its drop, we walk every descriptor for the held frame with the smallest
 // distance, and the arbiter moves the expected number there if that frame is held and known good.
 module tbt_line_arb_gap
   import tbt_pkg::*;
@@ -94,6 +94,32 @@ module tbt_line_arb_gap
         end
       end
     end
+  end
+
+  // An early declaration is taken a cycle after its drop, with the conditions judged on the
+  // registered state, which keeps the arbiter's next-state logic off the gap flops.
+  logic [NUM_LINES-1:0] early_pending_q;
+  logic [CHANNEL_W-1:0] early_pending_chan_q[NUM_LINES];
+  logic [NUM_CHANNELS-1:0] early_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_pending_q <= '0;
+      for (int l = 0; l < NUM_LINES; l++) early_pending_chan_q[l] <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        early_pending_q[l] <= early_request[l] && early_found[l] && !gap_expired_q[early_chan[l]];
+        early_pending_chan_q[l] <= early_chan[l];
+      end
+    end
+  end
+
+  always_comb begin
+    early_hit = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (early_pending_q[l]) early_hit[early_pending_chan_q[l]] = 1'b1;
+    end
+    early_hit = early_hit & early_allowed;
   end
 
   // Walk step
@@ -198,16 +224,12 @@ module tbt_line_arb_gap
           gap_expired_q[c] <= 1'b0;
         end else if (move_pending_q && move_taken && (move_channel_q == CHANNEL_W'(c))) begin
           gap_expired_q[c] <= 1'b0;
+        end else if (early_hit[c]) begin
+          gap_expired_q[c] <= 1'b1;
+          gap_early_q[c]   <= 1'b1;
         end else if (gap_running[c] && (gap_timer_q[c] >= cfg_gap_window[c])) begin
           gap_expired_q[c] <= 1'b1;
           gap_early_q[c]   <= 1'b0;
-        end
-        for (int l = 0; l < NUM_LINES; l++) begin
-          if (early_request[l] && early_found[l] && (early_chan[l] == CHANNEL_W'(c))
-              && early_allowed[c] && !gap_expired_q[c]) begin
-            gap_expired_q[c] <= 1'b1;
-            gap_early_q[c]   <= 1'b1;
-          end
         end
       end
     end

@@ -1,7 +1,7 @@
 // Searches of the line arbiter's held-frame table.
 // Every search here looks at all descriptors of both lines at once and at the channel records,
-// as registered at the start of the cycle, except the early-gap check, which looks at the next
-// state. The arbiter's next-state logic uses the results in its own order.
+// as registered at the start of the cycle. The arbiter's next-state logic uses the results in its
+// own order.
 module tbt_line_arb_table
   import tbt_pkg::*;
   import tbt_line_arb_pkg::*;
@@ -20,11 +20,6 @@ module tbt_line_arb_table
     input logic        [NUM_CHANNELS-1:0] chan_line_q,
     input logic        [      SLOT_W-1:0] chan_slot_q    [NUM_CHANNELS],
     input tbt_rx_seq_t                    seq_in         [   NUM_LINES],
-
-    // Next descriptors and channels, for the early gap
-    input desc_t                    desc_d         [   NUM_LINES][REPLAY_FRAMES],
-    input logic  [       SEQ_W-1:0] chan_expected_d[NUM_CHANNELS],
-    input logic  [NUM_CHANNELS-1:0] chan_busy_d,
 
     // Re-sort of the lowest channel that asks for one
     output logic                     resort_found,
@@ -143,8 +138,10 @@ module tbt_line_arb_table
     end
   end
 
-  // A full buffer declares a gap early only where the window could run now and a held ahead copy
-  // is known good. Otherwise it could pass a frame still arriving on the other line.
+  // A full buffer declares a gap early only where the window could run after the drop's cycle and
+  // a held ahead copy is known good. Otherwise it could pass a frame still arriving on the other
+  // line. The gap windows take this a cycle after the drop, so the registered state is the state
+  // after the drop's decisions.
   always_comb begin
     logic [NUM_CHANNELS-1:0] expected_held;
     logic [NUM_CHANNELS-1:0] good_ahead;
@@ -154,18 +151,18 @@ module tbt_line_arb_table
     distance = '0;
     for (int l = 0; l < NUM_LINES; l++) begin
       for (int s = 0; s < REPLAY_FRAMES; s++) begin
-        if ((desc_d[l][s].state == SLOT_HELD) || (desc_d[l][s].state == SLOT_FLIGHT)) begin
-          distance = desc_d[l][s].seq - chan_expected_d[desc_d[l][s].channel];
+        if ((desc_q[l][s].state == SLOT_HELD) || (desc_q[l][s].state == SLOT_FLIGHT)) begin
+          distance = desc_q[l][s].seq - chan_expected_q[desc_q[l][s].channel];
           if (distance == '0) begin
-            expected_held[desc_d[l][s].channel] = 1'b1;
-          end else if (!distance[SEQ_W-1] && (desc_d[l][s].state == SLOT_HELD)
-                       && desc_d[l][s].known && desc_d[l][s].good) begin
-            good_ahead[desc_d[l][s].channel] = 1'b1;
+            expected_held[desc_q[l][s].channel] = 1'b1;
+          end else if (!distance[SEQ_W-1] && (desc_q[l][s].state == SLOT_HELD)
+                       && desc_q[l][s].known && desc_q[l][s].good) begin
+            good_ahead[desc_q[l][s].channel] = 1'b1;
           end
         end
       end
     end
-    early_allowed = ~chan_busy_d & ~expected_held & good_ahead;
+    early_allowed = ~chan_busy_q & ~expected_held & good_ahead;
   end
 
   // Registered view of the descriptors for the gap windows

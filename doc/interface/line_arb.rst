@@ -204,13 +204,14 @@ the pair lanes hold back every decision on a channel whose ``gap`` is high.
 
 When a line has to drop a frame because it has no free descriptor or page, it looks at the channel
 owning its oldest held ahead-frame (oldest by arrival, a standby copy does not count). That channel's
-gap is declared early only if its window could run at that moment and a held ahead copy of the
+gap is declared early only if its window could run after the drop and a held ahead copy of the
 channel, on either line, is already known good. The window could run when no frame of the channel is
-in flight and no copy of its expected number is held. Both conditions are taken after the decisions
-of the same cycle, so a copy of the expected number that lands on the other line in that cycle also
-prevents the early gap. When they hold, the window expires at once and the walk above runs.
-Otherwise the frame is only dropped and counted, and the window goes on as before. No other channel
-is touched.
+in flight and no copy of its expected number is held. Both conditions are taken on the state after
+the decisions of the drop's cycle, so a copy of the expected number that lands on the other line in
+that cycle also prevents the early gap. When they hold, the window expires at the end of the cycle
+after the drop and the walk above runs. A frame of the channel that goes in flight in that cycle, or
+a host write of its CHAN_EXPECTED, cancels the declaration. Otherwise the frame is only dropped and
+counted, and the window goes on as before. No other channel is touched.
 
 We need both conditions because an early gap could otherwise move the expected number past a frame
 that is still arriving on the other line, whose good verdict would then deliver it out of order. For
