@@ -664,8 +664,69 @@ module tbt_line_arb
       end
     end
 
-    // Merged stream
-    if ((owner_d == OWN_LIVE) && can_load && (skid_count_d[own_line_d] != '0)) begin
+    // Merged stream. A landing only takes an idle stream, so a replay owns it now exactly when it
+    // did at the start of the cycle. Its branches come first and test the register, which keeps
+    // the landing decisions off the verdict broadcast.
+    if (owner_q == OWN_REPLAY) begin
+      if (abort_d && !own_open_d) begin
+        // Nothing of the frame was sent, so it leaves no trace on the stream
+        rd_abort[own_line_d] = 1'b1;
+        abort_d = 1'b0;
+        owner_d = OWN_IDLE;
+        desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
+        free_mask[own_line_d][own_slot_d] = 1'b1;
+      end else if (can_load && abort_d) begin
+        // A replay cut short by its verdict ends with an empty closing beat. The bad verdict waits
+        // for this cycle so that no payload beat of the epoch is taken after it.
+        verdict_out = '{valid: 1'b1, good: 1'b0, epoch: epoch_q};
+        epoch_open_d = 1'b0;
+        out_d = '{
+            valid: 1'b1,
+            data: '0,
+            keep: '0,
+            offset: rd_offset[own_line_d],
+            sof: 1'b0,
+            eof: 1'b1,
+            channel: own_chan_d,
+            epoch: epoch_d,
+            replay: 1'b1
+        };
+        rd_abort[own_line_d] = 1'b1;
+        abort_d = 1'b0;
+        owner_d = OWN_IDLE;
+        desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
+        free_mask[own_line_d][own_slot_d] = 1'b1;
+      end else if (can_load && rd_valid[own_line_d]) begin
+        rd_ready[own_line_d] = 1'b1;
+        if (!own_open_d) begin
+          own_open_d = 1'b1;
+          epoch_open_d = 1'b1;
+          epoch_d = epoch_q + 1'b1;
+          epoch_live_d = 1'b0;
+          epoch_line_d = own_line_d;
+          epoch_slot_d = own_slot_d;
+          epoch_chan_d = own_chan_d;
+          count_replay[own_chan_d] = 1'b1;
+          event_valid[EVT_REPLAY_SRC] = 1'b1;
+        end
+        out_d = '{
+            valid: 1'b1,
+            data: rd_data[own_line_d],
+            keep: rd_keep[own_line_d],
+            offset: rd_offset[own_line_d],
+            sof: rd_sof[own_line_d],
+            eof: rd_eof[own_line_d],
+            channel: own_chan_d,
+            epoch: epoch_d,
+            replay: 1'b1
+        };
+        if (rd_eof[own_line_d]) begin
+          owner_d = OWN_IDLE;
+          desc_d[own_line_d][own_slot_d].ended = 1'b1;
+          if (desc_d[own_line_d][own_slot_d].known) close_wait_d = 1'b1;
+        end
+      end
+    end else if ((owner_d == OWN_LIVE) && can_load && (skid_count_d[own_line_d] != '0)) begin
       first_word = skid_d[own_line_d][0];
       take = ((skid_count_d[own_line_d] >= SKID_COUNT_W'(2)) && !first_word.eof) ? 2'd2 : 2'd1;
       out_d = '{
@@ -686,63 +747,6 @@ module tbt_line_arb
           skid_d[own_line_d][w] = skid_d[own_line_d][w+int'(take)];
       end
       skid_count_d[own_line_d] = skid_count_d[own_line_d] - SKID_COUNT_W'(take);
-    end else if ((owner_d == OWN_REPLAY) && abort_d && !own_open_d) begin
-      // Nothing of the frame was sent, so it leaves no trace on the stream
-      rd_abort[own_line_d] = 1'b1;
-      abort_d = 1'b0;
-      owner_d = OWN_IDLE;
-      desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
-      free_mask[own_line_d][own_slot_d] = 1'b1;
-    end else if ((owner_d == OWN_REPLAY) && can_load && abort_d) begin
-      // A replay cut short by its verdict ends with an empty closing beat. The bad verdict waits
-      // for this cycle so that no payload beat of the epoch is taken after it.
-      verdict_out = '{valid: 1'b1, good: 1'b0, epoch: epoch_q};
-      epoch_open_d = 1'b0;
-      out_d = '{
-          valid: 1'b1,
-          data: '0,
-          keep: '0,
-          offset: rd_offset[own_line_d],
-          sof: 1'b0,
-          eof: 1'b1,
-          channel: own_chan_d,
-          epoch: epoch_d,
-          replay: 1'b1
-      };
-      rd_abort[own_line_d] = 1'b1;
-      abort_d = 1'b0;
-      owner_d = OWN_IDLE;
-      desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
-      free_mask[own_line_d][own_slot_d] = 1'b1;
-    end else if ((owner_d == OWN_REPLAY) && can_load && rd_valid[own_line_d]) begin
-      rd_ready[own_line_d] = 1'b1;
-      if (!own_open_d) begin
-        own_open_d = 1'b1;
-        epoch_open_d = 1'b1;
-        epoch_d = epoch_q + 1'b1;
-        epoch_live_d = 1'b0;
-        epoch_line_d = own_line_d;
-        epoch_slot_d = own_slot_d;
-        epoch_chan_d = own_chan_d;
-        count_replay[own_chan_d] = 1'b1;
-        event_valid[EVT_REPLAY_SRC] = 1'b1;
-      end
-      out_d = '{
-          valid: 1'b1,
-          data: rd_data[own_line_d],
-          keep: rd_keep[own_line_d],
-          offset: rd_offset[own_line_d],
-          sof: rd_sof[own_line_d],
-          eof: rd_eof[own_line_d],
-          channel: own_chan_d,
-          epoch: epoch_d,
-          replay: 1'b1
-      };
-      if (rd_eof[own_line_d]) begin
-        owner_d = OWN_IDLE;
-        desc_d[own_line_d][own_slot_d].ended = 1'b1;
-        if (desc_d[own_line_d][own_slot_d].known) close_wait_d = 1'b1;
-      end
     end
 
     // A replay known good closes in the cycle after its last beat is taken
