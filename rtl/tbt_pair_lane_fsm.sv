@@ -91,6 +91,20 @@ module tbt_pair_lane_fsm
     end
   end
 
+  // Channel status, taken a cycle before the decision to keep the arbiter's status logic off the
+  // pair state update. A stale or gap change therefore reaches decisions one cycle later.
+  logic [NUM_CHANNELS-1:0] chan_blocked_s12;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_blocked_s12 <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        chan_blocked_s12[c] <= arb_all_chan_status[c].stale || arb_all_chan_status[c].gap;
+      end
+    end
+  end
+
   // Decision
   tbt_pair_state_e view_state;
   logic            view_short;
@@ -142,9 +156,8 @@ module tbt_pair_lane_fsm
   assign closed_now = ctx_s12.closed || (arb_all_verdict.valid && arb_all_verdict.good
                                          && (arb_all_verdict.epoch == ctx_s12.epoch));
   assign inhibit = ctx_s12.inhibit || !ctx_s12.z_valid || (ctx_s12.parity_error != '0)
-      || lane_fsm_remap_s12
-      || arb_all_chan_status[ctx_s12.channel_a].stale || arb_all_chan_status[ctx_s12.channel_a].gap
-      || arb_all_chan_status[ctx_s12.channel_b].stale || arb_all_chan_status[ctx_s12.channel_b].gap;
+      || lane_fsm_remap_s12 || chan_blocked_s12[ctx_s12.channel_a]
+      || chan_blocked_s12[ctx_s12.channel_b];
   assign halted = view_halt || (view_state == PAIR_HALTED);
   assign can_act = valid_now && !inhibit && (ctx_s12.mode != MODE_OFF) && !view_in_flight
       && !queue_fsm_busy_s12 && !halted;

@@ -48,7 +48,7 @@ Ports
      - Verdict of an epoch, applied in the cycle it is shown.
    * - ``arb_all_chan_status[4]``
      - in
-     - Stale and gap status per channel, sampled in cycle 19.
+     - Stale and gap status per channel, sampled in cycle 18 for the decision in cycle 19.
    * - ``risk_lane_result``
      - in
      - Pass or fail of the lane's action, in cycle 22.
@@ -201,9 +201,14 @@ holds:
 * the message is valid and not squashed, and z is valid (both legs present, the active bank
   committed and its parity good, no parity error in the message, neither leg marked by a remap),
 * neither leg's inhibit bit is set (crossed or parity error in the book),
-* neither leg's channel is stale or in a gap on ``arb_all_chan_status`` in cycle 19,
+* neither leg's channel is stale or in a gap on ``arb_all_chan_status`` in cycle 18,
 * the mode is not off, no action is in flight and the pair is not halted,
 * no valid entry of ``ord_all_queue`` in cycle 19 carries the pair's number.
+
+The channel status is registered in the lane before the decision, so a change of ``stale`` or
+``gap`` shown in cycle N takes effect on decisions from cycle N+1. For example, a gap that rises in
+the cycle a message decides does not hold back that message, only the next one. Only the pairs with
+a leg on the channel are held back.
 
 The actions are then:
 
