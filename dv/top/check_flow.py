@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Post-check of a flow run: the common post-check, then the reads the model bounds by a range."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import check_run  # noqa: E402
+from tbt_model import flow  # noqa: E402
+
+
+def flow_expected(case):
+    return flow.run(case)[1]
+
+
+def aligns(want, got):
+    """True when `got` is `want` in order, each optional event taken or left out."""
+    rows = len(want) + 1
+    reach = [[False] * (len(got) + 1) for _ in range(rows)]
+    reach[len(want)][len(got)] = True
+    for i in range(len(want) - 1, -1, -1):
+        optional = getattr(want[i], "optional", False)
+        for j in range(len(got), -1, -1):
+            taken = j < len(got) and want[i].matches(got[j]) and reach[i + 1][j + 1]
+            reach[i][j] = taken or (optional and reach[i + 1][j])
+    return reach[0][0]
+
+
+def compare_events(report, expected, seen, case):
+    """Each unit's events in order. An optional event may be missing, but where it is seen it
+    takes its own place in the order, so a repeated event is never matched out of turn."""
+    if case.resets:
+        last = max(release for _, release in case.resets) + check_run.scenario.RESET_SYNC_EDGES
+        segment = len(case.resets)
+        expected = [e for e in expected if getattr(e, "segment", 0) == segment]
+        seen = [e for e in seen if e.cycle >= last]
+    units = sorted({e.unit for e in expected} | {e.unit for e in seen})
+    for unit in units:
+        want = [e for e in expected if e.unit == unit]
+        got = [e for e in seen if e.unit == unit]
+        required = len([e for e in want if not getattr(e, "optional", False)])
+        if report.check(aligns(want, got), f"unit {unit:#x}: {len(got)} events in order, "
+                        f"{required} required and {len(want) - required} optional"):
+            continue
+        greedy.__call__(report, [e for e in expected if e.unit == unit],
+                        [e for e in seen if e.unit == unit], case.__class__(case.name, ""))
+
+
+greedy = check_run.compare_events
+
+
+def logged_reads(path):
+    """Register reads of the run as (address, value, response), in script order."""
+    reads = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 5 and fields[1] == "R":
+            reads.append((int(fields[2], 16), int(fields[3], 16), int(fields[4])))
+    return reads
+
+
+def check_ranges(run_dir, case_dir):
+    report = check_run.Report()
+    config = json.loads((case_dir / "scenario.json").read_text())["config"]
+    ranges = config.get("read_ranges", [])
+    reads = logged_reads(run_dir / "axil_log.txt")
+    for entry in ranges:
+        found = [r for r in reads if r[0] == entry["address"]]
+        if not report.check(found, f"{entry['name']} was read"):
+            continue
+        value, response = found[-1][1], found[-1][2]
+        report.check(response == 0 and entry["low"] <= value <= entry["high"],
+                     f"{entry['name']} = {value} within [{entry['low']}, {entry['high']}]")
+    return report
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run_dir", type=pathlib.Path)
+    args = parser.parse_args()
+    # The common comparison, with the model that knows which winners may have been replayed
+    sys.argv = [sys.argv[0], str(args.run_dir)]
+    check_run.engine.run = flow_expected
+    check_run.compare_events = compare_events
+    status = check_run.main()
+
+    meta = dict(line.split(None, 1) for line in (args.run_dir / "meta.txt").read_text().splitlines())
+    case_dir = pathlib.Path(meta["case"].strip())
+    if not case_dir.is_absolute():
+        case_dir = check_run.REPO / case_dir
+    report = check_ranges(args.run_dir, case_dir)
+    print(f"{report.passes} passed, {report.failures} failed")
+    return 1 if status or report.failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

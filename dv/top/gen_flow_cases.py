@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+"""Generate the top-level flow cases (throughput, feed health, event queue, resets) in dv/tests/cases/."""
+
+import argparse
+import pathlib
+import random
+import sys
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+sys.path.insert(0, str(REPO / "dv" / "top"))
+
+import gen_cases  # noqa: E402
+from gen_cases import (ASK_A, BID_A, CHANNELS, CLOSING_READS,  # noqa: E402
+                       CYCLES_PER_ACCESS, STEP, add_instrument, add_pair, base_config,
+                       both_lines, leg_a, leg_b, load_book)
+from tbt_model import feed, flow, regprog, scenario, xgmii  # noqa: E402
+
+GENERATOR = "dv/top/gen_flow_cases.py"
+CASES = gen_cases.CASES
+
+# Full line rate: 12 bytes of gap on average, starts on 4-byte boundaries (deficit idle count)
+GAP_BYTES = 12
+ALIGN = 4
+WORD = 8
+# 60 messages of 24 bytes fill the 1,500-byte IPv4 datagram as far as they go (1,484 bytes)
+FULL_MESSAGES = 60
+MODE_SHADOW = 1
+BOOK_VALID = 0x1
+BOOK_FLAGS_KNOWN = 0xB
+
+
+class Stream:
+    """Back-to-back frames on both lines, B a fixed number of cycles behind A."""
+
+    def __init__(self, case, start_cycle, skew):
+        self.case = case
+        self.position = start_cycle * WORD
+        self.skew = skew
+        self.deficit = 0
+
+    def send(self, channel, datagram, bad_line=None, tag=""):
+        frame = feed.build_frame(CHANNELS[channel], datagram)
+        cycle, lane = divmod(self.position, WORD)
+        copies = [xgmii.Transfer(0, cycle, lane, frame, tag=tag + "a"),
+                  xgmii.Transfer(1, cycle + self.skew, lane, frame, tag=tag + "b")]
+        if bad_line is not None:
+            copies[bad_line].fcs_flip = True
+        self.case.transfers += copies
+
+        # /T/ follows the FCS; the next start keeps the average gap at 12 bytes
+        terminate = self.position + xgmii.PREAMBLE_BYTES + len(frame) + 4
+        ideal = terminate + GAP_BYTES
+        down = ideal - ideal % ALIGN
+        if self.deficit + (ideal - down) <= ALIGN - 1:
+            self.deficit += ideal - down
+            self.position = down
+        else:
+            up = down + ALIGN if ideal % ALIGN else down
+            self.deficit = max(0, self.deficit - (up - ideal))
+            self.position = up
+        assert self.position // WORD > terminate // WORD
+        return copies
+
+    @property
+    def cycle(self):
+        return self.position // WORD
+
+
+def read_book(prog, instruments, book, cycle):
+    """Every row of `instruments` loaded with BOOK_READ and compared with the committed book."""
+    for instrument in instruments:
+        top = book[instrument]
+        prog.write("BOOK_READ", instrument, cycle=cycle)
+        cycle = 0
+        prog.read("BOOK_FLAGS", BOOK_VALID, mask=BOOK_FLAGS_KNOWN)
+        prog.read("BOOK_BID_PRICE", top.bid)
+        prog.read("BOOK_ASK_PRICE", top.ask)
+        prog.read("BOOK_BID_SIZE", top.bid_size)
+        prog.read("BOOK_ASK_SIZE", top.ask_size)
+        prog.read("SPEC_BID_PRICE", top.bid)
+
+
+def read_range(prog, name, low, high, index=0):
+    """A read logged by the testbench and checked against [low, high] by the post-check."""
+    if low == high:
+        prog.read(name, low, index=index)
+        return
+    address = prog.address(name, index)
+    prog.case.log_read(address)
+    prog.case.config.setdefault("read_ranges", []).append(
+        {"name": name, "address": address, "low": low, "high": high})
+
+
+def read_feed_counts(prog, model, channel=0):
+    """Receive and arbiter counters of the run against the model's."""
+    for line, window in ((0, 0x1), (1, 0x2)):
+        counts = model.lines[line]
+        prog.read("FRAMES_GOOD", counts.good, window=window)
+        prog.read("FRAMES_BAD", counts.bad, window=window)
+        prog.read("BAD_FCS", counts.reasons.get("fcs", 0), window=window)
+    prog.read("LINE_BAD_A", model.lines[0].bad)
+    prog.read("LINE_BAD_B", model.lines[1].bad)
+    prog.read("LINE_OVERFLOW_A", 0)
+    prog.read("LINE_OVERFLOW_B", 0)
+    state = model.arbiter.channels[channel]
+    prog.read("CHAN_EXPECTED", state.expected, index=channel)
+    prog.read("CHAN_GAPS", state.gaps, index=channel)
+    # Winners that landed close behind a replay may have been replayed too
+    maybe = len(model.arbiter.maybe_replayed)
+    read_range(prog, "CHAN_REPLAYS", state.replays, state.replays + maybe, index=channel)
+    prog.read("CHAN_DUPLICATES", state.duplicates, index=channel)
+    prog.read("CHAN_STATUS", 0, mask=0x7, index=channel)
+
+
+def closing_reads(case, book_rows=(), feed_counts=True):
+    """Order counters, feed counters and book rows, read after the traffic from the model's run."""
+    model, expected = flow.run(case)
+    counters = expected.counters
+    prog = regprog.Programmer(case)
+    first = len(case.script)
+    prog.read("ORDERS_SENT", counters["ORDERS_SENT"])
+    prog.read("ORDERS_ABORTED", counters["ORDERS_ABORTED"])
+    prog.read("UNVERIFIED_SENDS", counters["UNVERIFIED_SENDS"])
+    if counters["FIRST_LATENCY"] is not None:
+        prog.read("TIME_HIST_MIN", counters["FIRST_LATENCY"], mask=0xFFFF)
+    if feed_counts:
+        read_feed_counts(prog, model)
+    read_book(prog, sorted(book_rows), model.committed_book(), 0)
+
+    # The reads start once the last frame and its orders are through
+    accesses = len(case.script) - first
+    start = case.end_cycle - CLOSING_READS
+    op, _, address, value, mask, limit = case.script[first]
+    case.script[first] = (op, start, address, value, mask, limit)
+    case.end_cycle = start + accesses * CYCLES_PER_ACCESS + CLOSING_READS
+    return case
+
+
+def program_first(case):
+    """The tables loaded after the first reset; returns the first cycle free for traffic."""
+    regprog.program(case)
+    loaded = len(case.script) * CYCLES_PER_ACCESS + scenario.first_ready_cycle(
+        scenario.FIRST_RELEASE)
+    return (loaded // 1000 + 2) * 1000
+
+
+def case_throughput(datagrams=1000, seed=101):
+    """Both lines at full rate with 60-message datagrams, one copy in 100 failing its FCS on a
+    random line. Every message leaves a trace: filler quotes carry a serial number into the book,
+    four shadow pairs take turns to enter, exit and re-arm, and 48 live pairs trade once each."""
+    rng = random.Random(seed)
+    live_pairs = list(range(48))
+    shadow_pairs = list(range(48, 52))
+    config = base_config(num_pairs=0)
+    config["channels"] = config["channels"][:1]
+    for pair in live_pairs:
+        add_pair(config, pair, leg_a(pair), leg_b(pair))
+    for pair in shadow_pairs:
+        add_pair(config, pair, leg_a(pair), leg_b(pair), mode=MODE_SHADOW)
+    fillers = list(range(300, 332))
+    for instrument in fillers:
+        add_instrument(config, instrument, 0)
+    unknown = list(range(600, 632))
+    for instrument in fillers:
+        del config["bodies"][str(instrument)]
+    case = scenario.Scenario("throughput", GENERATOR, config)
+    traffic_start = program_first(case)
+
+    # Book load, two datagrams at a quiet pace
+    seq = 1000
+    chunks = [live_pairs[:26], live_pairs[26:] + shadow_pairs]
+    for part, chunk in enumerate(chunks):
+        datagram = load_book(seq, [leg_a(p) for p in chunk], [leg_b(p) for p in chunk])
+        both_lines(case, 0, datagram, traffic_start + 400 * part, tag=f"book{part}_")
+        seq += 1
+
+    # One copy in 100 fails its FCS, never both copies of one datagram
+    total_copies = 2 * datagrams
+    bad = {}
+    for index in rng.sample(range(datagrams), total_copies // 100):
+        bad[index] = rng.randrange(2)
+
+    stream = Stream(case, traffic_start + 1000, gen_cases.SKEW)
+    serial = 0
+    shadow_step = {pair: 0 for pair in shadow_pairs}
+    triggers = iter(live_pairs)
+    trigger_every = datagrams // (len(live_pairs) + 1)
+    for index in range(datagrams):
+        quotes = []
+        for _ in range(FULL_MESSAGES - 2):
+            serial += 1
+            side = rng.randrange(2)
+            if rng.randrange(4) == 0:
+                instrument = rng.choice(unknown)
+            else:
+                instrument = rng.choice(fillers)
+            price = (5000 if side == 0 else 6000) + serial % 1000
+            quotes.append(feed.Quote(instrument, side=side, price=price, size=serial))
+
+        # Shadow pair of this datagram: enter at z = 2.5, exit at 0, re-arm at 0
+        pair = shadow_pairs[index % len(shadow_pairs)]
+        step = shadow_step[pair]
+        shadow_step[pair] = (step + 1) % 3
+        price = BID_A + STEP if step == 0 else BID_A
+        quotes.insert(rng.randrange(len(quotes) + 1),
+                      feed.Quote(leg_a(pair), side=0, price=price, size=1 + index % 97))
+
+        # A live trigger now and then, otherwise a quote on an unknown instrument
+        # Triggers go only into datagrams with two good copies: a bad winner close behind a
+        # replay may go live or be dropped from the buffer, and its orders would differ
+        if index % trigger_every == trigger_every // 2 and index not in bad:
+            live = next(triggers, None)
+        else:
+            live = None
+        if live is not None:
+            quote = feed.Quote(leg_a(live), side=0, price=BID_A + STEP, size=50)
+        else:
+            quote = feed.Quote(rng.choice(unknown), side=1, price=ASK_A, size=index)
+        quotes.insert(rng.randrange(len(quotes) + 1), quote)
+
+        datagram = feed.Datagram(0, seq, quotes)
+        stream.send(0, datagram, bad_line=bad.get(index), tag=f"d{index}_")
+        seq += 1
+
+    case.end_cycle = stream.cycle + gen_cases.SKEW + 600
+    case.config["covers"] = ["throughput_full_rate"]
+    rows = fillers + [leg_a(p) for p in live_pairs + shadow_pairs] + [
+        leg_b(p) for p in live_pairs + shadow_pairs]
+    return closing_reads(case, book_rows=rows)
+
+
+CASE_BUILDERS = {
+    "throughput": case_throughput,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="cases to write (all by default)")
+    parser.add_argument("--out", type=pathlib.Path, default=CASES)
+    args = parser.parse_args()
+    for name in args.names or CASE_BUILDERS:
+        case = CASE_BUILDERS[name]()
+        case.save(args.out / name)
+        print(f"wrote {args.out / name}")
+
+
+if __name__ == "__main__":
+    main()
