@@ -29,6 +29,15 @@ def aligns(want, got):
     return reach[0][0]
 
 
+def drop_queued(expected, case):
+    """Events the event queue dropped when full: a run of one unit's expected events."""
+    for drop in case.config.get("queue_drops", []):
+        mine = [e for e in expected if e.unit == drop["unit"]]
+        lost = {id(e) for e in mine[drop["first"]:drop["first"] + drop["count"]]}
+        expected = [e for e in expected if id(e) not in lost]
+    return expected
+
+
 def compare_events(report, expected, seen, case):
     """Each unit's events in order. An optional event may be missing, but where it is seen it
     takes its own place in the order, so a repeated event is never matched out of turn."""
@@ -37,6 +46,7 @@ def compare_events(report, expected, seen, case):
         segment = len(case.resets)
         expected = [e for e in expected if getattr(e, "segment", 0) == segment]
         seen = [e for e in seen if e.cycle >= last]
+    expected = drop_queued(expected, case)
     units = sorted({e.unit for e in expected} | {e.unit for e in seen})
     for unit in units:
         want = [e for e in expected if e.unit == unit]
@@ -62,9 +72,60 @@ def logged_reads(path):
     return reads
 
 
+def access_cycles(path):
+    """Cycle at which each register script line was logged, in script order."""
+    return [int(line.split()[0]) for line in path.read_text().splitlines() if line.strip()]
+
+
+def irq_changes(path):
+    changes = []
+    for line in path.read_text().splitlines():
+        cycle, value = line.split()
+        changes.append((int(cycle), int(value)))
+    return changes
+
+
+def irq_at(changes, cycle):
+    value = None
+    for when, level in changes:
+        if when > cycle:
+            break
+        value = level
+    return value
+
+
+def check_irq(report, run_dir, config):
+    """The interrupt line at logged accesses, steady between two of them, or rising between two."""
+    if not any(key in config for key in ("irq_levels", "irq_steady", "irq_rises")):
+        return
+    cycles = access_cycles(run_dir / "axil_log.txt")
+    changes = irq_changes(run_dir / "irq.txt")
+    for index, value in config.get("irq_levels", []):
+        if not report.check(index < len(cycles), f"register access {index} was logged"):
+            continue
+        seen = irq_at(changes, cycles[index])
+        report.check(seen == value, f"irq is {value} at access {index}, cycle {cycles[index]} "
+                     f"(seen {seen})")
+    for first, last in config.get("irq_steady", []):
+        if first >= len(cycles) or last >= len(cycles):
+            report.check(False, f"register accesses {first} and {last} were logged")
+            continue
+        moved = [c for c in changes if cycles[first] < c[0] <= cycles[last]]
+        report.check(not moved, f"irq steady from access {first} to {last}"
+                     + (f" (changes {moved})" if moved else ""))
+    for first, last, least in config.get("irq_rises", []):
+        if first >= len(cycles) or last >= len(cycles):
+            report.check(False, f"register accesses {first} and {last} were logged")
+            continue
+        rises = [c for c in changes if cycles[first] < c[0] <= cycles[last] and c[1] == 1]
+        report.check(len(rises) >= least, f"irq rises {len(rises)} times from access {first} "
+                     f"to {last}, at least {least}")
+
+
 def check_ranges(run_dir, case_dir):
     report = check_run.Report()
     config = json.loads((case_dir / "scenario.json").read_text())["config"]
+    check_irq(report, run_dir, config)
     ranges = config.get("read_ranges", [])
     reads = logged_reads(run_dir / "axil_log.txt")
     for entry in ranges:

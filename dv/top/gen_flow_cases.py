@@ -26,6 +26,12 @@ WORD = 8
 # 60 messages of 24 bytes fill the 1,500-byte IPv4 datagram as far as they go (1,484 bytes)
 FULL_MESSAGES = 60
 MODE_SHADOW = 1
+EVENT_QUEUE_DEPTH = 64
+IRQ_WAITING = 1 << 0
+IRQ_OVERFLOW = 1 << 1
+IRQ_CAUSES = 0x7F
+BAND_INSTRUMENT = 300
+BAND_PRICE = 5000
 BOOK_VALID = 0x1
 BOOK_FLAGS_KNOWN = 0xB
 
@@ -73,7 +79,8 @@ def read_book(prog, instruments, book, cycle):
         top = book[instrument]
         prog.write("BOOK_READ", instrument, cycle=cycle)
         cycle = 0
-        prog.read("BOOK_FLAGS", BOOK_VALID, mask=BOOK_FLAGS_KNOWN)
+        written = any((top.bid, top.ask, top.bid_size, top.ask_size))
+        prog.read("BOOK_FLAGS", BOOK_VALID if written else 0, mask=BOOK_FLAGS_KNOWN)
         prog.read("BOOK_BID_PRICE", top.bid)
         prog.read("BOOK_ASK_PRICE", top.ask)
         prog.read("BOOK_BID_SIZE", top.bid_size)
@@ -230,8 +237,89 @@ def case_throughput(datagrams=1000, seed=101):
     return closing_reads(case, book_rows=rows)
 
 
+def script_index(case):
+    """Index of the next register script line, which is also its line in the run's access log."""
+    return len(case.script)
+
+
+def band_quotes(instrument, count, first_size):
+    return [feed.Quote(instrument, side=index % 2, price=BAND_PRICE + index, size=first_size + index)
+            for index in range(count)]
+
+
+def case_event_queue():
+    """The event sink holds ready low while 100 band events arrive: 64 are queued, 36 dropped and
+    counted, and the overflow cause raises the interrupt. The queue then drains, the cause and the
+    count are cleared, and a second burst with the level cause enabled passes whole."""
+    config = base_config(num_pairs=0)
+    add_instrument(config, BAND_INSTRUMENT, 0)
+    config["instruments"][str(BAND_INSTRUMENT)].update(band_low=1000, band_high=2000)
+    case = scenario.Scenario("event_queue", GENERATOR, config)
+    start = program_first(case)
+    prog = regprog.Programmer(case)
+    prog.write("CTRL_IRQ_ENABLE", IRQ_OVERFLOW)
+    case.config["evt_ready"] = [(0, 0)]
+
+    # First burst: 100 band events with nothing taken from the stream
+    both_lines(case, 0, feed.Datagram(0, 1000, band_quotes(BAND_INSTRUMENT, 50, 1)), start,
+               tag="burst0_")
+    both_lines(case, 0, feed.Datagram(0, 1001, band_quotes(BAND_INSTRUMENT, 50, 51)),
+               start + 400, tag="burst1_")
+    burst = 100
+    irq_rise = script_index(case)
+    prog.read("CTRL_EVT_LEVEL", EVENT_QUEUE_DEPTH, cycle=start + 1200)
+    prog.read("CTRL_EVT_OVERFLOW", burst - EVENT_QUEUE_DEPTH)
+    prog.read("CTRL_IRQ_STATUS", IRQ_WAITING | IRQ_OVERFLOW, mask=IRQ_CAUSES)
+    prog.read("BAND_COUNT", burst)
+
+    # Drain, then clear the overflow cause and the count
+    drain = start + 1600
+    case.config["evt_ready"].append((drain, 100))
+    prog.poll("CTRL_EVT_LEVEL", 0, limit=400)
+    case.script[-1] = case.script[-1][:1] + (drain,) + case.script[-1][2:]
+    irq_fall_after = script_index(case)
+    prog.read("CTRL_IRQ_STATUS", IRQ_OVERFLOW, mask=IRQ_CAUSES)
+    prog.write("CTRL_IRQ_STATUS", IRQ_OVERFLOW)
+    irq_fall_before = script_index(case)
+    prog.read("CTRL_IRQ_STATUS", 0, mask=IRQ_CAUSES)
+    prog.read("CTRL_EVT_OVERFLOW", burst - EVENT_QUEUE_DEPTH)
+    prog.write("CTRL_EVT_CTRL", 1)
+    prog.read("CTRL_EVT_OVERFLOW", 0)
+    prog.write("CTRL_IRQ_ENABLE", IRQ_WAITING)
+
+    # Second burst with the sink ready: every event passes and the level cause follows the queue
+    second = start + 3000
+    both_lines(case, 0, feed.Datagram(0, 1002, band_quotes(BAND_INSTRUMENT, 10, 101)), second,
+               tag="burst2_")
+    closing = script_index(case)
+    prog.read("CTRL_EVT_LEVEL", 0, cycle=second + 800)
+    prog.read("CTRL_EVT_OVERFLOW", 0)
+    prog.read("CTRL_IRQ_STATUS", 0, mask=IRQ_CAUSES)
+    prog.read("BAND_COUNT", burst + 10)
+    case.config["queue_drops"] = [{"unit": 0x5, "first": EVENT_QUEUE_DEPTH,
+                                   "count": burst - EVENT_QUEUE_DEPTH}]
+    # The interrupt line as the post-check reads it, at the cycles these accesses were logged
+    case.config["irq_levels"] = [(irq_rise, 1), (irq_fall_after, 1), (irq_fall_before, 0),
+                                 (closing, 0)]
+    case.config["irq_steady"] = [(irq_rise, irq_fall_after)]
+    case.config["irq_rises"] = [(irq_fall_before, closing, 1)]
+    case.end_cycle = second + 1200
+    case.config["covers"] = ["event_queue_full"]
+    return closing_reads(case, feed_counts=False)
+
+
+def save(case, folder):
+    """The case folder, with the event sink's ready schedule added to its control file."""
+    case.save(folder)
+    lines = [f"EVT_READY {cycle} {percent}" for cycle, percent in case.config.get("evt_ready", [])]
+    if lines:
+        control = pathlib.Path(folder) / "control.txt"
+        control.write_text(control.read_text() + "\n".join(lines) + "\n")
+
+
 CASE_BUILDERS = {
     "throughput": case_throughput,
+    "event_queue": case_event_queue,
 }
 
 
@@ -242,7 +330,7 @@ def main():
     args = parser.parse_args()
     for name in args.names or CASE_BUILDERS:
         case = CASE_BUILDERS[name]()
-        case.save(args.out / name)
+        save(case, args.out / name)
         print(f"wrote {args.out / name}")
 
 

@@ -5,6 +5,7 @@ module tbt_tb_axil_drv #(
 ) (
     input     logic               clk,
     input var int                 cycle,
+    input     logic               in_reset,
     input var string              case_dir,
     input var string              run_dir,
     output    logic  [ADDR_W-1:0] awaddr,
@@ -46,6 +47,18 @@ module tbt_tb_axil_drv #(
   logic [31:0] mask;
   logic [31:0] read_value;
   logic [1:0] response;
+  bit abandoned;
+
+  // An access that reset cuts is given up: valids drop and the driver waits for the reset to end
+  task automatic give_up();
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
+    arvalid <= 1'b0;
+    rready  <= 1'b0;
+    abandoned = 1'b1;
+    while (in_reset) @(posedge clk);
+  endtask
 
   task automatic write_access(input logic [31:0] addr, input logic [31:0] data,
                               output logic [1:0] resp);
@@ -63,6 +76,10 @@ module tbt_tb_axil_drv #(
     waited  = 0;
     do begin
       @(posedge clk);
+      if (in_reset) begin
+        give_up();
+        return;
+      end
       if (awvalid && awready) begin
         aw_done = 1'b1;
         awvalid <= 1'b0;
@@ -76,6 +93,10 @@ module tbt_tb_axil_drv #(
     end while (!(aw_done && w_done));
     while (!bvalid) begin
       @(posedge clk);
+      if (in_reset) begin
+        give_up();
+        return;
+      end
       waited++;
       if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite write to %05x got no response", addr);
     end
@@ -94,12 +115,20 @@ module tbt_tb_axil_drv #(
     waited = 0;
     do begin
       @(posedge clk);
+      if (in_reset) begin
+        give_up();
+        return;
+      end
       waited++;
       if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite read of %05x not accepted", addr);
     end while (!arready);
     arvalid <= 1'b0;
     while (!rvalid) begin
       @(posedge clk);
+      if (in_reset) begin
+        give_up();
+        return;
+      end
       waited++;
       if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite read of %05x got no data", addr);
     end
@@ -141,8 +170,14 @@ module tbt_tb_axil_drv #(
       if (fields < 3 || op == "#") continue;
       while (cycle < at - 1) @(posedge clk);
       case (op)
-        "W", "E": begin
+        "W", "E", "Z": begin
+          abandoned = 1'b0;
           write_access(address, value, response);
+          if (abandoned) begin
+            $fwrite(log_file, "%0d A %05x\n", cycle, address);
+            if (op != "Z") fault($sformatf("write %05x cut by reset", address));
+            continue;
+          end
           $fwrite(log_file, "%0d W %05x %08x %0d\n", cycle, address, value, response);
           if (op == "W" && response != RESP_OKAY) begin
             fault($sformatf("write %05x answered %0d", address, response));
@@ -152,7 +187,13 @@ module tbt_tb_axil_drv #(
           end
         end
         "R", "L", "X": begin
+          abandoned = 1'b0;
           read_access(address, read_value, response);
+          if (abandoned) begin
+            $fwrite(log_file, "%0d A %05x\n", cycle, address);
+            if (op != "L") fault($sformatf("read %05x cut by reset", address));
+            continue;
+          end
           $fwrite(log_file, "%0d R %05x %08x %0d\n", cycle, address, read_value, response);
           if (op == "R" && (response != RESP_OKAY || ((read_value ^ value) & mask) != 0)) begin
             fault($sformatf(

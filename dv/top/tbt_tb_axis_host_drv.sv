@@ -3,6 +3,7 @@
 module tbt_tb_axis_host_drv (
     input     logic         clk,
     input var int           cycle,
+    input     logic         in_reset,
     input var string        case_dir,
     input var string        run_dir,
     output    logic  [63:0] tdata,
@@ -24,6 +25,7 @@ module tbt_tb_axis_host_drv (
   logic [7:0] keep;
   logic [63:0] data;
   string line;
+  bit cut;
 
   // Next line that is not a comment
   function automatic bit next_line(output string text);
@@ -60,16 +62,29 @@ module tbt_tb_axis_host_drv (
         tlast  <= 1'b0;
         @(posedge clk);
       end
+      // A frame that reset cuts is given up, and its remaining beats are skipped
+      cut = 1'b0;
       for (int beat = 0; beat < beats; beat++) begin
         if (!next_line(line) || $sscanf(line, "%h %h", keep, data) != 2) begin
           $fatal(1, "FAIL truncated host frame file %s", path);
         end
+        if (cut) continue;
         tdata  <= data;
         tkeep  <= keep;
         tuser  <= user;
         tlast  <= (beat == beats - 1);
         tvalid <= 1'b1;
-        do @(posedge clk); while (!tready);
+        do begin
+          @(posedge clk);
+          if (in_reset) cut = 1'b1;
+        end while (!tready && !cut);
+        if (cut) begin
+          tvalid <= 1'b0;
+          tlast  <= 1'b0;
+          $fwrite(log_file, "%0d cut %0d\n", cycle, beat);
+          while (in_reset) @(posedge clk);
+          continue;
+        end
         if (beat == 0) $fwrite(log_file, "%0d %0d\n", cycle, user);
       end
     end

@@ -18,6 +18,7 @@ module tbt_tb_evt_mon (
   int log_file;
   int ready_percent;
   int beat;
+  int cut_records;
   logic [63:0] record[RECORD_BEATS];
 
   function automatic void fault(string what);
@@ -30,13 +31,20 @@ module tbt_tb_evt_mon (
     errors = 0;
     records = 0;
     beat = 0;
+    cut_records = 0;
     log_file = 0;
     if (!$value$plusargs("evt_ready_percent=%d", ready_percent)) ready_percent = 70;
     wait (run_dir != "");
     log_file = $fopen({run_dir, "/events.txt"}, "w");
   end
 
+  // A record cut by reset is dropped whole, so the next one starts at its first beat
   always @(posedge clk) begin
+    if (in_reset && beat != 0) begin
+      cut_records++;
+      $display("event record cut by reset at cycle %0d after %0d beats", cycle, beat);
+      beat = 0;
+    end
     if (tvalid && tready && !in_reset) begin
       record[beat] = tdata;
       if (tlast != (beat == RECORD_BEATS - 1)) begin

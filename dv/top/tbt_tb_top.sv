@@ -5,6 +5,7 @@ module tbt_tb_top;
 
   localparam int CLOCK_PERIOD_PS = 2560;
   localparam int FIRST_RESET_CYCLES = 16;
+  localparam int RESET_SYNC_EDGES = 3;
   localparam int AXIL_ADDR_W = 20;
 
   logic clk;
@@ -110,9 +111,12 @@ module tbt_tb_top;
     run_dir = folder;
   end
 
-  // Reset schedule: the first reset, then the "RESET <assert> <release>" lines of the control file
+  // Control file: "END <cycle> 0", "RESET <assert> <release>" after the first reset, and
+  // "EVT_READY <cycle> <percent>" for the event sink's ready from that cycle on
   int reset_assert [$];
   int reset_release[$];
+  int ready_cycle  [$];
+  int ready_percent[$];
   bit control_read;
 
   initial begin
@@ -137,6 +141,9 @@ module tbt_tb_top;
       end else if (code == 3 && word == "RESET") begin
         reset_assert.push_back(first);
         reset_release.push_back(second);
+      end else if (code == 3 && word == "EVT_READY") begin
+        ready_cycle.push_back(first);
+        ready_percent.push_back(second);
       end else begin
         $fatal(1, "FAIL bad control line: %s", line);
       end
@@ -239,6 +246,7 @@ module tbt_tb_top;
   ) host_regs (
       .clk(clk),
       .cycle(cycle),
+      .in_reset(in_reset),
       .case_dir(case_dir),
       .run_dir(run_dir),
       .awaddr(s_axil_awaddr),
@@ -265,6 +273,7 @@ module tbt_tb_top;
   tbt_tb_axis_host_drv host_frames (
       .clk(clk),
       .cycle(cycle),
+      .in_reset(in_reset),
       .case_dir(case_dir),
       .run_dir(run_dir),
       .tdata(s_axis_host_tdata),
@@ -288,6 +297,60 @@ module tbt_tb_top;
       .errors(evt_errors),
       .records(evt_records)
   );
+
+  // Event sink's ready, as scheduled, taking over from the sink's own setting after the first edge
+  initial begin
+    wait (control_read);
+    @(posedge clk);
+    foreach (ready_cycle[i]) begin
+      while (cycle < ready_cycle[i]) @(posedge clk);
+      events.ready_percent = ready_percent[i];
+    end
+  end
+
+  // Interrupt line, logged at every change
+  int irq_file;
+  logic irq_seen;
+  initial begin
+    irq_file = 0;
+    irq_seen = 1'b0;
+    wait (run_dir != "");
+    irq_file = $fopen({run_dir, "/irq.txt"}, "w");
+  end
+  always @(posedge clk) begin
+    if (irq_file != 0 && !in_reset && irq !== irq_seen) begin
+      $fwrite(irq_file, "%0d %0d\n", cycle, irq);
+      irq_seen = irq;
+    end
+  end
+
+  // No port takes a transfer from reset assertion until its release has taken effect: with rst_n
+  // high from cycle r, AXI4-Lite may accept in cycle r+3 at the earliest
+  int closed_until;
+  int closed_errors;
+  initial begin
+    closed_until = FIRST_RESET_CYCLES + RESET_SYNC_EDGES;
+    closed_errors = 0;
+    wait (control_read);
+    foreach (reset_release[i]) begin
+      while (cycle < reset_assert[i]) @(posedge clk);
+      closed_until = reset_release[i] + RESET_SYNC_EDGES;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((in_reset || cycle < closed_until) && cycle > 2 && (s_axil_awready || s_axil_wready
+        || s_axil_arready || s_axil_bvalid || s_axil_rvalid || s_axis_host_tready
+        || m_axis_evt_tvalid)) begin
+      closed_errors++;
+      if (closed_errors <= 4) begin
+        $display("FAIL cycle %0d in reset: awready %0d wready %0d arready %0d bvalid %0d",
+                 cycle, s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid);
+        $display("  rvalid %0d host tready %0d event tvalid %0d", s_axil_rvalid,
+                 s_axis_host_tready, m_axis_evt_tvalid);
+      end
+    end
+  end
 
   // Reset value of the order port: error words while reset is asserted
   int reset_word_errors;
@@ -313,12 +376,14 @@ module tbt_tb_top;
     wait (control_read);
     wait (feed_a_done && feed_b_done && axil_done && host_done && cycle >= end_cycle);
     repeat (drain_cycles) @(posedge clk);
-    total = axil_errors + evt_errors + order_port.errors + reset_word_errors;
+    total = axil_errors + evt_errors + order_port.errors + reset_word_errors + closed_errors;
     $display("cycles %0d, order frames %0d (%0d aborted), events %0d", cycle, order_port.frames,
              order_port.aborted, evt_records);
     if (total != 0) $fatal(1, "TEST FAILED: %0d testbench errors", total);
     order_port.close_files();
     events.close_files();
+    if (irq_file != 0) $fclose(irq_file);
+    irq_file = 0;
     if (post_check != "") begin
       $display("post-check %s %s", post_check, run_dir);
       if ($system({"python3 ", post_check, " ", run_dir}) != 0) begin
