@@ -122,10 +122,22 @@ def check_irq(report, run_dir, config):
                      f"to {last}, at least {least}")
 
 
+def check_deadlines(report, run_dir, config):
+    """Events that must have been taken from the stream by a given cycle."""
+    events = check_run.read_events(run_dir / "events.txt")
+    for entry in config.get("event_deadlines", []):
+        found = [e for e in events if e.code == entry["code"] and e.unit == entry["unit"]]
+        first = found[0].cycle if found else None
+        report.check(first is not None and first < entry["before"],
+                     f"event code {entry['code']:#x} of unit {entry['unit']:#x} taken before cycle "
+                     f"{entry['before']} (first seen {first})")
+
+
 def check_ranges(run_dir, case_dir):
     report = check_run.Report()
     config = json.loads((case_dir / "scenario.json").read_text())["config"]
     check_irq(report, run_dir, config)
+    check_deadlines(report, run_dir, config)
     ranges = config.get("read_ranges", [])
     reads = logged_reads(run_dir / "axil_log.txt")
     for entry in ranges:

@@ -27,6 +27,7 @@ WORD = 8
 FULL_MESSAGES = 60
 MODE_SHADOW = 1
 EVENT_QUEUE_DEPTH = 64
+ALL_PAGES_FREE = 0x00400040
 IRQ_WAITING = 1 << 0
 IRQ_OVERFLOW = 1 << 1
 IRQ_CAUSES = 0x7F
@@ -53,8 +54,11 @@ class Stream:
         if bad_line is not None:
             copies[bad_line].fcs_flip = True
         self.case.transfers += copies
+        self.advance(frame)
+        return copies
 
-        # /T/ follows the FCS; the next start keeps the average gap at 12 bytes
+    def advance(self, frame):
+        """/T/ follows the FCS; the next start keeps the average gap at 12 bytes."""
         terminate = self.position + xgmii.PREAMBLE_BYTES + len(frame) + 4
         ideal = terminate + GAP_BYTES
         down = ideal - ideal % ALIGN
@@ -66,7 +70,6 @@ class Stream:
             self.deficit = max(0, self.deficit - (up - ideal))
             self.position = up
         assert self.position // WORD > terminate // WORD
-        return copies
 
     @property
     def cycle(self):
@@ -108,8 +111,9 @@ def read_feed_counts(prog, model, channel=0):
         prog.read("BAD_FCS", counts.reasons.get("fcs", 0), window=window)
     prog.read("LINE_BAD_A", model.lines[0].bad)
     prog.read("LINE_BAD_B", model.lines[1].bad)
-    prog.read("LINE_OVERFLOW_A", 0)
-    prog.read("LINE_OVERFLOW_B", 0)
+    prog.read("LINE_OVERFLOW_A", model.arbiter.overflow[0])
+    prog.read("LINE_OVERFLOW_B", model.arbiter.overflow[1])
+    prog.read("BUFFER_FREE_PAGES", ALL_PAGES_FREE)
     state = model.arbiter.channels[channel]
     prog.read("CHAN_EXPECTED", state.expected, index=channel)
     prog.read("CHAN_GAPS", state.gaps, index=channel)
@@ -308,6 +312,143 @@ def case_event_queue():
     return closing_reads(case, feed_counts=False)
 
 
+def channel_pair(config, pair, channel):
+    """A pair whose two legs belong to `channel`."""
+    add_pair(config, pair, leg_a(pair), leg_b(pair))
+    for instrument in (leg_a(pair), leg_b(pair)):
+        config["instruments"][str(instrument)]["channel"] = channel
+
+
+def trigger(pair):
+    return feed.Quote(leg_a(pair), side=0, price=BID_A + STEP, size=50)
+
+
+def case_silence():
+    """Channel 1 falls silent for longer than its silence window: it goes stale once, its pair is
+    held back while channel 0's pair trades, and after the host clears the mark the pair trades
+    again. The channel then falls silent a second time and is marked again."""
+    config = base_config(num_pairs=0)
+    channel_pair(config, 0, 1)
+    channel_pair(config, 1, 0)
+    case = scenario.Scenario("silence", GENERATOR, config)
+    start = program_first(case)
+    prog = regprog.Programmer(case)
+    rng = random.Random(43)
+    window = 1500
+    period = 400
+
+    seqs = [1000, 1000]
+    for channel, pair in ((1, 0), (0, 1)):
+        datagram = load_book(seqs[channel], [leg_a(pair)], [leg_b(pair)])
+        both_lines(case, channel, datagram, start + 200 * channel, tag=f"book{channel}_")
+        seqs[channel] += 1
+
+    def send(channel, cycle, quotes, tag):
+        both_lines(case, channel, feed.Datagram(channel, seqs[channel], quotes), cycle, tag=tag)
+        seqs[channel] += 1
+
+    # Both channels busy, then channel 1's window is set while its frames keep coming
+    cycle = start + period
+    write_at = start + 1000
+    prog.write("CHAN_SILENCE_WINDOW", window, index=1, cycle=write_at)
+    config["silence"] = [{"channel": 1, "window": window, "from": write_at}]
+    for _ in range(10):
+        send(1, cycle, gen_cases.filler(3, rng), "live1_")
+        send(0, cycle + 150, gen_cases.filler(3, rng), "live0_")
+        cycle += period
+    last_start = cycle - period
+
+    # Channel 1 silent: stale after the window, channel 0 trades in the meantime
+    stale_at = last_start + window
+    cycle = last_start + period
+    while cycle < stale_at + 300:
+        quotes = gen_cases.filler(3, rng)
+        if cycle > stale_at:
+            quotes.insert(1, trigger(1))
+        send(0, cycle, quotes, "quiet0_")
+        cycle += period
+
+    # A trigger on the stale channel is held back; the frame itself restarts the window
+    send(1, stale_at + 300, [trigger(0)] + gen_cases.filler(2, rng), "held1_")
+    held_at = stale_at + 300
+    prog.read("CHAN_STATUS", 0x1, mask=0x1, index=1, cycle=held_at + 300)
+    prog.read("CHAN_STATUS", 0x0, mask=0x1, index=0)
+    send(1, held_at + 600, gen_cases.filler(2, rng), "keep1_")
+    clear_at = held_at + 800
+    prog.write("CHAN_STATUS", 0x1, index=1, cycle=clear_at)
+    config["stale_clears"] = [{"channel": 1, "cycle": clear_at + CYCLES_PER_ACCESS}]
+    prog.read("CHAN_STATUS", 0x0, mask=0x1, index=1)
+
+    # Cleared: the pair trades again, then the channel falls silent and is marked again
+    send(1, clear_at + 300, gen_cases.filler(2, rng) + [trigger(0)], "again1_")
+    last_start = clear_at + 300
+    second_stale = last_start + window
+    prog.read("CHAN_STATUS", 0x1, mask=0x1, index=1, cycle=second_stale + 200)
+    case.end_cycle = second_stale + 600
+    case.config["covers"] = ["silence_stale", "stale_clear"]
+    return closing_reads(case, feed_counts=False)
+
+
+def case_gap_early():
+    """Datagram 1001 is lost on both lines, and line A carries 1002 to 1018 back to back while
+    line B lags by 3,000 cycles. Line A's descriptor slots run out, so the gap is declared at once
+    rather than after its 20,000-cycle window, and the held frames replay in order. The gap marks
+    the channel stale, which holds back a trigger in 1004 until the host clears it; line B's copies
+    then deliver the rest."""
+    config = base_config(num_pairs=0)
+    channel_pair(config, 0, 0)
+    channel_pair(config, 1, 0)
+    config["channels"] = config["channels"][:1]
+    config["channels"][0]["gap_window"] = 20000
+    case = scenario.Scenario("gap_early", GENERATOR, config)
+    start = program_first(case)
+    prog = regprog.Programmer(case)
+    rng = random.Random(47)
+
+    both_lines(case, 0, load_book(1000, [leg_a(0), leg_a(1)], [leg_b(0), leg_b(1)]), start,
+               tag="book")
+    lag = 3000
+    line_a = Stream(case, start + 400, 0)
+    line_b_start = start + 400 + lag
+    datagrams = []
+    for seq in range(1002, 1026):
+        quotes = gen_cases.filler(3, rng)
+        if seq == 1004:
+            quotes.insert(1, trigger(0))
+        if seq == 1022:
+            quotes.insert(2, trigger(1))
+        datagrams.append(feed.Datagram(0, seq, quotes))
+
+    # Line A only up to 1018, one frame past its slots
+    for datagram in datagrams:
+        if datagram.seq > 1018:
+            break
+        frame = feed.build_frame(CHANNELS[0], datagram)
+        cycle, lane = divmod(line_a.position, WORD)
+        case.transfers.append(xgmii.Transfer(0, cycle, lane, frame, tag=f"a{datagram.seq}"))
+        line_a.advance(frame)
+    early_by = line_a.cycle + 200
+
+    # The host clears the stale mark before line B's copies arrive
+    clear_at = line_b_start - 1000
+    prog.read("CHAN_STATUS", 0x1, mask=0x1, cycle=clear_at - 200)
+    prog.read("CHAN_GAPS", 1)
+    prog.write("CHAN_STATUS", 0x1, cycle=clear_at)
+    config["stale_clears"] = [{"channel": 0, "cycle": clear_at + CYCLES_PER_ACCESS}]
+    prog.read("CHAN_STATUS", 0x0, mask=0x1)
+
+    line_b = Stream(case, line_b_start, 0)
+    for datagram in datagrams:
+        frame = feed.build_frame(CHANNELS[0], datagram)
+        cycle, lane = divmod(line_b.position, WORD)
+        case.transfers.append(xgmii.Transfer(1, cycle, lane, frame, tag=f"b{datagram.seq}"))
+        line_b.advance(frame)
+    case.end_cycle = line_b.cycle + 800
+    case.config["event_deadlines"] = [{"code": 0x02, "unit": 0x3, "before": early_by}]
+    case.config["covers"] = ["gap_early_slots", "stale_clear"]
+    return closing_reads(case, feed_counts=True)
+
+
 def save(case, folder):
     """The case folder, with the event sink's ready schedule added to its control file."""
     case.save(folder)
@@ -320,6 +461,8 @@ def save(case, folder):
 CASE_BUILDERS = {
     "throughput": case_throughput,
     "event_queue": case_event_queue,
+    "silence": case_silence,
+    "gap_early": case_gap_early,
 }
 
 

@@ -10,6 +10,9 @@ from . import arb, engine, rx
 REPLAY_TAIL = 64
 # A bad verdict up to this cycle after a message's cycle 0 squashes it before its action leaves
 SQUASH_LAST = 19
+REPLAY_FRAMES = 16
+# Pair lanes sample the channel status this many cycles after a message's cycle 0
+STATUS_SAMPLE = 19
 
 
 @dataclass
@@ -20,12 +23,75 @@ class LineCounts:
 
 
 class FlowArbiter(arb.Arbiter):
-    """The frame-level arbiter, marking winners whose live or replayed path the spec leaves open."""
+    """The frame-level arbiter, marking winners whose live or replayed path the spec leaves open,
+    with each line's descriptor slots and the early gap that a dropped frame may declare."""
 
-    def __init__(self, channels):
+    def __init__(self, channels, slots=REPLAY_FRAMES):
         super().__init__(channels)
         self.replay_until = -1
         self.maybe_replayed = []
+        self.slots = slots
+        self.overflow = [0, 0]
+        self.early_gaps = set()
+
+    def run(self, frames):
+        """As the arbiter's, with each frame's start taking a slot before its sequence field lands."""
+        timeline = []
+        for frame in frames:
+            timeline.append((frame.first_payload_cycle + arb.LANDING_DELAY, -1, frame.line, "sof",
+                             frame))
+            timeline.append((frame.seq_cycle + arb.LANDING_DELAY, 1, frame.line, "seq", frame))
+            timeline.append((frame.verdict_cycle, 0, frame.line, "verdict", frame))
+        timeline.sort(key=lambda item: item[:3])
+        for cycle, _, line, kind, frame in timeline:
+            self._expire_gaps(cycle)
+            state = self.channels[frame.channel]
+            if kind == "sof":
+                if self.taken(line) >= self.slots:
+                    frame.dropped = True
+                    self.overflow[line] += 1
+                    self._early_gap(line, cycle)
+            elif getattr(frame, "dropped", False):
+                continue
+            elif kind == "seq":
+                self._seq_landed(frame.channel, state, frame, cycle)
+            else:
+                self._verdict(frame.channel, state, frame, cycle)
+        self._expire_gaps(None)
+        return self.deliveries
+
+    def taken(self, line):
+        """Slots of a line held by frames in its buffer: held, standby, or in flight from it."""
+        count = 0
+        for state in self.channels:
+            count += len([h for h in state.held if h.line == line])
+            for frame in (state.standby, state.in_flight):
+                if frame is not None and frame.line == line and getattr(frame, "buffered", False):
+                    count += 1
+        return count
+
+    def _early_gap(self, line, cycle):
+        """The channel of the line's oldest held ahead frame resolves its gap now, when its window
+        could run and one of its held ahead copies is already known good."""
+        held = [h for state in self.channels for h in state.held if h.line == line]
+        if not held:
+            return
+        channel = min(held, key=lambda h: h.seq_cycle).channel
+        state = self.channels[channel]
+        if state.in_flight is not None or state.gap_window == 0:
+            return
+        if any(h.seq == state.expected for h in state.held):
+            return
+        if not any(h.good and h.verdict_cycle <= cycle for h in state.held):
+            return
+        state.gap_since = cycle - state.gap_window
+        self.early_gaps.add((channel, cycle))
+        self._expire_gaps(cycle)
+
+    def _seq_landed(self, channel, state, frame, cycle):
+        super()._seq_landed(channel, state, frame, cycle)
+        if frame in state.held or frame is state.standby:
+            frame.buffered = True
 
     def _deliver(self, frame, cycle, source):
         uncertain = source == "live" and self.busy_until <= cycle < self.replay_until
@@ -33,6 +99,8 @@ class FlowArbiter(arb.Arbiter):
         delivery.uncertain = uncertain
 
         # A winner that finds the stream busy waits in its buffer and is replayed from there
+        if delivery.source == "replay":
+            frame.buffered = True
         if source == "live" and delivery.source == "replay":
             state = self.channels[frame.channel]
             state.replays += 1
@@ -52,6 +120,8 @@ class FlowModel(engine.Model):
         super().__init__(scenario)
         self.lines = [LineCounts(), LineCounts()]
         self.arbiter = None
+        self.silences = []
+        self.stale = {}
 
     # As the engine's, with the receive results and the arbiter kept
     def run_segment(self, transfers):
@@ -73,9 +143,9 @@ class FlowModel(engine.Model):
         deliveries = arbiter.run(matched)
         self.arbiter = arbiter
         self.deliveries = deliveries
+        self.silence_events(matched)
+        self.stale_periods()
         self.stale_from = {}
-        for cycle, channel, _ in arbiter.status_changes:
-            self.stale_from.setdefault(channel, cycle)
         for epoch, delivery in enumerate(deliveries):
             self.uncertain_bad = delivery.uncertain and not delivery.good
             self.delivery = delivery
@@ -87,7 +157,71 @@ class FlowModel(engine.Model):
             self.event("REPLAY", "ARB", channel, optional=True, flags=frame.line, data0=frame.seq,
                        data1=0)
 
+    def silence_events(self, frames):
+        """Silence windows: a channel without a frame start for the window goes stale once."""
+        for entry in self.config.get("silence", []):
+            channel, window = entry["channel"], entry["window"]
+            starts = sorted(f.first_payload_cycle + arb.LANDING_DELAY for f in frames
+                            if f.channel == channel and f.first_payload_cycle + arb.LANDING_DELAY
+                            >= entry["from"])
+            last = entry["from"]
+            for start in starts + [None]:
+                if (start is None or start - last >= window) and (
+                        self.reset_at is None or last + window < self.reset_at):
+                    if start is not None or last + window < self.scenario.end_cycle:
+                        self.silences.append((last + window, channel, window))
+                if start is not None:
+                    last = start
+
+    def stale_periods(self):
+        """Cycles in which each channel is stale: from a resolved gap or a silence to the host's
+        next clear."""
+        starts = [(cycle, channel) for cycle, channel, _ in self.arbiter.status_changes]
+        starts += [(cycle, channel) for cycle, channel, _ in self.silences]
+        clears = sorted((entry["cycle"], entry["channel"])
+                        for entry in self.config.get("stale_clears", []))
+        self.stale = {}
+        for start, channel in sorted(starts):
+            end = min([c for c, ch in clears if ch == channel and c > start], default=1 << 62)
+            self.stale.setdefault(channel, []).append((start, end))
+
+    def is_stale(self, channel, cycle):
+        return any(start <= cycle < end for start, end in self.stale.get(channel, []))
+
+    def expected_at(self, channel, cycle):
+        """The channel's expected number after the frames that closed good before `cycle`."""
+        closed = [d.frame.seq for d in self.deliveries
+                  if d.frame.channel == channel and d.good and d.close_cycle < cycle]
+        if not closed:
+            return self.config["channels"][channel].get("expected", 0)
+        return (max(closed) + 1) & 0xFFFFFFFF
+
+    def arb_events(self, events):
+        """The arbiter's events in its own order, with the early flag of a gap and the fields of
+        a stale channel."""
+        priority = {"FRAME_BAD": 0, "GAP": 2, "REPLAY": 3, "STALE": 4}
+        events = list(events) + [("SILENCE", cycle, channel, window)
+                                 for cycle, channel, window in self.silences]
+        ordered = sorted(events, key=lambda e: (e[1], priority.get(e[0], 4),
+                                                 e[3].line if e[0] == "FRAME_BAD" else e[2]))
+        for name, cycle, channel, detail in ordered:
+            if name == "GAP":
+                early = int((channel, cycle) in self.arbiter.early_gaps)
+                self.event(name, "ARB", channel, flags=early, aux=0, data0=detail[0],
+                           data1=detail[1])
+            elif name == "SILENCE":
+                self.event("STALE", "ARB", channel, flags=0, aux=0,
+                           data0=self.expected_at(channel, cycle), data1=detail)
+            elif name == "STALE":
+                self.event(name, "ARB", channel, flags=0, aux=0)
+            else:
+                super().arb_events([(name, cycle, channel, detail)])
+
     def decide(self, cfg, pstate, now, inhibited=False):
+        sample = now + STATUS_SAMPLE
+        if any(self.is_stale(self.instruments[leg]["channel"], sample)
+               for leg in (cfg["leg_a"], cfg["leg_b"])):
+            inhibited = True
         delivery = getattr(self, "delivery", None)
         if (delivery is not None and delivery.timed and not delivery.good
                 and delivery.close_cycle <= now + SQUASH_LAST):
