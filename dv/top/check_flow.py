@@ -4,7 +4,10 @@
 import argparse
 import json
 import pathlib
+import shutil
+import subprocess
 import sys
+import zlib
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
@@ -12,7 +15,78 @@ import check_run  # noqa: E402
 from tbt_model import flow  # noqa: E402
 
 
+def fcs_check(report, frames):
+    """As the common check, where an order cut before its first data byte counts as aborted."""
+    wrong = []
+    for index, frame in enumerate(frames):
+        data = frame["data"]
+        if len(data) < 4:
+            if not frame["error"]:
+                wrong.append(index)
+            continue
+        good = zlib.crc32(data[:-4]).to_bytes(4, "little") == data[-4:]
+        if good == frame["error"]:
+            wrong.append(index)
+    report.check(not wrong, "zlib CRC-32: complete frames good, aborted frames bad"
+                 + (f" (frames {wrong})" if wrong else ""))
+
+
+def tshark_check(report, pcap_path, frames):
+    """As the common check, with TCP sequence continuity taken afresh after every reset, since
+    the host loads each session's sequence number again."""
+    records = check_run.pcapio.read_pcap(pcap_path)
+    flags = [line.split() for line in pcap_path.with_name("ord_frames.txt").read_text().splitlines()
+             if line.strip()]
+    same = len(records) == len(frames) == len(flags) and all(
+        data == frame["data"] for (_, data), frame in zip(records, frames))
+    report.check(same, f"monitor pcap holds the {len(frames)} frames decoded from the port words")
+    good = [(stamp, data) for (stamp, data), flag in zip(records, flags) if flag[2] == "0"]
+    good_cycles = [frame["cycle"] for frame, flag in zip(frames, flags) if flag[2] == "0"]
+    filtered = pcap_path.with_name("orders_good.pcap")
+    check_run.pcapio.write_pcap(filtered, good)
+    if shutil.which("tshark") is None:
+        report.check(False, "tshark is installed")
+        return
+    fields = sum((["-e", f] for f in check_run.TSHARK_FIELDS), [])
+    result = subprocess.run(["tshark", "-n", "-r", str(filtered), *check_run.TSHARK_PREFS, "-T",
+                             "fields", "-E", "separator=,", *fields],
+                            capture_output=True, text=True, check=False)
+    if not report.check(result.returncode == 0, f"tshark reads {filtered.name}"):
+        print(result.stderr)
+        return
+    rows = [line.split(",") for line in result.stdout.splitlines() if line]
+    report.check(len(rows) == len(good), f"tshark sees {len(good)} complete frames")
+    bad = [r for r in rows if r[1] != check_run.STATUS_GOOD or r[2] != check_run.STATUS_GOOD
+           or r[3] != check_run.STATUS_GOOD]
+    report.check(not bad, "tshark: FCS, IPv4 and TCP checksums good on every complete frame"
+                 + (f" (bad: {[r[0] for r in bad]})" if bad else ""))
+    resets = sorted(assert_cycle for assert_cycle, _ in CASE.resets) if CASE else []
+    sessions = {}
+    broken = []
+    segment = 0
+    for row, cycle in zip(rows, good_cycles):
+        while segment < len(resets) and cycle >= resets[segment]:
+            segment += 1
+            sessions = {}
+        if not row[8]:
+            broken.append(row[0])
+            continue
+        key = tuple(row[4:8])
+        seq = int(row[8])
+        length = int(row[9] or 0)
+        if key in sessions and sessions[key] != seq:
+            broken.append(row[0])
+        sessions[key] = (seq + length) & 0xFFFFFFFF
+    report.check(not broken, "TCP sequence continuous in every session between resets"
+                 + (f" (breaks at frames {broken})" if broken else ""))
+
+
+CASE = None
+
+
 def flow_expected(case):
+    global CASE
+    CASE = case
     return flow.run(case)[1]
 
 
@@ -158,6 +232,8 @@ def main():
     sys.argv = [sys.argv[0], str(args.run_dir)]
     check_run.engine.run = flow_expected
     check_run.compare_events = compare_events
+    check_run.fcs_check = fcs_check
+    check_run.tshark_check = tshark_check
     status = check_run.main()
 
     meta = dict(line.split(None, 1) for line in (args.run_dir / "meta.txt").read_text().splitlines())
@@ -165,7 +241,8 @@ def main():
     if not case_dir.is_absolute():
         case_dir = check_run.REPO / case_dir
     report = check_ranges(args.run_dir, case_dir)
-    print(f"{report.passes} passed, {report.failures} failed")
+    if report.passes or report.failures:
+        print(f"flow checks: {report.passes} passed, {report.failures} failed")
     return 1 if status or report.failures else 0
 
 

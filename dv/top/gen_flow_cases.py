@@ -13,7 +13,7 @@ sys.path.insert(0, str(REPO / "dv" / "top"))
 import gen_cases  # noqa: E402
 from gen_cases import (ASK_A, BID_A, CHANNELS, CLOSING_READS,  # noqa: E402
                        CYCLES_PER_ACCESS, STEP, add_instrument, add_pair, base_config,
-                       both_lines, leg_a, leg_b, load_book)
+                       book_for, both_lines, leg_a, leg_b, load_book)
 from tbt_model import feed, flow, regprog, scenario, xgmii  # noqa: E402
 
 GENERATOR = "dv/top/gen_flow_cases.py"
@@ -449,6 +449,125 @@ def case_gap_early():
     return closing_reads(case, feed_counts=True)
 
 
+def reprogram(case, ready):
+    """First cycle after a reset: the scratch register read back at its reset value, then the
+    tables loaded again. Returns the cycle by which the tables are loaded."""
+    prog = regprog.Programmer(case)
+    prog.read("CTRL_SCRATCH", 0, cycle=ready)
+    first = len(case.script)
+    regprog.program(case, start=0)
+    return ready + (len(case.script) - first + 1) * CYCLES_PER_ACCESS
+
+
+def first_cycle_accesses(case, ready, rng, tag):
+    """A feed frame on line A, a host frame and a ready event sink in the first cycle after reset.
+    The feed frame finds no channel entry, since reset empties the channel table."""
+    stray = feed.Datagram(0, 5000, gen_cases.filler(2, rng))
+    case.transfers.append(xgmii.Transfer(0, ready, 0, feed.build_frame(CHANNELS[0], stray),
+                                         tag=f"{tag}first"))
+    case.host_frames.append(scenario.HostFrame(ready, 2, False,
+                                               gen_cases.host_tcp_frame(45000, b"x" * 40)))
+    case.config["evt_ready"].append((ready, 70))
+
+
+def ignored_counts(case, cycle):
+    """Line A's first-cycle frame is the only frame the empty channel table ignored. Line B's frame
+    that was on the line when reset ended is ignored without a count."""
+    prog = regprog.Programmer(case)
+    prog.read("IGNORED_CHANNEL", 1, window=0x1, cycle=cycle)
+    prog.read("IGNORED_CHANNEL", 0, window=0x2)
+    prog.read("IGNORED_FRAMING", 0, window=0x1)
+    prog.read("IGNORED_FRAMING", 0, window=0x2)
+
+
+def case_reset_points():
+    """Reset three times in mid-traffic. First with a 60-message frame on both lines, a host frame
+    half sent, a register write in flight and events waiting behind a stalled sink; then one cycle
+    after an order's start word; then in the middle of a replay. After each reset every port is
+    used in its first cycle, and the block is loaded again and trades."""
+    config = base_config(num_pairs=2)
+    config["tables_from"] = {}
+    config["evt_ready"] = []
+    case = scenario.Scenario("reset_points", GENERATOR, config)
+    start = program_first(case)
+    prog = regprog.Programmer(case)
+    rng = random.Random(53)
+
+    # Segment 0: book, a trade, then bad copies on line B fill the event queue behind a stalled sink
+    book_for(case, 1000, start, [0, 1])
+    both_lines(case, 0, feed.Datagram(0, 1001, [trigger(0)]), start + 300, tag="s0trade")
+    stall = start + 700
+    config["evt_ready"].append((stall, 0))
+    seq = 1002
+    cycle = stall + 100
+    for index in range(6):
+        both_lines(case, 0, feed.Datagram(0, seq, gen_cases.filler(2, rng)), cycle,
+                   tag=f"s0bad{index}_", b_error="fcs")
+        seq += 1
+        cycle += 60
+
+    # Reset 1: a long frame on both lines, a host frame in its beats and a write in flight
+    long_frame = feed.Datagram(0, seq, gen_cases.filler(FULL_MESSAGES, rng))
+    first, second = both_lines(case, 0, long_frame, cycle + 100, tag="s0cut")
+    assert_1 = first.cycle + 60
+    case.host_frames.append(scenario.HostFrame(assert_1 - 12, 1, False,
+                                               gen_cases.host_tcp_frame(45001, b"y" * 400)))
+    case.script.append(("Z", assert_1 - 3, prog.address("CTRL_SCRATCH"), 0x12345678, 0, 0))
+    # Line A's copy ends in reset, and line B's copy is still on the line when reset ends
+    release_1 = first.end_cycle() + 5
+    assert second.cycle < assert_1 and second.end_cycle() > release_1 + 3
+    case.resets.append((assert_1, release_1))
+    ready = scenario.first_ready_cycle(release_1)
+
+    # Segment 1: first-cycle accesses, tables, book and an order that reset cuts one cycle in
+    first_cycle_accesses(case, ready, rng, "s1")
+    loaded = reprogram(case, ready)
+    config["tables_from"]["1"] = loaded
+    ignored_counts(case, loaded)
+    book_at = loaded + 400
+    book_for(case, 1000, book_at, [0, 1])
+    trade, _ = both_lines(case, 0, feed.Datagram(0, 1001, [trigger(0)]), book_at + 300,
+                          tag="s1trade")
+    cycle0 = trade.byte_cycle(gen_cases.udp_payload(trade.frame) + feed.HEADER_BYTES
+                              + feed.ONE_SIDED.price.end)
+    assert_2 = cycle0 + gen_cases.TICK_TO_TRADE + 1
+    release_2 = assert_2 + 12
+    case.resets.append((assert_2, release_2))
+    ready = scenario.first_ready_cycle(release_2)
+
+    # Segment 2: the same, then line A's copy fails and reset cuts line B's copy in its replay
+    first_cycle_accesses(case, ready, rng, "s2")
+    loaded = reprogram(case, ready)
+    config["tables_from"]["2"] = loaded
+    ignored_counts(case, loaded)
+    book_at = loaded + 400
+    book_for(case, 1000, book_at, [0, 1])
+    both_lines(case, 0, feed.Datagram(0, 1001, [trigger(1)]), book_at + 300, tag="s2trade")
+    replayed = feed.Datagram(0, 1002, gen_cases.filler(FULL_MESSAGES, rng))
+    first, second = both_lines(case, 0, replayed, book_at + 600, tag="s2replay", a_error="fcs",
+                               skew=40)
+    assert_3 = first.end_cycle() + 20
+    assert assert_3 < second.end_cycle()
+    release_3 = assert_3 + 5
+    case.resets.append((assert_3, release_3))
+    ready = scenario.first_ready_cycle(release_3)
+
+    # Segment 3: the same, then a trade and the closing reads
+    first_cycle_accesses(case, ready, rng, "s3")
+    loaded = reprogram(case, ready)
+    config["tables_from"]["3"] = loaded
+    ignored_counts(case, loaded)
+    book_at = loaded + 400
+    book_for(case, 1000, book_at, [0, 1])
+    both_lines(case, 0, feed.Datagram(0, 1001, [trigger(1)]), book_at + 300, tag="s3trade")
+    case.end_cycle = book_at + 900
+    case.config["covers"] = ["reset_mid_feed", "reset_mid_host", "reset_mid_axil",
+                             "reset_events_waiting", "reset_order_start", "reset_mid_replay",
+                             "first_cycle_access"]
+    return closing_reads(case, book_rows=[leg_a(0), leg_b(0), leg_a(1), leg_b(1)],
+                         feed_counts=False)
+
+
 def save(case, folder):
     """The case folder, with the event sink's ready schedule added to its control file."""
     case.save(folder)
@@ -463,6 +582,7 @@ CASE_BUILDERS = {
     "event_queue": case_event_queue,
     "silence": case_silence,
     "gap_early": case_gap_early,
+    "reset_points": case_reset_points,
 }
 
 
