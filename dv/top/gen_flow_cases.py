@@ -459,23 +459,24 @@ def reprogram(case, ready):
     return ready + (len(case.script) - first + 1) * CYCLES_PER_ACCESS
 
 
-def first_cycle_accesses(case, ready, rng, tag):
-    """A feed frame on line A, a host frame and a ready event sink in the first cycle after reset.
-    The feed frame finds no channel entry, since reset empties the channel table."""
+def first_cycle_accesses(case, ready, rng, tag, lines=(0,)):
+    """A feed frame on each of `lines`, a host frame and a ready event sink in the first cycle
+    after reset. The feed frames find no channel entry, since reset empties the channel table."""
     stray = feed.Datagram(0, 5000, gen_cases.filler(2, rng))
-    case.transfers.append(xgmii.Transfer(0, ready, 0, feed.build_frame(CHANNELS[0], stray),
-                                         tag=f"{tag}first"))
+    for line in lines:
+        case.transfers.append(xgmii.Transfer(line, ready, 0, feed.build_frame(CHANNELS[0], stray),
+                                             tag=f"{tag}first{line}"))
     case.host_frames.append(scenario.HostFrame(ready, 2, False,
                                                gen_cases.host_tcp_frame(45000, b"x" * 40)))
     case.config["evt_ready"].append((ready, 70))
 
 
-def ignored_counts(case, cycle):
-    """Line A's first-cycle frame is the only frame the empty channel table ignored. Line B's frame
-    that was on the line when reset ended is ignored without a count."""
+def ignored_counts(case, cycle, lines=(0,)):
+    """The first-cycle frames are the only frames the empty channel table ignored. A frame that
+    was on a line when reset ended is ignored without a count."""
     prog = regprog.Programmer(case)
-    prog.read("IGNORED_CHANNEL", 1, window=0x1, cycle=cycle)
-    prog.read("IGNORED_CHANNEL", 0, window=0x2)
+    prog.read("IGNORED_CHANNEL", int(0 in lines), window=0x1, cycle=cycle)
+    prog.read("IGNORED_CHANNEL", int(1 in lines), window=0x2)
     prog.read("IGNORED_FRAMING", 0, window=0x1)
     prog.read("IGNORED_FRAMING", 0, window=0x2)
 
@@ -535,11 +536,12 @@ def case_reset_points():
     case.resets.append((assert_2, release_2))
     ready = scenario.first_ready_cycle(release_2)
 
-    # Segment 2: the same, then line A's copy fails and reset cuts line B's copy in its replay
-    first_cycle_accesses(case, ready, rng, "s2")
+    # Segment 2: the same on both lines, then line A's copy fails and reset cuts line B's copy
+    # in its replay
+    first_cycle_accesses(case, ready, rng, "s2", lines=(0, 1))
     loaded = reprogram(case, ready)
     config["tables_from"]["2"] = loaded
-    ignored_counts(case, loaded)
+    ignored_counts(case, loaded, lines=(0, 1))
     book_at = loaded + 400
     book_for(case, 1000, book_at, [0, 1])
     both_lines(case, 0, feed.Datagram(0, 1001, [trigger(1)]), book_at + 300, tag="s2trade")

@@ -352,6 +352,16 @@ module tbt_tb_top;
     end
   end
 
+  // The order port carries idles in the first cycle after a reset's release has taken effect
+  always @(posedge clk) begin
+    if (cycle == closed_until && cycle > FIRST_RESET_CYCLES + RESET_SYNC_EDGES
+        && !(ord_txc == 8'hff && ord_txd == {8{8'h07}})) begin
+      closed_errors++;
+      $display("FAIL order port cycle %0d: %02x %016x in the first cycle after reset", cycle,
+               ord_txc, ord_txd);
+    end
+  end
+
   // Reset value of the order port: error words while reset is asserted
   int reset_word_errors;
   initial reset_word_errors = 0;
