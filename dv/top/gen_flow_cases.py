@@ -28,6 +28,8 @@ FULL_MESSAGES = 60
 MODE_SHADOW = 1
 EVENT_QUEUE_DEPTH = 64
 ALL_PAGES_FREE = 0x00400040
+ERR_SNAPSHOT = 1 << 0
+ERR_CLEAR = 1 << 1
 IRQ_WAITING = 1 << 0
 IRQ_OVERFLOW = 1 << 1
 IRQ_CAUSES = 0x7F
@@ -568,6 +570,109 @@ def case_reset_points():
                              "first_cycle_access"]
     return closing_reads(case, book_rows=[leg_a(0), leg_b(0), leg_a(1), leg_b(1)],
                          feed_counts=False)
+
+
+class RawDatagram:
+    """A UDP payload given byte for byte."""
+
+    def __init__(self, payload):
+        self.data = payload
+
+    def payload(self):
+        return self.data
+
+
+def corrupt(transfer, offset, change):
+    """The frame with `change` added to its 16-bit big-endian field at `offset`."""
+    frame = bytearray(transfer.frame)
+    value = (int.from_bytes(frame[offset:offset + 2], "big") + change) & 0xFFFF
+    frame[offset:offset + 2] = value.to_bytes(2, "big")
+    transfer.frame = bytes(frame)
+
+
+IP_CHECKSUM = 14 + 10
+UDP_LENGTH = 14 + 20 + 4
+ERROR_COUNTERS = ("FCS", "HEADER", "RUNT", "LENGTH")
+REASON_COUNTER = {"fcs": "FCS", "xgmii_error": "FCS", "ip_checksum": "HEADER",
+                  "ip_header": "HEADER", "runt": "RUNT", "udp_length": "LENGTH",
+                  "oversize": "LENGTH", "truncated": "LENGTH"}
+
+
+def error_counts(model):
+    """Expected error counters per line: a frame adds one to each counter that one of its reasons
+    maps to, and one only."""
+    counts = {}
+    for line, name in ((0, "A"), (1, "B")):
+        for counter in ERROR_COUNTERS:
+            counts[f"TIME_ERR_{counter}_{name}"] = 0
+        counts[f"TIME_ERR_DUPLICATE_{name}"] = model.arbiter.line_duplicates[line]
+    for frame in model.received:
+        name = "AB"[frame.line]
+        for counter in {REASON_COUNTER[reason] for reason in frame.reasons}:
+            counts[f"TIME_ERR_{counter}_{name}"] += 1
+    return counts
+
+
+def case_error_counts():
+    """Every kind of receive error on one line while the other line's copy is good, runts on both
+    lines, and duplicates on both: the error counters of the time and statistics window, read
+    through a snapshot, then taken and cleared in one write."""
+    config = base_config(num_pairs=1)
+    config["channels"] = config["channels"][:1]
+    case = scenario.Scenario("error_counts", GENERATOR, config)
+    start = program_first(case)
+    rng = random.Random(59)
+    book_for(case, 1000, start, [0])
+
+    cycle = start + 300
+    seq = 1001
+    errors = [("a", "fcs"), ("b", "fcs"), ("a", "xgmii"), ("a", "ip_checksum"),
+              ("b", "ip_checksum"), ("b", "udp_length"), ("b", "oversize"), ("a", "fcs")]
+    for index, (line, kind) in enumerate(errors):
+        quotes = gen_cases.filler(3, rng)
+        first, second = both_lines(case, 0, feed.Datagram(0, seq, quotes), cycle,
+                                   tag=f"e{index}_{kind}_",
+                                   a_error=kind if line == "a" and kind in ("fcs", "xgmii") else None,
+                                   b_error=kind if line == "b" and kind in ("fcs", "xgmii") else None)
+        target = first if line == "a" else second
+        if kind == "oversize":
+            # Same number, but 62 messages: 1,550 bytes on the line, past MAX_FRAME_LEN
+            quotes = gen_cases.filler(FULL_MESSAGES + 2, rng)
+            target.frame = feed.build_frame(CHANNELS[0], feed.Datagram(0, seq, quotes))
+        elif kind == "ip_checksum":
+            corrupt(target, IP_CHECKSUM, 1)
+        elif kind == "udp_length":
+            corrupt(target, UDP_LENGTH, 2)
+        seq += 1
+        cycle = max(first.end_cycle(), second.end_cycle()) + 60
+
+    # Runts: datagrams that end inside the sequence field, one on each line
+    for line in (0, 1):
+        frame = feed.build_frame(CHANNELS[0], RawDatagram(bytes(6)))
+        case.transfers.append(xgmii.Transfer(line, cycle, 0, frame, tag=f"runt{line}"))
+        cycle += 60
+
+    # A second copy on line A of a datagram already delivered
+    both_lines(case, 0, feed.Datagram(0, 1001, gen_cases.filler(3, rng)), cycle, tag="again",
+               b_copy=False)
+    cycle += 200
+
+    model, _ = flow.run(case)
+    counts = error_counts(model)
+    prog = regprog.Programmer(case)
+    prog.write("TIME_ERR_CTRL", ERR_SNAPSHOT, cycle=cycle + 200)
+    for name, value in counts.items():
+        prog.read(name, value)
+    prog.write("TIME_ERR_CTRL", ERR_SNAPSHOT | ERR_CLEAR)
+    for name, value in counts.items():
+        prog.read(name, value)
+    prog.write("TIME_ERR_CTRL", ERR_SNAPSHOT)
+    for name in counts:
+        prog.read(name, 0)
+    case.config["error_counts"] = counts
+    case.end_cycle = cycle + 200 + 100 * CYCLES_PER_ACCESS
+    case.config["covers"] = ["error_counters"]
+    return closing_reads(case, book_rows=[leg_a(0), leg_b(0)], feed_counts=False)
 
 
 def save(case, folder):

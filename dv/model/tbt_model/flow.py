@@ -32,6 +32,7 @@ class FlowArbiter(arb.Arbiter):
         self.maybe_replayed = []
         self.slots = slots
         self.overflow = [0, 0]
+        self.line_duplicates = [0, 0]
         self.early_gaps = set()
 
     def run(self, frames):
@@ -52,6 +53,8 @@ class FlowArbiter(arb.Arbiter):
                     self.overflow[line] += 1
                     self._early_gap(line, cycle)
             elif getattr(frame, "dropped", False):
+                continue
+            elif kind == "seq" and getattr(frame, "no_seq", False):
                 continue
             elif kind == "seq":
                 self._seq_landed(frame.channel, state, frame, cycle)
@@ -89,7 +92,9 @@ class FlowArbiter(arb.Arbiter):
         self._expire_gaps(cycle)
 
     def _seq_landed(self, channel, state, frame, cycle):
+        before = state.duplicates
         super()._seq_landed(channel, state, frame, cycle)
+        self.line_duplicates[frame.line] += state.duplicates - before
         if frame in state.held or frame is state.standby:
             frame.buffered = True
 
@@ -122,6 +127,7 @@ class FlowModel(engine.Model):
         self.arbiter = None
         self.silences = []
         self.stale = {}
+        self.received = []
 
     # As the engine's, with the receive results and the arbiter kept
     def run_segment(self, transfers):
@@ -130,6 +136,9 @@ class FlowModel(engine.Model):
         frames = [rx.receive(t, cfg_channels, seq_field, self.config.get("max_frame", 1518))
                   for t in transfers]
         matched = [f for f in frames if not f.ignored]
+        for frame in matched:
+            seq_complete(frame, seq_field)
+        self.received = matched
         self.lines = [LineCounts(), LineCounts()]
         for frame in matched:
             counts = self.lines[frame.line]
@@ -214,6 +223,8 @@ class FlowModel(engine.Model):
                            data0=self.expected_at(channel, cycle), data1=detail)
             elif name == "STALE":
                 self.event(name, "ARB", channel, flags=0, aux=0)
+            elif name == "FRAME_BAD" and getattr(detail, "no_seq", False):
+                self.event(name, "ARB", channel, flags=detail.line, data0=0, data1=0)
             else:
                 super().arb_events([(name, cycle, channel, detail)])
 
@@ -235,6 +246,22 @@ class FlowModel(engine.Model):
 
     def committed_book(self):
         return self.market.committed["book"]
+
+
+def seq_complete(frame, seq_field):
+    """A frame whose UDP payload ends before its sequence field is a runt with no sequence number,
+    so it never lands."""
+    offset, width, _ = seq_field
+    data = frame.transfer.frame
+    udp = frame.payload_offset - 8
+    udp_length = int.from_bytes(data[udp + 4:udp + 6], "big")
+    if udp_length - 8 >= offset + width:
+        return
+    frame.no_seq = True
+    frame.seq = 0
+    if "runt" not in frame.reasons:
+        frame.reasons.append("runt")
+    frame.good = False
 
 
 def run(scenario):
