@@ -207,11 +207,27 @@ def check_deadlines(report, run_dir, config):
                      f"{entry['before']} (first seen {first})")
 
 
+def check_cuts(report, run_dir, config):
+    """Accesses that the case places across a reset must have been cut by it."""
+    cuts = config.get("cut_accesses")
+    if not cuts:
+        return
+    register = [line for line in (run_dir / "axil_log.txt").read_text().splitlines()
+                if line.split()[1:2] == ["A"]]
+    host = [line for line in (run_dir / "host_log.txt").read_text().splitlines()
+            if line.split()[1:2] == ["cut"]]
+    report.check(len(register) == cuts["register"],
+                 f"{cuts['register']} register access cut by reset (seen {len(register)})")
+    report.check(len(host) == cuts["host"],
+                 f"{cuts['host']} host frame cut by reset (seen {len(host)})")
+
+
 def check_ranges(run_dir, case_dir):
     report = check_run.Report()
     config = json.loads((case_dir / "scenario.json").read_text())["config"]
     check_irq(report, run_dir, config)
     check_deadlines(report, run_dir, config)
+    check_cuts(report, run_dir, config)
     ranges = config.get("read_ranges", [])
     reads = logged_reads(run_dir / "axil_log.txt")
     for entry in ranges:

@@ -515,7 +515,8 @@ def case_reset_points():
     assert_1 = first.cycle + 60
     case.host_frames.append(scenario.HostFrame(assert_1 - 12, 1, False,
                                                gen_cases.host_tcp_frame(45001, b"y" * 400)))
-    case.script.append(("Z", assert_1 - 3, prog.address("CTRL_SCRATCH"), 0x12345678, 0, 0))
+    case.script.append(("Z", assert_1 - 1, prog.address("CTRL_SCRATCH"), 0x12345678, 0, 0))
+    config["cut_accesses"] = {"register": 1, "host": 1}
     # Line A's copy ends in reset, and line B's copy is still on the line when reset ends
     release_1 = first.end_cycle() + 5
     assert second.cycle < assert_1 and second.end_cycle() > release_1 + 3
