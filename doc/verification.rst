@@ -64,6 +64,25 @@ Where the model cannot know a cycle, it does not check one. This covers orders o
 whose start depends on the replay's drain rate, and orders that follow a frame cut short by a bad
 verdict before its start word. Their contents and their order on the port are still checked.
 
+The flow tests (throughput, feed health, the event queue, resets and error counters) are written
+by ``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
+``tbt_model.flow``, adds to the block model what these tests need: each line's 16 descriptor slots
+and the early gap that a dropped frame declares, silence windows and stale marks until the host
+clears them, runts without a sequence number, the squashing of a bad frame's messages up to cycle
+19, and a winner that finds the merged stream busy being replayed with its EVT_REPLAY. The
+specification bounds the end of a replay that catches up with its writer only from below, so a
+winner whose sequence field lands within 64 cycles of such a replay's verdict may go live or be
+replayed. The model accepts either for it: its EVT_REPLAY may be missing, its orders are checked
+without a start cycle, and CHAN_REPLAYS is checked against a range. The flow post-check matches
+each unit's events in order with such optional events taken or left out, and it also checks
+register reads against ranges, the ``irq`` line at given register accesses, the cycle by which
+an event must have been taken, and the accesses that a reset must have cut.
+
+The testbench closes every port from reset assertion until the release has taken effect: with
+``rst_n`` high from cycle r, no ready or valid may be high on the AXI ports before cycle r+3, and the
+order port must carry idles in cycle r+3. A register access or host frame that reset cuts is given
+up by its driver, and a register script line marked to be cut is not an error.
+
 Cover points
 ------------
 
@@ -142,7 +161,35 @@ run reached to ``cover.txt`` in its run folder.
    * - ``first_cycle_access``
      - A register access, a host frame beat, a feed frame and event backpressure in the first cycle
        after reset ends.
-     - reset_mid
+     - reset_mid, reset_points
+   * - ``throughput_full_rate``
+     - Both lines at full line rate with 60-message datagrams and one copy in 100 failing its FCS.
+       Every message leaves its mark once, in order, in the orders, the events or the book.
+     - throughput
+   * - ``silence_stale``
+     - A channel without a frame start for its silence window is marked stale once, with
+       EVT_STALE, and its pairs stop trading while the other channel's pairs trade.
+     - silence
+   * - ``stale_clear``
+     - The host clears a stale mark and the channel's pairs trade again.
+     - silence, gap_early
+   * - ``gap_early_slots``
+     - A line runs out of descriptor slots while gaps are open on two channels. The channel owning
+       the oldest held frame declares its gap at once with the early flag, the other keeps its
+       window, and the held frames replay in order.
+     - gap_early
+   * - ``event_queue_full``
+     - The event queue fills behind a stalled sink: 64 records are kept, the rest are dropped and
+       counted, and the overflow cause raises ``irq``. The queue then drains and the cause and the
+       count clear.
+     - event_queue
+   * - ``reset_mid_feed``, ``reset_mid_host``, ``reset_mid_axil``, ``reset_events_waiting``
+     - Reset asserted with a frame on both lines, a host frame half sent, a register write in
+       flight and records waiting behind a stalled event sink.
+     - reset_points
+   * - ``reset_order_start``, ``reset_mid_replay``
+     - Reset asserted one cycle after an order's start word, and in the middle of a replay.
+     - reset_points
 
 Tests
 -----
@@ -211,6 +258,39 @@ Tests
        its good copy.
      - DR-4: orders start 3 cycles after the good verdict, the bad frame's queued orders leave no
        trace in sequence numbers or positions
+   * - throughput
+     - Both lines at full line rate, B 30 cycles behind A: 1,000 datagrams of 60 one-sided
+       24-byte messages (1,484-byte IPv4 datagrams, 1,502-byte frames, a 12-byte average gap),
+       and 20 of the 2,000 copies with a bad FCS on a line drawn from a fixed seed. Filler quotes
+       carry a serial number into the book, four shadow pairs take turns to enter, exit and re-arm,
+       and 48 pairs trade once each from datagrams with two good copies.
+     - No message lost, duplicated or reordered: every order, event and book row as the model
+       gives them, frame and error counts of both MACs and the arbiter, no buffer overflow and every
+       page free at the end
+   * - silence
+     - Channel 1's silence window is set to 1,500 cycles while its frames come every 400 cycles,
+       then the channel falls silent twice. The host clears the first mark.
+     - EVT_STALE with the expected number and the window, the stale channel's trigger held back,
+       channel 0's trigger passed, CHAN_STATUS before and after the clear
+   * - gap_early
+     - DR-10: channel 0's 1001 lost on both lines, line A carries 1002 to 1018 back to back and
+       line B follows 3,000 cycles later, with a gap window of 20,000 cycles. Channel 1's 2001 is
+       lost too and its 2002 is held among them, with a window of 6,000 cycles.
+     - Channel 0, owning the oldest held frame, gets one EVT_GAP with the early flag within 200
+       cycles of line A's last frame, and channel 1 keeps its window. The held frames replay in
+       order, LINE_OVERFLOW_A is 2, and the stale mark holds back a trigger until the host clears
+       it
+   * - event_queue
+     - 100 band events with the event sink stalled, then a drain, the causes and the count
+       cleared, and 10 more events with the level cause enabled.
+     - CTRL_EVT_LEVEL 64, CTRL_EVT_OVERFLOW 36, CTRL_IRQ_STATUS, ``irq``, the first 64 records
+       delivered in order after the drain
+   * - reset_points
+     - DR-13: three resets in mid-traffic (see the cover points) and, after each, a feed frame,
+       a register read, a host frame and a ready event sink in the first cycle, then the tables
+       loaded again and a trade.
+     - Ports closed through cycle r+2, idles on the order port in cycle r+3, the cut order
+       aborted, reset values, frames ignored by the empty channel table counted, trading again
 
 Results
 -------

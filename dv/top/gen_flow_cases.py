@@ -104,7 +104,7 @@ def read_range(prog, name, low, high, index=0):
         {"name": name, "address": address, "low": low, "high": high})
 
 
-def read_feed_counts(prog, model, channel=0):
+def read_feed_counts(prog, model, channels=(0,)):
     """Receive and arbiter counters of the run against the model's."""
     for line, window in ((0, 0x1), (1, 0x2)):
         counts = model.lines[line]
@@ -116,17 +116,19 @@ def read_feed_counts(prog, model, channel=0):
     prog.read("LINE_OVERFLOW_A", model.arbiter.overflow[0])
     prog.read("LINE_OVERFLOW_B", model.arbiter.overflow[1])
     prog.read("BUFFER_FREE_PAGES", ALL_PAGES_FREE)
-    state = model.arbiter.channels[channel]
-    prog.read("CHAN_EXPECTED", state.expected, index=channel)
-    prog.read("CHAN_GAPS", state.gaps, index=channel)
-    # Winners that landed close behind a replay may have been replayed too
-    maybe = len(model.arbiter.maybe_replayed)
-    read_range(prog, "CHAN_REPLAYS", state.replays, state.replays + maybe, index=channel)
-    prog.read("CHAN_DUPLICATES", state.duplicates, index=channel)
-    prog.read("CHAN_STATUS", 0, mask=0x7, index=channel)
+    for channel in channels:
+        state = model.arbiter.channels[channel]
+        prog.read("CHAN_EXPECTED", state.expected, index=channel)
+        prog.read("CHAN_GAPS", state.gaps, index=channel)
+        # Winners that landed close behind a replay may have been replayed too
+        maybe = len([m for m in model.arbiter.maybe_replayed if m[1] == channel])
+        read_range(prog, "CHAN_REPLAYS", state.replays, state.replays + maybe, index=channel)
+        prog.read("CHAN_DUPLICATES", state.duplicates, index=channel)
+        stale = int(model.is_stale(channel, model.scenario.end_cycle))
+        prog.read("CHAN_STATUS", stale, mask=0x7, index=channel)
 
 
-def closing_reads(case, book_rows=(), feed_counts=True):
+def closing_reads(case, book_rows=(), feed_counts=True, channels=(0,)):
     """Order counters, feed counters and book rows, read after the traffic from the model's run."""
     model, expected = flow.run(case)
     counters = expected.counters
@@ -138,7 +140,7 @@ def closing_reads(case, book_rows=(), feed_counts=True):
     if counters["FIRST_LATENCY"] is not None:
         prog.read("TIME_HIST_MIN", counters["FIRST_LATENCY"], mask=0xFFFF)
     if feed_counts:
-        read_feed_counts(prog, model)
+        read_feed_counts(prog, model, channels)
     read_book(prog, sorted(book_rows), model.committed_book(), 0)
 
     # The reads start once the last frame and its orders are through
@@ -393,15 +395,17 @@ def case_silence():
 
 def case_gap_early():
     """Datagram 1001 is lost on both lines, and line A carries 1002 to 1018 back to back while
-    line B lags by 3,000 cycles. Line A's descriptor slots run out, so the gap is declared at once
-    rather than after its 20,000-cycle window, and the held frames replay in order. The gap marks
-    the channel stale, which holds back a trigger in 1004 until the host clears it; line B's copies
-    then deliver the rest."""
+    line B lags by 3,000 cycles. Channel 1's 2002 arrives among them after its 2001 was lost too.
+    Line A's descriptor slots run out, so channel 0, which owns the oldest held frame, declares its
+    gap at once rather than after its 20,000-cycle window, and its held frames replay in order.
+    Channel 1 is left alone until its own 6,000-cycle window expires. The gap marks channel 0 stale,
+    which holds back a trigger in 1004 until the host clears it; line B's copies then deliver the
+    rest."""
     config = base_config(num_pairs=0)
     channel_pair(config, 0, 0)
     channel_pair(config, 1, 0)
-    config["channels"] = config["channels"][:1]
     config["channels"][0]["gap_window"] = 20000
+    config["channels"][1].update(gap_window=6000, expected=2001)
     case = scenario.Scenario("gap_early", GENERATOR, config)
     start = program_first(case)
     prog = regprog.Programmer(case)
@@ -410,7 +414,6 @@ def case_gap_early():
     both_lines(case, 0, load_book(1000, [leg_a(0), leg_a(1)], [leg_b(0), leg_b(1)]), start,
                tag="book")
     lag = 3000
-    line_a = Stream(case, start + 400, 0)
     line_b_start = start + 400 + lag
     datagrams = []
     for seq in range(1002, 1026):
@@ -420,35 +423,42 @@ def case_gap_early():
         if seq == 1022:
             quotes.insert(2, trigger(1))
         datagrams.append(feed.Datagram(0, seq, quotes))
+    datagrams.insert(3, feed.Datagram(1, 2002, gen_cases.filler(3, rng)))
 
-    # Line A only up to 1018, one frame past its slots
+    def send(line, stream, datagram):
+        frame = feed.build_frame(CHANNELS[datagram.channel], datagram)
+        cycle, lane = divmod(stream.position, WORD)
+        case.transfers.append(xgmii.Transfer(line, cycle, lane, frame,
+                                             tag=f"{'ab'[line]}{datagram.seq}"))
+        stream.advance(frame)
+        return cycle
+
+    # Line A only up to 1018, two frames past its slots
+    line_a = Stream(case, start + 400, 0)
     for datagram in datagrams:
-        if datagram.seq > 1018:
+        if datagram.seq > 1018 and datagram.channel == 0:
             break
-        frame = feed.build_frame(CHANNELS[0], datagram)
-        cycle, lane = divmod(line_a.position, WORD)
-        case.transfers.append(xgmii.Transfer(0, cycle, lane, frame, tag=f"a{datagram.seq}"))
-        line_a.advance(frame)
+        landed = send(0, line_a, datagram)
+        if datagram.channel == 1:
+            window_end = landed + 6000
     early_by = line_a.cycle + 200
 
-    # The host clears the stale mark before line B's copies arrive
+    # The host clears channel 0's stale mark before line B's copies arrive
     clear_at = line_b_start - 1000
     prog.read("CHAN_STATUS", 0x1, mask=0x1, cycle=clear_at - 200)
     prog.read("CHAN_GAPS", 1)
     prog.write("CHAN_STATUS", 0x1, cycle=clear_at)
     config["stale_clears"] = [{"channel": 0, "cycle": clear_at + CYCLES_PER_ACCESS}]
     prog.read("CHAN_STATUS", 0x0, mask=0x1)
+    prog.read("CHAN_GAPS", 0, index=1)
 
     line_b = Stream(case, line_b_start, 0)
     for datagram in datagrams:
-        frame = feed.build_frame(CHANNELS[0], datagram)
-        cycle, lane = divmod(line_b.position, WORD)
-        case.transfers.append(xgmii.Transfer(1, cycle, lane, frame, tag=f"b{datagram.seq}"))
-        line_b.advance(frame)
-    case.end_cycle = line_b.cycle + 800
+        send(1, line_b, datagram)
+    case.end_cycle = max(line_b.cycle, window_end + 400) + 800
     case.config["event_deadlines"] = [{"code": 0x02, "unit": 0x3, "before": early_by}]
     case.config["covers"] = ["gap_early_slots", "stale_clear"]
-    return closing_reads(case, feed_counts=True)
+    return closing_reads(case, feed_counts=True, channels=(0, 1))
 
 
 def reprogram(case, ready):

@@ -34,6 +34,8 @@ class FlowArbiter(arb.Arbiter):
         self.overflow = [0, 0]
         self.line_duplicates = [0, 0]
         self.early_gaps = set()
+        self.slot_until = []
+        self.slot_frames = []
 
     def run(self, frames):
         """As the arbiter's, with each frame's start taking a slot before its sequence field lands."""
@@ -48,7 +50,7 @@ class FlowArbiter(arb.Arbiter):
             self._expire_gaps(cycle)
             state = self.channels[frame.channel]
             if kind == "sof":
-                if self.taken(line) >= self.slots:
+                if self.taken(line, cycle) >= self.slots:
                     frame.dropped = True
                     self.overflow[line] += 1
                     self._early_gap(line, cycle)
@@ -63,25 +65,30 @@ class FlowArbiter(arb.Arbiter):
         self._expire_gaps(None)
         return self.deliveries
 
-    def taken(self, line):
-        """Slots of a line held by frames in its buffer: held, standby, or in flight from it."""
-        count = 0
+    def taken(self, line, cycle):
+        """Slots of a line in use in `cycle`: its held and standby frames, and every frame replayed
+        from it until its epoch closes."""
+        count = len([1 for held_line, free in self.slot_until if held_line == line and free > cycle])
         for state in self.channels:
             count += len([h for h in state.held if h.line == line])
-            for frame in (state.standby, state.in_flight):
-                if frame is not None and frame.line == line and getattr(frame, "buffered", False):
-                    count += 1
+            if state.standby is not None and state.standby.line == line:
+                count += int(getattr(state.standby, "buffered", False))
         return count
 
     def _early_gap(self, line, cycle):
         """The channel of the line's oldest held ahead frame resolves its gap now, when its window
         could run and one of its held ahead copies is already known good."""
+        # Frames the model has already sent on for replay are still held until their turn comes
+        queued = [frame for frame, opens, _ in self.slot_frames if opens > cycle]
         held = [h for state in self.channels for h in state.held if h.line == line]
+        held += [frame for frame in queued if frame.line == line]
         if not held:
             return
         channel = min(held, key=lambda h: h.seq_cycle).channel
         state = self.channels[channel]
-        if state.in_flight is not None or state.gap_window == 0:
+        busy = any(frame.channel == channel and closes > cycle
+                   for frame, _, closes in self.slot_frames)
+        if state.in_flight is not None or busy or state.gap_window == 0:
             return
         if any(h.seq == state.expected for h in state.held):
             return
@@ -106,6 +113,8 @@ class FlowArbiter(arb.Arbiter):
         # A winner that finds the stream busy waits in its buffer and is replayed from there
         if delivery.source == "replay":
             frame.buffered = True
+            self.slot_until.append((frame.line, delivery.close_cycle))
+            self.slot_frames.append((frame, delivery.open_cycle, delivery.close_cycle))
         if source == "live" and delivery.source == "replay":
             state = self.channels[frame.channel]
             state.replays += 1
