@@ -67,7 +67,7 @@ verdict before its start word. Their contents and their order on the port are st
 The flow tests (throughput, feed health, the event queue, resets and error counters) are written
 by ``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
 ``tbt_model.flow``, adds to the block model what these tests need: each line's 16 descriptor slots
-and the early gap that a dropped frame declares, silence windows and stale marks until the host
+and 64 pages, the early gap that a dropped or cut-off frame declares, silence windows and stale marks until the host
 clears them, runts without a sequence number, the squashing of a bad frame's messages up to cycle
 19, and a winner that finds the merged stream busy being replayed with its EVT_REPLAY. The
 specification bounds the end of a replay that catches up with its writer only from below, so a
@@ -178,6 +178,9 @@ run reached to ``cover.txt`` in its run folder.
        the oldest held frame declares its gap at once with the early flag, the other keeps its
        window, and the held frames replay in order.
      - gap_early
+   * - ``gap_early_pages``
+     - A held frame finds no free page and is cut off, and the gap is declared at once.
+     - gap_pages
    * - ``event_queue_full``
      - The event queue fills behind a stalled sink: 64 records are kept, the rest are dropped and
        counted, and the overflow cause raises ``irq``. The queue then drains and the cause and the
@@ -280,6 +283,12 @@ Tests
        cycles of line A's last frame, and channel 1 keeps its window. The held frames replay in
        order, LINE_OVERFLOW_A is 2, and the stale mark holds back a trigger until the host clears
        it
+   * - gap_pages
+     - Channel 0's 1001 lost on both lines, line A carries 1002 to 1013 as 1,502-byte frames and
+       line B follows 3,000 cycles later.
+     - 1012 cut off when line A's 64 pages run out, counted in LINE_OVERFLOW_A, an early EVT_GAP
+       before line A's last frame ends, the ten held frames replayed in order and 1013 held in the
+       pages they free, every page free at the end
    * - event_queue
      - 100 band events with the event sink stalled, then a drain, the causes and the count
        cleared, and 10 more events with the level cause enabled.

@@ -461,6 +461,57 @@ def case_gap_early():
     return closing_reads(case, feed_counts=True, channels=(0, 1))
 
 
+def case_gap_pages():
+    """Datagram 1001 is lost on both lines, and line A carries 1002 to 1013 back to back, each
+    1,502 bytes long, while line B lags by 3,000 cycles. Ten held frames take 60 of line A's 64
+    pages, so 1012 finds no page for its fifth 256 bytes: it is cut off and counted, and the gap is
+    declared at once. The held frames replay in order, 1013 is held in the pages they free, and
+    line B delivers 1012 and the rest."""
+    config = base_config(num_pairs=0)
+    channel_pair(config, 0, 0)
+    config["channels"] = config["channels"][:1]
+    config["channels"][0]["gap_window"] = 20000
+    case = scenario.Scenario("gap_pages", GENERATOR, config)
+    start = program_first(case)
+    prog = regprog.Programmer(case)
+    rng = random.Random(61)
+
+    both_lines(case, 0, load_book(1000, [leg_a(0)], [leg_b(0)]), start, tag="book")
+    datagrams = []
+    for seq in range(1002, 1018):
+        quotes = gen_cases.filler(FULL_MESSAGES, rng)
+        if seq == 1016:
+            quotes.insert(30, trigger(0))
+            quotes.pop()
+        datagrams.append(feed.Datagram(0, seq, quotes))
+
+    def send(line, stream, datagram):
+        frame = feed.build_frame(CHANNELS[0], datagram)
+        cycle, lane = divmod(stream.position, WORD)
+        case.transfers.append(xgmii.Transfer(line, cycle, lane, frame,
+                                             tag=f"{'ab'[line]}{datagram.seq}"))
+        stream.advance(frame)
+
+    line_a = Stream(case, start + 400, 0)
+    for datagram in datagrams:
+        if datagram.seq > 1013:
+            break
+        send(0, line_a, datagram)
+    early_by = line_a.cycle
+
+    # The host clears the stale mark before line B's copies arrive
+    line_b = Stream(case, start + 400 + 3000, 0)
+    clear_at = line_b.cycle - 300
+    prog.write("CHAN_STATUS", 0x1, cycle=clear_at)
+    config["stale_clears"] = [{"channel": 0, "cycle": clear_at + CYCLES_PER_ACCESS}]
+    for datagram in datagrams:
+        send(1, line_b, datagram)
+    case.end_cycle = line_b.cycle + 800
+    case.config["event_deadlines"] = [{"code": 0x02, "unit": 0x3, "before": early_by}]
+    case.config["covers"] = ["gap_early_pages"]
+    return closing_reads(case, book_rows=[leg_a(0), leg_b(0)], feed_counts=True)
+
+
 def reprogram(case, ready):
     """First cycle after a reset: the scratch register read back at its reset value, then the
     tables loaded again. Returns the cycle by which the tables are loaded."""
@@ -700,6 +751,7 @@ CASE_BUILDERS = {
     "event_queue": case_event_queue,
     "silence": case_silence,
     "gap_early": case_gap_early,
+    "gap_pages": case_gap_pages,
     "reset_points": case_reset_points,
 }
 

@@ -1,5 +1,6 @@
 """Frame counts, arbiter counts and the committed book after a run, as the host reads them back."""
 
+import heapq
 from dataclasses import dataclass, field
 
 from . import arb, engine, rx
@@ -11,6 +12,12 @@ REPLAY_TAIL = 64
 # A bad verdict up to this cycle after a message's cycle 0 squashes it before its action leaves
 SQUASH_LAST = 19
 REPLAY_FRAMES = 16
+# Replay buffer pages per line, their size, the most one frame may use, and the cycles before a
+# freed frame's pages can be taken again
+PAGES = 64
+PAGE_BYTES = 256
+MAX_FRAME_PAGES = 8
+PAGE_REUSE = 2
 # Pair lanes sample the channel status this many cycles after a message's cycle 0
 STATUS_SAMPLE = 19
 
@@ -36,34 +43,93 @@ class FlowArbiter(arb.Arbiter):
         self.early_gaps = set()
         self.slot_until = []
         self.slot_frames = []
+        self.cut_frames = []
 
     def run(self, frames):
-        """As the arbiter's, with each frame's start taking a slot before its sequence field lands."""
-        timeline = []
+        """As the arbiter's, with each frame's start taking a slot before its sequence field lands,
+        and a held frame cut off where its line's buffer has no page left for it."""
+        self.timeline = []
+        self.order = 0
         for frame in frames:
-            timeline.append((frame.first_payload_cycle + arb.LANDING_DELAY, -1, frame.line, "sof",
-                             frame))
-            timeline.append((frame.seq_cycle + arb.LANDING_DELAY, 1, frame.line, "seq", frame))
-            timeline.append((frame.verdict_cycle, 0, frame.line, "verdict", frame))
-        timeline.sort(key=lambda item: item[:3])
-        for cycle, _, line, kind, frame in timeline:
+            self.schedule(frame.first_payload_cycle + arb.LANDING_DELAY, -1, "sof", frame)
+            self.schedule(frame.seq_cycle + arb.LANDING_DELAY, 1, "seq", frame)
+            self.schedule(frame.verdict_cycle, 0, "verdict", frame)
+        while self.timeline:
+            cycle, _, line, _, kind, frame = heapq.heappop(self.timeline)
             self._expire_gaps(cycle)
             state = self.channels[frame.channel]
             if kind == "sof":
-                if self.taken(line, cycle) >= self.slots:
+                if self.taken(line, cycle) >= self.slots or self.pages_used(line, cycle) >= PAGES:
                     frame.dropped = True
                     self.overflow[line] += 1
                     self._early_gap(line, cycle)
             elif getattr(frame, "dropped", False):
                 continue
+            elif kind == "cut":
+                self._cut(state, frame, cycle)
             elif kind == "seq" and getattr(frame, "no_seq", False):
                 continue
             elif kind == "seq":
                 self._seq_landed(frame.channel, state, frame, cycle)
+                if getattr(frame, "buffered", False):
+                    self._plan_cut(frame, cycle)
             else:
                 self._verdict(frame.channel, state, frame, cycle)
         self._expire_gaps(None)
         return self.deliveries
+
+    def schedule(self, cycle, priority, kind, frame):
+        heapq.heappush(self.timeline, (cycle, priority, frame.line, self.order, kind, frame))
+        self.order += 1
+
+    # Pages: a held frame takes one more page every 32 payload words as it arrives
+    @staticmethod
+    def sof(frame):
+        return frame.first_payload_cycle + arb.LANDING_DELAY
+
+    @staticmethod
+    def pages_needed(frame):
+        last = frame.payload_byte_cycle(max(len(frame.payload), 1) - 1)
+        words = last - frame.first_payload_cycle + 1
+        return min(MAX_FRAME_PAGES, (words * 8 + PAGE_BYTES - 1) // PAGE_BYTES)
+
+    def pages_taken(self, frame, cycle):
+        if cycle < self.sof(frame):
+            return 0
+        return min(self.pages_needed(frame), 1 + (cycle - self.sof(frame)) * 8 // PAGE_BYTES)
+
+    def pages_used(self, line, cycle, besides=None):
+        """Pages of a line in use in `cycle` by its held frames and its replays not yet closed."""
+        frames = [h for state in self.channels for h in state.held if h.line == line]
+        frames += [state.standby for state in self.channels if state.standby is not None
+                   and state.standby.line == line and getattr(state.standby, "buffered", False)]
+        used = sum(self.pages_taken(f, cycle) for f in frames if f is not besides)
+        used += sum(self.pages_needed(f) for f, _, closes in self.slot_frames
+                    if f.line == line and closes + PAGE_REUSE > cycle and f is not besides)
+        return used
+
+    def _plan_cut(self, frame, cycle):
+        """A held frame that will find no free page for its next 256 bytes is cut off then."""
+        for page in range(1, self.pages_needed(frame)):
+            when = self.sof(frame) + page * PAGE_BYTES // 8
+            if when <= cycle:
+                continue
+            if self.pages_used(frame.line, when, besides=frame) + page >= PAGES:
+                self.schedule(when, 2, "cut", frame)
+                return
+
+    def _cut(self, state, frame, cycle):
+        """A cut-off copy counts as a bad copy for the arbiter and may declare an early gap."""
+        if frame in state.held:
+            state.held.remove(frame)
+        elif frame is state.standby:
+            state.standby = None
+        else:
+            return
+        frame.dropped = True
+        self.overflow[frame.line] += 1
+        self.cut_frames.append(frame)
+        self._early_gap(frame.line, cycle)
 
     def taken(self, line, cycle):
         """Slots of a line in use in `cycle`: its held and standby frames, and every frame replayed
@@ -99,6 +165,13 @@ class FlowArbiter(arb.Arbiter):
         self._expire_gaps(cycle)
 
     def _seq_landed(self, channel, state, frame, cycle):
+        # The model closes a replay of a known-good frame at once, but its epoch is still open
+        # until the replay ends, so the other line's copy landing meanwhile is its standby
+        for replayed, _, closes in self.slot_frames:
+            if (replayed.channel == channel and replayed.seq == frame.seq and closes > cycle
+                    and replayed.line != frame.line and replayed is not frame):
+                self.slot_until.append((frame.line, closes))
+                return
         before = state.duplicates
         super()._seq_landed(channel, state, frame, cycle)
         self.line_duplicates[frame.line] += state.duplicates - before
@@ -171,6 +244,9 @@ class FlowModel(engine.Model):
             self.uncertain_bad = False
             self.delivery = None
         self.arb_events(arbiter.events)
+        for frame in arbiter.cut_frames:
+            self.event("FRAME_BAD", "ARB", frame.channel, optional=True, flags=frame.line | 2,
+                       data0=frame.seq, data1=0)
         for _, channel, frame in arbiter.maybe_replayed:
             self.event("REPLAY", "ARB", channel, optional=True, flags=frame.line, data0=frame.seq,
                        data1=0)
