@@ -64,19 +64,19 @@ Where the model cannot know a cycle, it does not check one. This covers orders o
 whose start depends on the replay's drain rate, and orders that follow a frame cut short by a bad
 verdict before its start word. Their contents and their order on the port are still checked.
 
-The flow tests (throughput, feed health, the event queue, resets and error counters) are written
-by ``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
+The flow tests (throughput, feed health, the event queue, resets and error counters) are written by
+``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
 ``tbt_model.flow``, adds to the block model what these tests need: each line's 16 descriptor slots
-and 64 pages, the early gap that a dropped or cut-off frame declares, silence windows and stale marks until the host
-clears them, runts without a sequence number, the squashing of a bad frame's messages up to cycle
-19, and a winner that finds the merged stream busy being replayed with its EVT_REPLAY. The
-specification bounds the end of a replay that catches up with its writer only from below, so a
-winner whose sequence field lands within 64 cycles of such a replay's verdict may go live or be
-replayed. The model accepts either for it: its EVT_REPLAY may be missing, its orders are checked
-without a start cycle, and CHAN_REPLAYS is checked against a range. The flow post-check matches
-each unit's events in order with such optional events taken or left out, and it also checks
-register reads against ranges, the ``irq`` line at given register accesses, the cycle by which
-an event must have been taken, and the accesses that a reset must have cut.
+and 64 pages, the early gap that a dropped or cut-off frame declares, silence windows and stale
+marks until the host clears them, runts without a sequence number, the squashing of a bad frame's
+messages up to cycle 19, and a winner that finds the merged stream busy being replayed with its
+EVT_REPLAY. The specification bounds the end of a replay that catches up with its writer only from
+below, so a winner whose sequence field lands within 64 cycles of such a replay's verdict may go
+live or be replayed. The model accepts either for it: its EVT_REPLAY may be missing, its orders are
+checked without a start cycle, and CHAN_REPLAYS is checked against a range. The flow post-check
+matches each unit's events in order with such optional events taken or left out, and it also checks
+register reads against ranges, the ``irq`` line at given register accesses, the cycle by which an
+event must have been taken, and the accesses that a reset must have cut.
 
 The testbench closes every port from reset assertion until the release has taken effect: with
 ``rst_n`` high from cycle r, no ready or valid may be high on the AXI ports before cycle r+3, and the
