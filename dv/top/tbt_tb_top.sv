@@ -309,7 +309,7 @@ module tbt_tb_top;
   end
 
   // Interrupt line, logged at every change
-  int irq_file;
+  int   irq_file;
   logic irq_seen;
   initial begin
     irq_file = 0;
@@ -329,7 +329,7 @@ module tbt_tb_top;
   int closed_until;
   int closed_errors;
   initial begin
-    closed_until = FIRST_RESET_CYCLES + RESET_SYNC_EDGES;
+    closed_until  = FIRST_RESET_CYCLES + RESET_SYNC_EDGES;
     closed_errors = 0;
     wait (control_read);
     foreach (reset_release[i]) begin
@@ -344,8 +344,8 @@ module tbt_tb_top;
         || m_axis_evt_tvalid)) begin
       closed_errors++;
       if (closed_errors <= 4) begin
-        $display("FAIL cycle %0d in reset: awready %0d wready %0d arready %0d bvalid %0d",
-                 cycle, s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid);
+        $display("FAIL cycle %0d in reset: awready %0d wready %0d arready %0d bvalid %0d", cycle,
+                 s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid);
         $display("  rvalid %0d host tready %0d event tvalid %0d", s_axil_rvalid,
                  s_axis_host_tready, m_axis_evt_tvalid);
       end
