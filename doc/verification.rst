@@ -264,7 +264,8 @@ Tests
    * - throughput
      - Both lines at full line rate, B 30 cycles behind A: 1,000 datagrams of 60 one-sided
        24-byte messages (1,484-byte IPv4 datagrams, 1,502-byte frames, a 12-byte average gap),
-       and 20 of the 2,000 copies with a bad FCS on a line drawn from a fixed seed. Filler quotes
+       and 20 of the 2,000 copies with a bad FCS on a line drawn from a fixed seed. The sequence
+       number wraps from 0xFFFFFFFF to 0 half way (DR-6 at full rate). Filler quotes
        carry a serial number into the book, four shadow pairs take turns to enter, exit and re-arm,
        and 48 pairs trade once each from datagrams with two good copies.
      - No message lost, duplicated or reordered: every order, event and book row as the model

@@ -162,13 +162,16 @@ def program_first(case):
 
 def case_throughput(datagrams=1000, seed=101):
     """Both lines at full rate with 60-message datagrams, one copy in 100 failing its FCS on a
-    random line. Every message leaves a trace: filler quotes carry a serial number into the book,
-    four shadow pairs take turns to enter, exit and re-arm, and 48 live pairs trade once each."""
+    random line, and the sequence number wrapping half way. Every message leaves a trace: filler
+    quotes carry a serial number into the book, four shadow pairs take turns to enter, exit and
+    re-arm, and 48 live pairs trade once each."""
     rng = random.Random(seed)
     live_pairs = list(range(48))
     shadow_pairs = list(range(48, 52))
     config = base_config(num_pairs=0)
     config["channels"] = config["channels"][:1]
+    first_seq = (1 << 32) - 2 - datagrams // 2
+    config["channels"][0]["expected"] = first_seq
     for pair in live_pairs:
         add_pair(config, pair, leg_a(pair), leg_b(pair))
     for pair in shadow_pairs:
@@ -183,7 +186,7 @@ def case_throughput(datagrams=1000, seed=101):
     traffic_start = program_first(case)
 
     # Book load, two datagrams at a quiet pace
-    seq = 1000
+    seq = first_seq
     chunks = [live_pairs[:26], live_pairs[26:] + shadow_pairs]
     for part, chunk in enumerate(chunks):
         datagram = load_book(seq, [leg_a(p) for p in chunk], [leg_b(p) for p in chunk])
@@ -236,7 +239,7 @@ def case_throughput(datagrams=1000, seed=101):
 
         datagram = feed.Datagram(0, seq, quotes)
         stream.send(0, datagram, bad_line=bad.get(index), tag=f"d{index}_")
-        seq += 1
+        seq = (seq + 1) & 0xFFFFFFFF
 
     case.end_cycle = stream.cycle + gen_cases.SKEW + 600
     case.config["covers"] = ["throughput_full_rate"]
