@@ -191,7 +191,8 @@ run reached to ``cover.txt`` in its run folder.
        flight and records waiting behind a stalled event sink.
      - reset_points
    * - ``reset_order_start``, ``reset_mid_replay``
-     - Reset asserted one cycle after an order's start word, and in the middle of a replay.
+     - Reset asserted one cycle after an order's start word, and in the middle of a replay while
+       a slow event sink has taken part of a record.
      - reset_points
 
 Tests

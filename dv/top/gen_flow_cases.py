@@ -618,6 +618,9 @@ def case_reset_points():
     assert_3 = first.end_cycle() + 20
     assert assert_3 < second.end_cycle()
     release_3 = assert_3 + 5
+
+    # A slow sink drags line A's EVT_FRAME_BAD across the reset, which cuts it between beats
+    config["evt_ready"].append((first.end_cycle(), 10))
     case.resets.append((assert_3, release_3))
     ready = scenario.first_ready_cycle(release_3)
 
