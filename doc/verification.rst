@@ -339,3 +339,13 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - pass
      - Passes since the arbiter keeps a channel's gap status low while it waits for its re-sort
+   * - throughput
+     - pass
+     - pass
+     - 1,000 datagrams a line (60,000 messages), 20 copies with a bad FCS (9 on A, 11 on B), no
+       message lost, duplicated or reordered, no buffer overflow. 190,248 cycles of traffic, about
+       40 s a run in either simulator
+   * - silence, gap_early, gap_pages, event_queue, reset_points
+     - pass
+     - pass
+     - A few seconds a run
