@@ -534,7 +534,7 @@ def first_cycle_accesses(case, ready, rng, tag, lines=(0,)):
                                              tag=f"{tag}first{line}"))
     case.host_frames.append(scenario.HostFrame(ready, 2, False,
                                                gen_cases.host_tcp_frame(45000, b"x" * 40)))
-    case.config["evt_ready"] += [(ready, 100), (ready + 50, 70)]
+    case.config["evt_ready"] += [(ready - 2, 100), (ready + 50, 70)]
 
 
 def ignored_counts(case, cycle, lines=(0,)):
