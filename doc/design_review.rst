@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by working concrete cases through it: operations
 meeting on one piece of state, full queues, errors and resets in mid-operation, and the budgets. A
-second pass over the plan and the requirements added cases R-1 to R-6. Each row gives the failing
+second pass over the plan and the requirements added cases R-1 to R-6, and a review of the change
+that carries both lines at once added DR-17 to DR-21. Each row gives the failing
 case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -46,7 +47,9 @@ test does not exist yet says so.
      - Positions, tokens and snd_nxt change only when an order's FCS leaves or on a host adjust.
        Issued orders wait in a flop queue with their epoch, every check adds the matching valid
        entries, and a bad verdict clears their valid bits in one cycle.
-     - Partly: ``tbt_order_tx_abort_on_wire``, ``tbt_order_tx_verify_wait``, ``tbt_risk_adjust_race``, ``top_verify_mode``. The verify-mode test with several queued two-leg orders and a bad FCS, checking positions and tokens right after, is not yet covered.
+     - ``tbt_order_tx_abort_on_wire``, ``tbt_order_tx_verify_wait``, ``tbt_risk_adjust_race``,
+       ``tbt_risk_pair_buckets``, ``top_verify_mode``, and ``top_risk_verify_dr4`` (several queued
+       two-leg orders in verify mode and a bad FCS, with positions and tokens read right after)
    * - DR-5
      - One quote triggers lanes 0 and 1, lane 0 fails risk and lane 1 passes. A gate that serves one
        action a cycle starts lane 1's order in cycle 27.
@@ -113,7 +116,7 @@ test does not exist yet says so.
        contents and a good FCS.
      - medium
      - The frame is aborted, the pair halted and an event raised.
-     - ``tbt_order_tx_parity_abort``
+     - ``tbt_order_tx_parity_abort``, ``tbt_order_tx_parity_inject``@DR14TOP@
    * - DR-15
      - The lines swap the lead, and the first copy of N+1 arrives on B while A's N is still live on
        the merged stream. N+1 waits, and its orders miss cycle 26.
@@ -156,10 +159,12 @@ test does not exist yet says so.
      - The host moves a pair's leg to another instrument. The pair keeps the old instrument's position
        mirror, limits and prices, and an entry passes that breaks the new instrument's limit.
      - high
-     - Partly built. The book sends the new slot's limits to the lane, but the pair is not
-       inhibited while its position mirror and prices are copied, so the host must disable a pair
-       while it remaps a slot. The case is in the known issues.
-     - Not yet covered. ``tbt_book_limit_fanout`` checks only the limit copy for a new slot.
+     - A slots commit in the book marks each moved leg in its lane, sends the slots to the risk gate,
+       waits for its position mirrors to reload in order with order updates, fans out the limits and
+       sends a refresh of the leg's prices before the host's write answers. The lane holds a pair
+       while either leg is marked. The host writes the slots once.
+     - ``tbt_book_remap_directed``, ``tbt_book_remap_random``, ``tbt_book_remap_reset``,
+       ``tbt_pair_lane_remap``, ``tbt_risk_slot_commit_race``@R4TOP@
    * - R-5
      - Kill clears every valid bit while an order is on the wire. The order completes, but its
        position and snd_nxt are not committed, and the next host frame on that session reuses the
@@ -173,7 +178,46 @@ test does not exist yet says so.
        waits for the whole frame, so its order starts about 200 cycles after its price on an idle
        port, against the fixed 26-cycle requirement.
      - high
-     - Still open. The fix carries both lines on the merged stream with an epoch and speculative
-       state per line, which changes the speculation structure of the book, lanes and risk. The
-       case is in the known issues.
+     - Still open. The fix carries both lines on the merged stream in three frame contexts with
+       dependency masks and pair versions (rows DR-17 to DR-21). The case is in the known issues.
+     - The arbitration model of both lines live (``make model``) checks that a live winner never
+       waits for the other line's frame. No RTL test yet.
+   * - DR-17
+     - 24-byte messages at full rate on both live lines, price at bytes 8 to 15 and sizes at 16 to
+       23. Each line makes a price token and a size-only token every 3 cycles, 4 tokens for 3
+       decision slots, so sizes are lost or written after their epoch id is reissued.
+     - high
+     - Size-only tokens leave the decision path and are written into a size array of their own
+       under the book's slot pointers and flags, through their own port and a small skid. Not built
+       yet, because today one frame is open at a time and the extractor holds the merged stream back.
      - Not yet covered.
+   * - DR-18
+     - With the price ending at offset 7 or later, one context can put two price ends 8 bytes apart,
+       and with the other line's price in the same cycle three live tokens need two slots.
+     - high
+     - The fixed latency holds for templates whose price ends at message offset 15 or later. Not
+       yet specified, because it matters only with both lines live.
+     - Not yet covered.
+   * - DR-19
+     - Instrument I with limit 100 and position 90 is a leg of pairs in lanes 0 and 1. Messages on
+       the two lines land together, both lanes sample 90 and both pass a buy of 10.
+     - high
+     - The gate subtracts every same-side quantity on the instrument that it passed after a lane's
+       sample, from any message.
+     - ``tbt_risk_two_lines``, ``tbt_risk_cross_message_position``@DR19TOP@
+   * - DR-20
+     - A verify-mode order at the queue head waits about 190 cycles for its frame while a cut-through
+       order of another channel queues behind it and misses cycle 26.
+     - high
+     - The oldest ready order starts next, with the IPv4 ID and snd_nxt assigned at start. Not
+       built yet. With one open frame the case cannot arise, because a frame's verdict comes before
+       the next frame's messages.
+     - The speculation model of both lines live checks that a verify-mode order starts only when its
+       mask is empty. No RTL test yet.
+   * - DR-21
+     - I has limit 100 and position +100. A queued sell of 50 is credited to a later buy of 50, the
+       sell is then aborted and I reaches +150.
+     - high
+     - A queued order never gives credit. Queued buys count against the long limit and queued sells
+       against the short limit, in the lanes' headroom and in the gate's subtraction.
+     - ``tbt_pair_lane_queue_credit``, ``tbt_risk_no_credit``@DR21TOP@

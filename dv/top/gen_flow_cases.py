@@ -759,6 +759,7 @@ CASE_BUILDERS = {
     "gap_early": case_gap_early,
     "gap_pages": case_gap_pages,
     "reset_points": case_reset_points,
+    "error_counts": case_error_counts,
 }
 
 
