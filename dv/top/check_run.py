@@ -196,6 +196,60 @@ def compare_events(report, expected, seen, case):
                          + ("" if ok else f", seen {g.describe()}"))
 
 
+def reference(case):
+    """The risk cases carry host actions at fixed cycles, which the risk model follows."""
+    if case.config.get("model") == "risk":
+        from tbt_model import risk
+        return risk.run(case)
+    return engine.run(case)
+
+
+def register_writes(run_dir):
+    """(cycle of the response, address, value) of every write the register driver made."""
+    writes = []
+    for line in (run_dir / "axil_log.txt").read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 5 and fields[1] == "W":
+            writes.append((int(fields[0]) - 1, int(fields[2], 16), int(fields[3], 16)))
+    return writes
+
+
+RISK_CONTROL = 0x70000
+RISK_HEARTBEAT = 0x7000C
+# Kill or lapse in cycle k stops every start decision from k + 1, and a start word follows its
+# decision by three cycles
+STOP_TO_LAST_START = 3
+
+
+def stop_bound(report, run_dir, case, frames):
+    """Last order start after a kill write or a heartbeat lapse, against the risk gate's bound."""
+    config = case.config
+    writes = register_writes(run_dir)
+    starts = sorted(f["cycle"] for f in frames)
+    stops = []
+    if "kill_write" in config:
+        kill = [w for w in writes if w[1] == RISK_CONTROL and w[2] & 1
+                and w[0] >= config["kill_write"]]
+        release = [w for w in writes if w[1] == RISK_CONTROL and not w[2] & 1
+                   and w[0] >= config["kill_release"]]
+        if report.check(kill and release, "kill and release writes in the register log"):
+            stops.append(("kill write", kill[0][0], release[0][0]))
+    if "lapse_beat" in config:
+        window = config["risk"]["heartbeat_window"]
+        beats = [w[0] for w in writes if w[1] == RISK_HEARTBEAT]
+        last = [b for b in beats if b >= config["lapse_beat"]]
+        if report.check(len(last) >= 2, "last beat and the beat after the lapse in the log"):
+            stops.append(("heartbeat lapse", last[0] + window + 1, last[1]))
+    for name, cycle, end in stops:
+        before = [s for s in starts if s <= end]
+        late = [s for s in before if s > cycle + STOP_TO_LAST_START]
+        measured = before[-1] - cycle if before else None
+        print(f"MEASURED {name} in cycle {cycle}: last order start {measured:+d} cycles"
+              if measured is not None else f"MEASURED {name} in cycle {cycle}: no order start")
+        report.check(not late, f"no order starts more than {STOP_TO_LAST_START} cycles after the "
+                     f"{name}" + (f" (starts in {late})" if late else ""))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("run_dir", type=pathlib.Path)
@@ -208,7 +262,7 @@ def main():
     if not case_dir.is_absolute():
         case_dir = REPO / case_dir
     case = scenario.load(case_dir)
-    expected = engine.run(case)
+    expected = reference(case)
 
     frames = decode_port(run_dir / "ord_words.txt")
     faults = [(f["cycle"], f["faults"]) for f in frames if f["faults"] and not f.get("stray")]
@@ -225,6 +279,7 @@ def main():
     covers = set()
     compare_orders(report, expected.orders, frames, covers)
     compare_events(report, expected.events, read_events(run_dir / "events.txt"), case)
+    stop_bound(report, run_dir, case, frames)
     for note in expected.model_notes:
         print(f"NOTE {note}")
 

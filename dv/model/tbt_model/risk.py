@@ -1,0 +1,442 @@
+"""Risk gate and pair commands at cycle level: kill, heartbeat, buckets, positions and timeouts."""
+
+import copy
+
+from . import engine
+from .engine import (ACT_ENTER_LONG, ACT_ENTER_SHORT, ACT_EXIT, BUY, ENTRY_PENDING, EXIT_PENDING,
+                     FLAT, HALTED, LONG, SHORT)
+
+# Main path cycles, counted from cycle 0 of the deciding price
+POSITION_READ = 17
+DECISION = 19
+PAIR_BUCKET = 20
+GATE = 21
+PUSH = 22
+# From an order's start decision to its start word, and from the start word to its last FCS byte
+START_WORD = 3
+DONE = 16
+
+# A timed register write is issued at its script cycle and has acted within this many cycles
+HOST_LANDING = 12
+# The lanes' timeout scan visits each of a lane's 64 rows once in this many cycles
+SCAN = 64
+SCAN_SLACK = 8
+
+CMD_CONFIRM_FILL = 1
+CMD_REJECT = 2
+CMD_CLEAR_HALT = 3
+CMD_FORCE_STATE = 4
+
+CONTROL_KILL = 1 << 0
+CONTROL_HEARTBEAT = 1 << 1
+
+STATUS_STOPPED = 1 << 0
+STATUS_LAPSED = 1 << 1
+
+
+class ModelError(Exception):
+    """The case puts an outcome inside a window the model cannot resolve to the cycle."""
+
+
+def near(cycle, low, high):
+    return low <= cycle <= high
+
+
+class Stop:
+    """One interval in which new orders are stopped, with the uncertainty of both of its ends."""
+
+    def __init__(self, reason, begin, end=None):
+        self.reason = reason
+        self.begin = begin
+        self.end = end
+
+    def holds(self, cycle, what):
+        low, high = self.begin
+        if near(cycle, low, high):
+            raise ModelError(f"{what} in cycle {cycle} meets the {self.reason} start "
+                             f"({low} to {high})")
+        if cycle < low:
+            return False
+        if self.end is None:
+            return True
+        low, high = self.end
+        if near(cycle, low, high):
+            raise ModelError(f"{what} in cycle {cycle} meets the {self.reason} end "
+                             f"({low} to {high})")
+        return cycle < low
+
+
+class RiskModel(engine.Model):
+    def __init__(self, scenario):
+        self.config = scenario.config
+        self.timeline = sorted(scenario.config.get("timeline", []), key=lambda a: a["cycle"])
+        self.stops = self.stop_schedule()
+        lapses = [{"cycle": stop.begin[1], "op": "lapse"} for stop in self.stops
+                  if stop.reason == "heartbeat"]
+        self.timeline = sorted(self.timeline + lapses, key=lambda a: a["cycle"])
+        self.snapshots = {}
+        super().__init__(scenario)
+
+    def clear(self):
+        super().clear()
+        # A period of one refills faster than actions can take, so only a stopped bucket counts
+        risk = self.config.get("risk", {})
+        unlimited = 1 << 40
+        self.global_level = risk.get("global_level", unlimited)
+        self.pair_levels = {p: risk.get("pair_level", unlimited) for p in range(256)}
+        self.token_log = []
+        self.filling = {}
+        self.gate_cycles = []
+        self.last_close = None
+        self.position_log = []
+        self.pass_count = 0
+        self.fail_count = 0
+        self.pending_actions = list(self.timeline)
+        self.current = None
+        self.fired_timeouts = []
+        self.starts = []
+
+    # Kill and heartbeat: every interval of stopped orders, from the timeline alone
+    def stop_schedule(self):
+        stops = []
+        kill = None
+        heartbeat_on = False
+        window = self.config.get("risk", {}).get("heartbeat_window", 0)
+        last_beat = None
+        lapse = None
+        for action in self.timeline:
+            cycle = action["cycle"]
+            landing = (cycle, cycle + HOST_LANDING)
+            if lapse is None and heartbeat_on and last_beat is not None:
+                lapse_low = last_beat[0] + window + 1
+                if lapse_low < cycle:
+                    lapse = Stop("heartbeat", (lapse_low, last_beat[1] + window + 1))
+                    stops.append(lapse)
+            if action["op"] == "control":
+                value = action["value"]
+                if value & CONTROL_KILL and kill is None:
+                    kill = Stop("kill", landing)
+                    stops.append(kill)
+                elif not value & CONTROL_KILL and kill is not None:
+                    kill.end = landing
+                    kill = None
+                heartbeat_on = bool(value & CONTROL_HEARTBEAT)
+            elif action["op"] == "heartbeat_window":
+                window = action["value"]
+            elif action["op"] == "heartbeat":
+                last_beat = landing
+                if lapse is not None:
+                    lapse.end = landing
+                    lapse = None
+        if lapse is None and heartbeat_on and last_beat is not None:
+            stops.append(Stop("heartbeat", (last_beat[0] + window + 1,
+                                            last_beat[1] + window + 1)))
+        return stops
+
+    def stopped(self, cycle, what):
+        return {stop.reason for stop in self.stops if stop.holds(cycle, what)}
+
+    # Host actions that change state, taken in cycle order as the traffic reaches them
+    def advance(self, cycle):
+        self.scan_timeouts(cycle)
+        while self.pending_actions and self.pending_actions[0]["cycle"] <= cycle:
+            action = self.pending_actions.pop(0)
+            self.scan_timeouts(action["cycle"])
+            handler = getattr(self, "host_" + action["op"], None)
+            if handler is not None:
+                handler(action)
+
+    def pair_copies(self, pair):
+        copies = [self.market.committed["pairs"][pair]]
+        if self.market.open is not None:
+            copies.append(self.market.open["pairs"][pair])
+        return copies
+
+    def host_control(self, action):
+        was = getattr(self, "control", 0)
+        if action["value"] & CONTROL_KILL and not was & CONTROL_KILL:
+            self.event("KILL", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+        self.control = action["value"]
+
+    def host_lapse(self, action):
+        self.event("HEARTBEAT_LAPSE", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+
+    def host_global_period(self, action):
+        self.set_period(action, None)
+
+    def host_pair_period(self, action):
+        self.set_period(action, "pair")
+
+    def set_period(self, action, which):
+        """Period 1 fills the bucket at once; a later period of 0 freezes it full."""
+        risk = self.config["risk"]
+        depth = risk["pair_depth"] if which else risk["global_depth"]
+        cycle = action["cycle"]
+        if action["value"] == 1:
+            self.filling[which] = cycle
+            level = 1 << 40
+        elif action["value"] == 0:
+            since = self.filling.get(which)
+            if since is not None and cycle - since < depth + 2 * HOST_LANDING:
+                raise ModelError(f"bucket stopped at {cycle} before it is full")
+            level = depth
+            self.filling[which] = None
+        else:
+            raise ModelError("the model knows bucket periods of 0 and 1 only")
+        if which:
+            self.pair_levels = {p: level for p in self.pair_levels}
+        else:
+            self.global_level = level
+        self.token_log.append((cycle, "set", which, level))
+        self.token_log.append((cycle + HOST_LANDING + depth + 2, "settled", which, level))
+
+    def host_adjust(self, action):
+        low = action["cycle"]
+        self.check_quiet(low, f"adjust of instrument {action['instrument']}")
+        self.positions[action["instrument"]] += action["qty"]
+        self.position_log.append((low + HOST_LANDING, action["instrument"], action["qty"]))
+
+    def host_command(self, action):
+        pair = action["pair"]
+        cycle = action["cycle"]
+        params = self.params(pair, cycle)
+        for pstate in self.pair_copies(pair):
+            self.apply_command(pstate, params, action["command"], action.get("state"), cycle)
+
+    def apply_command(self, pstate, params, command, state, cycle):
+        direction = LONG if getattr(pstate, "direction", 0) >= 0 else SHORT
+        if command == CMD_CONFIRM_FILL:
+            if pstate.state == ENTRY_PENDING:
+                pstate.state = direction
+                pstate.deadline = None
+            elif pstate.state == EXIT_PENDING:
+                pstate.state = FLAT
+                pstate.armed = False
+                pstate.deadline = None
+                self.start_cooldown(pstate, params, cycle)
+        elif command == CMD_REJECT:
+            if pstate.state == ENTRY_PENDING:
+                pstate.state = FLAT
+                pstate.armed = False
+                pstate.deadline = None
+            elif pstate.state == EXIT_PENDING:
+                pstate.state = direction
+                pstate.deadline = None
+        elif command == CMD_CLEAR_HALT:
+            if pstate.state == HALTED:
+                pstate.state = FLAT
+                pstate.armed = False
+                pstate.deadline = None
+                pstate.cooldown_window = None
+        elif command == CMD_FORCE_STATE:
+            if state == HALTED:
+                pstate.state = HALTED
+                return
+            pstate.state = state
+            pstate.armed = False
+            pstate.deadline = None
+            if state in (LONG, SHORT):
+                pstate.direction = 1 if state == LONG else -1
+            if state in (ENTRY_PENDING, EXIT_PENDING):
+                pstate.deadline = cycle + params["pending_timeout"]
+
+    def start_cooldown(self, pstate, params, cycle):
+        low = cycle + params["cooldown"]
+        pstate.cooldown_window = (low, low + HOST_LANDING + SCAN + SCAN_SLACK)
+
+    # Pending timeouts, found by the scan up to one sweep late
+    def scan_timeouts(self, cycle):
+        for pair, pstate in self.market.committed["pairs"].items():
+            deadline = getattr(pstate, "deadline", None)
+            if deadline is None or pstate.state not in (ENTRY_PENDING, EXIT_PENDING):
+                continue
+            if cycle < deadline:
+                continue
+            if cycle <= deadline + SCAN + SCAN_SLACK:
+                continue
+            pending = pstate.state
+            for copy_state in self.pair_copies(pair):
+                if copy_state.state in (ENTRY_PENDING, EXIT_PENDING):
+                    copy_state.state = HALTED
+                    copy_state.deadline = None
+            self.fired_timeouts.append((pair, deadline))
+            self.event("PENDING_TIMEOUT", "LANE", pair, flags=0, aux=pending)
+
+    def host_snapshot(self, action):
+        if self.market.open is None and self.last_close is not None and \
+                action["cycle"] <= self.last_close + 2:
+            raise ModelError(f"snapshot {action['name']} at {action['cycle']} meets the verdict "
+                             f"in cycle {self.last_close}")
+        pairs = {pair: (pstate.state, getattr(pstate, "direction", 0))
+                 for pair, pstate in self.market.committed["pairs"].items()}
+        self.snapshots[action["name"]] = {"cycle": action["cycle"], "pairs": pairs,
+                                          "pass": self.pass_count, "fail": self.fail_count}
+
+    def check_quiet(self, cycle, what):
+        """Nothing the model orders by cycle may fall inside a host write's landing window."""
+        for start in self.starts:
+            if near(start - START_WORD, cycle - 1, cycle + HOST_LANDING + 1):
+                raise ModelError(f"{what} at {cycle} meets an order start decision")
+
+    # Pair lane decision: cooldown window, then the engine's exact compares
+    def decide(self, cfg, pstate, now, inhibited=False):
+        self.advance(now + DECISION - 1)
+        self.current = (cfg, now)
+        deadline = getattr(pstate, "deadline", None)
+        if deadline is not None and pstate.state in (ENTRY_PENDING, EXIT_PENDING) and near(
+                now + DECISION, deadline, deadline + SCAN + SCAN_SLACK):
+            raise ModelError(f"decision in cycle {now + DECISION} inside the timeout scan after "
+                             f"{deadline}")
+        window = getattr(pstate, "cooldown_window", None)
+        if window is not None:
+            if near(now + DECISION, window[0], window[1]) and pstate.state == FLAT:
+                raise ModelError(f"decision in cycle {now + DECISION} inside the cooldown end "
+                                 f"{window}")
+            pstate.cooldown_until = window[1] - DECISION + 1
+        return super().decide(cfg, pstate, now, inhibited)
+
+    def next_state(self, pstate, action, filled):
+        new_state = engine.Model.next_state(pstate, action, filled)
+        cfg, now = self.current
+        if action == ACT_ENTER_LONG:
+            pstate.direction = 1
+        elif action == ACT_ENTER_SHORT:
+            pstate.direction = -1
+        if new_state in (ENTRY_PENDING, EXIT_PENDING):
+            pstate.deadline = now + DECISION + cfg["pending_timeout"]
+        return new_state
+
+    # Gate: lane pre-checks, then tokens, kill and heartbeat
+    def risk_ok(self, orders, pair):
+        cfg, now = self.current
+        ok, reasons = super().risk_ok(orders, pair)
+        reasons = set(reasons)
+        if self.pair_levels[pair] <= 0:
+            reasons.add("pair_tokens")
+        if self.global_level <= 0:
+            reasons.add("global_tokens")
+        reasons |= self.stopped(now + GATE, f"pair {pair} gate check")
+        self.gate_cycles.append((now + GATE, not reasons))
+        if reasons:
+            self.fail_count += 1
+            return False, reasons
+        self.pass_count += 1
+        self.pair_levels[pair] -= 1
+        self.global_level -= 1
+        self.token_log.append((now + GATE, "take", pair, 1))
+        return True, reasons
+
+    def run_epoch(self, epoch, delivery):
+        self.advance(delivery.open_cycle)
+        super().run_epoch(epoch, delivery)
+        self.last_close = delivery.close_cycle
+
+    def run(self):
+        expected = super().run()
+        self.advance(self.scenario.end_cycle)
+        return expected
+
+    def send_entries(self, entries, delivery, epoch, verify, verdict, unverified_events):
+        """The engine's order timing, with entries dropped while kill or a lapse stops orders."""
+        kept = []
+        for entry in entries:
+            push = entry["cycle0"] + PUSH if entry["cycle0"] is not None else None
+            if push is not None and self.stopped(push, f"{entry['label']} push"):
+                self.queue.remove(entry)
+                entry["live"] = False
+                continue
+            kept.append(entry)
+        for entry in kept:
+            before = len(self.expected.orders)
+            port_free = self.port_free
+            engine.Model.send_entries(self, [entry], delivery, epoch, verify, verdict,
+                                      unverified_events)
+            if len(self.expected.orders) == before:
+                continue
+            sent = self.expected.orders[-1]
+            if sent.start_cycle is None or sent.tag == "host":
+                continue
+            push = entry["cycle0"] + PUSH
+            decision = sent.start_cycle - START_WORD
+            dropped = any(stop.holds(decision, f"{entry['label']} start") or
+                          stop.holds(push, f"{entry['label']} push") for stop in self.stops)
+            if dropped and sent.aborted:
+                raise ModelError(f"{entry['label']}: kill and a bad verdict on one order")
+            if dropped:
+                self.unsend(entry, sent, port_free)
+                continue
+            self.starts.append(sent.start_cycle)
+            if not sent.aborted:
+                self.position_log.append((sent.start_cycle + DONE, entry["instrument"],
+                                          entry["signed_qty"]))
+
+    def unsend(self, entry, sent, port_free):
+        """Take back an order the engine sent: kill dropped it before its start."""
+        self.expected.orders.pop()
+        self.order_id -= 1
+        session = entry["session"]
+        sstate = self.session_state[session]
+        sstate["ip_id"] = (sstate["ip_id"] - 1) & 0xFFFF
+        if not sent.aborted:
+            sstate["snd_nxt"] = (sstate["snd_nxt"] - 64) & 0xFFFFFFFF
+            self.positions[entry["instrument"]] -= entry["signed_qty"]
+            self.expected.counters["ORDERS_SENT"] -= 1
+        sent_events = [e for e in self.expected.events if e.code == engine.CODE["ORDER_SENT"]]
+        self.expected.events.remove(sent_events[-1])
+        self.port_free = port_free
+        self.dropped_by_kill = getattr(self, "dropped_by_kill", 0) + 1
+
+    # Reads the generator puts into the register script
+    def position_at(self, instrument, cycle):
+        for change, inst, _ in self.position_log:
+            if inst == instrument and near(change, cycle - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"position read of {instrument} at {cycle} meets a change at "
+                                 f"{change}")
+        base = self.config.get("positions", {}).get(str(instrument), 0)
+        return base + sum(qty for change, inst, qty in self.position_log
+                          if inst == instrument and change < cycle)
+
+    def levels_at(self, cycle, pair=None):
+        """Global level, or the pair's, from every change before the read and none near it."""
+        risk = self.config.get("risk", {})
+        level = risk.get("pair_level" if pair is not None else "global_level", 1 << 40)
+        for when, kind, who, value in sorted(self.token_log, key=lambda t: t[0]):
+            if kind == "take" and pair is not None and who != pair:
+                continue
+            if kind in ("set", "settled") and (who is None) != (pair is None):
+                continue
+            if near(when, cycle - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"level read at {cycle} meets a bucket change at {when}")
+            if when >= cycle:
+                break
+            level = level - 1 if kind == "take" else value
+        return level
+
+    def counts_at(self, cycle):
+        """Passed and failed actions before a read of PASS_COUNT and FAIL_COUNT."""
+        for gate, _ in self.gate_cycles:
+            if near(gate, cycle - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"count read at {cycle} meets a gate check at {gate}")
+        passed = sum(1 for gate, ok in self.gate_cycles if gate < cycle and ok)
+        failed = sum(1 for gate, ok in self.gate_cycles if gate < cycle and not ok)
+        return passed, failed
+
+    def status_at(self, cycle):
+        value = 0
+        for stop in self.stops:
+            if stop.holds(cycle, "STATUS read"):
+                value |= STATUS_STOPPED
+                if stop.reason == "heartbeat":
+                    value |= STATUS_LAPSED
+        return value
+
+
+def run(scenario):
+    return RiskModel(scenario).run()
+
+
+def model(scenario):
+    """The model after its run, for the reads that the generator adds."""
+    risk_model = RiskModel(scenario)
+    risk_model.run()
+    return risk_model
