@@ -16,7 +16,8 @@ from tbt_model import engine, feed, regprog, risk, scenario  # noqa: E402
 
 GENERATOR = "dv/top/gen_risk_cases.py"
 CASES = base.CASES
-TRAFFIC_START = base.TRAFFIC_START
+# Some cases load more than twenty instruments, so traffic starts later than in the base cases
+TRAFFIC_START = 12000
 # Timed register lines are issued this far apart, so each one starts on its own cycle
 LINE_SPACING = 10
 # Bucket periods are frozen this long before the traffic
@@ -250,9 +251,282 @@ def case_heartbeat():
     return finish(case, host, after + 1100)
 
 
+# Limits and buckets
+
+def lead_pair(config, pair, instrument_a, instrument_b, qty):
+    base.add_pair(config, pair, instrument_a, instrument_b, mode=engine.MODE_LEAD_LEG, qty_a=qty)
+
+
+def case_limits():
+    """Notional, collar, position and size failures, then the position check across messages
+    (60 + 60 against 100 from messages three cycles apart, and from two lanes of one message)."""
+    config = risk_config()
+    for pair, (instrument_a, instrument_b) in enumerate(((20, 21), (22, 23), (24, 25), (26, 27))):
+        base.add_pair(config, pair, instrument_a, instrument_b)
+    limits = config["instruments"]
+    # A short entry sells 10 of leg A at 10009
+    limits["20"]["limits"]["max_notional"] = 10 * 10009 - 1
+    limits["22"]["limits"]["collar"] = 1
+    limits["24"]["limits"]["max_position"] = 9
+    limits["26"]["limits"]["max_qty"] = 9
+
+    # Instrument 30 is leg A of pairs 4, 5 and 6, instrument 40 of pairs 7 and 8
+    lead_pair(config, 4, 30, 31, 60)
+    lead_pair(config, 5, 30, 33, 60)
+    lead_pair(config, 6, 30, 35, 30)
+    lead_pair(config, 7, 40, 41, 60)
+    lead_pair(config, 8, 40, 43, 60)
+    for instrument in (30, 40):
+        limits[str(instrument)]["limits"]["max_position"] = 100
+    case = scenario.Scenario("risk_limits", GENERATOR, config)
+    host = Host(case)
+    base.both_lines(case, 0, base.load_book(1000, [20, 22, 24, 26, 30, 40],
+                                            [21, 23, 25, 27, 31, 33, 35, 41, 43]),
+                    TRAFFIC_START, tag="book")
+
+    # One message a pair, each failing its own check
+    send(case, 1001, [quote(instrument, BID_A + STEP) for instrument in (20, 22, 24, 26)],
+         TRAFFIC_START + 300, tag="limits")
+
+    # Leg B quotes put z at -2.5, so each pair buys 30: M1 passes, M2 three cycles later fails,
+    # M3 six cycles after M1 sees M1's order in the queue and passes
+    long_quote = BID_B + 2 * STEP
+    send(case, 1002, [quote(31, long_quote), quote(33, long_quote), quote(35, long_quote)],
+         TRAFFIC_START + 600, tag="r2_")
+
+    # One quote on 40: lane 0 (pair 8) sells 60 and passes, lane 3 (pair 7) fails
+    send(case, 1003, [quote(40, BID_A + STEP)], TRAFFIC_START + 900, tag="lanes")
+
+    cycle = TRAFFIC_START + 1200
+    for instrument in (20, 21, 22, 24, 26, 30, 40):
+        cycle = host.position(cycle, instrument)
+    host.counts(cycle)
+    case.config["covers"] = ["risk_cross_message_position"]
+    return finish(case, host, cycle + 100)
+
+
+def case_tokens():
+    """Buckets frozen after the load: a pair runs dry on its exit and re-entry, the global
+    bucket runs dry across lanes of one message, and a refill lets the next action pass."""
+    config = risk_config(num_pairs=8)
+    for pair, lane_row in ((9, 2), (10, 2)):
+        lead_pair(config, pair, 50, 51 + 2 * (pair - 9), 10)
+    case = scenario.Scenario("risk_tokens", GENERATOR, config)
+    host = Host(case)
+    freeze_buckets(host, global_depth=6, pair_depth=2)
+    config["risk"].update(global_level=6, pair_level=2)
+    base.both_lines(case, 0, base.load_book(1000, [leg_a(p) for p in range(8)] + [50],
+                                            [leg_b(p) for p in range(8)] + [51, 53]),
+                    TRAFFIC_START, tag="book")
+    t = TRAFFIC_START
+    seq = iter(range(1001, 1100))
+
+    # Pair 0: entry, fill, exit, fill, rearm, then the re-entry finds its bucket empty
+    send(case, next(seq), [quote(leg_a(0), BID_A + STEP)], t + 300, tag="entry")
+    host.command(t + 600, 0, CMD_CONFIRM_FILL)
+    send(case, next(seq), [quote(leg_a(0), BID_A)], t + 900, tag="exit")
+    host.command(t + 1200, 0, CMD_CONFIRM_FILL)
+    send(case, next(seq), [quote(leg_a(0), BID_A, size=60)], t + 1500, tag="rearm")
+    send(case, next(seq), [quote(leg_a(0), BID_A + STEP)], t + 1800, tag="dry")
+    host.levels(t + 2000, pairs=(0, 1))
+
+    # Pairs 1 to 3 take three of the four global tokens left, then lane 1 of one message takes
+    # the last and lane 2 fails
+    send(case, next(seq), [quote(leg_a(p), BID_A + STEP) for p in (1, 2, 3)], t + 2100,
+         tag="three")
+    send(case, next(seq), [quote(50, BID_A + STEP)], t + 2400, tag="race")
+    send(case, next(seq), [quote(leg_a(4), BID_A + STEP)], t + 2700, tag="global_dry")
+    host.levels(t + 3000, pairs=(1, 4, 9, 10))
+
+    # Refill at a period of one, frozen again: pair 5 passes
+    cycle = host.write(t + 3100, "GLOBAL_PERIOD", 1, op="global_period", value=1)
+    host.write(t + 3300, "GLOBAL_PERIOD", 0, op="global_period", value=0)
+    send(case, next(seq), [quote(leg_a(5), BID_A + STEP)], t + 3500, tag="refilled")
+    cycle = host.levels(t + 3800, pairs=(5,))
+    host.counts(cycle)
+    return finish(case, host, cycle + 100)
+
+
+def case_verify_dr4():
+    """Verify mode with four two-leg actions queued behind a bad FCS: the queue empties at the
+    verdict, and positions and buckets read right after hold no trace of them."""
+    case = scenario.Scenario("risk_verify_dr4", GENERATOR, risk_config(num_pairs=6, verify=True))
+    host = Host(case)
+    freeze_buckets(host, global_depth=30, pair_depth=3)
+    case.config["risk"].update(global_level=30, pair_level=3)
+    rng = random.Random(43)
+    base.book_for(case, 1000, TRAFFIC_START, range(6))
+    t = TRAFFIC_START
+
+    good = [quote(leg_a(p), BID_A + STEP) for p in (0, 1)] + base.filler(6, rng)
+    send(case, 1001, good, t + 300, tag="good")
+
+    # Four triggers, then 30 messages of filler, so the queue is full of waiting orders well
+    # before the verdict
+    quotes = [quote(leg_a(p), BID_A + STEP) for p in (2, 3, 4, 5)] + base.filler(30, rng)
+    bad = send(case, 1002, quotes, t + 700, tag="bad", a_error="fcs", b_copy=False)
+    last_push = price_cycle(bad, 3) + risk.PUSH
+    verdict = bad.end_cycle() + 1
+    queued_read = last_push + 10
+    assert queued_read + risk.HOST_LANDING + 2 < verdict
+    host.read(queued_read, "ORDER_STATUS", 8, mask=0x1F)
+
+    cycle = host.read(verdict + 3, "ORDER_STATUS", 0, mask=0x1F)
+    cycle = host.levels(cycle, pairs=(2, 5))
+    for instrument in (leg_a(2), leg_b(2), leg_a(5), leg_a(0)):
+        cycle = host.position(cycle, instrument)
+
+    # The good copy: the same four pairs trade from committed state
+    again = send(case, 1002, quotes, t + 1100, tag="again")
+    cycle = again.end_cycle() + 300
+    cycle = host.levels(cycle, pairs=(2, 5))
+    for instrument in (leg_a(2), leg_b(2), leg_a(5)):
+        cycle = host.position(cycle, instrument)
+    host.counts(cycle)
+    case.config["covers"] = ["verify_queue_clear"]
+    return finish(case, host, cycle + 100)
+
+
+# Host pair commands
+
+def case_pair_commands():
+    """Confirm fill, reject, clear halt and force state, pending timeouts, and a confirm fill
+    inside an open epoch that ends bad and one that ends good."""
+    config = risk_config(num_pairs=0)
+    for pair in range(7):
+        changes = {}
+        if pair == 0:
+            changes["cooldown"] = 1500
+        if pair in (2, 4):
+            changes["pending_timeout"] = 600 if pair == 2 else 400
+        base.add_pair(config, pair, leg_a(pair), leg_b(pair), **changes)
+    case = scenario.Scenario("risk_pair_commands", GENERATOR, config)
+    host = Host(case)
+    rng = random.Random(47)
+    base.book_for(case, 1000, TRAFFIC_START, range(7))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+    datagrams = []
+
+    # Entries of pairs 0, 2, 5 and 6; pair 1 halted, pair 3 forced long, pair 4 forced pending
+    host.command(t + 100, 1, CMD_FORCE_STATE, engine.HALTED)
+    host.command(t + 110, 3, CMD_FORCE_STATE, engine.LONG)
+    host.command(t + 120, 4, CMD_FORCE_STATE, engine.ENTRY_PENDING)
+    host.status(t + 200, 3, engine.LONG, direction_bit=True)
+    datagrams.append((t + 300, [quote(leg_a(p), up) for p in (0, 2, 5, 6)], "entries"))
+    datagrams.append((t + 400, [quote(leg_a(1), up)], "halted"))
+    host.status(t + 500, 0, engine.ENTRY_PENDING)
+    host.status(t + 510, 1, engine.HALTED)
+
+    # Pair 0: fill, exit, reject, exit again, fill, then the cooldown holds a re-entry back
+    host.command(t + 600, 0, CMD_CONFIRM_FILL)
+    host.status(t + 650, 0, engine.SHORT, direction_bit=True)
+    datagrams.append((t + 900, [quote(leg_a(0), BID_A), quote(leg_a(3), BID_A)], "exits"))
+    host.status(t + 1100, 0, engine.EXIT_PENDING)
+    host.status(t + 1110, 3, engine.EXIT_PENDING)
+    host.command(t + 1200, 0, CMD_REJECT)
+    host.status(t + 1250, 0, engine.SHORT)
+    datagrams.append((t + 1500, [quote(leg_a(0), BID_A, size=70)], "exit_again"))
+    host.command(t + 1800, 0, CMD_CONFIRM_FILL)
+    host.status(t + 1850, 0, engine.FLAT)
+    datagrams.append((t + 2000, [quote(leg_a(0), BID_A, size=80)], "rearm"))
+    datagrams.append((t + 2300, [quote(leg_a(0), up)], "cooling"))
+    datagrams.append((t + 3600, [quote(leg_a(0), up, size=90)], "cooled"))
+
+    # Pair 1: cleared, then it must rearm before it enters
+    host.command(t + 700, 1, CMD_CLEAR_HALT)
+    host.status(t + 750, 1, engine.FLAT)
+    datagrams.append((t + 1000, [quote(leg_a(1), up, size=60)], "disarmed"))
+    datagrams.append((t + 1300, [quote(leg_a(1), BID_A)], "arm1"))
+    datagrams.append((t + 1600, [quote(leg_a(1), up)], "enter1"))
+
+    # Pairs 2 and 4 time out into HALTED; pair 2 is cleared again
+    host.status(t + 1120, 2, engine.HALTED)
+    host.status(t + 1130, 4, engine.HALTED)
+    host.command(t + 1400, 2, CMD_CLEAR_HALT)
+    host.status(t + 1450, 2, engine.FLAT)
+
+    # Pair 5: the fill lands inside a long bad frame that moved the pair's leg, pair 6 inside a
+    # long good one; both fills stand after the verdict and both pairs exit afterwards
+    for pair, cycle in ((5, t + 2600), (6, t + 3000)):
+        quotes = [quote(leg_a(pair), up, size=55)] + base.filler(50, rng)
+        datagrams.append((cycle, quotes, f"open{pair}_"))
+    datagrams.append((t + 3300, [quote(leg_a(5), BID_A), quote(leg_a(6), BID_A)], "exit56"))
+
+    seq = 1001
+    for cycle, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
+        bad = tag == "open5_"
+        frame = send(case, seq, quotes, cycle, tag=tag, a_error="fcs" if bad else None,
+                     b_copy=not bad)
+        if not bad:
+            seq += 1
+        if tag.startswith("open"):
+            pair = int(tag[4])
+            fill = price_cycle(frame, 0) + 60
+            assert fill + risk.HOST_LANDING < frame.end_cycle()
+            host.command(fill, pair, CMD_CONFIRM_FILL)
+            host.status(frame.end_cycle() + 20, pair, engine.SHORT, direction_bit=True)
+    case.config["covers"] = ["confirm_fill_open_epoch"]
+    return finish(case, host, t + 3900)
+
+
+def case_swap_traffic():
+    """New banks for pairs 0 to 2 are staged and swapped in while both lines carry back-to-back
+    datagrams: triggers before the swap use the old banks, after it the new ones."""
+    config = risk_config(num_pairs=6)
+    for pair in range(3):
+        config["pairs"][str(pair)]["entry"] = 3 * Q16
+    case = scenario.Scenario("risk_swap_traffic", GENERATOR, config)
+    host = Host(case)
+    rng = random.Random(53)
+    base.book_for(case, 1000, TRAFFIC_START, range(6))
+    up = BID_A + STEP
+
+    # Back-to-back datagrams of 30 messages; the triggers ride in datagrams 1 and 12
+    cycle = TRAFFIC_START + 300
+    frames = []
+    for index in range(14):
+        quotes = base.filler(30, rng)
+        if index == 1:
+            quotes[5:5] = [quote(leg_a(p), up) for p in (0, 1, 2, 3)]
+        if index == 12:
+            quotes[5:5] = [quote(leg_a(p), up, size=60) for p in (0, 1, 2, 4)]
+        first = send(case, 1001 + index, quotes, cycle, tag=f"load{index}_",
+                     lane=4 * (index % 2))
+        frames.append(first)
+        cycle = first.end_cycle() + 2
+
+    # Staging and commits from datagram 2 on, the swap in the middle of datagram 9
+    new_bank = dict(config["pairs"]["0"], entry=2 * Q16, qty_a=20, qty_b=7, aggression=2)
+    stage = frames[1].end_cycle() + 20
+    for pair in range(3):
+        bank = dict(new_bank, leg_a=leg_a(pair), leg_b=leg_b(pair))
+        for name, value in regprog.lane_words(bank):
+            stage = host.write(stage, name, value)
+        stage = host.write(stage, "PAIR_CONTROL", regprog.PAIR_COMMIT | regprog.PAIR_SWAP_REQUEST,
+                           index=pair)
+    swap = (frames[9].cycle + frames[9].end_cycle()) // 2
+    assert stage < swap and swap + risk.HOST_LANDING < frames[12].cycle
+    host.write(swap, "SWAP", 1)
+    case.config["swaps"] = [{"cycle": swap + risk.HOST_LANDING,
+                             "pairs": {str(p): dict(new_bank, leg_a=leg_a(p), leg_b=leg_b(p))
+                                       for p in range(3)}}]
+    cycle = host.read(cycle + 300, "PAIR_QTY_A", 20, index=0)
+    cycle = host.read(cycle, "PAIR_ENTRY", 2 * Q16, index=2)
+    cycle = host.read(cycle, "PAIR_QTY_A", 10, index=4)
+    host.counts(cycle)
+    case.config["covers"] = ["swap_under_load"]
+    return finish(case, host, cycle + 100)
+
+
 CASE_BUILDERS = {
     "risk_kill": case_kill,
     "risk_heartbeat": case_heartbeat,
+    "risk_limits": case_limits,
+    "risk_tokens": case_tokens,
+    "risk_verify_dr4": case_verify_dr4,
+    "risk_pair_commands": case_pair_commands,
+    "risk_swap_traffic": case_swap_traffic,
 }
 
 

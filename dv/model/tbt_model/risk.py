@@ -246,15 +246,14 @@ class RiskModel(engine.Model):
 
     # Pending timeouts, found by the scan up to one sweep late
     def scan_timeouts(self, cycle):
+        due = []
         for pair, pstate in self.market.committed["pairs"].items():
             deadline = getattr(pstate, "deadline", None)
             if deadline is None or pstate.state not in (ENTRY_PENDING, EXIT_PENDING):
                 continue
-            if cycle < deadline:
-                continue
-            if cycle <= deadline + SCAN + SCAN_SLACK:
-                continue
-            pending = pstate.state
+            if cycle > deadline + SCAN + SCAN_SLACK:
+                due.append((deadline, pair, pstate.state))
+        for deadline, pair, pending in sorted(due):
             for copy_state in self.pair_copies(pair):
                 if copy_state.state in (ENTRY_PENDING, EXIT_PENDING):
                     copy_state.state = HALTED
@@ -306,6 +305,13 @@ class RiskModel(engine.Model):
             pstate.deadline = now + DECISION + cfg["pending_timeout"]
         return new_state
 
+    def event(self, name, unit, ident=None, optional=False, **fields):
+        """A lead-leg action still carries the pair's leg B quantity in its leg B order."""
+        if name == "RISK_FAIL" and self.current is not None:
+            cfg, _ = self.current
+            fields["data1"] = (cfg["qty_b"] << 32) | cfg["qty_a"]
+        super().event(name, unit, ident, optional, **fields)
+
     # Gate: lane pre-checks, then tokens, kill and heartbeat
     def risk_ok(self, orders, pair):
         cfg, now = self.current
@@ -334,6 +340,10 @@ class RiskModel(engine.Model):
     def run(self):
         expected = super().run()
         self.advance(self.scenario.end_cycle)
+        deadlines = sorted(deadline for _, deadline in self.fired_timeouts)
+        for first, second in zip(deadlines, deadlines[1:]):
+            if second - first <= SCAN + SCAN_SLACK + HOST_LANDING:
+                raise ModelError(f"timeouts at {first} and {second} may fire in either order")
         return expected
 
     def send_entries(self, entries, delivery, epoch, verify, verdict, unverified_events):
