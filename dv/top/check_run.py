@@ -196,11 +196,13 @@ def compare_events(report, expected, seen, case):
                          + ("" if ok else f", seen {g.describe()}"))
 
 
-def reference(case):
-    """The risk cases carry host actions at fixed cycles, which the risk model follows."""
+def reference(case, frames):
+    """The risk cases carry host actions at fixed cycles, which the risk model follows. The
+    register port's latency is not specified, so an order start that meets the landing of a kill
+    write may go either way, and the starts seen on the port settle it."""
     if case.config.get("model") == "risk":
         from tbt_model import risk
-        return risk.run(case)
+        return risk.run(case, observed={f["cycle"] for f in frames})
     return engine.run(case)
 
 
@@ -227,12 +229,12 @@ def stop_bound(report, run_dir, case, frames):
     writes = register_writes(run_dir)
     starts = sorted(f["cycle"] for f in frames)
     stops = []
-    if "kill_write" in config:
-        kill = [w for w in writes if w[1] == RISK_CONTROL and w[2] & 1
-                and w[0] >= config["kill_write"]]
+    for scheduled, released in config.get("kills", []):
+        kill = [w for w in writes if w[1] == RISK_CONTROL and w[2] & 1 and w[0] >= scheduled]
         release = [w for w in writes if w[1] == RISK_CONTROL and not w[2] & 1
-                   and w[0] >= config["kill_release"]]
-        if report.check(kill and release, "kill and release writes in the register log"):
+                   and w[0] >= released]
+        if report.check(kill and release, f"kill write after {scheduled} and its release in the "
+                        "register log"):
             stops.append(("kill write", kill[0][0], release[0][0]))
     if "lapse_beat" in config:
         window = config["risk"]["heartbeat_window"]
@@ -240,14 +242,20 @@ def stop_bound(report, run_dir, case, frames):
         last = [b for b in beats if b >= config["lapse_beat"]]
         if report.check(len(last) >= 2, "last beat and the beat after the lapse in the log"):
             stops.append(("heartbeat lapse", last[0] + window + 1, last[1]))
+    figures = []
     for name, cycle, end in stops:
         before = [s for s in starts if s <= end]
         late = [s for s in before if s > cycle + STOP_TO_LAST_START]
         measured = before[-1] - cycle if before else None
+        if measured is not None:
+            figures.append(measured)
         print(f"MEASURED {name} in cycle {cycle}: last order start {measured:+d} cycles"
               if measured is not None else f"MEASURED {name} in cycle {cycle}: no order start")
         report.check(not late, f"no order starts more than {STOP_TO_LAST_START} cycles after the "
                      f"{name}" + (f" (starts in {late})" if late else ""))
+    if figures:
+        print(f"MEASURED latest order start after a stop: {max(figures):+d} cycles, "
+              f"bound {STOP_TO_LAST_START:+d}")
 
 
 def main():
@@ -262,7 +270,6 @@ def main():
     if not case_dir.is_absolute():
         case_dir = REPO / case_dir
     case = scenario.load(case_dir)
-    expected = reference(case)
 
     frames = decode_port(run_dir / "ord_words.txt")
     faults = [(f["cycle"], f["faults"]) for f in frames if f["faults"] and not f.get("stray")]
@@ -274,6 +281,7 @@ def main():
     for frame in frames:
         frame["error"] = frame["error"] or bool(frame["faults"])
 
+    expected = reference(case, frames)
     fcs_check(report, frames)
     tshark_check(report, run_dir / "orders.pcap", frames)
     covers = set()

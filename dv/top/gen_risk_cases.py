@@ -162,7 +162,11 @@ def finish(case, host, last_cycle):
     counters = model.expected.counters
     prog = regprog.Programmer(case)
     cycle = case.end_cycle - base.CLOSING_READS
-    for name in ("ORDERS_SENT", "ORDERS_ABORTED", "UNVERIFIED_SENDS"):
+    # A start settled by the run leaves ORDERS_SENT to the port comparison
+    names = ["ORDERS_SENT", "ORDERS_ABORTED", "UNVERIFIED_SENDS"]
+    if model.uncertain:
+        names.remove("ORDERS_SENT")
+    for name in names:
         prog.read(name, counters[name], cycle=cycle)
         cycle = 0
     if counters["FIRST_LATENCY"] is not None:
@@ -189,7 +193,6 @@ def case_kill():
     # The fourth order starts in cycle0 + 80 and the fifth would decide in cycle0 + 95
     kill = cycle0 + 80
     host.control(kill, risk.CONTROL_KILL)
-    case.config["kill_write"] = kill
 
     # While killed: a trigger fails with the kill bit, positions hold the sent orders only
     after = kill + 300
@@ -202,12 +205,41 @@ def case_kill():
     # Released: pair 5 trades and both sessions continue their sequence
     release = after + 600
     host.control(release, 0)
-    case.config["kill_release"] = release
+    case.config["kills"] = [(kill, release)]
     host.risk_status(release + 100)
     send(case, 1003, [quote(leg_a(5), BID_A + STEP)], release + 300, tag="released")
     cycle = host.position(release + 500, leg_a(5))
     host.counts(cycle)
     return finish(case, host, release + 600)
+
+
+def case_kill_sweep():
+    """Eighteen kills, one cycle later each time against the queued orders' start decisions, so
+    that one of them lands in the last cycle in which an order may still start."""
+    case = scenario.Scenario("risk_kill_sweep", GENERATOR, risk_config(num_pairs=4))
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(4))
+    cycle = TRAFFIC_START + 300
+    kills = []
+    for episode in range(18):
+        if episode:
+            for pair in range(4):
+                host.command(cycle - 300 + 10 * pair, pair, CMD_FORCE_STATE, engine.FLAT)
+            send(case, 1000 + 2 * episode, [quote(leg_a(p), BID_A) for p in range(4)],
+                 cycle - 200, tag=f"rearm{episode}_")
+        cycle0 = stop_traffic(case, host, range(4), cycle, 1001 + 2 * episode)
+
+        # The fourth order starts in cycle0 + 80 and the fifth decides in cycle0 + 95
+        kill = cycle0 + 84 + episode
+        host.write(kill, "CONTROL", risk.CONTROL_KILL, op="control", value=risk.CONTROL_KILL,
+                   tolerant=True)
+        release = kill + 200
+        host.control(release, 0)
+        kills.append((kill, release))
+        cycle += 800
+    case.config["kills"] = kills
+    host.counts(cycle)
+    return finish(case, host, cycle + 100)
 
 
 def case_heartbeat():
@@ -521,6 +553,7 @@ def case_swap_traffic():
 
 CASE_BUILDERS = {
     "risk_kill": case_kill,
+    "risk_kill_sweep": case_kill_sweep,
     "risk_heartbeat": case_heartbeat,
     "risk_limits": case_limits,
     "risk_tokens": case_tokens,

@@ -43,16 +43,22 @@ def near(cycle, low, high):
 
 
 class Stop:
-    """One interval in which new orders are stopped, with the uncertainty of both of its ends."""
+    """One interval in which new orders are stopped, with the uncertainty of both of its ends.
 
-    def __init__(self, reason, begin, end=None):
+    A tolerant stop answers None for an order start inside the uncertainty of its beginning,
+    which the run itself then settles."""
+
+    def __init__(self, reason, begin, end=None, tolerant=False):
         self.reason = reason
         self.begin = begin
         self.end = end
+        self.tolerant = tolerant
 
-    def holds(self, cycle, what):
+    def holds(self, cycle, what, settle=False):
         low, high = self.begin
         if near(cycle, low, high):
+            if self.tolerant and settle:
+                return None
             raise ModelError(f"{what} in cycle {cycle} meets the {self.reason} start "
                              f"({low} to {high})")
         if cycle < low:
@@ -67,7 +73,9 @@ class Stop:
 
 
 class RiskModel(engine.Model):
-    def __init__(self, scenario):
+    def __init__(self, scenario, observed=None):
+        self.observed = observed
+        self.uncertain = []
         self.config = scenario.config
         self.timeline = sorted(scenario.config.get("timeline", []), key=lambda a: a["cycle"])
         self.stops = self.stop_schedule()
@@ -115,7 +123,7 @@ class RiskModel(engine.Model):
             if action["op"] == "control":
                 value = action["value"]
                 if value & CONTROL_KILL and kill is None:
-                    kill = Stop("kill", landing)
+                    kill = Stop("kill", landing, tolerant=action.get("tolerant", False))
                     stops.append(kill)
                 elif not value & CONTROL_KILL and kill is not None:
                     kill.end = landing
@@ -368,8 +376,14 @@ class RiskModel(engine.Model):
                 continue
             push = entry["cycle0"] + PUSH
             decision = sent.start_cycle - START_WORD
-            dropped = any(stop.holds(decision, f"{entry['label']} start") or
-                          stop.holds(push, f"{entry['label']} push") for stop in self.stops)
+            answers = [stop.holds(decision, f"{entry['label']} start", settle=True)
+                       for stop in self.stops]
+            answers += [stop.holds(push, f"{entry['label']} push") for stop in self.stops]
+            dropped = any(answers)
+            if not dropped and None in answers:
+                # A start that meets the landing of a kill write: the run shows which it was
+                self.uncertain.append((entry["instrument"], sent.start_cycle))
+                dropped = self.observed is None or sent.start_cycle not in self.observed
             if dropped and sent.aborted:
                 raise ModelError(f"{entry['label']}: kill and a bad verdict on one order")
             if dropped:
@@ -398,6 +412,8 @@ class RiskModel(engine.Model):
 
     # Reads the generator puts into the register script
     def position_at(self, instrument, cycle):
+        if any(inst == instrument for inst, _ in self.uncertain):
+            raise ModelError(f"position of {instrument} depends on a start the run settles")
         for change, inst, _ in self.position_log:
             if inst == instrument and near(change, cycle - 2, cycle + HOST_LANDING + 2):
                 raise ModelError(f"position read of {instrument} at {cycle} meets a change at "
@@ -441,8 +457,10 @@ class RiskModel(engine.Model):
         return value
 
 
-def run(scenario):
-    return RiskModel(scenario).run()
+def run(scenario, observed=None):
+    """`observed` holds the start cycles seen on the order port, which settle the starts that
+    meet a kill write's landing."""
+    return RiskModel(scenario, observed).run()
 
 
 def model(scenario):
