@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1] / "dv" / "model"))
 
 import gen_cases as base  # noqa: E402
 from gen_cases import BID_A, BID_B, STEP, Q16, Q24, leg_a, leg_b  # noqa: E402
-from tbt_model import engine, feed, regprog, risk, scenario  # noqa: E402
+from tbt_model import engine, feed, order, regprog, risk, scenario  # noqa: E402
 
 GENERATOR = "dv/top/gen_risk_cases.py"
 CASES = base.CASES
@@ -22,6 +22,11 @@ TRAFFIC_START = 12000
 LINE_SPACING = 10
 # Bucket periods are frozen this long before the traffic
 FREEZE = 2000
+
+WINDOW_BOOK = engine.UNIT["BOOK"]
+WINDOW_LANE = engine.UNIT["LANE"]
+WINDOW_RISK = engine.UNIT["RISK"]
+WINDOW_ORDER = engine.UNIT["ORDER"]
 
 CMD_CONFIRM_FILL = risk.CMD_CONFIRM_FILL
 CMD_REJECT = risk.CMD_REJECT
@@ -37,15 +42,15 @@ class Host:
         self.lines = []
         case.config.setdefault("timeline", [])
 
-    def write(self, cycle, name, word, index=0, **action):
-        self.lines.append((cycle, "W", name, word, index, None))
+    def write(self, cycle, name, word, index=0, window=None, **action):
+        self.lines.append((cycle, "W", (name, window), word, index, None))
         if action:
             self.case.config["timeline"].append(dict(action, cycle=cycle))
         return cycle + LINE_SPACING
 
-    def read(self, cycle, name, expect, mask=0xFFFFFFFF, index=0):
+    def read(self, cycle, name, expect, mask=0xFFFFFFFF, index=0, window=None):
         """`expect` is a value or a function of the model after its run."""
-        self.lines.append((cycle, "R", name, expect, index, mask))
+        self.lines.append((cycle, "R", (name, window), expect, index, mask))
         return cycle + LINE_SPACING
 
     # Register groups
@@ -98,18 +103,88 @@ class Host:
         cycle = self.read(cycle, "PASS_COUNT", lambda m: m.counts_at(cycle)[0])
         return self.read(cycle, "FAIL_COUNT", lambda m: m.counts_at(cycle)[1])
 
+    def error_write(self, cycle, name, word, index=0, window=None, **action):
+        self.lines.append((cycle, "E", (name, window), word, index, None))
+        if action:
+            self.case.config["timeline"].append(dict(action, cycle=cycle))
+        return cycle + LINE_SPACING
+
+    def body(self, cycle, instrument, inject=False):
+        """Commit an instrument's body again, with its parity inverted when `inject` is set."""
+        if inject:
+            cycle = self.write(cycle, "PARITY_INJECT", 1, window=WINDOW_ORDER)
+        words = regprog.staged_words(bytes.fromhex(self.case.config["bodies"][str(instrument)]))
+        for index, word in enumerate(words):
+            cycle = self.write(cycle, "BODY_STAGE", word, index=index)
+        return self.write(cycle, "BODY_COMMIT", instrument, op="body_commit", key=instrument,
+                          bad=inject) + risk.STORE_LANDING
+
+    def header(self, cycle, session, inject=False):
+        """Commit a session's header again, with its bank's parity inverted when `inject` is set."""
+        if inject:
+            cycle = self.write(cycle, "PARITY_INJECT", 2, window=WINDOW_ORDER)
+        config = self.case.config["sessions"][str(session)]
+        for index, word in enumerate(regprog.staged_words(order.session_header(config))):
+            cycle = self.write(cycle, "HEADER_STAGE", word, index=index)
+        patch = config["patch"]
+        cycle = self.write(cycle, "PATCH_SIDE", patch["side_offset"] | (patch["buy_code"] << 8)
+                           | (patch["sell_code"] << 16))
+        cycle = self.write(cycle, "PATCH_FIELDS", patch["price_offset"]
+                           | (patch["size_offset"] << 8) | (patch["id_offset"] << 16)
+                           | (int(patch.get("little_endian", False)) << 24))
+        return self.write(cycle, "HEADER_COMMIT", session, op="header_commit", key=session,
+                          bad=inject) + risk.STORE_LANDING
+
+    def instrument(self, cycle, instrument, mask, inject=False, error=False):
+        """Stage an instrument's stored fields and commit those `mask` selects, with the entry's
+        parity inverted when `inject` is set; `error` expects the answer of a repair."""
+        config = self.case.config
+        entry = config["instruments"][str(instrument)]
+        limits = entry["limits"]
+        if inject:
+            cycle = self.write(cycle, "PARITY_INJECT", 2, window=WINDOW_BOOK)
+        for name, value in (("INST_CHANNEL", entry["channel"] | (entry["session"] << 4)),
+                            ("INST_SLOTS", regprog.slot_word(config, instrument)),
+                            ("INST_BAND_LOW", entry["band_low"]),
+                            ("INST_BAND_HIGH", entry["band_high"]),
+                            ("INST_MAX_QTY", limits["max_qty"]),
+                            ("INST_MAX_POSITION", limits["max_position"]),
+                            ("INST_MAX_NOTIONAL_LO", limits["max_notional"] & 0xFFFFFFFF),
+                            ("INST_MAX_NOTIONAL_HI", limits["max_notional"] >> 32),
+                            ("INST_COLLAR_LO", limits["collar"] & 0xFFFFFFFF),
+                            ("INST_COLLAR_HI", limits["collar"] >> 32)):
+            cycle = self.write(cycle, name, value)
+        commit = self.error_write if error else self.write
+        return commit(cycle, "INST_COMMIT", mask | instrument, op="inst_commit", key=instrument,
+                      bad=inject) + risk.STORE_LANDING
+
+    def error_counts(self, cycle):
+        """A snapshot of the error counters: risk fails by reason, parity errors and aborts."""
+        cycle = self.write(cycle, "TIME_ERR_CTRL", 1)
+        for bit in range(len(engine.RISK_REASON_BITS)):
+            cycle = self.read(cycle, "TIME_ERR_RISK_FAIL", lambda m, b=bit: m.reason_counts()[b],
+                              index=bit)
+        cycle = self.read(cycle, "TIME_ERR_PARITY", lambda m: m.parity_count())
+        return self.read(cycle, "TIME_ERR_ABORT",
+                         lambda m: m.expected.counters["ORDERS_ABORTED"])
+
     def emit(self, model):
         prog = regprog.Programmer(self.case)
         last = 0
-        for cycle, op, name, value, index, mask in sorted(self.lines, key=lambda line: line[0]):
+        for cycle, op, (name, window), value, index, mask in sorted(self.lines,
+                                                                      key=lambda line: line[0]):
             if cycle - last < LINE_SPACING:
                 raise risk.ModelError(f"register line {name} at {cycle} follows another at {last}")
             last = cycle
             if op == "W":
-                prog.write(name, value, index=index, cycle=cycle)
+                prog.write(name, value, index=index, window=window, cycle=cycle)
+            elif op == "E":
+                self.case.error_write(prog.address(name, index, window), value, cycle=cycle)
+            elif op == "X":
+                self.case.error_read(prog.address(name, index, window), cycle=cycle)
             else:
                 value = value(model) if callable(value) else value
-                prog.read(name, value, mask=mask, index=index, cycle=cycle)
+                prog.read(name, value, mask=mask, index=index, window=window, cycle=cycle)
 
 
 def risk_config(num_pairs=0, verify=False, **risk_settings):
@@ -127,7 +202,10 @@ def freeze_buckets(host, global_depth=None, pair_depth=None):
         config.update(global_depth=global_depth, global_period=1)
         host.case.config["timeline"].append({"cycle": 0, "op": "global_period", "value": 1})
         cycle = host.write(cycle, "GLOBAL_PERIOD", 0, op="global_period", value=0)
-    if pair_depth is not None:
+    if pair_depth is not None and risk.TOKENS_ON_SEND:
+        config["pair_rows"] = {p: (1, pair_depth) for p in host.case.config["pairs"]}
+        cycle = freeze_rows(host, cycle)
+    elif pair_depth is not None:
         config.update(pair_depth=pair_depth, pair_period=1)
         host.case.config["timeline"].append({"cycle": 0, "op": "pair_period", "value": 1})
         cycle = host.write(cycle, "PAIR_PERIOD", 0, op="pair_period", value=0)
@@ -184,9 +262,12 @@ def stop_traffic(case, host, pairs, cycle, seq):
 
 
 def case_kill():
-    """Kill lands while the fourth of eight queued orders is on the wire."""
+    """Kill lands while the fourth of eight queued orders is on the wire. The buckets are frozen,
+    so their levels show what the sent and the dropped orders cost."""
     case = scenario.Scenario("risk_kill", GENERATOR, risk_config(num_pairs=6))
     host = Host(case)
+    freeze_buckets(host, global_depth=40, pair_depth=4)
+    case.config["risk"].update(global_level=40, pair_level=4)
     base.book_for(case, 1000, TRAFFIC_START, range(6))
     cycle0 = stop_traffic(case, host, range(4), TRAFFIC_START + 300, 1001)
 
@@ -200,6 +281,7 @@ def case_kill():
     cycle = host.risk_status(after + 200)
     for instrument in (leg_a(0), leg_b(0), leg_a(1), leg_b(1), leg_a(2), leg_b(3)):
         cycle = host.position(cycle, instrument)
+    cycle = host.levels(cycle, pairs=range(4))
     cycle = host.counts(cycle)
 
     # Released: pair 5 trades and both sessions continue their sequence
@@ -379,6 +461,90 @@ def case_tokens():
     return finish(case, host, cycle + 100)
 
 
+def freeze_rows(host, cycle, rates=None):
+    """Rewrite every pair's row with a period of 0, or with its own period from `rates`, so the
+    pair buckets start full and refill only at their own rate."""
+    config = host.case.config
+    rates = rates or {}
+    for pair in sorted(int(p) for p in config["pairs"]):
+        period, depth = config["risk"]["pair_rows"][str(pair)]
+        if pair in rates:
+            cycle = host.write(cycle, "PAIR_TABLE", rates[pair] | (depth << 16), index=pair,
+                               op="pair_rate", pair=pair, period=rates[pair], depth=depth)
+        else:
+            cycle = host.write(cycle, "PAIR_TABLE", depth << 16, index=pair, op="pair_row",
+                               pair=pair, depth=depth)
+    return cycle
+
+
+def case_tokens_on_send():
+    """Buckets count leg orders and charge them when sent. Every pair has its own depth, pair 7
+    refills at its own rate, and an order dropped by a bad frame gives its token back."""
+    config = risk_config(num_pairs=8)
+    for pair in (9, 10):
+        lead_pair(config, pair, 50, 51 + 2 * (pair - 9), 10)
+    depths = {0: 4, 1: 2, 2: 2, 3: 2, 4: 2, 5: 2, 6: 2, 7: 2, 9: 1, 10: 1}
+    config["risk"]["pair_rows"] = {str(p): (1, depth) for p, depth in depths.items()}
+    case = scenario.Scenario("risk_tokens", GENERATOR, config)
+    host = Host(case)
+    config["risk"].update(global_depth=11, global_period=1)
+    host.case.config["timeline"].append({"cycle": 0, "op": "global_period", "value": 1})
+    cycle = host.write(TRAFFIC_START - FREEZE, "GLOBAL_PERIOD", 0, op="global_period", value=0)
+    rate_row = cycle
+    freeze_rows(host, cycle, rates={7: 700})
+    base.both_lines(case, 0, base.load_book(1000, [leg_a(p) for p in range(8)] + [50],
+                                            [leg_b(p) for p in range(8)] + [51, 53]),
+                    TRAFFIC_START, tag="book")
+    t = TRAFFIC_START
+    up = BID_A + STEP
+    datagrams = []
+
+    # Pair 0 (depth 4): entry, fill, exit, fill, rearm, then no token is left for a re-entry
+    datagrams.append((t + 300, [quote(leg_a(0), up)], "entry"))
+    host.command(t + 600, 0, CMD_CONFIRM_FILL)
+    datagrams.append((t + 900, [quote(leg_a(0), BID_A)], "exit"))
+    host.command(t + 1200, 0, CMD_CONFIRM_FILL)
+    datagrams.append((t + 1500, [quote(leg_a(0), BID_A, size=60)], "rearm"))
+    datagrams.append((t + 1800, [quote(leg_a(0), up)], "dry"))
+    host.levels(t + 2000, pairs=(0, 1))
+
+    # Pairs 1 to 3 take six of the seven global tokens left, then lane 1 of one message takes
+    # the last and lane 2 fails, and pair 4 finds the bucket empty
+    datagrams.append((t + 2100, [quote(leg_a(p), up) for p in (1, 2, 3)], "three"))
+    datagrams.append((t + 2400, [quote(50, up)], "race"))
+    datagrams.append((t + 2700, [quote(leg_a(4), up)], "global_dry"))
+    host.levels(t + 3000, pairs=(1, 4, 9, 10))
+
+    # A bad frame's orders give their tokens back: refill the global bucket, drop pair 5's orders
+    # with a bad FCS before they start, and then trade them from the good copy
+    host.write(t + 3100, "GLOBAL_PERIOD", 1, op="global_period", value=1)
+    host.write(t + 3300, "GLOBAL_PERIOD", 0, op="global_period", value=0)
+    datagrams.append((t + 3500, [quote(leg_a(5), up)] + base.filler(4, random.Random(61)),
+                      "bad5_"))
+    datagrams.append((t + 3800, [quote(leg_a(5), up)] + base.filler(4, random.Random(61)),
+                      "good5_"))
+    host.levels(t + 4100, pairs=(5,))
+
+    # Pair 7 refills one token every 700 cycles: its exit right after the entry's orders fails,
+    # and the exit after two more tokens passes
+    datagrams.append((t + 4450, [quote(leg_a(7), up)], "entry7"))
+    host.command(t + 4600, 7, CMD_CONFIRM_FILL)
+    datagrams.append((t + 4700, [quote(leg_a(7), BID_A)], "early7"))
+    datagrams.append((t + 5900, [quote(leg_a(7), BID_A, size=60)], "late7"))
+    cycle = host.levels(t + 6300, pairs=(7,))
+    host.counts(cycle)
+
+    seq = 1001
+    for cycle0, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
+        bad = tag == "bad5_"
+        send(case, seq, quotes, cycle0, tag=tag, a_error="fcs" if bad else None,
+             b_copy=not bad)
+        if not bad:
+            seq += 1
+    case.config["rate_row"] = rate_row
+    return finish(case, host, cycle + 100)
+
+
 def case_verify_dr4():
     """Verify mode with four two-leg actions queued behind a bad FCS: the queue empties at the
     verdict, and positions and buckets read right after hold no trace of them."""
@@ -416,6 +582,55 @@ def case_verify_dr4():
         cycle = host.position(cycle, instrument)
     host.counts(cycle)
     case.config["covers"] = ["verify_queue_clear"]
+    return finish(case, host, cycle + 100)
+
+
+def case_dr21():
+    """A queued sell gives no credit to a later buy: instrument I (limit 100, position +100) is
+    sold by one pair while a later message makes another pair buy it. The buy must fail with the
+    sell on the wire and good, with the sell cancelled by a parity error, and with the sell cut
+    by a bad FCS."""
+    config = risk_config()
+    case = scenario.Scenario("risk_dr21", GENERATOR, config)
+    host = Host(case)
+    rng = random.Random(59)
+    variants = (("wire", 3, None, 20), ("parity", 2, "parity", 20), ("fcs", 3, "fcs", 6))
+    books_a, books_b = [], []
+    for index, (name, _, _, _) in enumerate(variants):
+        # I is leg A of the selling pair (lane 0) and leg B of the buying pair (lane 1)
+        instrument = 60 + 10 * index
+        seller, buyer = 4 * index, 4 * index + 1
+        lead_pair(config, seller, instrument, instrument + 1, 50)
+        base.add_pair(config, buyer, instrument + 2, instrument, qty_a=1, qty_b=50,
+                      mu=(BID_A + base.ASK_A - (BID_A + base.ASK_A) // 2) * Q24)
+        config["instruments"][str(instrument)]["limits"]["max_position"] = 100
+        books_a += [instrument, instrument + 2]
+        books_b += [instrument + 1]
+    base.both_lines(case, 0, base.load_book(1000, books_a, books_b), TRAFFIC_START, tag="book")
+    cycle = TRAFFIC_START - FREEZE + 200
+    for index, (name, _, error, _) in enumerate(variants):
+        instrument = 60 + 10 * index
+        cycle = host.adjust(cycle, instrument, 100)
+        if error == "parity":
+            cycle = host.body(cycle, instrument, inject=True)
+
+    # M1 raises I's bid: the seller sells 50 of I and the buyer's z falls to -1.25. M2, two or
+    # three messages later, raises the buyer's leg A: z = 2.25, a short entry that buys 50 of I.
+    # The bad frame ends while the sell is on the wire.
+    seq = 1001
+    for index, (name, gap, error, tail) in enumerate(variants):
+        instrument = 60 + 10 * index
+        quotes = [quote(instrument, BID_A + STEP)] + base.filler(gap - 1, rng) + [
+            quote(instrument + 2, BID_A + 14)] + base.filler(tail, rng)
+        frame = send(case, seq, quotes, TRAFFIC_START + 300 * (index + 1), tag=name,
+                     a_error="fcs" if error == "fcs" else None, b_copy=error != "fcs")
+        if error != "fcs":
+            seq += 1
+    cycle = TRAFFIC_START + 1300
+    for index in range(len(variants)):
+        cycle = host.position(cycle, 60 + 10 * index)
+    host.counts(cycle)
+    case.config["covers"] = ["queued_sell_no_credit"]
     return finish(case, host, cycle + 100)
 
 
@@ -551,12 +766,306 @@ def case_swap_traffic():
     return finish(case, host, cycle + 100)
 
 
+# Parity
+
+def case_parity_order():
+    """Parity injected into a body and into a session header: the order is cancelled before its
+    start word, its pair halts and the other pairs keep trading; a clean commit repairs it."""
+    case = scenario.Scenario("risk_parity_order", GENERATOR, risk_config(num_pairs=4))
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(4))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+
+    # Leg A of pair 0 gets a bad body before the traffic, and BODY_LOAD refuses it
+    cycle = host.body(t - FREEZE + 200, leg_a(0), inject=True)
+    host.error_write(cycle, "BODY_LOAD", leg_a(0))
+
+    # Pair 0's leg A is cancelled, its leg B follows three cycles later, pair 1 trades
+    send(case, 1001, [quote(leg_a(0), up), quote(leg_a(1), up)], t + 300, tag="body")
+    host.status(t + 500, 0, engine.HALTED)
+    host.status(t + 510, 1, engine.ENTRY_PENDING)
+    host.read(t + 520, "PARITY_ERRORS", 1)
+
+    # Session 1's new bank is bad: pair 2's leg B is cancelled, pair 3 waits for the repair
+    cycle = host.header(t + 600, 1, inject=True)
+    send(case, 1002, [quote(leg_a(2), up)], cycle + 100, tag="header")
+    cycle = host.status(cycle + 300, 2, engine.HALTED)
+    cycle = host.read(cycle, "PARITY_ERRORS", 2)
+
+    # Clean commits, then the halted pairs are cleared, rearmed and trade again
+    cycle = host.header(cycle + 100, 1)
+    cycle = host.body(cycle, leg_a(0))
+    cycle = host.read(cycle, "SESSION_STATUS", 0x4, mask=0x6, index=1)
+    cycle = host.command(cycle, 0, CMD_CLEAR_HALT)
+    cycle = host.command(cycle, 2, CMD_CLEAR_HALT)
+    send(case, 1003, [quote(leg_a(p), BID_A) for p in (0, 2)], cycle + 100, tag="rearm")
+    send(case, 1004, [quote(leg_a(p), up) for p in (0, 2, 3)], cycle + 400, tag="repaired")
+    cycle = host.read(cycle + 700, "PARITY_ERRORS", 2)
+    cycle = host.position(cycle, leg_a(0))
+    host.counts(cycle)
+    case.config["covers"] = ["parity_order_body", "parity_order_header"]
+    return finish(case, host, cycle + 100)
+
+
+def case_parity_book():
+    """A book row and an instrument entry with parity injected: the row's pair is inhibited until
+    BOOK_CLEAR, the entry's tokens are dropped until it is committed again, and the other pairs
+    keep trading."""
+    case = scenario.Scenario("risk_parity_book", GENERATOR, risk_config(num_pairs=4))
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(4))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+    datagrams = []
+
+    # Row of leg A of pair 0: the next token after the injection writes it, the one after that
+    # finds it empty
+    host.write(t + 200, "PARITY_INJECT", 1, window=WINDOW_BOOK, op="book_inject")
+    datagrams.append((t + 300, [quote(leg_a(0), BID_A, size=51)], "row_write"))
+    datagrams.append((t + 600, [quote(leg_a(0), up), quote(leg_a(1), up)], "row_found"))
+    host.write(t + 900, "BOOK_CLEAR", leg_a(0), op="book_clear", instrument=leg_a(0))
+    datagrams.append((t + 1000, [feed.Quote(leg_a(0), two_sided=True, bid_price=BID_A,
+                                            ask_price=base.ASK_A, bid_size=100, ask_size=100)],
+                      "row_again"))
+    datagrams.append((t + 1300, [quote(leg_a(0), up)], "row_trade"))
+
+    # Entry of leg A of pair 2: tokens dropped until a repair commit, which answers with an error
+    host.instrument(t + 1400, leg_a(2), regprog.INST_COMMIT_ALL, inject=True)
+    datagrams.append((t + 1900, [quote(leg_a(2), up), quote(leg_a(3), up)], "entry_bad"))
+    host.instrument(t + 2100, leg_a(2), regprog.INST_COMMIT_ALL, error=True)
+    datagrams.append((t + 2500, [quote(leg_a(2), up, size=60)], "entry_trade"))
+
+    seq = 1001
+    for cycle0, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
+        send(case, seq, quotes, cycle0, tag=tag)
+        seq += 1
+    cycle = host.read(t + 2800, "PARITY_COUNT", 1, window=WINDOW_BOOK)
+    host.counts(cycle)
+    case.config["covers"] = ["parity_book_row", "parity_book_entry"]
+    return finish(case, host, cycle + 100)
+
+
+def case_parity_lane():
+    """A parameter bank, a mirror leg and a limit entry with parity injected, one pair each: the
+    pair's messages raise EVT_PARITY and do not act, the others trade, and a rewrite repairs it."""
+    config = risk_config(num_pairs=4)
+    case = scenario.Scenario("risk_parity_lane", GENERATOR, config)
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(4))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+    datagrams = []
+
+    # Pair 0's new bank is stored bad and swapped in; the other lanes' armed bits are taken back
+    cycle = host.write(t + 100, "PARITY_INJECT", 2, window=WINDOW_LANE)
+    for name, value in regprog.lane_words(config["pairs"]["0"]):
+        cycle = host.write(cycle, name, value)
+    cycle = host.write(cycle, "PAIR_CONTROL", regprog.PAIR_COMMIT | regprog.PAIR_SWAP_REQUEST)
+    cycle = host.write(cycle, "SWAP", 1, op="param_bank", key=0, bad=True)
+    host.write(cycle, "PARITY_INJECT", 0, window=WINDOW_LANE)
+    datagrams.append((t + 600, [quote(leg_a(0), up), quote(leg_a(1), up)], "bank_bad"))
+    host.lines.append((t + 800, "X", ("PAIR_QTY_A", None), 0, 0, None))
+    cycle = t + 900
+    for name, value in regprog.lane_words(config["pairs"]["0"]):
+        cycle = host.write(cycle, name, value)
+    cycle = host.write(cycle, "PAIR_CONTROL", regprog.PAIR_COMMIT | regprog.PAIR_SWAP_REQUEST)
+    host.write(cycle, "SWAP", 1, op="param_bank", key=0, bad=False)
+    datagrams.append((t + 1400, [quote(leg_a(0), up, size=60)], "bank_good"))
+
+    # Pair 2's leg A mirror: written bad by the next message, found by a message on leg B
+    host.write(t + 1600, "PARITY_INJECT", 1, window=WINDOW_LANE, op="mirror_inject", pair=2,
+               leg="a")
+    datagrams.append((t + 1700, [quote(leg_a(2), BID_A, size=52)], "mirror_write"))
+    host.write(t + 1800, "PARITY_INJECT", 0, window=WINDOW_LANE)
+    datagrams.append((t + 2000, [quote(leg_b(2), base.ASK_B, side=1, size=53)], "mirror_found"))
+    datagrams.append((t + 2300, [quote(leg_a(2), up)], "mirror_trade"))
+
+    # Pair 3's leg A limits: a limit commit stores them bad, the next one repairs them
+    cycle = host.write(t + 2500, "PARITY_INJECT", 4, window=WINDOW_LANE)
+    cycle = host.write(cycle, "INST_MAX_QTY", base.LIMITS["max_qty"])
+    cycle = host.write(cycle, "INST_COMMIT", (1 << 19) | leg_a(3), op="lane_limits", key=3,
+                       bad=True)
+    host.write(cycle + 40, "PARITY_INJECT", 0, window=WINDOW_LANE)
+    datagrams.append((t + 2800, [quote(leg_a(3), up)], "limits_bad"))
+    cycle = host.write(t + 3000, "INST_MAX_QTY", base.LIMITS["max_qty"])
+    host.write(cycle, "INST_COMMIT", (1 << 19) | leg_a(3), op="lane_limits", key=3, bad=False)
+    datagrams.append((t + 3300, [quote(leg_a(3), up, size=60)], "limits_good"))
+
+    seq = 1001
+    for cycle0, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
+        send(case, seq, quotes, cycle0, tag=tag)
+        seq += 1
+    cycle = t + 3600
+    for pair in range(4):
+        cycle = host.read(cycle, "PAIR_STATUS", lambda m, p=pair: m.lane_parity_errors[p] << 16,
+                          mask=0xFF0000, index=pair)
+    host.counts(cycle)
+    case.config["covers"] = ["parity_lane_bank", "parity_lane_mirror", "parity_lane_limits"]
+    return finish(case, host, cycle + 100)
+
+
+def case_parity_risk():
+    """Parity injected into each table of the risk gate: the pair table and the mirrors stop one
+    pair, a position the pairs of its instrument, the global bucket and the slots every pair, each
+    until its repair, and the other pairs keep trading meanwhile."""
+    config = risk_config(num_pairs=7)
+    case = scenario.Scenario("risk_parity_risk", GENERATOR, config)
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(7))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+    datagrams = []
+    row = 1 | (0xFF << 16)
+
+    # Each fault stops its pairs from the cycle it is found, which raises EVT_PARITY
+    def fault(begin, end, pairs, exact=False):
+        case.config["timeline"].append({"cycle": begin, "op": "risk_fault", "end": end,
+                                        "pairs": pairs, "exact": exact})
+        case.config["timeline"].append({"cycle": begin, "op": "risk_fault_event"})
+
+    def rearm_and_trade(pair, cycle):
+        datagrams.append((cycle, [quote(leg_a(pair), BID_A, size=61)], f"rearm{pair}_"))
+        datagrams.append((cycle + 200, [quote(leg_a(pair), up, size=62)], f"trade{pair}_"))
+
+    # Pair table row of pair 0
+    cycle = host.write(t + 200, "PARITY_INJECT", 8, window=WINDOW_RISK)
+    written = cycle
+    host.write(cycle, "PAIR_TABLE", row, index=0)
+    fault(written, t + 700, [0])
+    datagrams.append((t + 400, [quote(leg_a(0), up), quote(leg_a(1), up)], "table_bad"))
+    host.read(t + 550, "PAIR_LEVEL", 1 << 17, mask=0x30000, index=0)
+    host.read(t + 560, "PARITY_FAULT", 0x8, mask=0xF)
+    host.write(t + 700, "PAIR_TABLE", row, index=0)
+    rearm_and_trade(0, t + 900)
+
+    # Global bucket
+    cycle = host.write(t + 1300, "PARITY_INJECT", 0x10, window=WINDOW_RISK)
+    host.write(cycle, "GLOBAL_DEPTH", 0xFFFF)
+    fault(cycle, t + 1700, "all")
+    datagrams.append((t + 1450, [quote(leg_a(2), up)], "global_bad"))
+    host.read(t + 1600, "PARITY_FAULT", 0x2, mask=0xF)
+    host.write(t + 1700, "GLOBAL_DEPTH", 0xFFFF)
+    rearm_and_trade(2, t + 1900)
+
+    # Position of leg A of pair 3: written bad by one adjust, found by the next
+    cycle = host.write(t + 2400, "PARITY_INJECT", 1, window=WINDOW_RISK)
+    cycle = host.adjust(cycle, leg_a(3), 0)
+    cycle = host.write(cycle + 20, "ADJUST_QTY", 0)
+    host.error_write(cycle, "ADJUST_COMMIT", leg_a(3))
+    fault(cycle, t + 2900, [3])
+    datagrams.append((t + 2700, [quote(leg_a(3), up)], "position_bad"))
+    host.write(t + 2880, "ADJUST_QTY", 0)
+    host.write(t + 2900, "POS_SET", leg_a(3))
+    rearm_and_trade(3, t + 3100)
+
+    # Mirror rows of leg A of pair 4: written bad by an adjust, found by the lane read of the
+    # next message on the pair, whose action then fails
+    cycle = host.write(t + 3500, "PARITY_INJECT", 4, window=WINDOW_RISK)
+    host.adjust(cycle, leg_a(4), 0)
+    datagrams.append((t + 3700, [quote(leg_a(4), up)], "mirror_bad"))
+    host.adjust(t + 3950, leg_a(4), 0)
+    rearm_and_trade(4, t + 4200)
+
+    # Slot row of leg A of pair 5: written bad by an adjust, found by the next; every pair stops
+    # until the book writes the row again and the fault is cleared
+    cycle = host.write(t + 4600, "PARITY_INJECT", 2, window=WINDOW_RISK)
+    cycle = host.adjust(cycle, leg_a(5), 0)
+    cycle = host.write(cycle + 20, "ADJUST_QTY", 0)
+    host.error_write(cycle, "ADJUST_COMMIT", leg_a(5))
+    fault(cycle, t + 5400, "all")
+    datagrams.append((t + 5000, [quote(leg_a(6), up)], "slots_bad"))
+    host.instrument(t + 5100, leg_a(5), 1 << 17)
+    host.write(t + 5400, "PARITY_FAULT", 1)
+    datagrams.append((t + 5600, [quote(leg_a(5), up)], "slots_trade"))
+
+    seq = 1001
+    frames = {}
+    for cycle0, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
+        frames[tag] = send(case, seq, quotes, cycle0, tag=tag)
+        seq += 1
+    found = price_cycle(frames["mirror_bad"], 0) + risk.POSITION_READ
+    fault(found, t + 3950, [4], exact=True)
+    cycle = host.read(t + 5800, "PARITY_FAULT", 0, mask=0xF)
+    host.counts(cycle)
+    case.config["covers"] = ["parity_risk_tables"]
+    return finish(case, host, cycle + 100)
+
+
+# Leg remap
+
+def case_remap():
+    """Leg A of pair 0 moves from instrument 10 to instrument 30 while both lines carry
+    back-to-back datagrams. The host writes each instrument's slots once, and the pair then trades
+    on 30's prices, limits and position."""
+    config = risk_config(num_pairs=4)
+    base.add_instrument(config, 30, 0, dict(base.LIMITS, max_position=45))
+    case = scenario.Scenario("risk_remap", GENERATOR, config)
+    host = Host(case)
+    rng = random.Random(67)
+    base.both_lines(case, 0, base.load_book(1000, [leg_a(p) for p in range(4)],
+                                            [leg_b(p) for p in range(4)]), TRAFFIC_START,
+                    tag="book")
+    host.adjust(TRAFFIC_START - FREEZE + 200, 30, 40)
+    t = TRAFFIC_START
+    # Leg B's bid and ask up 20 ticks each move z by -5
+    def leg_b_quote(shift, size):
+        return feed.Quote(leg_b(0), two_sided=True, bid_price=BID_B + shift,
+                          ask_price=base.ASK_B + shift, bid_size=size, ask_size=size)
+
+    # Instrument 30 quotes two ticks above 10, so z on it is +1; pair 0 is armed on 10
+    datagrams = [(t + 300, [feed.Quote(30, two_sided=True, bid_price=BID_A + 2,
+                                       ask_price=base.ASK_A + 2, bid_size=70, ask_size=70)],
+                  "quote30")]
+
+    # Filler datagrams back to back from t + 600 on, with the remap commits in the middle
+    cycle = t + 600
+    frames = []
+    for index in range(16):
+        quotes = base.filler(30, rng)
+        frames.append((cycle, quotes, f"load{index}_"))
+        cycle += 110
+    datagrams += frames
+    old_slots = regprog.slot_word(config, leg_a(0)) & ~0xFF
+    first = t + 900
+    cycle = host.write(first, "INST_SLOTS", old_slots)
+    cycle = host.write(cycle, "INST_COMMIT", (1 << 17) | leg_a(0))
+    cycle = host.write(cycle + 40, "INST_SLOTS", 0x80)
+    commit = cycle
+    host.write(cycle, "INST_COMMIT", (1 << 17) | 30)
+    done = commit + risk.STORE_LANDING
+    case.config["remaps"] = [{"begin": first, "cycle": done, "pair": 0, "leg": "a",
+                              "instrument": 30}]
+    case.config["timeline"].append({"cycle": done, "op": "remap", "pair": 0, "leg": "a",
+                                    "instrument": 30})
+
+    # After the remap: z = -4, a long entry that buys 10 of 30 against a position of 40 and a
+    # limit of 45 fails; after an adjust of -40 it rearms and buys at 30's ask
+    after = t + 600 + 16 * 110 + 200
+    datagrams.append((after, [leg_b_quote(20, 70)], "remapped_fail"))
+    host.adjust(after + 200, 30, -40)
+    datagrams.append((after + 400, [leg_b_quote(0, 71)], "rearm"))
+    datagrams.append((after + 700, [leg_b_quote(20, 72)], "remapped_trade"))
+
+    # Instrument 10 no longer reaches pair 0
+    datagrams.append((after + 1000, [quote(leg_a(0), BID_A + STEP)], "old_leg"))
+    seq = 1001
+    for cycle0, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
+        send(case, seq, quotes, cycle0, tag=tag)
+        seq += 1
+    cycle = host.position(after + 1300, 30)
+    cycle = host.position(cycle, leg_a(0))
+    host.counts(cycle)
+    case.config["covers"] = ["remap_under_load"]
+    return finish(case, host, cycle + 100)
+
+
 CASE_BUILDERS = {
     "risk_kill": case_kill,
     "risk_kill_sweep": case_kill_sweep,
     "risk_heartbeat": case_heartbeat,
     "risk_limits": case_limits,
-    "risk_tokens": case_tokens,
+    "risk_tokens": case_tokens_on_send if risk.TOKENS_ON_SEND else case_tokens,
     "risk_verify_dr4": case_verify_dr4,
     "risk_pair_commands": case_pair_commands,
     "risk_swap_traffic": case_swap_traffic,

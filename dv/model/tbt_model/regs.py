@@ -87,4 +87,6 @@ def load(doc_dir=DOC_DIR):
                                               count)
                     if index == 0 and len(windows) > 1:
                         registers.setdefault(name, registers[key])
+                    # Names that several units use (PARITY_INJECT) are also kept by window
+                    registers[f"{name}@{window:X}"] = registers[key]
     return registers

@@ -16,6 +16,16 @@ PUSH = 22
 START_WORD = 3
 DONE = 16
 
+# Queued orders of the other side give no credit to the position check
+NO_CREDIT = False
+# The collar is centred on each leg's committed top, and a leg with none fails it
+COMMITTED_COLLAR = False
+# A token is one leg order, charged when its FCS leaves and back when it is dropped or aborted
+TOKENS_ON_SEND = False
+
+# A body commit sums for 17 cycles and a header commit for 21 before its bank swaps in
+STORE_LANDING = 60
+
 # A timed register write is issued at its script cycle and has acted within this many cycles
 HOST_LANDING = 12
 # The lanes' timeout scan visits each of a lane's 64 rows once in this many cycles
@@ -93,8 +103,22 @@ class RiskModel(engine.Model):
         self.global_level = risk.get("global_level", unlimited)
         self.pair_levels = {p: risk.get("pair_level", unlimited) for p in range(256)}
         self.token_log = []
+        self.token_orders = {}
+        self.rates = {}
+        self.message_cycles = []
+        self.row_injects = []
+        self.bad_rows = {}
+        self.row_inhibit = set()
+        self.row_cleared = set()
+        self.mirror_injects = []
+        self.armed_legs = []
+        self.bad_legs = {}
+        self.lane_parity_errors = [0] * engine.NUM_LANES
+        self.delivery = None
+        self.message_now = 0
         self.filling = {}
         self.gate_cycles = []
+        self.fail_reasons = []
         self.last_close = None
         self.position_log = []
         self.pass_count = 0
@@ -245,7 +269,7 @@ class RiskModel(engine.Model):
             pstate.deadline = None
             if state in (LONG, SHORT):
                 pstate.direction = 1 if state == LONG else -1
-            if state in (ENTRY_PENDING, EXIT_PENDING):
+            if state in (ENTRY_PENDING, EXIT_PENDING) and params["pending_timeout"]:
                 pstate.deadline = cycle + params["pending_timeout"]
 
     def start_cooldown(self, pstate, params, cycle):
@@ -285,10 +309,125 @@ class RiskModel(engine.Model):
             if near(start - START_WORD, cycle - 1, cycle + HOST_LANDING + 1):
                 raise ModelError(f"{what} at {cycle} meets an order start decision")
 
+    # Book parity: a bad row reads as empty and inhibits the instrument until BOOK_CLEAR, a bad
+    # instrument entry drops every token on it until the entry is committed again
+    def message_cycle(self, message):
+        delivery = self.delivery
+        if delivery.timed:
+            return delivery.frame.payload_byte_cycle(message.price_end)
+        return delivery.open_cycle
+
+    def apply_book(self, message, state):
+        now = self.message_cycle(message)
+        self.message_now = now
+        instrument = message.instrument
+        self.message_cycles.append((now, instrument))
+        if self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}"):
+            self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
+            return None
+        for inject in [c for c in self.row_injects if c < now]:
+            self.row_injects.remove(inject)
+            self.bad_rows[instrument] = now
+        if instrument in self.bad_rows and now > self.bad_rows[instrument] + 3:
+            del self.bad_rows[instrument]
+            self.event("PARITY", "BOOK", instrument, flags=1, data0=0, data1=0)
+            for book in (self.market.committed["book"], state["book"]):
+                book[instrument] = engine.Top()
+            self.row_inhibit.add(instrument)
+        if instrument in self.row_cleared:
+            self.row_cleared.discard(instrument)
+            self.row_inhibit.discard(instrument)
+        top = super().apply_book(message, state)
+        if top is not None and instrument in self.row_inhibit:
+            state["crossed"].add(instrument)
+        return top
+
+    def host_book_inject(self, action):
+        for now, _ in self.message_cycles:
+            if near(now + 8, action["cycle"] - 1, action["cycle"] + HOST_LANDING):
+                raise ModelError(f"row injection at {action['cycle']} meets a token")
+        self.row_injects.append(action["cycle"] + HOST_LANDING)
+
+    def host_book_clear(self, action):
+        instrument = action["instrument"]
+        for book in [self.market.committed["book"]] + (
+                [self.market.open["book"]] if self.market.open is not None else []):
+            book[instrument] = engine.Top()
+        self.market.committed["crossed"].discard(instrument)
+        if instrument in self.row_inhibit:
+            self.row_cleared.add(instrument)
+
+    # Lane parity: a bad bank, mirror leg or limit entry stops the message on its own pair
+    def lane_parity(self, pair, cfg, pstate, now):
+        """Returns the RAM bits of the parity errors the message meets."""
+        bits = 0
+        if self.store_bad("param_bank", pair, now + engine.LANE_ENTRY, f"message of pair {pair}"):
+            bits |= 2
+        if self.store_bad("lane_limits", pair, now + engine.LANE_ENTRY,
+                          f"message of pair {pair}"):
+            bits |= 4
+        for leg in self.bad_legs.pop(pair, ()):
+            bits |= 1
+            mirror = pstate.leg_a if leg == "a" else pstate.leg_b
+            mirror.bid_valid = mirror.ask_valid = False
+        return bits
+
+    # Leg remaps: the pair is held from the first commit to the refresh, then trades on the new
+    # instrument's prices, limits and position
+    def params(self, pair, now):
+        self.param_pair = pair
+        params = super().params(pair, now)
+        for remap in self.config.get("remaps", []):
+            if remap["pair"] != pair:
+                continue
+            if near(now, remap["begin"], remap["cycle"]):
+                raise ModelError(f"message of pair {pair} in cycle {now} meets its remap")
+            if now > remap["cycle"]:
+                params = dict(params, **{"leg_" + remap["leg"]: remap["instrument"]})
+        return params
+
+    def slots(self, instrument):
+        now = self.message_now + engine.LANE_ENTRY
+        found = []
+        for pair in sorted(self.pairs_cfg, key=lambda p: p % engine.NUM_LANES):
+            params = self.params(pair, now)
+            if params["leg_a"] == instrument:
+                found.append((pair, "a"))
+            if params["leg_b"] == instrument:
+                found.append((pair, "b"))
+        return found
+
+    def host_remap(self, action):
+        """The refresh writes the new instrument's view and committed top into the leg."""
+        instrument = action["instrument"]
+        view = (self.market.open or self.market.committed)["book"][instrument]
+        committed = self.market.committed["book"][instrument]
+        for pstate in self.pair_copies(action["pair"]):
+            mirror = engine.Top(view.bid, view.ask, view.bid_size, view.ask_size, view.bid_valid,
+                                view.ask_valid, committed.bid, committed.ask)
+            setattr(pstate, "leg_" + action["leg"], mirror)
+
+    def host_mirror_inject(self, action):
+        self.mirror_injects.append(action)
+
     # Pair lane decision: cooldown window, then the engine's exact compares
     def decide(self, cfg, pstate, now, inhibited=False):
         self.advance(now + DECISION - 1)
         self.current = (cfg, now)
+        # The engine asks for the pair's parameters just before each decision
+        pair = self.param_pair
+        for inject in list(self.mirror_injects):
+            if inject["cycle"] + HOST_LANDING < now and inject["pair"] == pair:
+                self.mirror_injects.remove(inject)
+                self.armed_legs.append((pair, inject["leg"], now))
+        for armed in [a for a in self.armed_legs if a[0] == pair and a[2] < now]:
+            self.armed_legs.remove(armed)
+            self.bad_legs.setdefault(pair, []).append(armed[1])
+        bits = self.lane_parity(pair, cfg, pstate, now)
+        if bits:
+            self.event("PARITY", "LANE", pair, flags=0, aux=bits, data0=0)
+            self.lane_parity_errors[pair % engine.NUM_LANES] += 1
+            return engine.ACT_NONE, None
         deadline = getattr(pstate, "deadline", None)
         if deadline is not None and pstate.state in (ENTRY_PENDING, EXIT_PENDING) and near(
                 now + DECISION, deadline, deadline + SCAN + SCAN_SLACK):
@@ -309,7 +448,7 @@ class RiskModel(engine.Model):
             pstate.direction = 1
         elif action == ACT_ENTER_SHORT:
             pstate.direction = -1
-        if new_state in (ENTRY_PENDING, EXIT_PENDING):
+        if new_state in (ENTRY_PENDING, EXIT_PENDING) and cfg["pending_timeout"]:
             pstate.deadline = now + DECISION + cfg["pending_timeout"]
         return new_state
 
@@ -325,23 +464,183 @@ class RiskModel(engine.Model):
         cfg, now = self.current
         ok, reasons = super().risk_ok(orders, pair)
         reasons = set(reasons)
-        if self.pair_levels[pair] <= 0:
-            reasons.add("pair_tokens")
-        if self.global_level <= 0:
-            reasons.add("global_tokens")
+        if NO_CREDIT:
+            reasons.discard("position")
+            if self.position_fails(orders, now):
+                reasons.add("position")
+        if COMMITTED_COLLAR:
+            reasons.discard("collar")
+            if self.collar_fails(orders):
+                reasons.add("collar")
+        if TOKENS_ON_SEND:
+            legs = len(orders)
+            if self.free_tokens(now, pair) < legs:
+                reasons.add("pair_tokens")
+            if self.free_tokens(now, None) < legs:
+                reasons.add("global_tokens")
+        else:
+            if self.pair_levels[pair] <= 0:
+                reasons.add("pair_tokens")
+            if self.global_level <= 0:
+                reasons.add("global_tokens")
         reasons |= self.stopped(now + GATE, f"pair {pair} gate check")
+        if self.parity_stopped(pair, now + PAIR_BUCKET):
+            reasons.add("inhibit")
         self.gate_cycles.append((now + GATE, not reasons))
+        self.fail_reasons.append(set(reasons))
         if reasons:
             self.fail_count += 1
             return False, reasons
         self.pass_count += 1
-        self.pair_levels[pair] -= 1
-        self.global_level -= 1
-        self.token_log.append((now + GATE, "take", pair, 1))
+        if TOKENS_ON_SEND:
+            for leg in orders:
+                self.token_orders[(pair, now, leg["leg"])] = {
+                    "pair": pair, "push": now + PUSH, "end": None, "done": None}
+        else:
+            self.pair_levels[pair] -= 1
+            self.global_level -= 1
+            self.token_log.append((now + GATE, "take", pair, 1))
         return True, reasons
+
+    # Buckets charged on send: a check sees the committed level less every promised order
+    def bucket_level(self, cycle, pair, what):
+        """Committed level at `cycle`: the last fill, less the orders sent since, plus the pair's
+        own refills when its row runs at a rate."""
+        level, since, depth = 1 << 40, -1, None
+        for when, kind, who, value in sorted(self.token_log, key=lambda t: t[0]):
+            if kind != "set" or when >= cycle:
+                continue
+            if (pair is None and who is None) or (pair is not None and who in ("pair", pair)):
+                if value is None:
+                    value = self.pair_depth(pair)
+                level, since, depth = value, when, value
+        changes = []
+        for record in self.token_orders.values():
+            done = record["done"]
+            if done is None or (pair is not None and record["pair"] != pair):
+                continue
+            if since <= done < cycle + HOST_LANDING + 2:
+                changes.append((done, -1))
+        rate = self.rates.get(pair) if pair is not None else None
+        if rate is not None:
+            written, period = rate
+            refill = written + period
+            while refill < cycle + HOST_LANDING + 2:
+                if refill > since:
+                    changes.append((refill, +1))
+                refill += period
+        changes.sort()
+        for index, (when, step) in enumerate(changes):
+            if near(when, cycle - HOST_LANDING - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"{what} in cycle {cycle} meets a bucket change at {when}")
+            if step > 0 and any(abs(other - when) <= 2 * HOST_LANDING
+                                for other, other_step in changes[:index] + changes[index + 1:]
+                                if other_step < 0):
+                raise ModelError(f"a refill at {when} meets an order sent next to it")
+            if when >= cycle:
+                break
+            level = min(depth, level + 1) if step > 0 else max(0, level - 1)
+        return level
+
+    def free_tokens(self, now, pair):
+        check = now + PAIR_BUCKET
+        level = self.bucket_level(check, pair, f"bucket check of pair {pair}")
+        promised = 0
+        for record in self.token_orders.values():
+            if pair is not None and record["pair"] != pair:
+                continue
+            if record["push"] > now + PUSH or (pair is not None and record["push"] == now + PUSH):
+                continue
+            if record["end"] is not None and record["end"] < check:
+                continue
+            if record["done"] is not None and record["done"] < check:
+                continue
+            promised += 1
+        return level - promised
+
+    def pair_depth(self, pair):
+        risk = self.config["risk"]
+        return risk.get("pair_rows", {}).get(str(pair), (1, risk.get("pair_depth")))[1]
+
+    def host_pair_row(self, action):
+        """A pair row written with a period of 0 freezes the pair full at its depth."""
+        self.token_log.append((action["cycle"], "set", action["pair"], action["depth"]))
+
+    def host_pair_rate(self, action):
+        """A pair row written with a period: full at its depth, then one token a period."""
+        pair = action["pair"]
+        self.rates[pair] = (action["cycle"], action["period"])
+        self.token_log.append((action["cycle"], "set", pair, action["depth"]))
+
+    def token_end(self, entry, end=None, done=None):
+        record = self.token_orders.get((entry["pair"], entry["cycle0"], entry["leg"]["leg"]))
+        if record is not None:
+            record["end"], record["done"] = end, done
+
+    def parity_stopped(self, pair, cycle):
+        """Risk table faults stop the pairs they name, from their detection to their repair."""
+        stopped = False
+        for action in self.timeline:
+            if action["op"] != "risk_fault":
+                continue
+            if action["pairs"] != "all" and pair not in action["pairs"]:
+                continue
+            begin, end = action["cycle"], action["end"]
+            slack = 0 if action.get("exact") else HOST_LANDING
+            if near(cycle, begin - 1, begin + slack) or near(cycle, end - 1, end + HOST_LANDING):
+                raise ModelError(f"gate check of pair {pair} in cycle {cycle} meets a parity "
+                                 f"fault from {begin} to {end}")
+            if begin < cycle < end:
+                stopped = True
+        return stopped
+
+    def host_risk_fault_event(self, action):
+        self.event("PARITY", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+
+    def collar_fails(self, orders):
+        """Both legs are measured from their committed tops, which the book's committed rows hold
+        for the message's own leg and for the other leg's last verified message alike."""
+        fails = False
+        for leg in orders:
+            top = self.market.committed["book"][leg["instrument"]]
+            if not top.bid or not top.ask:
+                fails = True
+                continue
+            collar = self.instruments[leg["instrument"]]["limits"]["collar"]
+            if abs(2 * leg["price"] - (top.bid + top.ask)) > collar:
+                fails = True
+        return fails
+
+    def position_fails(self, orders, now):
+        """A queued order never gives credit: a buy adds the queued buys of its instrument to the
+        committed position, a sell the queued sells."""
+        fails = False
+        for leg in orders:
+            instrument = leg["instrument"]
+            buy = leg["side"] == BUY
+            limit = self.instruments[instrument]["limits"]["max_position"]
+            queued = 0
+            for entry in self.queue:
+                if entry["instrument"] != instrument or not entry["live"]:
+                    continue
+                if (entry["signed_qty"] > 0) == buy:
+                    queued += entry["signed_qty"]
+                elif now + POSITION_READ >= entry["cycle0"] + PUSH + engine.ORDER_START + DONE:
+                    raise ModelError(f"{entry['label']} may be done before the sample of a "
+                                     f"message in cycle {now}")
+            for change, changed, qty in self.position_log:
+                if changed == instrument and (qty > 0) != buy and change >= now + POSITION_READ:
+                    raise ModelError(f"an order on {instrument} done in cycle {change} is still "
+                                     f"queued at the sample of a message in cycle {now}")
+            position = self.positions[instrument] + queued
+            headroom = limit - position if buy else limit + position
+            if headroom < leg["qty"]:
+                fails = True
+        return fails
 
     def run_epoch(self, epoch, delivery):
         self.advance(delivery.open_cycle)
+        self.delivery = delivery
         super().run_epoch(epoch, delivery)
         self.last_close = delivery.close_cycle
 
@@ -362,14 +661,19 @@ class RiskModel(engine.Model):
             if push is not None and self.stopped(push, f"{entry['label']} push"):
                 self.queue.remove(entry)
                 entry["live"] = False
+                self.token_end(entry, end=push)
                 continue
             kept.append(entry)
         for entry in kept:
+            cancelled = self.parity_cancel(entry, delivery, epoch)
+            if cancelled:
+                continue
             before = len(self.expected.orders)
             port_free = self.port_free
             engine.Model.send_entries(self, [entry], delivery, epoch, verify, verdict,
                                       unverified_events)
             if len(self.expected.orders) == before:
+                self.token_end(entry, end=verdict + 1)
                 continue
             sent = self.expected.orders[-1]
             if sent.start_cycle is None or sent.tag == "host":
@@ -388,11 +692,59 @@ class RiskModel(engine.Model):
                 raise ModelError(f"{entry['label']}: kill and a bad verdict on one order")
             if dropped:
                 self.unsend(entry, sent, port_free)
+                self.token_end(entry, end=decision)
                 continue
             self.starts.append(sent.start_cycle)
-            if not sent.aborted:
+            if sent.aborted:
+                self.token_end(entry, end=verdict + 1)
+            else:
+                self.token_end(entry, done=sent.start_cycle + DONE)
                 self.position_log.append((sent.start_cycle + DONE, entry["instrument"],
                                           entry["signed_qty"]))
+
+    # Parity injected into the order builder's stores
+    def store_bad(self, op, key, cycle, what):
+        bad = False
+        for action in self.timeline:
+            if action["op"] != op or action["key"] != key:
+                continue
+            if near(cycle, action["cycle"] - 1, action["cycle"] + STORE_LANDING):
+                raise ModelError(f"{what} in cycle {cycle} meets the {op} of {key} at "
+                                 f"{action['cycle']}")
+            if action["cycle"] < cycle:
+                bad = action["bad"]
+        return bad
+
+    def parity_cancel(self, entry, delivery, epoch):
+        """A bad body or header bank cancels the order before its start word and halts its pair.
+        The next order can start three cycles after the cancelled start word."""
+        if entry["cycle0"] is None or not self.port_known:
+            return False
+        start = max(entry["cycle0"] + PUSH + engine.ORDER_START, self.port_free)
+        what = entry["label"]
+        if self.store_bad("body_commit", entry["instrument"], start, what):
+            flags, ident = 2, entry["instrument"]
+        elif self.store_bad("header_commit", entry["session"], start, what):
+            flags, ident = 3, entry["session"]
+        else:
+            return False
+        self.queue.remove(entry)
+        entry["live"] = False
+        order_id = self.order_id
+        self.order_id += 1
+        self.expected.counters["ORDERS_ABORTED"] += 1
+        self.parity_errors = getattr(self, "parity_errors", 0) + 1
+        aux = self.order_aux(entry)
+        self.event("PARITY", "ORDER", ident, flags=flags, aux=aux, data0=0, data1=0)
+        self.event("ORDER_ABORT", "ORDER", order_id & 0xFFFF, flags=flags, aux=aux, data0=0,
+                   data1=(order_id, 0xFFFFFFFF))
+        for pstate in self.pair_copies(entry["pair"]):
+            pstate.state = HALTED
+            pstate.deadline = None
+        self.starts.append(start)
+        self.port_free = start + START_WORD
+        self.token_end(entry, end=start)
+        return True
 
     def unsend(self, entry, sent, port_free):
         """Take back an order the engine sent: kill dropped it before its start."""
@@ -424,6 +776,12 @@ class RiskModel(engine.Model):
 
     def levels_at(self, cycle, pair=None):
         """Global level, or the pair's, from every change before the read and none near it."""
+        if TOKENS_ON_SEND:
+            for when, kind, who, _ in self.token_log:
+                if kind in ("set", "settled") and (who is None) == (pair is None) and near(
+                        when, cycle - 2, cycle + HOST_LANDING + 2):
+                    raise ModelError(f"level read at {cycle} meets a bucket change at {when}")
+            return self.bucket_level(cycle, pair, "level read")
         risk = self.config.get("risk", {})
         level = risk.get("pair_level" if pair is not None else "global_level", 1 << 40)
         for when, kind, who, value in sorted(self.token_log, key=lambda t: t[0]):
@@ -446,6 +804,17 @@ class RiskModel(engine.Model):
         passed = sum(1 for gate, ok in self.gate_cycles if gate < cycle and ok)
         failed = sum(1 for gate, ok in self.gate_cycles if gate < cycle and not ok)
         return passed, failed
+
+    def reason_counts(self):
+        """Failed actions by reason bit, as the error counters of time and statistics add them."""
+        counts = [0] * len(engine.RISK_REASON_BITS)
+        for reasons in self.fail_reasons:
+            for reason in reasons:
+                counts[engine.RISK_REASON_BITS[reason].bit_length() - 1] += 1
+        return counts
+
+    def parity_count(self):
+        return sum(1 for event in self.expected.events if event.code == engine.CODE["PARITY"])
 
     def status_at(self, cycle):
         value = 0
