@@ -236,11 +236,12 @@ def stop_bound(report, run_dir, case, frames):
         if report.check(kill and release, f"kill write after {scheduled} and its release in the "
                         "register log"):
             stops.append(("kill write", kill[0][0], release[0][0]))
-    if "lapse_beat" in config:
+    for scheduled in config.get("lapse_beats", []):
         window = config["risk"]["heartbeat_window"]
         beats = [w[0] for w in writes if w[1] == RISK_HEARTBEAT]
-        last = [b for b in beats if b >= config["lapse_beat"]]
-        if report.check(len(last) >= 2, "last beat and the beat after the lapse in the log"):
+        last = [b for b in beats if b >= scheduled]
+        if report.check(len(last) >= 2, f"last beat after {scheduled} and the beat after the "
+                        "lapse in the register log"):
             stops.append(("heartbeat lapse", last[0] + window + 1, last[1]))
     figures = []
     for name, cycle, end in stops:

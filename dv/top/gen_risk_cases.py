@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1] / "dv" / "model"))
 
 import gen_cases as base  # noqa: E402
 from gen_cases import BID_A, BID_B, STEP, Q16, Q24, leg_a, leg_b  # noqa: E402
-from tbt_model import engine, feed, order, regprog, risk, scenario  # noqa: E402
+from tbt_model import engine, feed, order, regprog, risk, scenario, xgmii  # noqa: E402
 
 GENERATOR = "dv/top/gen_risk_cases.py"
 CASES = base.CASES
@@ -220,6 +220,12 @@ def price_cycle(transfer, index, two_sided=False):
     return transfer.byte_cycle(offset)
 
 
+def price_offset(quotes):
+    """Cycles from a datagram's start to cycle 0 of its first message, on a quiet line."""
+    frame = feed.build_frame(base.CHANNELS[0], feed.Datagram(0, 0, quotes))
+    return price_cycle(xgmii.Transfer(0, 0, 0, frame), 0)
+
+
 def quote(instrument, price, side=0, size=50):
     return feed.Quote(instrument, side=side, price=price, size=size)
 
@@ -324,6 +330,44 @@ def case_kill_sweep():
     return finish(case, host, cycle + 100)
 
 
+def case_heartbeat_sweep():
+    """Eighteen heartbeat lapses, one cycle later each time against the queued orders' start
+    decisions. Each lapse ends with the next beat, and the pairs are forced flat and rearmed."""
+    window = 400
+    config = risk_config(num_pairs=4, heartbeat_window=window)
+    case = scenario.Scenario("risk_heartbeat_sweep", GENERATOR, config)
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(4))
+    beat = host.heartbeat(TRAFFIC_START - 1000)
+    host.control(beat, risk.CONTROL_HEARTBEAT)
+    host.heartbeat(TRAFFIC_START - 300)
+    last_beats = []
+    cycle = TRAFFIC_START
+    for episode in range(18):
+        if episode:
+            for pair in range(4):
+                host.command(cycle + 10 * pair, pair, CMD_FORCE_STATE, engine.FLAT)
+            send(case, 1000 + 2 * episode, [quote(leg_a(p), BID_A) for p in range(4)],
+                 cycle + 100, tag=f"rearm{episode}_")
+
+        # The last beat lands so that the lapse meets the fifth order's start decision
+        beat = cycle + 200
+        host.write(beat, "HEARTBEAT", 1, op="heartbeat", tolerant=True)
+        last_beats.append(beat)
+        lapse = beat + window + 1
+        cycle0 = lapse + episode - 84 - 4
+        quotes = [quote(leg_a(pair), BID_A + STEP) for pair in range(4)]
+        send(case, 1001 + 2 * episode, quotes, cycle0 - price_offset(quotes),
+             tag=f"queue{episode}_")
+        cycle = lapse + 300
+        host.heartbeat(cycle)
+        cycle += 100
+    case.config["lapse_beats"] = last_beats
+    host.heartbeat(cycle + 100)
+    host.counts(cycle + 200)
+    return finish(case, host, cycle + 300)
+
+
 def case_heartbeat():
     """The heartbeat lapses while the fourth of eight queued orders is on the wire."""
     window = 1500
@@ -340,7 +384,7 @@ def case_heartbeat():
         host.heartbeat(cycle)
     trade = send(case, 1001, [quote(leg_a(4), BID_A + STEP)], TRAFFIC_START + 300, tag="beating")
     lapse = beats[-1] + window + 1
-    case.config["lapse_beat"] = beats[-1]
+    case.config["lapse_beats"] = [beats[-1]]
 
     # Eight orders queued so that the lapse lands on the fourth one's wire time
     first = price_cycle(trade, 0)
@@ -1064,11 +1108,18 @@ CASE_BUILDERS = {
     "risk_kill": case_kill,
     "risk_kill_sweep": case_kill_sweep,
     "risk_heartbeat": case_heartbeat,
+    "risk_heartbeat_sweep": case_heartbeat_sweep,
     "risk_limits": case_limits,
     "risk_tokens": case_tokens_on_send if risk.TOKENS_ON_SEND else case_tokens,
     "risk_verify_dr4": case_verify_dr4,
     "risk_pair_commands": case_pair_commands,
     "risk_swap_traffic": case_swap_traffic,
+    "risk_parity_order": case_parity_order,
+    "risk_dr21": case_dr21,
+    "risk_parity_book": case_parity_book,
+    "risk_parity_lane": case_parity_lane,
+    "risk_parity_risk": case_parity_risk,
+    "risk_remap": case_remap,
 }
 
 

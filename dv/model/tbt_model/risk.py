@@ -135,6 +135,7 @@ class RiskModel(engine.Model):
         heartbeat_on = False
         window = self.config.get("risk", {}).get("heartbeat_window", 0)
         last_beat = None
+        beat_tolerant = False
         lapse = None
         for action in self.timeline:
             cycle = action["cycle"]
@@ -142,7 +143,8 @@ class RiskModel(engine.Model):
             if lapse is None and heartbeat_on and last_beat is not None:
                 lapse_low = last_beat[0] + window + 1
                 if lapse_low < cycle:
-                    lapse = Stop("heartbeat", (lapse_low, last_beat[1] + window + 1))
+                    lapse = Stop("heartbeat", (lapse_low, last_beat[1] + window + 1),
+                                 tolerant=beat_tolerant)
                     stops.append(lapse)
             if action["op"] == "control":
                 value = action["value"]
@@ -157,6 +159,7 @@ class RiskModel(engine.Model):
                 window = action["value"]
             elif action["op"] == "heartbeat":
                 last_beat = landing
+                beat_tolerant = action.get("tolerant", False)
                 if lapse is not None:
                     lapse.end = landing
                     lapse = None
