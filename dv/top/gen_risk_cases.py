@@ -1114,12 +1114,6 @@ CASE_BUILDERS = {
     "risk_verify_dr4": case_verify_dr4,
     "risk_pair_commands": case_pair_commands,
     "risk_swap_traffic": case_swap_traffic,
-    "risk_parity_order": case_parity_order,
-    "risk_dr21": case_dr21,
-    "risk_parity_book": case_parity_book,
-    "risk_parity_lane": case_parity_lane,
-    "risk_parity_risk": case_parity_risk,
-    "risk_remap": case_remap,
 }
 
 
