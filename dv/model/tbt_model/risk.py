@@ -110,6 +110,7 @@ class RiskModel(engine.Model):
         self.bad_rows = {}
         self.row_inhibit = set()
         self.row_cleared = set()
+        self.entry_inhibit = set()
         self.mirror_injects = []
         self.armed_legs = []
         self.bad_legs = {}
@@ -325,9 +326,21 @@ class RiskModel(engine.Model):
         self.message_now = now
         instrument = message.instrument
         self.message_cycles.append((now, instrument))
-        if self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}"):
-            self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
+        entry_fault = self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}")
+        if entry_fault == "slots":
+            self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
             return None
+        if entry_fault == "limits":
+            # Not merged: the lanes get the row's view as it was, with inhibit set
+            self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
+            self.entry_inhibit.add(instrument)
+            state["crossed"].add(instrument)
+            return state["book"][instrument]
+        if instrument in self.entry_inhibit:
+            self.entry_inhibit.discard(instrument)
+            top = state["book"][instrument]
+            if not (top.bid_valid and top.ask_valid and top.bid >= top.ask):
+                state["crossed"].discard(instrument)
         for inject in [c for c in self.row_injects if c < now]:
             self.row_injects.remove(inject)
             self.bad_rows[instrument] = now
