@@ -28,6 +28,9 @@ WINDOW_LANE = engine.UNIT["LANE"]
 WINDOW_RISK = engine.UNIT["RISK"]
 WINDOW_ORDER = engine.UNIT["ORDER"]
 
+# Book PARITY_INJECT bits of the instrument entry's two parts
+BOOK_INJECT = {"limits": 2, "slots": 4}
+
 CMD_CONFIRM_FILL = risk.CMD_CONFIRM_FILL
 CMD_REJECT = risk.CMD_REJECT
 CMD_CLEAR_HALT = risk.CMD_CLEAR_HALT
@@ -135,14 +138,15 @@ class Host:
         return self.write(cycle, "HEADER_COMMIT", session, op="header_commit", key=session,
                           bad=inject) + risk.STORE_LANDING
 
-    def instrument(self, cycle, instrument, mask, inject=False, error=False):
-        """Stage an instrument's stored fields and commit those `mask` selects, with the entry's
-        parity inverted when `inject` is set; `error` expects the answer of a repair."""
+    def instrument(self, cycle, instrument, mask, inject=None, error=False):
+        """Stage an instrument's stored fields and commit those `mask` selects. `inject` names
+        the part of the entry ("limits" or "slots") stored with its parity inverted, and `error`
+        expects the error answer of a repair."""
         config = self.case.config
         entry = config["instruments"][str(instrument)]
         limits = entry["limits"]
         if inject:
-            cycle = self.write(cycle, "PARITY_INJECT", 2, window=WINDOW_BOOK)
+            cycle = self.write(cycle, "PARITY_INJECT", BOOK_INJECT[inject], window=WINDOW_BOOK)
         for name, value in (("INST_CHANNEL", entry["channel"] | (entry["session"] << 4)),
                             ("INST_SLOTS", regprog.slot_word(config, instrument)),
                             ("INST_BAND_LOW", entry["band_low"]),
@@ -156,7 +160,7 @@ class Host:
             cycle = self.write(cycle, name, value)
         commit = self.error_write if error else self.write
         return commit(cycle, "INST_COMMIT", mask | instrument, op="inst_commit", key=instrument,
-                      bad=inject) + risk.STORE_LANDING
+                      bad=inject or False) + risk.STORE_LANDING
 
     def error_counts(self, cycle):
         """A snapshot of the error counters: risk fails by reason, parity errors and aborts."""
@@ -467,7 +471,7 @@ def case_tokens():
     """Buckets frozen after the load: a pair runs dry on its exit and re-entry, the global
     bucket runs dry across lanes of one message, and a refill lets the next action pass."""
     config = risk_config(num_pairs=8)
-    for pair, lane_row in ((9, 2), (10, 2)):
+    for pair in (9, 10):
         lead_pair(config, pair, 50, 51 + 2 * (pair - 9), 10)
     case = scenario.Scenario("risk_tokens", GENERATOR, config)
     host = Host(case)
@@ -534,7 +538,6 @@ def case_tokens_on_send():
     config["risk"].update(global_depth=11, global_period=1)
     host.case.config["timeline"].append({"cycle": 0, "op": "global_period", "value": 1})
     cycle = host.write(TRAFFIC_START - FREEZE, "GLOBAL_PERIOD", 0, op="global_period", value=0)
-    rate_row = cycle
     freeze_rows(host, cycle, rates={7: 700})
     base.both_lines(case, 0, base.load_book(1000, [leg_a(p) for p in range(8)] + [50],
                                             [leg_b(p) for p in range(8)] + [51, 53]),
@@ -585,7 +588,6 @@ def case_tokens_on_send():
              b_copy=not bad)
         if not bad:
             seq += 1
-    case.config["rate_row"] = rate_row
     return finish(case, host, cycle + 100)
 
 
@@ -666,8 +668,8 @@ def case_dr21():
         instrument = 60 + 10 * index
         quotes = [quote(instrument, BID_A + STEP)] + base.filler(gap - 1, rng) + [
             quote(instrument + 2, BID_A + 14)] + base.filler(tail, rng)
-        frame = send(case, seq, quotes, TRAFFIC_START + 300 * (index + 1), tag=name,
-                     a_error="fcs" if error == "fcs" else None, b_copy=error != "fcs")
+        send(case, seq, quotes, TRAFFIC_START + 300 * (index + 1), tag=name,
+             a_error="fcs" if error == "fcs" else None, b_copy=error != "fcs")
         if error != "fcs":
             seq += 1
     cycle = TRAFFIC_START + 1300
@@ -684,12 +686,13 @@ def case_pair_commands():
     """Confirm fill, reject, clear halt and force state, pending timeouts, and a confirm fill
     inside an open epoch that ends bad and one that ends good."""
     config = risk_config(num_pairs=0)
+    timeouts = {2: 600, 4: 400}
     for pair in range(7):
         changes = {}
         if pair == 0:
             changes["cooldown"] = 1500
-        if pair in (2, 4):
-            changes["pending_timeout"] = 600 if pair == 2 else 400
+        if pair in timeouts:
+            changes["pending_timeout"] = timeouts[pair]
         base.add_pair(config, pair, leg_a(pair), leg_b(pair), **changes)
     case = scenario.Scenario("risk_pair_commands", GENERATOR, config)
     host = Host(case)
@@ -853,12 +856,13 @@ def case_parity_order():
 
 
 def case_parity_book():
-    """A book row and an instrument entry with parity injected: the row's pair is inhibited until
-    BOOK_CLEAR, the entry's tokens are dropped until it is committed again, and the other pairs
-    keep trading."""
-    case = scenario.Scenario("risk_parity_book", GENERATOR, risk_config(num_pairs=4))
+    """A book row and both parts of an instrument entry with parity injected: the row's pairs are
+    inhibited until BOOK_CLEAR, a bad band and limits part inhibits the entry's pairs and a bad
+    slots part drops its tokens until the entry is committed again, and the other pairs keep
+    trading."""
+    case = scenario.Scenario("risk_parity_book", GENERATOR, risk_config(num_pairs=5))
     host = Host(case)
-    base.book_for(case, 1000, TRAFFIC_START, range(4))
+    base.book_for(case, 1000, TRAFFIC_START, range(5))
     t = TRAFFIC_START
     up = BID_A + STEP
     datagrams = []
@@ -874,17 +878,20 @@ def case_parity_book():
                       "row_again"))
     datagrams.append((t + 1300, [quote(leg_a(0), up)], "row_trade"))
 
-    # Entry of leg A of pair 2: tokens dropped until a repair commit, which answers with an error
-    host.instrument(t + 1400, leg_a(2), regprog.INST_COMMIT_ALL, inject=True)
-    datagrams.append((t + 1900, [quote(leg_a(2), up), quote(leg_a(3), up)], "entry_bad"))
+    # Entry of leg A of pair 2 (slots part) and of pair 4 (band and limits part), each until a
+    # repair commit, which answers with an error
+    host.instrument(t + 1400, leg_a(2), regprog.INST_COMMIT_ALL, inject="slots")
+    host.instrument(t + 1600, leg_a(4), regprog.INST_COMMIT_ALL, inject="limits")
+    datagrams.append((t + 1900, [quote(leg_a(p), up) for p in (2, 4, 3)], "entry_bad"))
     host.instrument(t + 2100, leg_a(2), regprog.INST_COMMIT_ALL, error=True)
-    datagrams.append((t + 2500, [quote(leg_a(2), up, size=60)], "entry_trade"))
+    host.instrument(t + 2300, leg_a(4), regprog.INST_COMMIT_ALL, error=True)
+    datagrams.append((t + 2600, [quote(leg_a(p), up, size=60) for p in (2, 4)], "entry_trade"))
 
     seq = 1001
     for cycle0, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
         send(case, seq, quotes, cycle0, tag=tag)
         seq += 1
-    cycle = host.read(t + 2800, "PARITY_COUNT", 1, window=WINDOW_BOOK)
+    cycle = host.read(t + 2900, "PARITY_COUNT", lambda m: m.parity_count(), window=WINDOW_BOOK)
     host.counts(cycle)
     case.config["covers"] = ["parity_book_row", "parity_book_entry"]
     return finish(case, host, cycle + 100)
@@ -1114,6 +1121,12 @@ CASE_BUILDERS = {
     "risk_verify_dr4": case_verify_dr4,
     "risk_pair_commands": case_pair_commands,
     "risk_swap_traffic": case_swap_traffic,
+    "risk_parity_order": case_parity_order,
+    "risk_dr21": case_dr21,
+    "risk_parity_book": case_parity_book,
+    "risk_parity_lane": case_parity_lane,
+    "risk_parity_risk": case_parity_risk,
+    "risk_remap": case_remap,
 }
 
 

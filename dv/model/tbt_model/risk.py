@@ -1,10 +1,8 @@
 """Risk gate and pair commands at cycle level: kill, heartbeat, buckets, positions and timeouts."""
 
-import copy
-
 from . import engine
-from .engine import (ACT_ENTER_LONG, ACT_ENTER_SHORT, ACT_EXIT, BUY, ENTRY_PENDING, EXIT_PENDING,
-                     FLAT, HALTED, LONG, SHORT)
+from .engine import (ACT_ENTER_LONG, ACT_ENTER_SHORT, BUY, ENTRY_PENDING, EXIT_PENDING, FLAT,
+                     HALTED, LONG, SHORT)
 
 # Main path cycles, counted from cycle 0 of the deciding price
 POSITION_READ = 17
