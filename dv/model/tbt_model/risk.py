@@ -1,0 +1,853 @@
+"""Risk gate and pair commands at cycle level: kill, heartbeat, buckets, positions and timeouts."""
+
+from . import engine
+from .engine import (ACT_ENTER_LONG, ACT_ENTER_SHORT, BUY, ENTRY_PENDING, EXIT_PENDING, FLAT,
+                     HALTED, LONG, SHORT)
+
+# Main path cycles, counted from cycle 0 of the deciding price
+POSITION_READ = 17
+DECISION = 19
+PAIR_BUCKET = 20
+GATE = 21
+PUSH = 22
+# From an order's start decision to its start word, and from the start word to its last FCS byte
+START_WORD = 3
+DONE = 16
+
+# Queued orders of the other side give no credit to the position check
+NO_CREDIT = False
+# The collar is centred on each leg's committed top, and a leg with none fails it
+COMMITTED_COLLAR = False
+# A token is one leg order, charged when its FCS leaves and back when it is dropped or aborted
+TOKENS_ON_SEND = False
+
+# A body commit sums for 17 cycles and a header commit for 21 before its bank swaps in
+STORE_LANDING = 60
+
+# A timed register write is issued at its script cycle and has acted within this many cycles
+HOST_LANDING = 12
+# The lanes' timeout scan visits each of a lane's 64 rows once in this many cycles
+SCAN = 64
+SCAN_SLACK = 8
+
+CMD_CONFIRM_FILL = 1
+CMD_REJECT = 2
+CMD_CLEAR_HALT = 3
+CMD_FORCE_STATE = 4
+
+CONTROL_KILL = 1 << 0
+CONTROL_HEARTBEAT = 1 << 1
+
+STATUS_STOPPED = 1 << 0
+STATUS_LAPSED = 1 << 1
+
+
+class ModelError(Exception):
+    """The case puts an outcome inside a window the model cannot resolve to the cycle."""
+
+
+def near(cycle, low, high):
+    return low <= cycle <= high
+
+
+class Stop:
+    """One interval in which new orders are stopped, with the uncertainty of both of its ends.
+
+    A tolerant stop answers None for an order start inside the uncertainty of its beginning,
+    which the run itself then settles."""
+
+    def __init__(self, reason, begin, end=None, tolerant=False):
+        self.reason = reason
+        self.begin = begin
+        self.end = end
+        self.tolerant = tolerant
+
+    def holds(self, cycle, what, settle=False):
+        low, high = self.begin
+        if near(cycle, low, high):
+            if self.tolerant and settle:
+                return None
+            raise ModelError(f"{what} in cycle {cycle} meets the {self.reason} start "
+                             f"({low} to {high})")
+        if cycle < low:
+            return False
+        if self.end is None:
+            return True
+        low, high = self.end
+        if near(cycle, low, high):
+            raise ModelError(f"{what} in cycle {cycle} meets the {self.reason} end "
+                             f"({low} to {high})")
+        return cycle < low
+
+
+class RiskModel(engine.Model):
+    def __init__(self, scenario, observed=None):
+        self.observed = observed
+        self.uncertain = []
+        self.config = scenario.config
+        self.timeline = sorted(scenario.config.get("timeline", []), key=lambda a: a["cycle"])
+        self.stops = self.stop_schedule()
+        lapses = [{"cycle": stop.begin[1], "op": "lapse"} for stop in self.stops
+                  if stop.reason == "heartbeat"]
+        self.timeline = sorted(self.timeline + lapses, key=lambda a: a["cycle"])
+        self.snapshots = {}
+        super().__init__(scenario)
+
+    def clear(self):
+        super().clear()
+        # A period of one refills faster than actions can take, so only a stopped bucket counts
+        risk = self.config.get("risk", {})
+        unlimited = 1 << 40
+        self.global_level = risk.get("global_level", unlimited)
+        self.pair_levels = {p: risk.get("pair_level", unlimited) for p in range(256)}
+        self.token_log = []
+        self.token_orders = {}
+        self.rates = {}
+        self.message_cycles = []
+        self.row_injects = []
+        self.bad_rows = {}
+        self.row_inhibit = set()
+        self.row_cleared = set()
+        self.entry_inhibit = set()
+        self.mirror_injects = []
+        self.armed_legs = []
+        self.bad_legs = {}
+        self.lane_parity_errors = [0] * engine.NUM_LANES
+        self.delivery = None
+        self.message_now = 0
+        self.filling = {}
+        self.gate_cycles = []
+        self.fail_reasons = []
+        self.last_close = None
+        self.position_log = []
+        self.pass_count = 0
+        self.fail_count = 0
+        self.pending_actions = list(self.timeline)
+        self.current = None
+        self.fired_timeouts = []
+        self.starts = []
+
+    # Kill and heartbeat: every interval of stopped orders, from the timeline alone
+    def stop_schedule(self):
+        stops = []
+        kill = None
+        heartbeat_on = False
+        window = self.config.get("risk", {}).get("heartbeat_window", 0)
+        last_beat = None
+        beat_tolerant = False
+        lapse = None
+        for action in self.timeline:
+            cycle = action["cycle"]
+            landing = (cycle, cycle + HOST_LANDING)
+            if lapse is None and heartbeat_on and last_beat is not None:
+                lapse_low = last_beat[0] + window + 1
+                if lapse_low < cycle:
+                    lapse = Stop("heartbeat", (lapse_low, last_beat[1] + window + 1),
+                                 tolerant=beat_tolerant)
+                    stops.append(lapse)
+            if action["op"] == "control":
+                value = action["value"]
+                if value & CONTROL_KILL and kill is None:
+                    kill = Stop("kill", landing, tolerant=action.get("tolerant", False))
+                    stops.append(kill)
+                elif not value & CONTROL_KILL and kill is not None:
+                    kill.end = landing
+                    kill = None
+                heartbeat_on = bool(value & CONTROL_HEARTBEAT)
+            elif action["op"] == "heartbeat_window":
+                window = action["value"]
+            elif action["op"] == "heartbeat":
+                last_beat = landing
+                beat_tolerant = action.get("tolerant", False)
+                if lapse is not None:
+                    lapse.end = landing
+                    lapse = None
+        if lapse is None and heartbeat_on and last_beat is not None:
+            stops.append(Stop("heartbeat", (last_beat[0] + window + 1,
+                                            last_beat[1] + window + 1)))
+        return stops
+
+    def stopped(self, cycle, what):
+        return {stop.reason for stop in self.stops if stop.holds(cycle, what)}
+
+    # Host actions that change state, taken in cycle order as the traffic reaches them
+    def advance(self, cycle):
+        self.scan_timeouts(cycle)
+        while self.pending_actions and self.pending_actions[0]["cycle"] <= cycle:
+            action = self.pending_actions.pop(0)
+            self.scan_timeouts(action["cycle"])
+            handler = getattr(self, "host_" + action["op"], None)
+            if handler is not None:
+                handler(action)
+
+    def pair_copies(self, pair):
+        copies = [self.market.committed["pairs"][pair]]
+        if self.market.open is not None:
+            copies.append(self.market.open["pairs"][pair])
+        return copies
+
+    def host_control(self, action):
+        was = getattr(self, "control", 0)
+        if action["value"] & CONTROL_KILL and not was & CONTROL_KILL:
+            self.event("KILL", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+        self.control = action["value"]
+
+    def host_lapse(self, action):
+        self.event("HEARTBEAT_LAPSE", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+
+    def host_global_period(self, action):
+        self.set_period(action, None)
+
+    def host_pair_period(self, action):
+        self.set_period(action, "pair")
+
+    def set_period(self, action, which):
+        """Period 1 fills the bucket at once; a later period of 0 freezes it full."""
+        risk = self.config["risk"]
+        depth = risk["pair_depth"] if which else risk["global_depth"]
+        cycle = action["cycle"]
+        if action["value"] == 1:
+            self.filling[which] = cycle
+            level = 1 << 40
+        elif action["value"] == 0:
+            since = self.filling.get(which)
+            if since is not None and cycle - since < depth + 2 * HOST_LANDING:
+                raise ModelError(f"bucket stopped at {cycle} before it is full")
+            level = depth
+            self.filling[which] = None
+        else:
+            raise ModelError("the model knows bucket periods of 0 and 1 only")
+        if which:
+            self.pair_levels = {p: level for p in self.pair_levels}
+        else:
+            self.global_level = level
+        self.token_log.append((cycle, "set", which, level))
+        self.token_log.append((cycle + HOST_LANDING + depth + 2, "settled", which, level))
+
+    def host_adjust(self, action):
+        low = action["cycle"]
+        self.check_quiet(low, f"adjust of instrument {action['instrument']}")
+        self.positions[action["instrument"]] += action["qty"]
+        self.position_log.append((low + HOST_LANDING, action["instrument"], action["qty"]))
+
+    def host_command(self, action):
+        pair = action["pair"]
+        cycle = action["cycle"]
+        params = self.params(pair, cycle)
+        for pstate in self.pair_copies(pair):
+            self.apply_command(pstate, params, action["command"], action.get("state"), cycle)
+
+    def apply_command(self, pstate, params, command, state, cycle):
+        direction = LONG if getattr(pstate, "direction", 0) >= 0 else SHORT
+        if command == CMD_CONFIRM_FILL:
+            if pstate.state == ENTRY_PENDING:
+                pstate.state = direction
+                pstate.deadline = None
+            elif pstate.state == EXIT_PENDING:
+                pstate.state = FLAT
+                pstate.armed = False
+                pstate.deadline = None
+                self.start_cooldown(pstate, params, cycle)
+        elif command == CMD_REJECT:
+            if pstate.state == ENTRY_PENDING:
+                pstate.state = FLAT
+                pstate.armed = False
+                pstate.deadline = None
+            elif pstate.state == EXIT_PENDING:
+                pstate.state = direction
+                pstate.deadline = None
+        elif command == CMD_CLEAR_HALT:
+            if pstate.state == HALTED:
+                pstate.state = FLAT
+                pstate.armed = False
+                pstate.deadline = None
+                pstate.cooldown_window = None
+        elif command == CMD_FORCE_STATE:
+            if state == HALTED:
+                pstate.state = HALTED
+                return
+            pstate.state = state
+            pstate.armed = False
+            pstate.deadline = None
+            if state in (LONG, SHORT):
+                pstate.direction = 1 if state == LONG else -1
+            if state in (ENTRY_PENDING, EXIT_PENDING) and params["pending_timeout"]:
+                pstate.deadline = cycle + params["pending_timeout"]
+
+    def start_cooldown(self, pstate, params, cycle):
+        low = cycle + params["cooldown"]
+        pstate.cooldown_window = (low, low + HOST_LANDING + SCAN + SCAN_SLACK)
+
+    # Pending timeouts, found by the scan up to one sweep late
+    def scan_timeouts(self, cycle):
+        due = []
+        for pair, pstate in self.market.committed["pairs"].items():
+            deadline = getattr(pstate, "deadline", None)
+            if deadline is None or pstate.state not in (ENTRY_PENDING, EXIT_PENDING):
+                continue
+            if cycle > deadline + SCAN + SCAN_SLACK:
+                due.append((deadline, pair, pstate.state))
+        for deadline, pair, pending in sorted(due):
+            for copy_state in self.pair_copies(pair):
+                if copy_state.state in (ENTRY_PENDING, EXIT_PENDING):
+                    copy_state.state = HALTED
+                    copy_state.deadline = None
+            self.fired_timeouts.append((pair, deadline))
+            self.event("PENDING_TIMEOUT", "LANE", pair, flags=0, aux=pending)
+
+    def host_snapshot(self, action):
+        if self.market.open is None and self.last_close is not None and \
+                action["cycle"] <= self.last_close + 2:
+            raise ModelError(f"snapshot {action['name']} at {action['cycle']} meets the verdict "
+                             f"in cycle {self.last_close}")
+        pairs = {pair: (pstate.state, getattr(pstate, "direction", 0))
+                 for pair, pstate in self.market.committed["pairs"].items()}
+        self.snapshots[action["name"]] = {"cycle": action["cycle"], "pairs": pairs,
+                                          "pass": self.pass_count, "fail": self.fail_count}
+
+    def check_quiet(self, cycle, what):
+        """Nothing the model orders by cycle may fall inside a host write's landing window."""
+        for start in self.starts:
+            if near(start - START_WORD, cycle - 1, cycle + HOST_LANDING + 1):
+                raise ModelError(f"{what} at {cycle} meets an order start decision")
+
+    # Book parity: a bad row reads as empty and inhibits the instrument until BOOK_CLEAR, a bad
+    # instrument entry drops every token on it until the entry is committed again
+    def message_cycle(self, message):
+        delivery = self.delivery
+        if delivery.timed:
+            return delivery.frame.payload_byte_cycle(message.price_end)
+        return delivery.open_cycle
+
+    def apply_book(self, message, state):
+        now = self.message_cycle(message)
+        self.message_now = now
+        instrument = message.instrument
+        self.message_cycles.append((now, instrument))
+        entry_fault = self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}")
+        if entry_fault == "slots":
+            self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
+            return None
+        if entry_fault == "limits":
+            # Not merged: the lanes get the row's view as it was, with inhibit set
+            self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
+            self.entry_inhibit.add(instrument)
+            state["crossed"].add(instrument)
+            return state["book"][instrument]
+        if instrument in self.entry_inhibit:
+            self.entry_inhibit.discard(instrument)
+            top = state["book"][instrument]
+            if not (top.bid_valid and top.ask_valid and top.bid >= top.ask):
+                state["crossed"].discard(instrument)
+        for inject in [c for c in self.row_injects if c < now]:
+            self.row_injects.remove(inject)
+            self.bad_rows[instrument] = now
+        if instrument in self.bad_rows and now > self.bad_rows[instrument] + 3:
+            del self.bad_rows[instrument]
+            self.event("PARITY", "BOOK", instrument, flags=1, data0=0, data1=0)
+            for book in (self.market.committed["book"], state["book"]):
+                book[instrument] = engine.Top()
+            self.row_inhibit.add(instrument)
+        if instrument in self.row_cleared:
+            self.row_cleared.discard(instrument)
+            self.row_inhibit.discard(instrument)
+        top = super().apply_book(message, state)
+        if top is not None and instrument in self.row_inhibit:
+            state["crossed"].add(instrument)
+        return top
+
+    def host_book_inject(self, action):
+        for now, _ in self.message_cycles:
+            if near(now + 8, action["cycle"] - 1, action["cycle"] + HOST_LANDING):
+                raise ModelError(f"row injection at {action['cycle']} meets a token")
+        self.row_injects.append(action["cycle"] + HOST_LANDING)
+
+    def host_book_clear(self, action):
+        instrument = action["instrument"]
+        for book in [self.market.committed["book"]] + (
+                [self.market.open["book"]] if self.market.open is not None else []):
+            book[instrument] = engine.Top()
+        self.market.committed["crossed"].discard(instrument)
+        if instrument in self.row_inhibit:
+            self.row_cleared.add(instrument)
+
+    # Lane parity: a bad bank, mirror leg or limit entry stops the message on its own pair
+    def lane_parity(self, pair, cfg, pstate, now):
+        """Returns the RAM bits of the parity errors the message meets."""
+        bits = 0
+        if self.store_bad("param_bank", pair, now + engine.LANE_ENTRY, f"message of pair {pair}"):
+            bits |= 2
+        if self.store_bad("lane_limits", pair, now + engine.LANE_ENTRY,
+                          f"message of pair {pair}"):
+            bits |= 4
+        for leg in self.bad_legs.pop(pair, ()):
+            bits |= 1
+            mirror = pstate.leg_a if leg == "a" else pstate.leg_b
+            mirror.bid_valid = mirror.ask_valid = False
+        return bits
+
+    # Leg remaps: the pair is held from the first commit to the refresh, then trades on the new
+    # instrument's prices, limits and position
+    def params(self, pair, now):
+        self.param_pair = pair
+        params = super().params(pair, now)
+        for remap in self.config.get("remaps", []):
+            if remap["pair"] != pair:
+                continue
+            if near(now, remap["begin"], remap["cycle"]):
+                raise ModelError(f"message of pair {pair} in cycle {now} meets its remap")
+            if now > remap["cycle"]:
+                params = dict(params, **{"leg_" + remap["leg"]: remap["instrument"]})
+        return params
+
+    def slots(self, instrument):
+        now = self.message_now + engine.LANE_ENTRY
+        found = []
+        for pair in sorted(self.pairs_cfg, key=lambda p: p % engine.NUM_LANES):
+            params = self.params(pair, now)
+            if params["leg_a"] == instrument:
+                found.append((pair, "a"))
+            if params["leg_b"] == instrument:
+                found.append((pair, "b"))
+        return found
+
+    def host_remap(self, action):
+        """The refresh writes the new instrument's view and committed top into the leg."""
+        instrument = action["instrument"]
+        view = (self.market.open or self.market.committed)["book"][instrument]
+        committed = self.market.committed["book"][instrument]
+        for pstate in self.pair_copies(action["pair"]):
+            mirror = engine.Top(view.bid, view.ask, view.bid_size, view.ask_size, view.bid_valid,
+                                view.ask_valid, committed.bid, committed.ask)
+            setattr(pstate, "leg_" + action["leg"], mirror)
+
+    def host_mirror_inject(self, action):
+        self.mirror_injects.append(action)
+
+    # Pair lane decision: cooldown window, then the engine's exact compares
+    def decide(self, cfg, pstate, now, inhibited=False):
+        self.advance(now + DECISION - 1)
+        self.current = (cfg, now)
+        # The engine asks for the pair's parameters just before each decision
+        pair = self.param_pair
+        for inject in list(self.mirror_injects):
+            if inject["cycle"] + HOST_LANDING < now and inject["pair"] == pair:
+                self.mirror_injects.remove(inject)
+                self.armed_legs.append((pair, inject["leg"], now))
+        for armed in [a for a in self.armed_legs if a[0] == pair and a[2] < now]:
+            self.armed_legs.remove(armed)
+            self.bad_legs.setdefault(pair, []).append(armed[1])
+        bits = self.lane_parity(pair, cfg, pstate, now)
+        if bits:
+            self.event("PARITY", "LANE", pair, flags=0, aux=bits, data0=0)
+            self.lane_parity_errors[pair % engine.NUM_LANES] += 1
+            return engine.ACT_NONE, None
+        deadline = getattr(pstate, "deadline", None)
+        if deadline is not None and pstate.state in (ENTRY_PENDING, EXIT_PENDING) and near(
+                now + DECISION, deadline, deadline + SCAN + SCAN_SLACK):
+            raise ModelError(f"decision in cycle {now + DECISION} inside the timeout scan after "
+                             f"{deadline}")
+        window = getattr(pstate, "cooldown_window", None)
+        if window is not None:
+            if near(now + DECISION, window[0], window[1]) and pstate.state == FLAT:
+                raise ModelError(f"decision in cycle {now + DECISION} inside the cooldown end "
+                                 f"{window}")
+            pstate.cooldown_until = window[1] - DECISION + 1
+        return super().decide(cfg, pstate, now, inhibited)
+
+    def next_state(self, pstate, action, filled):
+        new_state = engine.Model.next_state(pstate, action, filled)
+        cfg, now = self.current
+        if action == ACT_ENTER_LONG:
+            pstate.direction = 1
+        elif action == ACT_ENTER_SHORT:
+            pstate.direction = -1
+        if new_state in (ENTRY_PENDING, EXIT_PENDING) and cfg["pending_timeout"]:
+            pstate.deadline = now + DECISION + cfg["pending_timeout"]
+        return new_state
+
+    def event(self, name, unit, ident=None, optional=False, **fields):
+        """A lead-leg action still carries the pair's leg B quantity in its leg B order."""
+        if name == "RISK_FAIL" and self.current is not None:
+            cfg, _ = self.current
+            fields["data1"] = (cfg["qty_b"] << 32) | cfg["qty_a"]
+        super().event(name, unit, ident, optional, **fields)
+
+    # Gate: lane pre-checks, then tokens, kill and heartbeat
+    def risk_ok(self, orders, pair):
+        cfg, now = self.current
+        ok, reasons = super().risk_ok(orders, pair)
+        reasons = set(reasons)
+        if NO_CREDIT:
+            reasons.discard("position")
+            if self.position_fails(orders, now):
+                reasons.add("position")
+        if COMMITTED_COLLAR:
+            reasons.discard("collar")
+            if self.collar_fails(orders):
+                reasons.add("collar")
+        if TOKENS_ON_SEND:
+            legs = len(orders)
+            if self.free_tokens(now, pair) < legs:
+                reasons.add("pair_tokens")
+            if self.free_tokens(now, None) < legs:
+                reasons.add("global_tokens")
+        else:
+            if self.pair_levels[pair] <= 0:
+                reasons.add("pair_tokens")
+            if self.global_level <= 0:
+                reasons.add("global_tokens")
+        reasons |= self.stopped(now + GATE, f"pair {pair} gate check")
+        if self.parity_stopped(pair, now + PAIR_BUCKET):
+            reasons.add("inhibit")
+        self.gate_cycles.append((now + GATE, not reasons))
+        self.fail_reasons.append(set(reasons))
+        if reasons:
+            self.fail_count += 1
+            return False, reasons
+        self.pass_count += 1
+        if TOKENS_ON_SEND:
+            for leg in orders:
+                self.token_orders[(pair, now, leg["leg"])] = {
+                    "pair": pair, "push": now + PUSH, "end": None, "done": None}
+        else:
+            self.pair_levels[pair] -= 1
+            self.global_level -= 1
+            self.token_log.append((now + GATE, "take", pair, 1))
+        return True, reasons
+
+    # Buckets charged on send: a check sees the committed level less every promised order
+    def bucket_level(self, cycle, pair, what):
+        """Committed level at `cycle`: the last fill, less the orders sent since, plus the pair's
+        own refills when its row runs at a rate."""
+        level, since, depth = 1 << 40, -1, None
+        for when, kind, who, value in sorted(self.token_log, key=lambda t: t[0]):
+            if kind != "set" or when >= cycle:
+                continue
+            if (pair is None and who is None) or (pair is not None and who in ("pair", pair)):
+                if value is None:
+                    value = self.pair_depth(pair)
+                level, since, depth = value, when, value
+        changes = []
+        for record in self.token_orders.values():
+            done = record["done"]
+            if done is None or (pair is not None and record["pair"] != pair):
+                continue
+            if since <= done < cycle + HOST_LANDING + 2:
+                changes.append((done, -1))
+        rate = self.rates.get(pair) if pair is not None else None
+        if rate is not None:
+            written, period = rate
+            refill = written + period
+            while refill < cycle + HOST_LANDING + 2:
+                if refill > since:
+                    changes.append((refill, +1))
+                refill += period
+        changes.sort()
+        for index, (when, step) in enumerate(changes):
+            if near(when, cycle - HOST_LANDING - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"{what} in cycle {cycle} meets a bucket change at {when}")
+            if step > 0 and any(abs(other - when) <= 2 * HOST_LANDING
+                                for other, other_step in changes[:index] + changes[index + 1:]
+                                if other_step < 0):
+                raise ModelError(f"a refill at {when} meets an order sent next to it")
+            if when >= cycle:
+                break
+            level = min(depth, level + 1) if step > 0 else max(0, level - 1)
+        return level
+
+    def free_tokens(self, now, pair):
+        check = now + PAIR_BUCKET
+        level = self.bucket_level(check, pair, f"bucket check of pair {pair}")
+        promised = 0
+        for record in self.token_orders.values():
+            if pair is not None and record["pair"] != pair:
+                continue
+            if record["push"] > now + PUSH or (pair is not None and record["push"] == now + PUSH):
+                continue
+            if record["end"] is not None and record["end"] < check:
+                continue
+            if record["done"] is not None and record["done"] < check:
+                continue
+            promised += 1
+        return level - promised
+
+    def pair_depth(self, pair):
+        risk = self.config["risk"]
+        return risk.get("pair_rows", {}).get(str(pair), (1, risk.get("pair_depth")))[1]
+
+    def host_pair_row(self, action):
+        """A pair row written with a period of 0 freezes the pair full at its depth."""
+        self.token_log.append((action["cycle"], "set", action["pair"], action["depth"]))
+
+    def host_pair_rate(self, action):
+        """A pair row written with a period: full at its depth, then one token a period."""
+        pair = action["pair"]
+        self.rates[pair] = (action["cycle"], action["period"])
+        self.token_log.append((action["cycle"], "set", pair, action["depth"]))
+
+    def token_end(self, entry, end=None, done=None):
+        record = self.token_orders.get((entry["pair"], entry["cycle0"], entry["leg"]["leg"]))
+        if record is not None:
+            record["end"], record["done"] = end, done
+
+    def parity_stopped(self, pair, cycle):
+        """Risk table faults stop the pairs they name, from their detection to their repair."""
+        stopped = False
+        for action in self.timeline:
+            if action["op"] != "risk_fault":
+                continue
+            if action["pairs"] != "all" and pair not in action["pairs"]:
+                continue
+            begin, end = action["cycle"], action["end"]
+            slack = 0 if action.get("exact") else HOST_LANDING
+            if near(cycle, begin - 1, begin + slack) or near(cycle, end - 1, end + HOST_LANDING):
+                raise ModelError(f"gate check of pair {pair} in cycle {cycle} meets a parity "
+                                 f"fault from {begin} to {end}")
+            if begin < cycle < end:
+                stopped = True
+        return stopped
+
+    def host_risk_fault_event(self, action):
+        self.event("PARITY", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+
+    def collar_fails(self, orders):
+        """Both legs are measured from their committed tops, which the book's committed rows hold
+        for the message's own leg and for the other leg's last verified message alike."""
+        fails = False
+        for leg in orders:
+            top = self.market.committed["book"][leg["instrument"]]
+            if not top.bid or not top.ask:
+                fails = True
+                continue
+            collar = self.instruments[leg["instrument"]]["limits"]["collar"]
+            if abs(2 * leg["price"] - (top.bid + top.ask)) > collar:
+                fails = True
+        return fails
+
+    def position_fails(self, orders, now):
+        """A queued order never gives credit: a buy adds the queued buys of its instrument to the
+        committed position, a sell the queued sells."""
+        fails = False
+        for leg in orders:
+            instrument = leg["instrument"]
+            buy = leg["side"] == BUY
+            limit = self.instruments[instrument]["limits"]["max_position"]
+            queued = 0
+            for entry in self.queue:
+                if entry["instrument"] != instrument or not entry["live"]:
+                    continue
+                if (entry["signed_qty"] > 0) == buy:
+                    queued += entry["signed_qty"]
+                elif now + POSITION_READ >= entry["cycle0"] + PUSH + engine.ORDER_START + DONE:
+                    raise ModelError(f"{entry['label']} may be done before the sample of a "
+                                     f"message in cycle {now}")
+            for change, changed, qty in self.position_log:
+                if changed == instrument and (qty > 0) != buy and change >= now + POSITION_READ:
+                    raise ModelError(f"an order on {instrument} done in cycle {change} is still "
+                                     f"queued at the sample of a message in cycle {now}")
+            position = self.positions[instrument] + queued
+            headroom = limit - position if buy else limit + position
+            if headroom < leg["qty"]:
+                fails = True
+        return fails
+
+    def run_epoch(self, epoch, delivery):
+        self.advance(delivery.open_cycle)
+        self.delivery = delivery
+        super().run_epoch(epoch, delivery)
+        self.last_close = delivery.close_cycle
+
+    def run(self):
+        expected = super().run()
+        self.advance(self.scenario.end_cycle)
+        deadlines = sorted(deadline for _, deadline in self.fired_timeouts)
+        for first, second in zip(deadlines, deadlines[1:]):
+            if second - first <= SCAN + SCAN_SLACK + HOST_LANDING:
+                raise ModelError(f"timeouts at {first} and {second} may fire in either order")
+        return expected
+
+    def send_entries(self, entries, delivery, epoch, verify, verdict, unverified_events):
+        """The engine's order timing, with entries dropped while kill or a lapse stops orders."""
+        kept = []
+        for entry in entries:
+            push = entry["cycle0"] + PUSH if entry["cycle0"] is not None else None
+            if push is not None and self.stopped(push, f"{entry['label']} push"):
+                self.queue.remove(entry)
+                entry["live"] = False
+                self.token_end(entry, end=push)
+                continue
+            kept.append(entry)
+        for entry in kept:
+            cancelled = self.parity_cancel(entry, delivery, epoch)
+            if cancelled:
+                continue
+            before = len(self.expected.orders)
+            port_free = self.port_free
+            engine.Model.send_entries(self, [entry], delivery, epoch, verify, verdict,
+                                      unverified_events)
+            if len(self.expected.orders) == before:
+                self.token_end(entry, end=verdict + 1)
+                continue
+            sent = self.expected.orders[-1]
+            if sent.start_cycle is None or sent.tag == "host":
+                continue
+            push = entry["cycle0"] + PUSH
+            decision = sent.start_cycle - START_WORD
+            answers = [stop.holds(decision, f"{entry['label']} start", settle=True)
+                       for stop in self.stops]
+            answers += [stop.holds(push, f"{entry['label']} push") for stop in self.stops]
+            dropped = any(answers)
+            if not dropped and None in answers:
+                # A start that meets the landing of a kill write: the run shows which it was
+                self.uncertain.append((entry["instrument"], sent.start_cycle))
+                dropped = self.observed is None or sent.start_cycle not in self.observed
+            if dropped and sent.aborted:
+                raise ModelError(f"{entry['label']}: kill and a bad verdict on one order")
+            if dropped:
+                self.unsend(entry, sent, port_free)
+                self.token_end(entry, end=decision)
+                continue
+            self.starts.append(sent.start_cycle)
+            if sent.aborted:
+                self.token_end(entry, end=verdict + 1)
+            else:
+                self.token_end(entry, done=sent.start_cycle + DONE)
+                self.position_log.append((sent.start_cycle + DONE, entry["instrument"],
+                                          entry["signed_qty"]))
+
+    # Parity injected into the order builder's stores
+    def store_bad(self, op, key, cycle, what):
+        bad = False
+        for action in self.timeline:
+            if action["op"] != op or action["key"] != key:
+                continue
+            if near(cycle, action["cycle"] - 1, action["cycle"] + STORE_LANDING):
+                raise ModelError(f"{what} in cycle {cycle} meets the {op} of {key} at "
+                                 f"{action['cycle']}")
+            if action["cycle"] < cycle:
+                bad = action["bad"]
+        return bad
+
+    def parity_cancel(self, entry, delivery, epoch):
+        """A bad body or header bank cancels the order before its start word and halts its pair.
+        The next order can start three cycles after the cancelled start word."""
+        if entry["cycle0"] is None or not self.port_known:
+            return False
+        start = max(entry["cycle0"] + PUSH + engine.ORDER_START, self.port_free)
+        what = entry["label"]
+        if self.store_bad("body_commit", entry["instrument"], start, what):
+            flags, ident = 2, entry["instrument"]
+        elif self.store_bad("header_commit", entry["session"], start, what):
+            flags, ident = 3, entry["session"]
+        else:
+            return False
+        self.queue.remove(entry)
+        entry["live"] = False
+        order_id = self.order_id
+        self.order_id += 1
+        self.expected.counters["ORDERS_ABORTED"] += 1
+        self.parity_errors = getattr(self, "parity_errors", 0) + 1
+        aux = self.order_aux(entry)
+        self.event("PARITY", "ORDER", ident, flags=flags, aux=aux, data0=0, data1=0)
+        self.event("ORDER_ABORT", "ORDER", order_id & 0xFFFF, flags=flags, aux=aux, data0=0,
+                   data1=(order_id, 0xFFFFFFFF))
+        for pstate in self.pair_copies(entry["pair"]):
+            pstate.state = HALTED
+            pstate.deadline = None
+        self.starts.append(start)
+        self.port_free = start + START_WORD
+        self.token_end(entry, end=start)
+        return True
+
+    def unsend(self, entry, sent, port_free):
+        """Take back an order the engine sent: kill dropped it before its start."""
+        self.expected.orders.pop()
+        self.order_id -= 1
+        session = entry["session"]
+        sstate = self.session_state[session]
+        sstate["ip_id"] = (sstate["ip_id"] - 1) & 0xFFFF
+        if not sent.aborted:
+            sstate["snd_nxt"] = (sstate["snd_nxt"] - 64) & 0xFFFFFFFF
+            self.positions[entry["instrument"]] -= entry["signed_qty"]
+            self.expected.counters["ORDERS_SENT"] -= 1
+        sent_events = [e for e in self.expected.events if e.code == engine.CODE["ORDER_SENT"]]
+        self.expected.events.remove(sent_events[-1])
+        self.port_free = port_free
+        self.dropped_by_kill = getattr(self, "dropped_by_kill", 0) + 1
+
+    # Reads the generator puts into the register script
+    def position_at(self, instrument, cycle):
+        if any(inst == instrument for inst, _ in self.uncertain):
+            raise ModelError(f"position of {instrument} depends on a start the run settles")
+        for change, inst, _ in self.position_log:
+            if inst == instrument and near(change, cycle - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"position read of {instrument} at {cycle} meets a change at "
+                                 f"{change}")
+        base = self.config.get("positions", {}).get(str(instrument), 0)
+        return base + sum(qty for change, inst, qty in self.position_log
+                          if inst == instrument and change < cycle)
+
+    def levels_at(self, cycle, pair=None):
+        """Global level, or the pair's, from every change before the read and none near it."""
+        if TOKENS_ON_SEND:
+            for when, kind, who, _ in self.token_log:
+                if kind in ("set", "settled") and (who is None) == (pair is None) and near(
+                        when, cycle - 2, cycle + HOST_LANDING + 2):
+                    raise ModelError(f"level read at {cycle} meets a bucket change at {when}")
+            return self.bucket_level(cycle, pair, "level read")
+        risk = self.config.get("risk", {})
+        level = risk.get("pair_level" if pair is not None else "global_level", 1 << 40)
+        for when, kind, who, value in sorted(self.token_log, key=lambda t: t[0]):
+            if kind == "take" and pair is not None and who != pair:
+                continue
+            if kind in ("set", "settled") and (who is None) != (pair is None):
+                continue
+            if near(when, cycle - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"level read at {cycle} meets a bucket change at {when}")
+            if when >= cycle:
+                break
+            level = level - 1 if kind == "take" else value
+        return level
+
+    def counts_at(self, cycle):
+        """Passed and failed actions before a read of PASS_COUNT and FAIL_COUNT."""
+        for gate, _ in self.gate_cycles:
+            if near(gate, cycle - 2, cycle + HOST_LANDING + 2):
+                raise ModelError(f"count read at {cycle} meets a gate check at {gate}")
+        passed = sum(1 for gate, ok in self.gate_cycles if gate < cycle and ok)
+        failed = sum(1 for gate, ok in self.gate_cycles if gate < cycle and not ok)
+        return passed, failed
+
+    def reason_counts(self):
+        """Failed actions by reason bit, as the error counters of time and statistics add them."""
+        counts = [0] * len(engine.RISK_REASON_BITS)
+        for reasons in self.fail_reasons:
+            for reason in reasons:
+                counts[engine.RISK_REASON_BITS[reason].bit_length() - 1] += 1
+        return counts
+
+    def parity_count(self):
+        return sum(1 for event in self.expected.events if event.code == engine.CODE["PARITY"])
+
+    def status_at(self, cycle):
+        value = 0
+        for stop in self.stops:
+            if stop.holds(cycle, "STATUS read"):
+                value |= STATUS_STOPPED
+                if stop.reason == "heartbeat":
+                    value |= STATUS_LAPSED
+        return value
+
+
+def run(scenario, observed=None):
+    """`observed` holds the start cycles seen on the order port, which settle the starts that
+    meet a kill write's landing."""
+    return RiskModel(scenario, observed).run()
+
+
+def model(scenario):
+    """The model after its run, for the reads that the generator adds."""
+    risk_model = RiskModel(scenario)
+    risk_model.run()
+    return risk_model
