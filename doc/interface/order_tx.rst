@@ -237,8 +237,9 @@ words follow it before the next start. A frame cut by reset ends in the reset's 
 A parity error in the body word or in the session header bank, or a session with no committed
 header, is found when the frame starts. The frame is cancelled before its start word, so the port
 shows nothing of it. ``ord_risk_done`` shows it with ``aborted = 1`` three cycles after the start
-decision. For a parity error the pair is halted and EVT_PARITY is raised as well as
-EVT_ORDER_ABORT. A parity error in a host frame's store word aborts that frame with the abort word
+decision. For a parity error the pair is halted and EVT_PARITY is raised after
+EVT_ORDER_ABORT. A cancelled order has taken its session's IP_ID and its ORDER_ID, so the next
+order carries the following values, but it leaves snd_nxt unchanged. A parity error in a host frame's store word aborts that frame with the abort word
 in place of the word.
 
 After an order is cancelled before its start word, by its start check or by a bad verdict in S-2 or

@@ -296,9 +296,10 @@ host should set the position once those have gone (the pairs' orders are at most
 entries) from its own record of fills.
 
 PARITY_INJECT tests the checks. While one of its bits is set, the next write to that table stores
-its parity inverted, and the bit then clears itself. A position or slot write is an update of any
-instrument, a mirror write is the next update that writes mirror rows (all rows it writes are
-inverted), and the pair table and global bucket are written by the host.
+its parity inverted, and the bit then clears itself. A position write is an update of any
+instrument, a slot write is the next slot update from the book, a mirror write is the next update
+that writes mirror rows (all rows it writes are inverted), and the pair table and global bucket
+are written by the host.
 
 Every parity error found raises EVT_PARITY and pulses ``risk_time_stat.parity``. An error in the
 pair table or the global bucket is reported once, when it appears. An update of a faulty position

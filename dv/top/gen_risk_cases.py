@@ -242,6 +242,7 @@ def send(case, seq, quotes, cycle, tag, **options):
 def finish(case, host, last_cycle):
     """Tables first, then the timed lines with the model's values, then the closing reads."""
     case.end_cycle = last_cycle + 600
+    host.error_counts(last_cycle + 20)
     regprog.program(case)
     assert len(case.script) * base.CYCLES_PER_ACCESS < TRAFFIC_START - FREEZE, \
         "timed lines start before the tables are loaded"
@@ -1018,10 +1019,11 @@ def case_parity_risk():
     host.adjust(t + 3950, leg_a(4), 0)
     rearm_and_trade(4, t + 4200)
 
-    # Slot row of leg A of pair 5: written bad by an adjust, found by the next; every pair stops
-    # until the book writes the row again and the fault is cleared
+    # Slot row of leg A of pair 5: written bad by the book's slot update of a slots commit that
+    # moves nothing, found by the next adjust; every pair stops until the book writes the row
+    # again and the fault is cleared
     cycle = host.write(t + 4600, "PARITY_INJECT", 2, window=WINDOW_RISK)
-    cycle = host.adjust(cycle, leg_a(5), 0)
+    cycle = host.instrument(cycle, leg_a(5), 1 << 17)
     cycle = host.write(cycle + 20, "ADJUST_QTY", 0)
     host.error_write(cycle, "ADJUST_COMMIT", leg_a(5))
     fault(cycle, t + 5400, "all")

@@ -80,12 +80,10 @@ def program_risk(prog, config):
     prog.write("GLOBAL_DEPTH", risk.get("global_depth", 0xFFFF))
     prog.write("GLOBAL_PERIOD", risk.get("global_period", 1))
     prog.write("PAIR_TICK", risk.get("pair_tick", 1))
-    buckets = risk.get("pair_buckets", {})
+    rows = risk.get("pair_rows", {})
     for pair in sorted(int(p) for p in config["pairs"]):
-        bucket = buckets.get(str(pair), buckets.get(pair, {}))
-        depth = bucket.get("depth", risk.get("pair_depth", 0xFF))
-        period = bucket.get("period", risk.get("pair_period", 1))
-        prog.write("PAIR_TABLE", (depth & 0xFF) << 16 | (period & 0xFFFF), index=pair)
+        period, depth = rows.get(str(pair), rows.get(pair, (1, 0xFF)))
+        prog.write("PAIR_TABLE", (period & 0xFFFF) | (depth & 0xFF) << 16, index=pair)
     prog.write("HEARTBEAT_WINDOW", risk.get("heartbeat_window", 0))
     prog.write("CONTROL", risk.get("control", 0))
 

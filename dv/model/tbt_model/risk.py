@@ -15,11 +15,14 @@ START_WORD = 3
 DONE = 16
 
 # Queued orders of the other side give no credit to the position check
-NO_CREDIT = False
+NO_CREDIT = True
 # The collar is centred on each leg's committed top, and a leg with none fails it
-COMMITTED_COLLAR = False
+COMMITTED_COLLAR = True
 # A token is one leg order, charged when its FCS leaves and back when it is dropped or aborted
-TOKENS_ON_SEND = False
+TOKENS_ON_SEND = True
+# A bad verdict shown up to this cycle after a message's cycle 0 leaves no action and no result:
+# the lane squashes the message up to cycle 19 and the gate drops the action in cycles 20 and 21
+SQUASH_LAST = 21
 
 # A body commit sums for 17 cycles and a header commit for 21 before its bank swaps in
 STORE_LANDING = 60
@@ -453,6 +456,10 @@ class RiskModel(engine.Model):
                 raise ModelError(f"decision in cycle {now + DECISION} inside the cooldown end "
                                  f"{window}")
             pstate.cooldown_until = window[1] - DECISION + 1
+        delivery = getattr(self, "delivery", None)
+        if (delivery is not None and delivery.timed and not delivery.good
+                and delivery.close_cycle <= now + SQUASH_LAST):
+            return engine.ACT_NONE, None
         return super().decide(cfg, pstate, now, inhibited)
 
     def next_state(self, pstate, action, filled):
@@ -746,12 +753,15 @@ class RiskModel(engine.Model):
         entry["live"] = False
         order_id = self.order_id
         self.order_id += 1
+        # A cancelled start has taken its session's IPv4 ID as well as its order ID
+        sstate = self.session_state[entry["session"]]
+        sstate["ip_id"] = (sstate["ip_id"] + 1) & 0xFFFF
         self.expected.counters["ORDERS_ABORTED"] += 1
         self.parity_errors = getattr(self, "parity_errors", 0) + 1
         aux = self.order_aux(entry)
-        self.event("PARITY", "ORDER", ident, flags=flags, aux=aux, data0=0, data1=0)
         self.event("ORDER_ABORT", "ORDER", order_id & 0xFFFF, flags=flags, aux=aux, data0=0,
                    data1=(order_id, 0xFFFFFFFF))
+        self.event("PARITY", "ORDER", ident, flags=flags, aux=aux, data0=0, data1=0)
         for pstate in self.pair_copies(entry["pair"]):
             pstate.state = HALTED
             pstate.deadline = None
