@@ -32,7 +32,7 @@ test does not exist yet says so.
      - Every advance of the expected number, and every failure of the frame in flight, compares
        all held descriptors at once: the held copy of the expected number goes next, the other copy
        becomes its standby, and copies now behind are freed.
-     - ``tbt_line_arb_held_copies_after_replay``, ``tbt_line_arb_model_a1_bad_winner_standby``; the arbitration model (``make model``); ``top_standby_replay``
+     - ``tbt_line_arb_held_copies_after_replay``, ``tbt_line_arb_model_a1_bad_winner_standby``; the arbitration model (``make model``); ``top_standby_replay``, ``top_throughput`` (standby replays at full line rate)
    * - DR-3
      - Risk fails pair p and writes it back to FLAT in the cycle in which the next message on p
        writes p's row. One RAM write port has two writers, so either the state or the prices are lost.
@@ -63,13 +63,13 @@ test does not exist yet says so.
      - high
      - Sequence numbers are 32 bits inside the block and every compare is modular. The arbitration
        model uses 2-bit numbers so that wrap is exercised.
-     - ``tbt_line_arb_sequence_wrap``; the arbitration model with 2-bit numbers (``make model``); ``top_seq_wrap``
+     - ``tbt_line_arb_sequence_wrap``; the arbitration model with 2-bit numbers (``make model``); ``top_seq_wrap``, ``top_throughput`` (wrap at full line rate)
    * - DR-7
      - A host confirm-fill for a pair whose speculative slot an open epoch has written is lost at the
        verdict, and the pair later times out into HALTED while it holds a position.
      - high
      - Host commands act on the per-pair flops, write both slots and enter the lane between messages.
-     - ``tbt_pair_lane_trigger_fsm``; the speculation model (``make model``)
+     - ``tbt_pair_lane_trigger_fsm``; the speculation model (``make model``), ``top_risk_pair_commands``
    * - DR-8
      - A staged risk row (limits and position) is committed just after an order moved the position,
        so the old position comes back and a later order exceeds the limit.
@@ -90,7 +90,7 @@ test does not exist yet says so.
      - medium
      - The replay buffer is paged with a free list, a freed frame returns its pages at once, and on a
        real overflow only the channel owning the oldest held ahead-frame has its gap declared early.
-     - ``tbt_line_arb_long_gap_busy_channel``, ``tbt_line_arb_buffer_exhaustion_early_gap``
+     - ``tbt_line_arb_long_gap_busy_channel``, ``tbt_line_arb_buffer_exhaustion_early_gap``, ``top_gap_early`` (early gap for the channel owning the oldest held frame only), ``top_gap_pages``
    * - DR-11
      - With a registered input, a CRC over a variable tail and then the broadcast, committed state is
        visible only in F+3 or F+4.
@@ -110,13 +110,14 @@ test does not exist yet says so.
        with neither a good FCS nor an abort.
      - medium
      - The transmit output register resets to error words, and idles follow the end of reset.
-     - ``tbt_order_tx_reset_mid_order``, ``top_reset_mid``
+     - ``tbt_order_tx_reset_mid_order``, ``top_reset_mid``, ``top_reset_points`` (order cut one cycle after its start word, ports closed through reset release, idles after it)
    * - DR-14
      - A body or header word read for a frame has a parity error and the frame leaves with corrupt
        contents and a good FCS.
      - medium
      - The frame is aborted, the pair halted and an event raised.
-     - ``tbt_order_tx_parity_abort``, ``tbt_order_tx_parity_inject``@DR14TOP@
+     - ``tbt_order_tx_parity_abort``, ``tbt_order_tx_parity_inject``,
+       ``top_risk_parity_order``
    * - DR-15
      - The lines swap the lead, and the first copy of N+1 arrives on B while A's N is still live on
        the merged stream. N+1 waits, and its orders miss cycle 26.
@@ -146,7 +147,7 @@ test does not exist yet says so.
      - high
      - Lanes hand the gate a position headroom. The gate also subtracts every leg order it passed
        after the lane's sample cycle.
-     - ``tbt_risk_cross_message_position``
+     - ``tbt_risk_cross_message_position``, ``top_risk_limits``
    * - R-3
      - A's copy of 1000 has a corrupted sequence field and is held as far ahead. After a pause the gap
        expires and the expected number jumps to it, so every real frame after it is dropped as a
@@ -164,7 +165,8 @@ test does not exist yet says so.
        sends a refresh of the leg's prices before the host's write answers. The lane holds a pair
        while either leg is marked. The host writes the slots once.
      - ``tbt_book_remap_directed``, ``tbt_book_remap_random``, ``tbt_book_remap_reset``,
-       ``tbt_pair_lane_remap``, ``tbt_risk_slot_commit_race``@R4TOP@
+       ``tbt_pair_lane_remap``, ``tbt_risk_slot_commit_race``,
+       ``top_risk_remap`` (a leg moved while both lines are loaded)
    * - R-5
      - Kill clears every valid bit while an order is on the wire. The order completes, but its
        position and snd_nxt are not committed, and the next host frame on that session reuses the
@@ -172,7 +174,7 @@ test does not exist yet says so.
      - high
      - Kill and heartbeat lapse drop only orders that have not started. The order on the wire
        finishes and commits its position, tokens and snd_nxt.
-     - ``tbt_order_tx_kill_on_wire``; the speculation model
+     - ``tbt_order_tx_kill_on_wire``; the speculation model, ``top_risk_kill``, ``top_risk_kill_sweep``, ``top_risk_heartbeat``, ``top_risk_heartbeat_sweep``
    * - R-6
      - Line A streams a long datagram of channel X when channel Y's next datagram arrives on B. Y
        waits for the whole frame, so its order starts about 200 cycles after its price on an idle
@@ -204,7 +206,8 @@ test does not exist yet says so.
      - high
      - The gate subtracts every same-side quantity on the instrument that it passed after a lane's
        sample, from any message.
-     - ``tbt_risk_two_lines``, ``tbt_risk_cross_message_position``@DR19TOP@
+     - ``tbt_risk_two_lines``, ``tbt_risk_cross_message_position``. No top-level test of
+       two messages landing in one cycle, because one frame is open at a time.
    * - DR-20
      - A verify-mode order at the queue head waits about 190 cycles for its frame while a cut-through
        order of another channel queues behind it and misses cycle 26.
@@ -220,4 +223,5 @@ test does not exist yet says so.
      - high
      - A queued order never gives credit. Queued buys count against the long limit and queued sells
        against the short limit, in the lanes' headroom and in the gate's subtraction.
-     - ``tbt_pair_lane_queue_credit``, ``tbt_risk_no_credit``@DR21TOP@
+     - ``tbt_pair_lane_queue_credit``, ``tbt_risk_no_credit``,
+       ``top_risk_dr21`` (the sell on the wire, and the sell cancelled by a parity error)
