@@ -21,8 +21,6 @@ Targets not yet met or measured
 -------------------------------
 
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figure in the README).
-- Throughput with both lines at full rate and one frame in 100 failing FCS is measured at the line
-  arbiter only, not yet through the whole block.
 
 - A winner whose first copy arrives while the other line's frame is live on the merged stream waits
   for that frame, so its orders can start up to one frame time after cycle 26 with the order port
@@ -60,6 +58,8 @@ Weaknesses found by reasoning
 - A lane keeps one speculative mirror slot per pair row and one speculative trigger state per pair,
   and applies every verdict to them whatever its epoch. This holds while the merged stream carries
   one open frame, and it must change with both lines live.
+- A quote dropped by the band check still writes its sizes when the size field lands in a later beat
+  than the price, because size-only tokens are not band-checked.
 - TIME_ERR_STALE can count a marking a few cycles late, because the line arbiter reports
   simultaneous stale markings one a cycle.
 - Lint is run at the default sizes and at the proof sizes named in the requirements (4 instruments,
@@ -73,6 +73,15 @@ Verification gaps
 - The line arbiter was split into three files without a change of behaviour. Its unit and top-level
   tests and its mutants pass, but a bounded equivalence check against the unsplit version ran out of
   memory, and its unit synthesis was not repeated after the split.
+- The base reference model, which the earlier top-level cases use, does not squash the action of a
+  message whose frame turns bad before the gate, raises no EVT_REPLAY for a winner that finds the
+  merged stream busy, and closes a replay of an already good frame at once. The flow and risk
+  models, which derive from it, have the first of these right, and the flow model all of them.
+- In ``top_risk_dr21`` the variant with the sell cut by a bad FCS carries the buy in the same frame,
+  so the buy is squashed with it and that variant does not exercise the queued-sell rule. The other
+  two variants do.
+- No top-level test races a host adjust against passing orders (review DR-8), and no test checks
+  the data words of EVT_PENDING_TIMEOUT.
 - No test covers the EVT_MSG_OVERRUN that a bad live frame raises for the bytes the line arbiter
   blanks after its verdict.
 - A bad verdict that arrives while the last beat of a good replay still waits for the extractor is
@@ -83,6 +92,16 @@ Verification gaps
 Open questions of the specification
 -----------------------------------
 
-None are open. The last five (the ORDER_SENT flag of a send before the verdict, MSG_OVERRUN for
-blanked bytes, a pending timeout of 0, the start after a cancelled order and the collar's centre)
-are settled in the order builder, extractor and pair lane sections of the specification.
+The ORDER_SENT flag of a send before the verdict, MSG_OVERRUN for blanked bytes, a pending timeout
+of 0, the start after a cancelled order and the collar's centre are now settled in the order
+builder, extractor and pair lane sections. These remain:
+
+- The end of a replay that catches up with its writer is bounded only from below, so whether the
+  next winner of that channel goes live or is replayed is not specified. The flow model accepts
+  either for a winner landing within 64 cycles of such a replay's verdict.
+- The lane section does not say that a lead-leg action's leg B order carries the pair's leg B
+  quantity, which EVT_RISK_FAIL reports in data1.
+- The lane section says both that a message meeting a parity error in a limit entry does not act
+  and that its pre-check reports the inhibit bit.
+- The risk gate section does not give the bit positions of the fail reasons, which only the time
+  and statistics section lists.
