@@ -206,13 +206,9 @@ def freeze_buckets(host, global_depth=None, pair_depth=None):
         config.update(global_depth=global_depth, global_period=1)
         host.case.config["timeline"].append({"cycle": 0, "op": "global_period", "value": 1})
         cycle = host.write(cycle, "GLOBAL_PERIOD", 0, op="global_period", value=0)
-    if pair_depth is not None and risk.TOKENS_ON_SEND:
+    if pair_depth is not None:
         config["pair_rows"] = {p: (1, pair_depth) for p in host.case.config["pairs"]}
         cycle = freeze_rows(host, cycle)
-    elif pair_depth is not None:
-        config.update(pair_depth=pair_depth, pair_period=1)
-        host.case.config["timeline"].append({"cycle": 0, "op": "pair_period", "value": 1})
-        cycle = host.write(cycle, "PAIR_PERIOD", 0, op="pair_period", value=0)
     return cycle
 
 
@@ -468,48 +464,6 @@ def case_limits():
     return finish(case, host, cycle + 100)
 
 
-def case_tokens():
-    """Buckets frozen after the load: a pair runs dry on its exit and re-entry, the global
-    bucket runs dry across lanes of one message, and a refill lets the next action pass."""
-    config = risk_config(num_pairs=8)
-    for pair in (9, 10):
-        lead_pair(config, pair, 50, 51 + 2 * (pair - 9), 10)
-    case = scenario.Scenario("risk_tokens", GENERATOR, config)
-    host = Host(case)
-    freeze_buckets(host, global_depth=6, pair_depth=2)
-    config["risk"].update(global_level=6, pair_level=2)
-    base.both_lines(case, 0, base.load_book(1000, [leg_a(p) for p in range(8)] + [50],
-                                            [leg_b(p) for p in range(8)] + [51, 53]),
-                    TRAFFIC_START, tag="book")
-    t = TRAFFIC_START
-    seq = iter(range(1001, 1100))
-
-    # Pair 0: entry, fill, exit, fill, rearm, then the re-entry finds its bucket empty
-    send(case, next(seq), [quote(leg_a(0), BID_A + STEP)], t + 300, tag="entry")
-    host.command(t + 600, 0, CMD_CONFIRM_FILL)
-    send(case, next(seq), [quote(leg_a(0), BID_A)], t + 900, tag="exit")
-    host.command(t + 1200, 0, CMD_CONFIRM_FILL)
-    send(case, next(seq), [quote(leg_a(0), BID_A, size=60)], t + 1500, tag="rearm")
-    send(case, next(seq), [quote(leg_a(0), BID_A + STEP)], t + 1800, tag="dry")
-    host.levels(t + 2000, pairs=(0, 1))
-
-    # Pairs 1 to 3 take three of the four global tokens left, then lane 1 of one message takes
-    # the last and lane 2 fails
-    send(case, next(seq), [quote(leg_a(p), BID_A + STEP) for p in (1, 2, 3)], t + 2100,
-         tag="three")
-    send(case, next(seq), [quote(50, BID_A + STEP)], t + 2400, tag="race")
-    send(case, next(seq), [quote(leg_a(4), BID_A + STEP)], t + 2700, tag="global_dry")
-    host.levels(t + 3000, pairs=(1, 4, 9, 10))
-
-    # Refill at a period of one, frozen again: pair 5 passes
-    cycle = host.write(t + 3100, "GLOBAL_PERIOD", 1, op="global_period", value=1)
-    host.write(t + 3300, "GLOBAL_PERIOD", 0, op="global_period", value=0)
-    send(case, next(seq), [quote(leg_a(5), BID_A + STEP)], t + 3500, tag="refilled")
-    cycle = host.levels(t + 3800, pairs=(5,))
-    host.counts(cycle)
-    return finish(case, host, cycle + 100)
-
-
 def freeze_rows(host, cycle, rates=None):
     """Rewrite every pair's row with a period of 0, or with its own period from `rates`, so the
     pair buckets start full and refill only at their own rate."""
@@ -526,7 +480,7 @@ def freeze_rows(host, cycle, rates=None):
     return cycle
 
 
-def case_tokens_on_send():
+def case_tokens():
     """Buckets count leg orders and charge them when sent. Every pair has its own depth, pair 7
     refills at its own rate, and an order dropped by a bad frame gives its token back."""
     config = risk_config(num_pairs=8)
@@ -1119,7 +1073,7 @@ CASE_BUILDERS = {
     "risk_heartbeat": case_heartbeat,
     "risk_heartbeat_sweep": case_heartbeat_sweep,
     "risk_limits": case_limits,
-    "risk_tokens": case_tokens_on_send if risk.TOKENS_ON_SEND else case_tokens,
+    "risk_tokens": case_tokens,
     "risk_verify_dr4": case_verify_dr4,
     "risk_pair_commands": case_pair_commands,
     "risk_swap_traffic": case_swap_traffic,

@@ -14,12 +14,6 @@ PUSH = 22
 START_WORD = 3
 DONE = 16
 
-# Queued orders of the other side give no credit to the position check
-NO_CREDIT = True
-# The collar is centred on each leg's committed top, and a leg with none fails it
-COMMITTED_COLLAR = True
-# A token is one leg order, charged when its FCS leaves and back when it is dropped or aborted
-TOKENS_ON_SEND = True
 # A bad verdict shown up to this cycle after a message's cycle 0 leaves no action and no result:
 # the lane squashes the message up to cycle 19 and the gate drops the action in cycles 20 and 21
 SQUASH_LAST = 21
@@ -485,25 +479,20 @@ class RiskModel(engine.Model):
         cfg, now = self.current
         ok, reasons = super().risk_ok(orders, pair)
         reasons = set(reasons)
-        if NO_CREDIT:
-            reasons.discard("position")
-            if self.position_fails(orders, now):
-                reasons.add("position")
-        if COMMITTED_COLLAR:
-            reasons.discard("collar")
-            if self.collar_fails(orders):
-                reasons.add("collar")
-        if TOKENS_ON_SEND:
-            legs = len(orders)
-            if self.free_tokens(now, pair) < legs:
-                reasons.add("pair_tokens")
-            if self.free_tokens(now, None) < legs:
-                reasons.add("global_tokens")
-        else:
-            if self.pair_levels[pair] <= 0:
-                reasons.add("pair_tokens")
-            if self.global_level <= 0:
-                reasons.add("global_tokens")
+        # Queued orders of the other side give no credit to the position check
+        reasons.discard("position")
+        if self.position_fails(orders, now):
+            reasons.add("position")
+        # The collar is centred on each leg's committed top, and a leg with none fails it
+        reasons.discard("collar")
+        if self.collar_fails(orders):
+            reasons.add("collar")
+        # A token is one leg order, charged when its FCS leaves and back when it is dropped
+        legs = len(orders)
+        if self.free_tokens(now, pair) < legs:
+            reasons.add("pair_tokens")
+        if self.free_tokens(now, None) < legs:
+            reasons.add("global_tokens")
         reasons |= self.stopped(now + GATE, f"pair {pair} gate check")
         if self.parity_stopped(pair, now + PAIR_BUCKET):
             reasons.add("inhibit")
@@ -513,14 +502,9 @@ class RiskModel(engine.Model):
             self.fail_count += 1
             return False, reasons
         self.pass_count += 1
-        if TOKENS_ON_SEND:
-            for leg in orders:
-                self.token_orders[(pair, now, leg["leg"])] = {
-                    "pair": pair, "push": now + PUSH, "end": None, "done": None}
-        else:
-            self.pair_levels[pair] -= 1
-            self.global_level -= 1
-            self.token_log.append((now + GATE, "take", pair, 1))
+        for leg in orders:
+            self.token_orders[(pair, now, leg["leg"])] = {
+                "pair": pair, "push": now + PUSH, "end": None, "done": None}
         return True, reasons
 
     # Buckets charged on send: a check sees the committed level less every promised order
@@ -800,25 +784,11 @@ class RiskModel(engine.Model):
 
     def levels_at(self, cycle, pair=None):
         """Global level, or the pair's, from every change before the read and none near it."""
-        if TOKENS_ON_SEND:
-            for when, kind, who, _ in self.token_log:
-                if kind in ("set", "settled") and (who is None) == (pair is None) and near(
-                        when, cycle - 2, cycle + HOST_LANDING + 2):
-                    raise ModelError(f"level read at {cycle} meets a bucket change at {when}")
-            return self.bucket_level(cycle, pair, "level read")
-        risk = self.config.get("risk", {})
-        level = risk.get("pair_level" if pair is not None else "global_level", 1 << 40)
-        for when, kind, who, value in sorted(self.token_log, key=lambda t: t[0]):
-            if kind == "take" and pair is not None and who != pair:
-                continue
-            if kind in ("set", "settled") and (who is None) != (pair is None):
-                continue
-            if near(when, cycle - 2, cycle + HOST_LANDING + 2):
+        for when, kind, who, _ in self.token_log:
+            if kind in ("set", "settled") and (who is None) == (pair is None) and near(
+                    when, cycle - 2, cycle + HOST_LANDING + 2):
                 raise ModelError(f"level read at {cycle} meets a bucket change at {when}")
-            if when >= cycle:
-                break
-            level = level - 1 if kind == "take" else value
-        return level
+        return self.bucket_level(cycle, pair, "level read")
 
     def counts_at(self, cycle):
         """Passed and failed actions before a read of PASS_COUNT and FAIL_COUNT."""
