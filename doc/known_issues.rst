@@ -21,6 +21,11 @@ Targets not yet met or measured
 -------------------------------
 
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figure in the README).
+  After two rounds of fixes in the risk gate, the book's host window, the line arbiter's gap
+  declaration and the lanes' channel status, the worst paths are the book's host read-back of a
+  row's flags (a select of one of 1,024 flop rows, -620 ps), the lanes' same-side queue sums
+  (-575 ps) and, by the layout estimate, the risk gate's pass-to-result path (2,799 ps). The risk
+  gate alone meets 2.56 ns with +213 ps.
 
 - A winner whose first copy arrives while the other line's frame is live on the merged stream waits
   for that frame, so its orders can start up to one frame time after cycle 26 with the order port

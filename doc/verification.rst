@@ -303,6 +303,54 @@ Tests
      - Ports closed through cycle r+2, idles on the order port in cycle r+3, the cut order
        aborted, reset values, frames ignored by the empty channel table counted, trading again
 
+   * - error_counts
+     - FCS, /E/, header, runt, length and oversize errors and duplicates on both lines.
+     - Every error counter of the time and statistics window after a snapshot, again after a
+       snapshot with clear, and zeros after that
+   * - risk_kill, risk_heartbeat
+     - Eight orders queue behind one datagram, and the kill (or a heartbeat lapse) lands while
+       the fourth is on the wire.
+     - The order on the wire finishes and commits, the rest are dropped, EVT_KILL or
+       EVT_HEARTBEAT_LAPSE, a fail with the kill or heartbeat bit, STATUS, positions and bucket
+       levels, then trading with continuous sequence numbers after the release
+   * - risk_kill_sweep, risk_heartbeat_sweep
+     - The kill write (or the lapse) moved one cycle at a time across the queued orders' start
+       decisions, 18 placings each.
+     - The last /S/ after the kill write's response, at most 3 cycles after it, and after the
+       last heartbeat's response plus the window
+   * - risk_limits
+     - Quantity, notional, collar and position failures, review R-2 (60 + 60 against a limit of
+       100 from messages three cycles apart) and two lanes of one message on one instrument.
+     - Fail reasons in EVT_RISK_FAIL, positions and pass and fail counts
+   * - risk_tokens
+     - Per-pair depths and rates, a pair refilling at its own rate and the global bucket running
+       dry across the lanes of one message.
+     - Tokens charged when an order is sent and back after a bad frame, bucket levels read back
+   * - risk_verify_dr4
+     - DR-4: verify mode, four two-leg actions queued behind a frame that fails its FCS.
+     - Queue count 8 before the verdict and 0 right after, positions and levels right after
+   * - risk_pair_commands
+     - Confirm fill, reject, clear halt and force state, cooldown, pending timeouts, and a confirm
+       fill inside an open epoch that ends bad and one that ends good (DR-7).
+     - Pair states through the following triggers, EVT_PENDING_TIMEOUT
+   * - risk_swap_traffic
+     - Three pairs' new banks staged and swapped while both lines carry back-to-back datagrams.
+     - Old banks before the swap, new sizes and entries after, the active bank read back
+   * - risk_dr21
+     - DR-21: limit 100, position +100, a queued sell of 50, then a buy of 50 from a later
+       message, with the sell on the wire, cancelled by a parity error, and cut by a bad FCS.
+     - The buy fails with the position bit in the first two variants
+   * - risk_parity_order, risk_parity_book, risk_parity_lane, risk_parity_risk
+     - Parity injected through PARITY_INJECT into every table of the order builder, the book, the
+       lanes and the risk gate, one fault at a time, with other pairs trading.
+     - The touched pairs stop (and a frame aborts for a body or header) with EVT_PARITY until
+       the repair, the others keep trading
+   * - risk_remap
+     - A pair's leg A moves to another instrument with one slots commit while both lines are
+       loaded.
+     - The pair holds until the copy is done, then trades on the new instrument's prices, limit
+       and position
+
 Results
 -------
 
@@ -349,3 +397,13 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - pass
      - A few seconds a run
+   * - error_counts, risk_kill, risk_heartbeat, risk_kill_sweep, risk_heartbeat_sweep,
+       risk_limits, risk_tokens, risk_verify_dr4, risk_pair_commands, risk_swap_traffic,
+       risk_dr21, risk_parity_order, risk_parity_lane, risk_remap
+     - pass
+     - @VL@
+     - The last kill or lapse start came at most 2 cycles after the bound's reference point
+   * - risk_parity_book, risk_parity_risk
+     - fail
+     - @VL2@
+     - Listed as known issues while the model and the design are reconciled
