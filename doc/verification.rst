@@ -401,9 +401,9 @@ the test runner and from Verilator 5.052 with the same options and random initia
        risk_limits, risk_tokens, risk_verify_dr4, risk_pair_commands, risk_swap_traffic,
        risk_dr21, risk_parity_order, risk_parity_lane, risk_remap
      - pass
-     - @VL@
+     - pass
      - The last kill or lapse start came at most 2 cycles after the bound's reference point
    * - risk_parity_book, risk_parity_risk
      - fail
-     - @VL2@
+     - fail
      - Listed as known issues while the model and the design are reconciled
