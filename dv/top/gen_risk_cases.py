@@ -869,9 +869,10 @@ def case_parity_book():
     datagrams = []
 
     # Row of leg A of pair 0: the next token after the injection writes it, the one after that
-    # finds it empty
+    # finds it empty. The writing quote starts in lane 4, which puts its size in the beat of its
+    # price. A size-only token would write the row again with good parity.
     host.write(t + 200, "PARITY_INJECT", 1, window=WINDOW_BOOK, op="book_inject")
-    datagrams.append((t + 300, [quote(leg_a(0), BID_A, size=51)], "row_write"))
+    datagrams.append((t + 300, [quote(leg_a(0), BID_A, size=51)], "row_write", {"lane": 4}))
     datagrams.append((t + 600, [quote(leg_a(0), up), quote(leg_a(1), up)], "row_found"))
     host.write(t + 900, "BOOK_CLEAR", leg_a(0), op="book_clear", instrument=leg_a(0))
     datagrams.append((t + 1000, [feed.Quote(leg_a(0), two_sided=True, bid_price=BID_A,
@@ -889,8 +890,8 @@ def case_parity_book():
     datagrams.append((t + 2600, [quote(leg_a(p), up, size=60) for p in (2, 4)], "entry_trade"))
 
     seq = 1001
-    for cycle0, quotes, tag in sorted(datagrams, key=lambda d: d[0]):
-        send(case, seq, quotes, cycle0, tag=tag)
+    for cycle0, quotes, tag, *options in sorted(datagrams, key=lambda d: d[0]):
+        send(case, seq, quotes, cycle0, tag=tag, **(options[0] if options else {}))
         seq += 1
     cycle = host.read(t + 2900, "PARITY_COUNT", lambda m: m.parity_count(), window=WINDOW_BOOK)
     host.counts(cycle)
@@ -976,6 +977,10 @@ def case_parity_risk():
                                         "pairs": pairs, "exact": exact})
         case.config["timeline"].append({"cycle": begin, "op": "risk_fault_event"})
 
+    # A faulty entry read again by an update or a lane read raises the event once more
+    def found_again(cycle):
+        case.config["timeline"].append({"cycle": cycle, "op": "risk_fault_event"})
+
     def rearm_and_trade(pair, cycle):
         datagrams.append((cycle, [quote(leg_a(pair), BID_A, size=61)], f"rearm{pair}_"))
         datagrams.append((cycle + 200, [quote(leg_a(pair), up, size=62)], f"trade{pair}_"))
@@ -1000,7 +1005,9 @@ def case_parity_risk():
     host.write(t + 1700, "GLOBAL_DEPTH", 0xFFFF)
     rearm_and_trade(2, t + 1900)
 
-    # Position of leg A of pair 3: written bad by one adjust, found by the next
+    # Position of leg A of pair 3: written bad by one adjust, found by the next, which also
+    # writes pair 3's mirror row bad, so the lane read of the next message finds that too; POS_SET
+    # finds the position once more before it repairs both
     cycle = host.write(t + 2400, "PARITY_INJECT", 1, window=WINDOW_RISK)
     cycle = host.adjust(cycle, leg_a(3), 0)
     cycle = host.write(cycle + 20, "ADJUST_QTY", 0)
@@ -1008,7 +1015,8 @@ def case_parity_risk():
     fault(cycle, t + 2900, [3])
     datagrams.append((t + 2700, [quote(leg_a(3), up)], "position_bad"))
     host.write(t + 2880, "ADJUST_QTY", 0)
-    host.write(t + 2900, "POS_SET", leg_a(3))
+    cycle = host.write(t + 2900, "POS_SET", leg_a(3))
+    found_again(cycle)
     rearm_and_trade(3, t + 3100)
 
     # Mirror rows of leg A of pair 4: written bad by an adjust, found by the lane read of the
@@ -1020,15 +1028,16 @@ def case_parity_risk():
     rearm_and_trade(4, t + 4200)
 
     # Slot row of leg A of pair 5: written bad by the book's slot update of a slots commit that
-    # moves nothing, found by the next adjust; every pair stops until the book writes the row
-    # again and the fault is cleared
+    # moves nothing, found by the next adjust and again by the slot update of the repair, which
+    # reads the old row; every pair stops until the book writes the row again and the fault is
+    # cleared
     cycle = host.write(t + 4600, "PARITY_INJECT", 2, window=WINDOW_RISK)
     cycle = host.instrument(cycle, leg_a(5), 1 << 17)
     cycle = host.write(cycle + 20, "ADJUST_QTY", 0)
     host.error_write(cycle, "ADJUST_COMMIT", leg_a(5))
     fault(cycle, t + 5400, "all")
     datagrams.append((t + 5000, [quote(leg_a(6), up)], "slots_bad"))
-    host.instrument(t + 5100, leg_a(5), 1 << 17)
+    found_again(host.instrument(t + 5100, leg_a(5), 1 << 17) - risk.STORE_LANDING)
     host.write(t + 5400, "PARITY_FAULT", 1)
     datagrams.append((t + 5600, [quote(leg_a(5), up)], "slots_trade"))
 
@@ -1039,6 +1048,7 @@ def case_parity_risk():
         seq += 1
     found = price_cycle(frames["mirror_bad"], 0) + risk.POSITION_READ
     fault(found, t + 3950, [4], exact=True)
+    found_again(price_cycle(frames["position_bad"], 0) + risk.POSITION_READ)
     cycle = host.read(t + 5800, "PARITY_FAULT", 0, mask=0xF)
     host.counts(cycle)
     case.config["covers"] = ["parity_risk_tables"]

@@ -23,6 +23,7 @@ class Message:
     bid_size: int = 0
     ask_size: int = 0
     price_end: int = 0
+    size_end: int = 0
 
 
 def _field(spec):
@@ -79,6 +80,7 @@ def extract(payload, config):
                 message.bid_size = tmpl["bid_size"].unpack(payload, offset)
                 message.ask_size = tmpl["ask_size"].unpack(payload, offset)
                 message.price_end = offset + max(tmpl["bid_price"].end, tmpl["ask_price"].end)
+                message.size_end = offset + max(tmpl["bid_size"].end, tmpl["ask_size"].end)
             else:
                 side = tmpl["side"].unpack(payload, offset)
                 if side not in (tmpl.get("bid_code", 0), tmpl.get("ask_code", 1)):
@@ -90,6 +92,7 @@ def extract(payload, config):
                 message.price = tmpl["price"].unpack(payload, offset)
                 message.size = tmpl["size"].unpack(payload, offset)
                 message.price_end = offset + tmpl["price"].end
+                message.size_end = offset + tmpl["size"].end
             messages.append(message)
         else:
             events.append(("UNKNOWN_TYPE", offset))

@@ -322,18 +322,31 @@ class RiskModel(engine.Model):
             return delivery.frame.payload_byte_cycle(message.price_end)
         return delivery.open_cycle
 
+    def size_token(self, message):
+        """A size landing in a later beat than the deciding byte gives a second token."""
+        delivery = self.delivery
+        if not delivery.timed:
+            raise ModelError(f"message on {message.instrument} meets a book parity fault in a "
+                             f"replayed frame, whose tokens the model does not split")
+        frame = delivery.frame
+        return frame.payload_byte_cycle(message.size_end) > \
+            frame.payload_byte_cycle(message.price_end)
+
     def apply_book(self, message, state):
         now = self.message_cycle(message)
         self.message_now = now
         instrument = message.instrument
         self.message_cycles.append((now, instrument))
         entry_fault = self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}")
+        tokens = 1 + int(bool(entry_fault) and self.size_token(message))
         if entry_fault == "slots":
-            self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
+            for _ in range(tokens):
+                self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
             return None
         if entry_fault == "limits":
             # Not merged: the lanes get the row's view as it was, with inhibit set
-            self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
+            for _ in range(tokens):
+                self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
             self.entry_inhibit.add(instrument)
             state["crossed"].add(instrument)
             return state["book"][instrument]
@@ -343,8 +356,10 @@ class RiskModel(engine.Model):
             if not (top.bid_valid and top.ask_valid and top.bid >= top.ask):
                 state["crossed"].discard(instrument)
         for inject in [c for c in self.row_injects if c < now]:
+            # A size-only token right behind rewrites the row with good parity
             self.row_injects.remove(inject)
-            self.bad_rows[instrument] = now
+            if not self.size_token(message):
+                self.bad_rows[instrument] = now
         if instrument in self.bad_rows and now > self.bad_rows[instrument] + 3:
             del self.bad_rows[instrument]
             self.event("PARITY", "BOOK", instrument, flags=1, data0=0, data1=0)
