@@ -404,6 +404,7 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - The last kill or lapse start came at most 2 cycles after the bound's reference point
    * - risk_parity_book, risk_parity_risk
-     - fail
-     - fail
-     - Listed as known issues while the model and the design are reconciled
+     - pass
+     - pass
+     - The model first missed the EVT_PARITY of each token on a faulty entry and of each read of a
+       poisoned mirror row, which the book and risk sections specify
