@@ -138,25 +138,158 @@ These cycle definitions are the ones every test measures.
        message, or the later-ending of the two price fields of a two-sided message.
    * - Cycle 26
      - The cycle in which the transmit word holding the order's /S/ is on ``ord_txd``. With the
-       order port idle, every order of a live winner that found the merged stream free starts in
-       cycle 26, whatever the template, start lane and feed load, for templates that follow the
+       order port idle, every order of a live frame starts in cycle 26, whatever the template's
+       placement, start lane, feed load and the other line's traffic, for templates that follow the
        latency rule below.
    * - F
      - The cycle in which the receive word holding the last byte of a frame's FCS is on the port.
    * - Verdict
-     - Formed in cycle F and broadcast to every state unit in cycle F+1.
+     - Formed in cycle F and broadcast to every state unit in cycle F+1, as a bit of the good or
+       the bad mask of ``tbt_verdict_t`` (see Frame contexts and epochs).
    * - Rollback
      - After a bad verdict, every read in cycle F+2 or later sees the committed state, and the next
        frame's first message sees it too. A good verdict commits the frame's updates in the same way.
 
-Latency rule. The 26-cycle figure holds for templates whose instrument and side fields end no later
-than the price field and whose price ends at message offset 7 or later. Then two price ends are at
-least 8 bytes apart and never share a receive word. The latency of other templates is stated in the
-message extractor section.
+Latency rule. A template qualifies when its instrument, side and type fields end no later than its
+price field and its price ends at message offset 15 or later. Messages are at least 16 bytes long, so
+two price ends of one frame of qualifying templates are then at least 16 bytes apart, and a live
+context decides at most one price token every two cycles. The 26-cycle figure holds for messages of
+qualifying templates. Other templates are still processed, and their tokens take free cycles of the
+decision path in order. The message extractor section states their latency.
 
 Allowed delays. An order waits for a host frame or an earlier order already on the order port; the
-figure applies when the port is idle. A winner whose first copy arrives while the other line's frame
-is live on the merged stream waits for that frame to end (see Known limits below).
+figure applies when the port is idle. A frame whose channel already has an earlier frame open or
+waiting in a replay buffer is delivered behind it from the buffer, because order within a channel
+comes first. Such a frame is not live, and the figure does not apply to its orders. Nothing else
+delays a live frame: the other line's frames travel beside it.
+
+Main path cycles
+^^^^^^^^^^^^^^^^
+
+The main path has a fixed budget of 26 cycles. A unit that finishes early pads inside itself. The
+cycle of each interface for a message whose deciding price is on the feed port in cycle 0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Interface
+     - Cycle
+     - Note
+   * - ``mac_arb_beat``
+     - 2
+     - Receive MAC: input register, parse, CRC.
+   * - ``arb_ext_beat``
+     - 3
+     - Line arbiter: the word in its line's live context.
+   * - price token decided
+     - 4
+     - Extractor: field window and field mux (two cycles with the beat register).
+   * - ``ext_book_token``
+     - 6
+     - Extractor: the merge register. An early token is shown in cycle 5.
+   * - ``book_lane_msg``
+     - 8
+     - Book: row read, merge, leg price (cycle 7 for an early token).
+   * - ``lane_risk_action``
+     - 21
+     - Pair lane: 13 cycles (cycle 20 for an early token).
+   * - ``risk_ord_push``
+     - 23
+     - Risk gate: 2 cycles (cycle 22 for an early token).
+   * - ``ord_txd`` with /S/
+     - 26
+     - Order builder and transmit: 3 cycles, and 4 for an early order (held one cycle).
+
+Frame contexts and epochs
+-------------------------
+
+The merged stream from the line arbiter to the extractor has three frame contexts: live A, live B
+and buffer (``CTX_LIVE_A``, ``CTX_LIVE_B``, ``CTX_BUF``). A merged beat (``tbt_mrg_beat_t``) has one
+part per context. A live context carries its own line's winner, 8 bytes a cycle in lanes 0 to 7,
+and is never held. The buffer context carries standby replays and held frames, one frame at a
+time, in the space the live contexts leave: 16 bytes when neither live context holds a frame, 8 when
+one does and none when both do. Only the buffer part is backpressured (``ext_arb_ready``), and it
+yields within a cycle when a live winner starts.
+
+A winner goes live in its own line's context when nothing of its channel is open or waits ahead of
+it in either replay buffer. Otherwise it is stored and delivered from the buffer behind those frames.
+A channel has at most one open frame: a frame is not delivered, live or from a buffer, before the
+verdict of its channel's previous frame has been applied.
+
+Every frame delivered on the merged stream before its verdict is known takes an epoch id from a
+pool of NUM_EPOCHS = 4 ids (``EPOCH_W`` = 2 bits), the lowest-numbered free one. At most three are
+open at once, one per context. Each part carries its frame's ``epoch`` and ``open``, which is set
+while the epoch has no verdict applied. A frame whose verdict is already known when its first part
+is shown (a replay from a buffer of a frame checked good) takes no id and carries ``open`` clear on
+every part (``epoch`` zero), so its writes go straight to the committed state.
+
+Verdicts are broadcast on ``arb_all_verdict`` (``tbt_verdict_t``) as a good mask and a bad mask over
+the pool, so that two frames ending in one cycle are applied together. The masks never share a bit.
+Every record that holds an id or a mask, in every unit and pipeline stage, applies the masks in the
+cycle they are shown:
+
+* a record with ``open`` set and its ``epoch`` in the good mask has ``open`` clear from then on, and
+  a write it makes in that cycle goes to the committed state;
+* a record with ``open`` set and its ``epoch`` in the bad mask is squashed: it writes nothing and
+  sends nothing;
+* a dependency mask loses every bit of the good mask, and a record whose dependency mask meets the
+  bad mask is squashed, with the exceptions the order builder states for orders already started.
+
+An id shown in a verdict in cycle V is given to a new frame no earlier than a part shown in cycle
+V+1, so no record still holds it when it is reused.
+
+Merge order
+^^^^^^^^^^^
+
+The extractor keeps one frame state per context and sends at most one price token a cycle on
+``ext_book_token``. A token is *decided* in the cycle in which the beat holding its deciding byte is in
+the extractor's field stage (cycle 4 of the main path). Each context has a wait queue. In each cycle:
+
+1. A token decided by a live context is *live* when its template qualifies and its context's wait
+   queue is empty at the start of the cycle. Every other token (of a non-qualifying template, of a
+   context with tokens waiting, or of the buffer context) joins its context's wait queue in message
+   order.
+2. A live token is shown one cycle after it was decided, through the merge register. When both live
+   contexts decide a live token in the same cycle, line A's token is shown in the cycle it was
+   decided, with ``early`` set, and line B's token one cycle later through the register. Neither
+   live context decided a token in the cycle before, so the register then holds no live token.
+3. In a cycle in which no live token is shown, the oldest waiting token is shown: the one decided
+   first, then line A's before line B's, then the buffer's. A waiting token is shown one cycle after
+   it was decided at the earliest.
+
+The order of tokens on ``ext_book_token`` is therefore by the cycle of their landing, line A before
+line B, then buffered tokens, except that tokens of one context never pass each other. An early
+token's orders are held one cycle before they start, so every live order still starts in cycle 26.
+The reference model follows these rules.
+
+Sizes take their own path. Every size field gives a size token (``tbt_size_token_t``) on
+``ext_book_size`` when it lands, in the size path's order, and never enters the decision path. The
+book writes sizes into an array of their own with its own slots and flags, under the same rules as
+the prices (see the book section).
+
+Channels of instruments
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each instrument entry names its channel. A price or size token for an instrument whose entry names
+another channel is dropped, counted (CHANNEL_MISMATCH) and reported with EVT_CHANNEL_MISMATCH. A
+book row, a size row or a lane's leg mirror therefore has at most one open writer, the open frame
+of its instrument's channel.
+
+Dependencies
+^^^^^^^^^^^^
+
+A decision depends on its own frame and on every open frame whose speculative state it read: the
+other leg's mirror in the lane and the pair's trigger state. It carries that set as a dependency
+mask (``dep``) over the pool. A pair's legs belong to at most two channels, so ``dep`` has at most
+two bits set. The lane keeps the pair's trigger state as a committed version and up to two
+speculative versions with their masks (pair lane section). The risk gate and the order builder carry
+``dep`` with every action and order. A bad verdict squashes every message, action and queued order
+that depends on it, aborts the order on the wire if it depends on it, and restores positions, tokens
+and ``snd_nxt``. An order whose last FCS byte left before the bad verdict of any id in its mask
+stands, its pair is set HALTED and EVT_UNVERIFIED_SEND is raised. The other frame's own writes
+stand: a message of another frame that only read the bad frame's state keeps its own book and
+mirror writes, and loses its decision and its trigger-state write, which is not made again.
 
 Stream formats
 --------------
@@ -358,14 +491,6 @@ the order is free. The table lists the meetings and the section that settles eac
        two bodies.
    * - Position adjust and passing orders
      - Risk gate.
-
-Known limits
-------------
-
-One merged stream carries one frame at a time. A winner whose first copy arrives while the other
-line's frame is live on the merged stream waits for that frame, so its orders miss cycle 26 by up to the
-length of that frame. The latency figure above is stated for a live winner that finds the merged stream
-free.
 
 Unit sections
 -------------

@@ -25,7 +25,8 @@ package tbt_pkg;
   localparam int unsigned SESSION_W = 2;
   localparam int unsigned CHANNEL_W = 2;
   localparam int unsigned TEMPLATE_W = 4;
-  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned NUM_EPOCHS = 4;
+  localparam int unsigned EPOCH_W = $clog2(NUM_EPOCHS);
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned PRICE_W = 32;
   localparam int unsigned HPRICE_W = PRICE_W + 1;
@@ -37,6 +38,16 @@ package tbt_pkg;
   localparam int unsigned QUEUE_IDX_W = $clog2(ORDER_QUEUE_DEPTH);
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned NUM_EVT_SOURCES = 11;
+
+  // Epoch pool: a frame on the merged stream holds one id until its verdict has been applied
+  typedef logic [NUM_EPOCHS-1:0] tbt_emask_t;
+
+  // Frame contexts of the merged stream
+  localparam int unsigned NUM_CTX = 3;
+  localparam int unsigned CTX_W = 2;
+  localparam int unsigned CTX_LIVE_A = 0;
+  localparam int unsigned CTX_LIVE_B = 1;
+  localparam int unsigned CTX_BUF = 2;
 
   // Pair arithmetic
   localparam int unsigned BETA_W = 32;
@@ -55,7 +66,9 @@ package tbt_pkg;
   // Main-path budget in cycles, from the input of each unit to its output
   localparam int unsigned LAT_RX_MAC = 2;
   localparam int unsigned LAT_LINE_ARB = 1;
-  localparam int unsigned LAT_EXTRACT = 2;
+  localparam int unsigned LAT_EXTRACT_FIELD = 2;
+  localparam int unsigned LAT_EXTRACT_MERGE = 1;
+  localparam int unsigned LAT_EXTRACT = LAT_EXTRACT_FIELD + LAT_EXTRACT_MERGE;
   localparam int unsigned LAT_BOOK = 2;
   localparam int unsigned LAT_LANE_ROW = 2;
   localparam int unsigned LAT_LANE_R = 5;
@@ -63,7 +76,9 @@ package tbt_pkg;
   localparam int unsigned LAT_LANE_DECIDE = 2;
   localparam int unsigned LAT_LANE = LAT_LANE_ROW + LAT_LANE_R + LAT_LANE_Z + LAT_LANE_DECIDE;
   localparam int unsigned LAT_RISK = 2;
-  localparam int unsigned LAT_ORDER_TX = 4;
+  localparam int unsigned LAT_ORDER_TX = 3;
+  // An early token's orders are held this long before they start
+  localparam int unsigned LAT_EARLY_HOLD = LAT_EXTRACT_MERGE;
   localparam int unsigned LAT_TICK_TO_TRADE = LAT_RX_MAC + LAT_LINE_ARB + LAT_EXTRACT + LAT_BOOK
       + LAT_LANE + LAT_RISK + LAT_ORDER_TX;
 
@@ -132,6 +147,7 @@ package tbt_pkg;
     EVT_BAND = 8'h20,
     EVT_CROSSED = 8'h21,
     EVT_PARITY = 8'h22,
+    EVT_CHANNEL_MISMATCH = 8'h23,
     EVT_TRIGGER = 8'h30,
     EVT_RISK_FAIL = 8'h31,
     EVT_PENDING_TIMEOUT = 8'h32,
@@ -213,7 +229,9 @@ package tbt_pkg;
     tbt_rx_reason_t reason;
   } tbt_rx_verdict_t;
 
-  // Arbiter to extractor: up to 16 bytes a cycle, ready from the extractor
+  // Arbiter to extractor: one context's part of a merged beat. The live parts carry up to 8 bytes
+  // in lanes 0 to 7; the buffer part carries up to 16 bytes, less 8 for each live part that holds a
+  // frame. open: the frame's epoch has no verdict applied yet.
   typedef struct packed {
     logic                  valid;
     logic [MRG_DATA_W-1:0] data;
@@ -223,14 +241,19 @@ package tbt_pkg;
     logic                  eof;
     logic [CHANNEL_W-1:0]  channel;
     logic [EPOCH_W-1:0]    epoch;
+    logic                  open;
     logic                  replay;
-  } tbt_mrg_beat_t;
+  } tbt_mrg_part_t;
 
-  // Verdict broadcast to every state unit
+  // Merged beat, indexed by context (CTX_LIVE_A, CTX_LIVE_B, CTX_BUF)
+  typedef tbt_mrg_part_t [NUM_CTX-1:0] tbt_mrg_beat_t;
+
+  // Verdict broadcast to every state unit: ids of the pool whose frames ended good or bad this
+  // cycle. The two masks never share a bit. Every record holding an id or a mask applies them in
+  // the cycle they are shown.
   typedef struct packed {
-    logic               valid;
-    logic               good;
-    logic [EPOCH_W-1:0] epoch;
+    tbt_emask_t good;
+    tbt_emask_t bad;
   } tbt_verdict_t;
 
   // Channel status from the arbiter
@@ -240,11 +263,10 @@ package tbt_pkg;
     logic verify_mode;
   } tbt_chan_status_t;
 
-  // Extractor to book: one token a cycle at most
+  // Extractor to book: one price token a cycle at most on the decision path
   typedef enum logic [1:0] {
     TOK_ONE_SIDED = 2'd0,
-    TOK_TWO_SIDED = 2'd1,
-    TOK_SIZE_ONLY = 2'd2
+    TOK_TWO_SIDED = 2'd1
   } tbt_token_kind_e;
 
   typedef enum logic {
@@ -252,23 +274,44 @@ package tbt_pkg;
     SIDE_ASK = 1'b1
   } tbt_side_e;
 
+  // early: line A's token of a cycle in which both live contexts decided one; it is shown one
+  // cycle ahead of the nominal time and its orders are held LAT_EARLY_HOLD cycles
   typedef struct packed {
     logic                  valid;
     tbt_token_kind_e       kind;
     tbt_side_e             side;
-    logic                  bid_size_valid;
-    logic                  ask_size_valid;
+    logic                  early;
     logic [EPOCH_W-1:0]    epoch;
+    logic                  open;
     logic [CHANNEL_W-1:0]  channel;
+    logic [CTX_W-1:0]      ctx;
     logic                  replay;
     logic [TEMPLATE_W-1:0] template_id;
     logic [STAMP_W-1:0]    stamp;
     logic [INST_W-1:0]     instrument;
     logic [PRICE_W-1:0]    bid_price;
     logic [PRICE_W-1:0]    ask_price;
-    logic [SIZE_W-1:0]     bid_size;
-    logic [SIZE_W-1:0]     ask_size;
   } tbt_msg_token_t;
+
+  // Extractor to book's size path: every size field, one token a cycle at most, never on the
+  // decision path
+  typedef struct packed {
+    logic                 valid;
+    logic                 bid_valid;
+    logic                 ask_valid;
+    logic [EPOCH_W-1:0]   epoch;
+    logic                 open;
+    logic [CHANNEL_W-1:0] channel;
+    logic [INST_W-1:0]    instrument;
+    logic [SIZE_W-1:0]    bid_size;
+    logic [SIZE_W-1:0]    ask_size;
+  } tbt_size_token_t;
+
+  // Prices of one top of book
+  typedef struct packed {
+    logic [PRICE_W-1:0] bid_price;
+    logic [PRICE_W-1:0] ask_price;
+  } tbt_quote_t;
 
   // Top of book
   typedef struct packed {
@@ -301,8 +344,9 @@ package tbt_pkg;
   // Book to one pair lane: the message's instrument as a leg of that lane
   typedef struct packed {
     logic                 valid;
-    logic                 size_only;
+    logic                 early;
     logic [EPOCH_W-1:0]   epoch;
+    logic                 open;
     logic [CHANNEL_W-1:0] channel;
     logic                 replay;
     logic [STAMP_W-1:0]   stamp;
@@ -312,8 +356,8 @@ package tbt_pkg;
     logic                 inhibit;
     logic                 refresh;
     logic                 speculative;
-    tbt_top_t             top;
-    tbt_top_t             committed;
+    tbt_quote_t           top;
+    tbt_quote_t           committed;
   } tbt_book_lane_t;
 
   // Pair slots of one instrument as the host commits them, book to risk gate
@@ -416,9 +460,12 @@ package tbt_pkg;
     tbt_risk_reason_t     precheck_fail;
   } tbt_leg_order_t;
 
-  // Lane to risk gate, at the decision
+  // Lane to risk gate, at the decision. dep: the deciding message's own open epoch and every open
+  // epoch whose speculative state the decision read
   typedef struct packed {
     logic                 valid;
+    logic                 early;
+    tbt_emask_t           dep;
     logic [EPOCH_W-1:0]   epoch;
     logic [CHANNEL_W-1:0] channel;
     logic [STAMP_W-1:0]   stamp;
@@ -436,22 +483,28 @@ package tbt_pkg;
   typedef struct packed {
     logic             valid;
     logic [ROW_W-1:0] row;
+    tbt_emask_t       dep;
     logic             pass;
     tbt_risk_reason_t reason;
   } tbt_risk_result_t;
 
-  // Order queue entry, a flop table in the order builder
+  // Order queue entry, a flop table in the order builder. dep: ids still without a verdict that
+  // the order depends on (verified when empty); verify: the deciding channel's verify mode;
+  // last_leg: the action's last order, so that its legs start back to back
   typedef struct packed {
     logic                    valid;
     logic                    started;
     logic                    verify;
-    logic                    verified;
+    logic                    early;
+    logic                    last_leg;
+    tbt_emask_t              dep;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [CHANNEL_W-1:0]    channel;
     logic [INST_W-1:0]       instrument;
     logic signed [QTY_W-1:0] qty;
     logic [PRICE_W-1:0]      price;
     logic [PAIR_W-1:0]       pair;
     logic [SESSION_W-1:0]    session;
-    logic [EPOCH_W-1:0]      epoch;
     logic [STAMP_W-1:0]      stamp;
   } tbt_order_entry_t;
 
@@ -474,7 +527,7 @@ package tbt_pkg;
     logic signed [QTY_W-1:0] qty;
     logic [PAIR_W-1:0]       pair;
     logic [SESSION_W-1:0]    session;
-    logic [EPOCH_W-1:0]      epoch;
+    tbt_emask_t              dep;
   } tbt_order_done_t;
 
   // Error counts of one cycle, from each unit to time and statistics
@@ -485,6 +538,7 @@ package tbt_pkg;
   } tbt_arb_stat_t;
 
   typedef struct packed {
+    logic foreign;
     logic parity;
     logic crossed;
     logic band;

@@ -107,21 +107,22 @@ module tbt_top
   logic ext_arb_ready;
   tbt_verdict_t arb_all_verdict;
   tbt_chan_status_t [NUM_CHANNELS_P-1:0] arb_all_chan_status;
-  tbt_msg_token_t ext_book_token_c5;
+  tbt_msg_token_t ext_book_token_c6;
+  tbt_size_token_t ext_book_size;
 
   // Decision path
-  tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_msg_c7;
+  tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_msg_c8;
   tbt_limit_upd_t [NUM_LANES_P-1:0] book_lane_limit;
   tbt_remap_t [NUM_LANES_P-1:0] book_lane_remap;
   logic [NUM_LANES_P-1:0] lane_time_parity;
   tbt_slot_upd_t book_risk_slot_upd;
   logic risk_book_slot_done;
   tbt_book_stat_t book_time_stat;
-  tbt_lane_action_t [NUM_LANES_P-1:0] lane_risk_action_c20;
+  tbt_lane_action_t [NUM_LANES_P-1:0] lane_risk_action_c21;
   tbt_pos_read_t [NUM_LANES_P-1:0] lane_risk_pos_rd;
   tbt_pos_pair_t [NUM_LANES_P-1:0] risk_lane_pos;
   tbt_risk_result_t [NUM_LANES_P-1:0] risk_lane_result;
-  tbt_order_entry_t [2*NUM_LANES_P-1:0] risk_ord_push_c22;
+  tbt_order_entry_t [2*NUM_LANES_P-1:0] risk_ord_push_c23;
   logic risk_ord_kill;
 
   // Order path
@@ -290,9 +291,11 @@ module tbt_top
       .evt_ready      (ctrl_unit_evt_ready[EVT_SRC_EXTRACT]),
       .evt_drop       (unit_ctrl_evt_drop[EVT_SRC_EXTRACT]),
       .time_all_cycle (time_all_cycle),
+      .arb_all_verdict(arb_all_verdict),
       .arb_ext_beat   (arb_ext_beat_c3),
       .ext_arb_ready  (ext_arb_ready),
-      .ext_book_token (ext_book_token_c5),
+      .ext_book_token (ext_book_token_c6),
+      .ext_book_size  (ext_book_size),
       .ext_mac_seq_cfg(ext_mac_seq_cfg)
   );
 
@@ -311,9 +314,10 @@ module tbt_top
       .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_BOOK]),
       .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_BOOK]),
       .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
-      .ext_book_token     (ext_book_token_c5),
+      .ext_book_token     (ext_book_token_c6),
+      .ext_book_size      (ext_book_size),
       .arb_all_verdict    (arb_all_verdict),
-      .book_lane_msg      (book_lane_msg_c7),
+      .book_lane_msg      (book_lane_msg_c8),
       .book_lane_limit    (book_lane_limit),
       .book_lane_remap    (book_lane_remap),
       .book_risk_slot_upd (book_risk_slot_upd),
@@ -335,7 +339,7 @@ module tbt_top
         .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_LANE0+lane]),
         .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_LANE0+lane]),
         .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_LANE0+lane]),
-        .book_lane_msg      (book_lane_msg_c7[lane]),
+        .book_lane_msg      (book_lane_msg_c8[lane]),
         .book_lane_limit    (book_lane_limit[lane]),
         .book_lane_remap    (book_lane_remap[lane]),
         .arb_all_verdict    (arb_all_verdict),
@@ -345,7 +349,7 @@ module tbt_top
         .ord_all_queue      (ord_all_queue),
         .ord_lane_halt_valid(ord_lane_halt_valid),
         .ord_lane_halt_pair (ord_lane_halt_pair),
-        .lane_risk_action   (lane_risk_action_c20[lane]),
+        .lane_risk_action   (lane_risk_action_c21[lane]),
         .lane_risk_pos_rd   (lane_risk_pos_rd[lane]),
         .lane_time_parity   (lane_time_parity[lane])
     );
@@ -368,7 +372,7 @@ module tbt_top
       .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_RISK]),
       .arb_all_verdict    (arb_all_verdict),
       .arb_all_chan_status(arb_all_chan_status),
-      .lane_risk_action   (lane_risk_action_c20),
+      .lane_risk_action   (lane_risk_action_c21),
       .lane_risk_pos_rd   (lane_risk_pos_rd),
       .ord_all_queue      (ord_all_queue),
       .ord_risk_done      (ord_risk_done),
@@ -377,7 +381,7 @@ module tbt_top
       .risk_book_slot_done(risk_book_slot_done),
       .risk_lane_result   (risk_lane_result),
       .risk_lane_pos      (risk_lane_pos),
-      .risk_ord_push      (risk_ord_push_c22),
+      .risk_ord_push      (risk_ord_push_c23),
       .risk_ord_kill      (risk_ord_kill),
       .risk_time_stat     (risk_time_stat)
   );
@@ -400,7 +404,7 @@ module tbt_top
       .evt_drop              (unit_ctrl_evt_drop[EVT_SRC_ORDER]),
       .time_all_tod          (time_all_tod),
       .time_all_cycle        (time_all_cycle),
-      .risk_ord_push         (risk_ord_push_c22),
+      .risk_ord_push         (risk_ord_push_c23),
       .risk_ord_kill         (risk_ord_kill),
       .arb_all_verdict       (arb_all_verdict),
       .s_axis_host_tdata     (s_axis_host_tdata),
