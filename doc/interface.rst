@@ -183,8 +183,8 @@ cycle of each interface for a message whose deciding price is on the feed port i
      - 3
      - Line arbiter: the word in its line's live context.
    * - price token decided
-     - 4
-     - Extractor: field window and field mux (two cycles with the beat register).
+     - 5
+     - Extractor: field window and field mux, two cycles.
    * - ``ext_book_token``
      - 6
      - Extractor: the merge register. An early token is shown in cycle 5.
@@ -243,8 +243,8 @@ Merge order
 ^^^^^^^^^^^
 
 The extractor keeps one frame state per context and sends at most one price token a cycle on
-``ext_book_token``. A token is *decided* in the cycle in which the beat holding its deciding byte is in
-the extractor's field stage (cycle 4 of the main path). Each context has a wait queue. In each cycle:
+``ext_book_token``. A token is *decided* in the cycle in which it leaves the field stages, two cycles after the beat
+holding its deciding byte was shown on ``arb_ext_beat`` (cycle 5 of the main path). Each context has a wait queue. In each cycle:
 
 1. A token decided by a live context is *live* when its template qualifies and its context's wait
    queue is empty at the start of the cycle. Every other token (of a non-qualifying template, of a
