@@ -14,16 +14,25 @@ The main idea
 Orders leave before the frame that triggered them has been checked. The FCS of a 1,500-byte datagram
 arrives about 190 cycles after its first price, so waiting for it would cost far more than the
 whole path. We therefore let every frame write speculatively, and keep enough of the old state to undo
-it when the frame turns out bad. Each frame on the merged stream opens an epoch. Every piece of market
-state that a frame can change (book rows, the pairs' leg mirrors, the trigger state of each pair) is
-kept twice, as a committed and a speculative copy, with a pointer and a flag per entry in flops. A
-good verdict flips the pointer of every flagged entry in one cycle, and a bad one clears every flag in
-one cycle. No RAM is rewritten, so rollback costs two cycles whatever the frame did.
+it when the frame turns out bad. Each frame on the merged stream opens an epoch, named by one of four
+ids. Both lines can have a frame open at once, each of its own channel, and a replay can run beside
+them, so up to three epochs are open. An instrument belongs to one channel, so a book row or a leg
+mirror has at most one open writer. Such an entry is kept twice, as a committed and a speculative
+copy, with a pointer, a flag and the writer's id per entry in flops. A good verdict flips the pointer
+of every entry flagged with its id in one cycle, and a bad one clears those flags in one cycle. No
+RAM is rewritten, so rollback costs two cycles whatever the frame did.
+
+A pair can have its legs on two channels, so its decision may read state that another open frame
+wrote. Each decision therefore carries a dependency mask: its own frame and every open frame whose
+speculative state it read. The pair's trigger state is kept as a committed version and up to two
+speculative versions with their masks. A good verdict clears its bit in every mask, and a bad one
+drops every version, action and queued order whose mask holds it. The other frame keeps its own
+writes and loses only what it decided on the bad frame's state.
 
 State that an order owns (positions, tokens and the TCP sequence number) is never speculative. It is
 committed when the order's last FCS byte leaves the port. Until then the order waits in a flop queue
-with its epoch, and every check adds the queued orders that match it. A bad verdict drops the queued
-orders of its epoch and aborts the one on the wire.
+with its dependency mask, and every check adds the queued orders that match it. A bad verdict drops
+the queued orders that depend on it and aborts the one on the wire if it does.
 
 Units
 -----
@@ -44,9 +53,9 @@ Units
      - Sequence tracking per channel, first arrival wins, standby and held copies in a paged
        replay buffer per line, replay, gaps and stale channels, epochs and the verdict broadcast
    * - ``tbt_msg_extract``
-     - 2
-     - 16 programmable templates, several messages per datagram, a token as soon as the deciding
-       price has landed
+     - 3
+     - 16 programmable templates, one frame state per context, a token as soon as the deciding
+       price has landed, the merge of the contexts' tokens, sizes on a path of their own
    * - ``tbt_book``
      - 2
      - Top of book with two slots per row, forwarding of in-flight writes, band, crossed and parity
@@ -60,8 +69,8 @@ Units
      - Combines the lanes' actions of one message in lane order, positions, token buckets, kill and
        heartbeat
    * - ``tbt_order_tx``
-     - 4
-     - Order queue, bodies and session headers, patching, checksums, snd_nxt, host frames, FCS and
+     - 3
+     - Order queue, oldest ready order first, bodies and session headers, patching, checksums, snd_nxt, host frames, FCS and
        abort
    * - ``tbt_time_stats``
      - 
@@ -84,17 +93,27 @@ pulls the datagram's sequence number out of the payload and forms the verdict in
 last FCS byte.
 
 The arbiter compares each copy's sequence number with its channel's expected number, modulo 2^32.
-The first copy of the expected number wins and goes onto the merged stream live, one cycle later. The
-other line's copy of the same number is stored as a standby in its line's replay buffer until the
-winner's verdict. Copies from the future are held there too. When the winner fails, the standby
-replays at up to 16 bytes a cycle ahead of later frames. The replay buffers are paged with a free
+The first copy of the expected number wins and goes onto the merged stream live, one cycle later, in
+its own line's context. The merged stream has three frame contexts: live A, live B and buffer. Line A
+can be in the middle of a 1,500-byte frame of one channel when line B's first copy of another
+channel's frame arrives, and both must be decided at the fixed latency, so they travel side by side.
+The other line's copy of the winner's number is stored as a standby in its line's replay buffer until
+the winner's verdict. Copies from the future are held there too. The buffer context carries standby
+replays and held frames in the space the live contexts leave, up to 16 bytes a cycle when neither
+line has a live frame. When the winner fails, the standby replays ahead of later frames of its
+channel, because a channel has at most one open frame. The replay buffers are paged with a free
 list, so a frame held for a long time on a quiet channel does not block a busy one. A gap waits for a
 programmable window and then moves the channel on, with an event and a stale mark.
 
 The extractor walks the merged stream byte by byte, finds the messages of each datagram from their
 length fields and matches each message's type against 16 templates. Each template gives the offset,
-width and byte order of its fields. A token leaves as soon as the deciding price has landed. Sizes
-that land later follow in a size-only token.
+width and byte order of its fields. A token leaves as soon as the deciding price has landed. The
+extractor keeps one frame state per context and merges their tokens into one a cycle. The two live
+contexts can each decide a price token in the same cycle, so the merge has a nominal cycle of its own,
+and when both do, line A's token skips it and its orders are held a cycle at the order port instead.
+Everything else (buffer tokens and templates whose price ends early in the message) takes the free
+cycles in order. Sizes never enter the decision path. They go to the book's own size array as they
+land.
 
 Decision path
 -------------
@@ -119,8 +138,10 @@ delays the one above it, and it subtracts the orders it passed after a lane took
 Order path
 ----------
 
-The order builder keeps issued orders in a 16-entry flop queue. An order to an idle port starts four
-cycles after it enters the queue. The frame is the session's header, the instrument's 64-byte body
+The order builder keeps issued orders in a 16-entry flop queue. An order to an idle port starts three
+cycles after it enters the queue. The oldest order that is ready starts next, so an order waiting for
+its frame's verdict in verify mode never holds back a later one in cut-through mode, and the IPv4 ID
+and snd_nxt are given at the start so that every session stays in sequence. The frame is the session's header, the instrument's 64-byte body
 with side, price, size and order ID patched in, and the FCS. Each body is one RAM word with its
 ones'-complement sum and parity, so the header checksums are finished from stored sums and patched
 values while the first header words stream. The engine owns each session's snd_nxt, and host frames
