@@ -1,8 +1,8 @@
-// Field mux and token decision for one message context. The window holds the
+// Field mux and token decisions for one message window. The window holds the
 // message bytes seen so far by message offset, and seg tells which of them the
 // current beat delivered, so a field lands in the beat whose range holds its last
 // byte. The price token goes out when the last of type, instrument, side and
-// prices lands; a size that lands later makes a size-only token of its own.
+// prices lands, and the size token when the last of the sizes has landed too.
 module tbt_msg_extract_decide
   import tbt_pkg::*;
   import tbt_msg_extract_pkg::*;
@@ -22,6 +22,7 @@ module tbt_msg_extract_decide
     input  tbt_template_derived_t                                  derived,
     input  logic                  [         WINDOW_IDX_W-1:0]      type_offset,
     output tbt_msg_token_t                                         token,
+    output tbt_size_token_t                                        size_token,
     output logic                                                   unknown_type,
     output logic                                                   bad_instrument,
     output logic                                                   bad_side
@@ -80,43 +81,45 @@ module tbt_msg_extract_decide
     usable = seg.valid && !seg.dead && !instrument_bad && !side_bad;
   end
 
-  // Price token, or a size-only token for sizes landing after it
-  logic size1_now;
-  logic size2_now;
-  logic size1_valid;
-  logic size2_valid;
-  logic price_token;
-  logic size_token;
+  // Size token, once the sizes and everything naming them have landed
+  logic [15:0] size_end;
+  logic size_now;
 
   always_comb begin
-    size1_now = lands_now(seg.low, seg.high, 16'(derived.size1_end));
-    size2_now = two_sided && lands_now(seg.low, seg.high, 16'(derived.size2_end));
-    price_token = usable && decided_now;
-    size_token = usable && decided && !decided_now && (size1_now || size2_now);
-    size1_valid = price_token ? (16'(derived.size1_end) < seg.high) : size1_now;
-    size2_valid = two_sided && (price_token ? (16'(derived.size2_end) < seg.high) : size2_now);
+    size_end = 16'(later(derived.size_end, 9'(type_offset)));
+    size_now = type_known && matched && lands_now(seg.low, seg.high, size_end);
+  end
 
+  always_comb begin
     token = '0;
-    token.valid = price_token || size_token;
-    token.kind = size_token ? TOK_SIZE_ONLY : two_sided ? TOK_TWO_SIDED : TOK_ONE_SIDED;
+    token.valid = usable && decided_now;
+    token.kind = two_sided ? TOK_TWO_SIDED : TOK_ONE_SIDED;
     token.side = (!two_sided && side_ask) ? SIDE_ASK : SIDE_BID;
     token.template_id = TEMPLATE_W'(template_id);
     token.instrument = INST_W'(instrument);
     if (two_sided) begin
       token.bid_price = price1;
       token.ask_price = price2;
-      token.bid_size = size1;
-      token.ask_size = size2;
-      token.bid_size_valid = size1_valid;
-      token.ask_size_valid = size2_valid;
     end else if (side_ask) begin
       token.ask_price = price1;
-      token.ask_size = size1;
-      token.ask_size_valid = size1_valid;
     end else begin
       token.bid_price = price1;
-      token.bid_size = size1;
-      token.bid_size_valid = size1_valid;
+    end
+
+    size_token = '0;
+    size_token.valid = usable && size_now;
+    size_token.instrument = INST_W'(instrument);
+    if (two_sided) begin
+      size_token.bid_valid = 1'b1;
+      size_token.ask_valid = 1'b1;
+      size_token.bid_size  = size1;
+      size_token.ask_size  = size2;
+    end else if (side_ask) begin
+      size_token.ask_valid = 1'b1;
+      size_token.ask_size  = size1;
+    end else begin
+      size_token.bid_valid = 1'b1;
+      size_token.bid_size  = size1;
     end
 
     unknown_type = seg.valid && !seg.dead && type_known && !matched &&
@@ -124,5 +127,9 @@ module tbt_msg_extract_decide
     bad_instrument = seg.valid && !seg.dead && decided_now && instrument_bad;
     bad_side = seg.valid && !seg.dead && decided_now && !instrument_bad && side_bad;
   end
+
+  // Only the merge needs the price end
+  logic unused_ok;
+  assign unused_ok = ^derived.price_end;
 
 endmodule

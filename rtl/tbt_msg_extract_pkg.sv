@@ -6,7 +6,11 @@ package tbt_msg_extract_pkg;
   localparam int unsigned MSG_WINDOW_BYTES = 64;
   localparam int unsigned WINDOW_IDX_W = $clog2(MSG_WINDOW_BYTES);
   localparam int unsigned MRG_LANE_W = $clog2(MRG_BYTES);
-  localparam int unsigned TOKEN_QUEUE_DEPTH = 8;
+  localparam int unsigned WAIT_QUEUE_DEPTH = 8;
+  localparam int unsigned SIZE_SKID_DEPTH = 16;
+  localparam int unsigned SIZE_READY_LIMIT = 4;
+  localparam int unsigned QUALIFY_PRICE_END = 15;
+  localparam int unsigned LIVE_LANES = 8;
 
   // Where a field sits in a message
   typedef struct packed {
@@ -46,8 +50,8 @@ package tbt_msg_extract_pkg;
   // What the token decision needs of a template, worked out when the template is committed
   typedef struct packed {
     logic [8:0]       decide_end;
-    logic [8:0]       size1_end;
-    logic [8:0]       size2_end;
+    logic [8:0]       price_end;
+    logic [8:0]       size_end;
     tbt_field_bytes_t instrument;
     tbt_field_bytes_t price1;
     tbt_field_bytes_t size1;

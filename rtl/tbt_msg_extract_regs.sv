@@ -14,7 +14,8 @@ module tbt_msg_extract_regs
     output tbt_template_t         [NUM_TEMPLATES-1:0]      templates,
     output logic                  [NUM_TEMPLATES-1:0]      template_ok,
     output tbt_template_derived_t [NUM_TEMPLATES-1:0]      template_derived,
-    input  logic                  [ NUM_COUNTERS-1:0][1:0] count_add
+    output logic                  [NUM_TEMPLATES-1:0]      template_qualify,
+    input  logic                  [ NUM_COUNTERS-1:0][2:0] count_add
 );
 
   localparam logic [15:0] REG_HEADER_LEN = 16'h0000;
@@ -41,6 +42,7 @@ module tbt_msg_extract_regs
   template_word_t [NUM_TEMPLATES-1:0] template_q;
   tbt_template_derived_t [NUM_TEMPLATES-1:0] ends_q;
   tbt_template_derived_t stage_ends;
+  logic [NUM_TEMPLATES-1:0] qualify_q;
   logic [NUM_COUNTERS-1:0][31:0] count_q;
 
   logic host_done_q;
@@ -101,13 +103,21 @@ module tbt_msg_extract_regs
   endfunction
 
   always_comb begin
-    logic [8:0] price_end;
-    logic [8:0] other_end;
-    price_end = later(staged_end(stage_q[1][11:0]), staged_end(stage_q[2][11:0]));
-    other_end = stage_q[0][30] ? staged_end(stage_q[3][11:0]) : 9'(stage_q[1][23:16]);
-    stage_ends.decide_end = later(price_end, other_end);
-    stage_ends.size1_end = staged_end(stage_q[2][27:16]);
-    stage_ends.size2_end = staged_end(stage_q[3][27:16]);
+    logic two_sided;
+    logic [8:0] lead_end;
+    logic [8:0] size_end;
+    two_sided = stage_q[0][30];
+    lead_end = staged_end(stage_q[1][11:0]);
+    stage_ends.price_end = staged_end(stage_q[2][11:0]);
+    size_end = staged_end(stage_q[2][27:16]);
+    if (two_sided) begin
+      stage_ends.price_end = later(stage_ends.price_end, staged_end(stage_q[3][11:0]));
+      size_end = later(size_end, staged_end(stage_q[3][27:16]));
+    end else begin
+      lead_end = later(lead_end, 9'(stage_q[1][23:16]));
+    end
+    stage_ends.decide_end = later(stage_ends.price_end, lead_end);
+    stage_ends.size_end = later(size_end, lead_end);
     stage_ends.instrument = field_bytes(stage_q[1][12:0]);
     stage_ends.price1 = field_bytes(stage_q[2][12:0]);
     stage_ends.size1 = field_bytes(stage_q[2][28:16]);
@@ -115,22 +125,36 @@ module tbt_msg_extract_regs
     stage_ends.size2 = field_bytes(stage_q[3][28:16]);
   end
 
+  // A template qualifies for the fixed latency when its price ends last, at message offset 15 or
+  // later. The type offset is part of the rule, so MSG_FIELDS writes work it out again.
+  function automatic logic qualifies(input logic [8:0] decide_end, input logic [8:0] price_end,
+                                     input logic [WINDOW_IDX_W-1:0] type_offset);
+    return (decide_end == price_end) && (price_end >= 9'(QUALIFY_PRICE_END))
+        && (9'(type_offset) <= price_end);
+  endfunction
+
   // Templates, committed whole from the staging words
   for (genvar t = 0; t < NUM_TEMPLATES; t++) begin : g_template
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         template_q[t] <= '0;
         ends_q[t] <= '0;
+        qualify_q[t] <= 1'b0;
       end else if (host_write && (host_req.addr == REG_TPL_COMMIT)
                    && (host_req.wdata[TEMPLATE_IDX_W-1:0] == TEMPLATE_IDX_W'(t))) begin
         template_q[t].entry <= stage_q;
         template_q[t].parity <= parity_of(512'(stage_q));
         ends_q[t] <= stage_ends;
+        qualify_q[t] <= qualifies(stage_ends.decide_end, stage_ends.price_end, cfg.type_offset);
+      end else if (host_write && (host_req.addr == REG_MSG_FIELDS)) begin
+        qualify_q[t] <=
+            qualifies(ends_q[t].decide_end, ends_q[t].price_end, host_req.wdata[16+:WINDOW_IDX_W]);
       end
     end
 
     assign templates[t] = template_q[t].entry;
     assign template_derived[t] = ends_q[t];
+    assign template_qualify[t] = qualify_q[t];
     assign template_ok[t] = template_q[t].parity == parity_of(512'(template_q[t].entry));
   end
 
@@ -139,7 +163,7 @@ module tbt_msg_extract_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[n] <= '0;
-      end else if (count_add[n] != 2'd0) begin
+      end else if (count_add[n] != 3'd0) begin
         count_q[n] <= count_q[n] + 32'(count_add[n]);
       end
     end
