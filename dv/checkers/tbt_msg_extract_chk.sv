@@ -3,47 +3,70 @@ module tbt_msg_extract_chk
   import tbt_pkg::*;
   import tbt_msg_extract_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input tbt_host_req_t                                host_req,
-    input tbt_host_rsp_t                                host_rsp,
-    input tbt_mrg_beat_t                                arb_ext_beat,
-    input logic                                         ext_arb_ready,
-    input tbt_msg_token_t                               ext_book_token,
-    input logic                                         accept,
-    input logic                                         queue_pop,
-    input logic           [$clog2(TOKEN_QUEUE_DEPTH):0] queue_count_q,
-    input tbt_event_t                                   evt,
-    input logic                                         evt_valid,
-    input logic                                         evt_ready
+    input logic            clk,
+    input logic            rst_n,
+    input tbt_host_req_t   host_req,
+    input tbt_host_rsp_t   host_rsp,
+    input tbt_mrg_beat_t   arb_ext_beat,
+    input logic            ext_arb_ready,
+    input tbt_msg_token_t  ext_book_token,
+    input tbt_size_token_t ext_book_size,
+    input tbt_event_t      evt,
+    input logic            evt_valid,
+    input logic            evt_ready
 );
 
-  // Token queue
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= ($clog2(
-      TOKEN_QUEUE_DEPTH
-  ) + 1)'(TOKEN_QUEUE_DEPTH));
-
-  // Budget: a token comes from a beat taken two cycles before, or from the queue
-  a_token_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ext_book_token.valid |-> ($past(
-      accept, LAT_EXTRACT
-  ) || $past(
-      queue_pop
-  )));
-
-  // The merged stream holds a refused beat
+  // The merged stream holds a refused buffer beat
   a_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (arb_ext_beat.valid && !ext_arb_ready) |=> (arb_ext_beat.valid && $stable(
-      arb_ext_beat
+    (arb_ext_beat[CTX_BUF].valid && !ext_arb_ready) |=> (arb_ext_beat[CTX_BUF].valid && $stable(
+      arb_ext_beat[CTX_BUF]
   )));
 
-  // Payload lanes of a beat are contiguous, as the arbiter sends them
-  a_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_ext_beat.valid |-> ($countones(
-      arb_ext_beat.keep ^ {arb_ext_beat.keep[MRG_BYTES-2:0], 1'b0}
-  ) <= 2));
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_part
+    // Payload lanes of a part are contiguous, as the arbiter sends them
+    a_keep_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n) arb_ext_beat[c].valid |-> ($countones(
+        arb_ext_beat[c].keep ^ {arb_ext_beat[c].keep[MRG_BYTES-2:0], 1'b0}
+    ) <= 2));
+
+    // A live part carries lanes 0 to 7 only
+    if (c != CTX_BUF) begin : g_live
+      a_live_lanes :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        arb_ext_beat[c].valid |-> (arb_ext_beat[c].keep[MRG_BYTES-1:LIVE_LANES] == '0));
+    end
+  end
+
+  // Only line A's token is ever early
+  a_early_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ext_book_token.valid && ext_book_token.early) |-> (ext_book_token.ctx == CTX_W'(CTX_LIVE_A)));
+
+  // Tokens of one context leave in the order they were decided
+  logic [NUM_CTX-1:0][STAMP_W-1:0] last_stamp_q;
+  logic [NUM_CTX-1:0] seen_q;
+  logic [STAMP_W-1:0] stamp_step;
+
+  assign stamp_step = ext_book_token.stamp - last_stamp_q[ext_book_token.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_stamp_q <= '0;
+      seen_q <= '0;
+    end else if (ext_book_token.valid && (ext_book_token.ctx < CTX_W'(NUM_CTX))) begin
+      last_stamp_q[ext_book_token.ctx] <= ext_book_token.stamp;
+      seen_q[ext_book_token.ctx] <= 1'b1;
+    end
+  end
+
+  a_context_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ext_book_token.valid && seen_q[ext_book_token.ctx]) |-> !stamp_step[STAMP_W-1]);
+
+  a_size_names_a_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ext_book_size.valid) |-> (ext_book_size.bid_valid || ext_book_size.ask_valid));
 
   // Events hold until taken
   a_event_held :
@@ -61,6 +84,52 @@ module tbt_msg_extract_chk
 
 endmodule
 
+// Merge: one token a cycle, early only beside line B's live token, no queue overflow
+module tbt_msg_extract_merge_chk
+  import tbt_pkg::*;
+  import tbt_msg_extract_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 early,
+    input tbt_msg_token_t                       token_q,
+    input tbt_msg_token_t [NUM_CTX-1:0][1:0]    price,
+    input logic           [NUM_CTX-1:0][1:0]    qualify,
+    input logic           [NUM_CTX-1:0]         overflow
+);
+
+  // The merge register is free whenever line A's early token is shown
+  a_one_token :
+  assert property (@(posedge clk) disable iff (!rst_n) early |-> !token_q.valid);
+
+  // Early only when both live contexts decided a qualifying token
+  a_early_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    early |-> (price[CTX_LIVE_A][0].valid && qualify[CTX_LIVE_A][0]
+               && price[CTX_LIVE_B][0].valid && qualify[CTX_LIVE_B][0]));
+
+  // Line B's token follows through the register, unless its own verdict dropped it
+  a_early_then_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    early |=> (!token_q.valid || (token_q.ctx == CTX_W'(CTX_LIVE_B))));
+
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow == '0);
+
+endmodule
+
+// Size skid never overflows
+module tbt_msg_extract_size_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic overflow
+);
+
+  a_skid_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+
+endmodule
+
 bind tbt_msg_extract tbt_msg_extract_chk u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -69,10 +138,24 @@ bind tbt_msg_extract tbt_msg_extract_chk u_chk (
     .arb_ext_beat  (arb_ext_beat),
     .ext_arb_ready (ext_arb_ready),
     .ext_book_token(ext_book_token),
-    .accept        (accept),
-    .queue_pop     (queue_pop),
-    .queue_count_q (queue_count_q),
+    .ext_book_size (ext_book_size),
     .evt           (evt),
     .evt_valid     (evt_valid),
     .evt_ready     (evt_ready)
+);
+
+bind tbt_msg_extract_merge tbt_msg_extract_merge_chk u_merge_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .early   (early),
+    .token_q (token_q),
+    .price   (price),
+    .qualify (qualify),
+    .overflow(overflow)
+);
+
+bind tbt_msg_extract_size tbt_msg_extract_size_chk u_size_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .overflow(overflow)
 );

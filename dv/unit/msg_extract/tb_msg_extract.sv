@@ -1,13 +1,16 @@
-// Message extractor testbench: replays generated beats with their idle gaps, follows
-// ext_arb_ready, and checks every token, event and counter with its cycle
+// Message extractor testbench: plays each context's generated beats side by side,
+// shows the verdicts, and checks every price token, size token, event, ready and
+// counter against a cycle model of the merge and skid rules
 module tb_msg_extract;
   import tbt_pkg::*;
 
-  localparam int unsigned MAX_BEATS = 4096;
+  localparam int unsigned MAX_BEATS = 8192;
   localparam int unsigned MAX_TOKENS = 4096;
+  localparam int unsigned MAX_VERDICTS = 1024;
   localparam int unsigned MAX_EVENTS = 256;
   localparam int unsigned CFG_WORDS = 77;
-  localparam int unsigned QUEUE_READY_LIMIT = 4;
+  localparam int unsigned WAIT_DEPTH = 8;
+  localparam int unsigned SKID_READY_LIMIT = 4;
   localparam int unsigned DRAIN = 40;
 
   logic clk;
@@ -19,9 +22,11 @@ module tb_msg_extract;
   logic evt_ready;
   logic evt_drop;
   logic [STAMP_W-1:0] time_all_cycle;
+  tbt_verdict_t verdict;
   tbt_mrg_beat_t beat;
   logic ready;
   tbt_msg_token_t token;
+  tbt_size_token_t size;
   tbt_seq_cfg_t seq_cfg;
 
   tbt_msg_extract #(
@@ -37,9 +42,11 @@ module tb_msg_extract;
       .evt_ready      (evt_ready),
       .evt_drop       (evt_drop),
       .time_all_cycle (time_all_cycle),
+      .arb_all_verdict(verdict),
       .arb_ext_beat   (beat),
       .ext_arb_ready  (ready),
       .ext_book_token (token),
+      .ext_book_size  (size),
       .ext_mac_seq_cfg(seq_cfg)
   );
 
@@ -49,12 +56,50 @@ module tb_msg_extract;
   end
 
   logic [183:0] beats[MAX_BEATS];
-  logic [175:0] tokens[MAX_TOKENS];
-  logic [87:0] events[MAX_EVENTS];
+  logic [127:0] tokens[MAX_TOKENS];
+  logic [127:0] sizes[MAX_TOKENS];
+  logic [31:0] verdicts[MAX_VERDICTS];
+  logic [95:0] events[MAX_EVENTS];
   logic [31:0] config_words[CFG_WORDS];
-  int accept_cycle[MAX_BEATS];
   string case_name;
   int errors;
+
+  int num_beats;
+  int num_tokens;
+  int num_sizes;
+  int num_verdicts;
+  int num_events;
+  bit evt_stall;
+  bit buffer_full_rate;
+  int drops_seen;
+
+  // Per beat: cycle it was taken, its tokens and its verdict
+  int accept_cycle[MAX_BEATS];
+  int beat_first_token[MAX_BEATS];
+  int beat_tokens[MAX_BEATS];
+  int beat_first_size[MAX_BEATS];
+  int beat_sizes[MAX_BEATS];
+  int beat_verdict[MAX_BEATS];
+  int ctx_beat_list[3][$];
+
+  // Model state of every token
+  bit tok_alive[MAX_TOKENS];
+  bit tok_open[MAX_TOKENS];
+  bit tok_shown[MAX_TOKENS];
+  bit size_alive[MAX_TOKENS];
+  bit size_open[MAX_TOKENS];
+
+  // Results
+  int shown_tokens;
+  int shown_sizes;
+  int dropped_tokens;
+  int dropped_sizes;
+  int waited_tokens;
+  int early_tokens;
+  int on_time_tokens;
+  int late_tokens;
+  int ready_low;
+  int model_evt_drops;
 
   // Drop pulses, wherever they fall
   always @(posedge clk) begin
@@ -63,7 +108,7 @@ module tb_msg_extract;
 
   // Watchdog
   initial begin
-    repeat (6 * MAX_BEATS + 4000) @(posedge clk);
+    repeat (40 * MAX_BEATS) @(posedge clk);
     $fatal(1, "FAIL watchdog: test did not finish");
   end
 
@@ -100,30 +145,6 @@ module tb_msg_extract;
     end
   endtask
 
-  function automatic bit token_matches(input logic [175:0] e, input tbt_msg_token_t t,
-                                       input int stamp);
-    bit ok;
-    ok = (t.kind == tbt_token_kind_e'(e[157:156])) && (t.bid_size_valid == e[154])
-        && (t.ask_size_valid == e[153]) && (t.template_id == e[152:149]) && (t.instrument == e[148:139])
-        && (t.epoch == e[138:131]) && (t.channel == e[130:129]) && (t.replay == e[128])
-        && (t.stamp == STAMP_W'(stamp - int'(LAT_RX_MAC + LAT_LINE_ARB)));
-    if (e[159] && (t.side != tbt_side_e'(e[155]))) ok = 0;
-    if (e[158] && ({t.bid_price, t.ask_price} != e[127:64])) ok = 0;
-    if (e[154] && (t.bid_size != e[63:32])) ok = 0;
-    if (e[153] && (t.ask_size != e[31:0])) ok = 0;
-    return ok;
-  endfunction
-
-  int num_beats;
-  int num_tokens;
-  int num_events;
-  int ready_low;
-  bit evt_stall;
-  int drops_seen;
-  int latency_two;
-  int latency_three;
-  int latency_more;
-
   task automatic configure();
     logic [31:0] rdata;
     logic error;
@@ -149,142 +170,428 @@ module tb_msg_extract;
       $display("FAIL sequence field to the MACs is %0h", seq_cfg);
       errors++;
     end
-
   endtask
+
+  // Record fields
+  function automatic int tok_beat(int i);
+    return int'(tokens[i][111:96]);
+  endfunction
+  function automatic int tok_ctx(int i);
+    return int'(tokens[i][90:89]);
+  endfunction
+  function automatic bit tok_qualify(int i);
+    return tokens[i][87];
+  endfunction
+  function automatic int tok_decide(int i);
+    return accept_cycle[tok_beat(i)] + 2;
+  endfunction
+  function automatic int size_beat(int i);
+    return int'(sizes[i][111:96]);
+  endfunction
+  function automatic int size_ctx(int i);
+    return int'(sizes[i][85:84]);
+  endfunction
+
+  function automatic bit token_matches(int i, tbt_msg_token_t t, bit early);
+    logic [127:0] e;
+    bit ok;
+    e  = tokens[i];
+    ok = t.valid && (t.kind == tbt_token_kind_e'(e[85:84])) && (t.replay == e[82])
+        && (t.channel == e[81:80]) && (t.epoch == e[79:78]) && (t.template_id == e[77:74])
+        && (t.instrument == e[73:64]) && ({t.bid_price, t.ask_price} == e[63:0])
+        && (t.ctx == CTX_W'(tok_ctx(i))) && (t.open == tok_open[i]) && (t.early == early)
+        && (t.stamp == STAMP_W'(accept_cycle[tok_beat(i)] - int'(LAT_RX_MAC + LAT_LINE_ARB)));
+    if (e[86] && (t.side != tbt_side_e'(e[83]))) ok = 0;
+    return ok;
+  endfunction
+
+  function automatic bit size_matches(int i, tbt_size_token_t t);
+    logic [127:0] e;
+    e = sizes[i];
+    return t.valid && (t.ask_valid == e[83]) && (t.bid_valid == e[82]) && (t.channel == e[81:80])
+        && (t.epoch == e[79:78]) && (t.instrument == e[73:64]) && (t.open == size_open[i])
+        && (!e[82] || (t.bid_size == e[63:32])) && (!e[83] || (t.ask_size == e[31:0]));
+  endfunction
+
+  function automatic bit dropped_by(bit alive, bit open, int epoch, tbt_verdict_t v);
+    return alive && open && v.bad[epoch];
+  endfunction
 
   // Beats in, tokens and events out, each cycle at the falling edge. With stop above 0 the
   // run ends in that cycle, whatever is still in flight.
   task automatic run_stream(input int stop);
     int cycle;
-    int next_beat;
-    int wait_left;
-    int next_token;
+    int next_pos[3];
+    int wait_left[3];
+    int hold_until[3];
+    bit taken_buf[$];
+    int verdict_at[int];
+    int inflight[$];
+    int pending[3][$];
+    int m_slot;
+    int size_inflight[$];
+    int size_list[$];
+    int size_slot;
     int next_event;
-    int last_token_cycle;
-    int decided;
-    int shown;
-    int due;
-    int latency;
-    logic [183:0] b;
+    int evt_rec[3];
+    bit evt_rec_valid[3];
+    int events_done;
+    int idle_cycles;
+
     for (int i = 0; i < MAX_BEATS; i++) accept_cycle[i] = -1;
-    cycle = 0;
-    next_beat = 0;
-    wait_left = (num_beats > 0) ? int'(beats[0][183:176]) : 0;
-    next_token = 0;
+    for (int c = 0; c < 3; c++) begin
+      next_pos[c] = 0;
+      hold_until[c] = 0;
+      wait_left[c] = (ctx_beat_list[c].size() > 0) ? int'(beats[ctx_beat_list[c][0]][177:170]) : 0;
+      pending[c].delete();
+      evt_rec_valid[c] = 0;
+    end
+    for (int i = 0; i < num_tokens; i++) begin
+      tok_alive[i] = 1;
+      tok_shown[i] = 0;
+    end
+    for (int i = 0; i < num_sizes; i++) size_alive[i] = 1;
+    taken_buf = {0, 0};
+    m_slot = -1;
+    size_slot = -1;
     next_event = 0;
-    last_token_cycle = -100;
-    decided = 0;
-    shown = 0;
-    ready_low = 0;
-    while ((next_beat < num_beats) || (next_token < num_tokens) || (!evt_stall && next_event < num_events)
-           || (cycle < 8)) begin
+    events_done = 0;
+    cycle = 0;
+    idle_cycles = 0;
+
+    while (idle_cycles < 8) begin
+      tbt_verdict_t v;
+      int busy;
+      int drive_lanes;
+      int decided[3][$];
+      bit live[2];
+      bit early;
+      int expect_token;
+      int next_token;
+      int buf_queue;
+      bit expect_ready;
+
       @(negedge clk);
       if (stop > 0 && cycle == stop) begin
         return;
       end
       time_all_cycle = STAMP_W'(cycle);
-      if (cycle > 6 * MAX_BEATS) begin
-        $fatal(1, "FAIL stream stalled at beat %0d token %0d", next_beat, next_token);
+      if (cycle > 30 * MAX_BEATS) begin
+        $fatal(1, "FAIL stream stalled in cycle %0d", cycle);
       end
 
-      // Tokens decided by beats taken two cycles ago
-      while ((decided < num_tokens) && (accept_cycle[tokens[decided][175:160]] >= 0)
-             && (accept_cycle[tokens[decided][175:160]] <= cycle - 2)) begin
-        decided++;
-      end
-
-      if (token.valid) begin
-        if (next_token >= num_tokens) begin
-          $display("FAIL cycle %0d unexpected token for instrument %0d", cycle, token.instrument);
-          errors++;
-        end else begin
-          due = accept_cycle[tokens[next_token][175:160]];
-          due = (due < 0) ? -1 : ((due + 2 > last_token_cycle + 1) ? due + 2 : last_token_cycle + 1);
-          if (cycle != due || !token_matches(
-                  tokens[next_token], token, accept_cycle[tokens[next_token][175:160]]
-              )) begin
-            $display(
-                "FAIL cycle %0d token %0d (due in %0d): kind %0d side %0d sizes %0d%0d tpl %0d inst %0d epoch %0d prices %08x %08x sizes %08x %08x stamp %0d",
-                cycle, next_token, due, token.kind, token.side, token.bid_size_valid,
-                token.ask_size_valid, token.template_id, token.instrument, token.epoch,
-                token.bid_price, token.ask_price, token.bid_size, token.ask_size, token.stamp);
-            $display("     expected %044x", tokens[next_token]);
-            errors++;
-          end
-          latency = cycle - accept_cycle[tokens[next_token][175:160]];
-          if (latency <= 2) latency_two++;
-          else if (latency == 3) latency_three++;
-          else latency_more++;
-          next_token++;
-          last_token_cycle = cycle;
-        end
-        shown++;
-      end
-
-      // Ready low exactly when more than four tokens wait behind the output register
-      if (ready !== ((decided - shown) <= QUEUE_READY_LIMIT)) begin
-        $display("FAIL cycle %0d ready %0d with %0d tokens waiting", cycle, ready, decided - shown);
+      // Ready from the state at the start of the cycle
+      buf_queue = pending[CTX_BUF].size();
+      if (m_slot >= 0 && tok_ctx(m_slot) == CTX_BUF) buf_queue--;
+      expect_ready = (buf_queue + 2 * int'(taken_buf[$]) + 2 * int'(taken_buf[$-1]) + 2 <= WAIT_DEPTH)
+          && (size_list.size() <= SKID_READY_LIMIT);
+      if (ready !== expect_ready) begin
+        $display("FAIL cycle %0d ready %0d, expected %0d (buffer queue %0d, skid %0d)", cycle, ready,
+                 expect_ready, buf_queue, size_list.size());
         errors++;
       end
       ready_low += int'(!ready);
 
-      if (!evt_stall && evt_valid && evt_ready) begin
-        if (next_event >= num_events) begin
-          $display("FAIL cycle %0d unexpected event %02x", cycle, evt.code);
-          errors++;
-        end else begin
-          due = accept_cycle[events[next_event][87:72]] + 2;
-          if (cycle != due || evt.code != tbt_evt_code_e'(events[next_event][71:64])
-              || evt.unit != UNIT_EXTRACT || evt.id != events[next_event][63:48]
-              || evt.aux != events[next_event][47:16] || evt.data0 != 64'(events[next_event][15:0])) begin
-            $display("FAIL cycle %0d event %0d (due in %0d): code %02x id %04x aux %08x data0 %0h",
-                     cycle, next_event, due, evt.code, evt.id, evt.aux, evt.data0);
-            $display("     expected %022x", events[next_event]);
-            errors++;
-          end
-          next_event++;
+      // Beats of each context; the buffer gets the lanes the live contexts leave
+      beat = '0;
+      drive_lanes = MRG_BYTES;
+      taken_buf.push_back(0);
+      for (int c = 0; c < 3; c++) begin
+        int b;
+        logic [183:0] r;
+        int top_lane;
+        if (next_pos[c] >= ctx_beat_list[c].size()) continue;
+        b = ctx_beat_list[c][next_pos[c]];
+        r = beats[b];
+        if (wait_left[c] > 0) begin
+          wait_left[c]--;
+          continue;
         end
-      end
-      if (evt_drop && !evt_stall) begin
-        $display("FAIL cycle %0d event dropped", cycle);
-        errors++;
+        if (r[166] && cycle < hold_until[c]) continue;
+        top_lane = 0;
+        for (int l = 0; l < MRG_BYTES; l++) if (r[128+l]) top_lane = l + 1;
+        if (c == CTX_BUF && top_lane > drive_lanes && !buffer_full_rate) continue;
+        beat[c].valid = 1'b1;
+        beat[c].open = r[167];
+        beat[c].sof = r[166];
+        beat[c].eof = r[165];
+        beat[c].replay = r[164];
+        beat[c].channel = r[163:162];
+        beat[c].epoch = r[161:160];
+        beat[c].offset = r[159:144];
+        beat[c].keep = r[143:128];
+        beat[c].data = r[127:0];
+        if (c != CTX_BUF) drive_lanes -= 8;
+        if (c != CTX_BUF || ready) begin
+          accept_cycle[b] = cycle;
+          if (c == CTX_BUF) taken_buf[$] = 1;
+          for (int k = 0; k < beat_tokens[b]; k++) begin
+            inflight.push_back(beat_first_token[b] + k);
+            tok_open[beat_first_token[b]+k] = r[167];
+          end
+          for (int k = 0; k < beat_sizes[b]; k++) begin
+            size_inflight.push_back(beat_first_size[b] + k);
+            size_open[beat_first_size[b]+k] = r[167];
+          end
+          if (beat_verdict[b] >= 0) begin
+            logic [31:0] w;
+            int at;
+            w  = verdicts[beat_verdict[b]];
+            at = cycle + int'(w[15:8]);
+            verdict_at[at] = (verdict_at.exists(at) ? verdict_at[at] : 0) | int'(w[7:0]);
+            hold_until[c] = at + 1;
+          end
+          next_pos[c]++;
+          if (next_pos[c] < ctx_beat_list[c].size()) begin
+            wait_left[c] = int'(beats[ctx_beat_list[c][next_pos[c]]][177:170]);
+          end
+        end
       end
 
-      // Next beat after its idle cycles, held until taken
-      beat = '0;
-      if (next_beat < num_beats) begin
-        if (wait_left > 0) begin
-          wait_left--;
-        end else begin
-          b = beats[next_beat];
-          beat.valid = 1'b1;
-          beat.sof = b[175];
-          beat.eof = b[174];
-          beat.replay = b[173];
-          beat.channel = b[172:171];
-          beat.epoch = b[170:163];
-          beat.offset = b[162:147];
-          beat.keep = b[143:128];
-          beat.data = b[127:0];
-          if (ready) begin
-            accept_cycle[next_beat] = cycle;
-            next_beat++;
-            if (next_beat < num_beats) wait_left = int'(beats[next_beat][183:176]);
+      // Verdict of this cycle
+      v = '0;
+      if (verdict_at.exists(cycle)) begin
+        v = tbt_verdict_t'(verdict_at[cycle]);
+        verdict_at.delete(cycle);
+      end
+      verdict = v;
+
+      // Price tokens decided now, in context and message order
+      for (int n = 0; n < inflight.size(); n++) begin
+        int i;
+        i = inflight[n];
+        if (tok_decide(i) == cycle) begin
+          if (tok_alive[i]) decided[tok_ctx(i)].push_back(i);
+          inflight.delete(n);
+          n--;
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        live[c] = (decided[c].size() > 0) && tok_qualify(decided[c][0]) && (pending[c].size() == 0);
+      end
+      early = live[0] && live[1];
+      expect_token = early ? decided[0][0] : m_slot;
+
+      // Shown now
+      if (expect_token < 0) begin
+        if (token.valid) begin
+          $display("FAIL cycle %0d unexpected token (ctx %0d instrument %0d)", cycle, token.ctx,
+                   token.instrument);
+          errors++;
+        end
+      end else begin
+        int lat;
+        if (!token_matches(expect_token, token, early)) begin
+          $display(
+              "FAIL cycle %0d token %0d: valid %0d kind %0d side %0d early %0d ctx %0d tpl %0d inst %0d epoch %0d open %0d prices %08x %08x stamp %0d",
+              cycle, expect_token, token.valid, token.kind, token.side, token.early, token.ctx,
+              token.template_id, token.instrument, token.epoch, token.open, token.bid_price,
+              token.ask_price, token.stamp);
+          $display("     expected %032x open %0d early %0d beat taken in %0d", tokens[expect_token],
+                   tok_open[expect_token], early, accept_cycle[tok_beat(expect_token)]);
+          errors++;
+        end
+        lat = cycle - accept_cycle[tok_beat(expect_token)];
+        if (tokens[expect_token][88]) begin
+          if (lat != (early ? 2 : 3)) begin
+            $display("FAIL cycle %0d token %0d of a qualifying template shown %0d cycles after its beat",
+                     cycle, expect_token, lat);
+            errors++;
+          end
+          on_time_tokens++;
+        end
+        if (lat > 3) late_tokens++;
+        early_tokens += int'(early);
+        shown_tokens++;
+        tok_shown[expect_token] = 1;
+        if (!early) void'(pending[tok_ctx(expect_token)].pop_front());
+      end
+
+      // Decided tokens wait until shown; then the token for the next cycle
+      for (int c = 0; c < 3; c++) begin
+        for (int k = 0; k < decided[c].size(); k++) begin
+          if (!(early && c == 0 && k == 0)) pending[c].push_back(decided[c][k]);
+          if (!(c < 2 && k == 0 && live[c])) waited_tokens++;
+        end
+      end
+      next_token = -1;
+      if (live[1]) begin
+        next_token = decided[1][0];
+      end else if (live[0]) begin
+        next_token = decided[0][0];
+      end else begin
+        bit early_next;
+        early_next = 1;
+        for (int c = 0; c < 2; c++) begin
+          int first;
+          bit empty_next;
+          first = -1;
+          foreach (inflight[n]) begin
+            int i;
+            i = inflight[n];
+            if (first < 0 && tok_ctx(i) == c && tok_decide(i) == cycle + 1
+                && tok_alive[i] && !dropped_by(1, tok_open[i], int'(tokens[i][79:78]), v)) begin
+              first = i;
+            end
+          end
+          empty_next = 1;
+          foreach (pending[c][n]) begin
+            int i;
+            i = pending[c][n];
+            if (!dropped_by(1, tok_open[i], int'(tokens[i][79:78]), v)) empty_next = 0;
+          end
+          if (!(first >= 0 && tok_qualify(first) && empty_next)) early_next = 0;
+        end
+        if (!early_next) begin
+          for (int c = 0; c < 3; c++) begin
+            if (pending[c].size() > 0) begin
+              int i;
+              i = pending[c][0];
+              if (next_token < 0 || tok_decide(i) < tok_decide(next_token)) next_token = i;
+            end
           end
         end
       end
+
+      // Verdict on every token held
+      foreach (inflight[n]) begin
+        int i;
+        i = inflight[n];
+        if (dropped_by(tok_alive[i], tok_open[i], int'(tokens[i][79:78]), v)) begin
+          tok_alive[i] = 0;
+          dropped_tokens++;
+        end
+        if (v.good[tokens[i][79:78]]) tok_open[i] = 0;
+      end
+      for (int c = 0; c < 3; c++) begin
+        for (int n = 0; n < pending[c].size(); n++) begin
+          int i;
+          i = pending[c][n];
+          if (dropped_by(1, tok_open[i], int'(tokens[i][79:78]), v)) begin
+            tok_alive[i] = 0;
+            dropped_tokens++;
+            pending[c].delete(n);
+            n--;
+          end else if (v.good[tokens[i][79:78]]) begin
+            tok_open[i] = 0;
+          end
+        end
+      end
+      m_slot = (next_token >= 0 && tok_alive[next_token]) ? next_token : -1;
+
+      // Size tokens: shown now, decided now, then one leaves the skid
+      if (size_slot < 0) begin
+        if (size.valid) begin
+          $display("FAIL cycle %0d unexpected size token (instrument %0d)", cycle, size.instrument);
+          errors++;
+        end
+      end else begin
+        if (!size_matches(size_slot, size)) begin
+          $display(
+              "FAIL cycle %0d size token %0d: valid %0d bid %0d %08x ask %0d %08x inst %0d epoch %0d open %0d",
+              cycle, size_slot, size.valid, size.bid_valid, size.bid_size, size.ask_valid,
+              size.ask_size, size.instrument, size.epoch, size.open);
+          $display("     expected %032x open %0d", sizes[size_slot], size_open[size_slot]);
+          errors++;
+        end
+        shown_sizes++;
+      end
+      for (int ctx = 0; ctx < 3; ctx++) begin
+        for (int n = 0; n < size_inflight.size(); n++) begin
+          int i;
+          i = size_inflight[n];
+          if (size_ctx(i) == ctx && accept_cycle[size_beat(i)] + 2 == cycle) begin
+            if (size_alive[i]) size_list.push_back(i);
+            size_inflight.delete(n);
+            n--;
+          end
+        end
+      end
+      size_slot = (size_list.size() > 0) ? size_list.pop_front() : -1;
+      foreach (size_inflight[n]) begin
+        int i;
+        i = size_inflight[n];
+        if (dropped_by(size_alive[i], size_open[i], int'(sizes[i][79:78]), v)) begin
+          size_alive[i] = 0;
+          dropped_sizes++;
+        end
+        if (v.good[sizes[i][79:78]]) size_open[i] = 0;
+      end
+      foreach (size_list[n]) begin
+        int i;
+        i = size_list[n];
+        if (dropped_by(size_alive[i], size_open[i], int'(sizes[i][79:78]), v)) begin
+          size_alive[i] = 0;
+          dropped_sizes++;
+        end
+        if (v.good[sizes[i][79:78]]) size_open[i] = 0;
+      end
+      if (size_slot >= 0) begin
+        if (dropped_by(size_alive[size_slot], size_open[size_slot], int'(sizes[size_slot][79:78]), v)) begin
+          size_alive[size_slot] = 0;
+          dropped_sizes++;
+        end
+        if (v.good[sizes[size_slot][79:78]]) size_open[size_slot] = 0;
+        if (!size_alive[size_slot]) size_slot = -1;
+      end
+
+      // Events: one record per context, the lowest context shown first
+      if (!evt_stall) begin
+        int pick;
+        pick = -1;
+        for (int c = 2; c >= 0; c--) if (evt_rec_valid[c]) pick = c;
+        if (evt_valid !== (pick >= 0)) begin
+          $display("FAIL cycle %0d event valid %0d, expected %0d", cycle, evt_valid, pick >= 0);
+          errors++;
+        end
+        if (pick >= 0) begin
+          logic [95:0] e;
+          e = events[evt_rec[pick]];
+          if (evt.code != tbt_evt_code_e'(e[71:64]) || evt.unit != UNIT_EXTRACT
+              || evt.id != e[63:48] || evt.aux != e[47:16] || evt.data0 != 64'(e[15:0])) begin
+            $display("FAIL cycle %0d event %0d: code %02x id %04x aux %08x data0 %0h", cycle,
+                     evt_rec[pick], evt.code, evt.id, evt.aux, evt.data0);
+            $display("     expected %024x", e);
+            errors++;
+          end
+          evt_rec_valid[pick] = 0;
+          events_done++;
+        end
+      end
+      for (int n = 0; n < num_events; n++) begin
+        int c;
+        c = int'(events[n][89:88]);
+        if (accept_cycle[int'(events[n][87:72])] == cycle - 1 && accept_cycle[int'(events[n][87:72])] >= 0) begin
+          if (evt_rec_valid[c]) begin
+            model_evt_drops++;
+            events_done++;
+          end else begin
+            evt_rec[c] = n;
+            evt_rec_valid[c] = 1;
+          end
+        end
+      end
+
+      busy = int'(inflight.size() > 0) + int'(m_slot >= 0) + int'(size_inflight.size() > 0)
+          + int'(size_list.size() > 0) + int'(size_slot >= 0) + int'(verdict_at.num() > 0);
+      for (int c = 0; c < 3; c++) begin
+        busy += int'(pending[c].size() > 0) + int'(next_pos[c] < ctx_beat_list[c].size());
+        if (!evt_stall) busy += int'(evt_rec_valid[c]);
+      end
+      if (!evt_stall && events_done < num_events) busy++;
+      idle_cycles = (busy == 0) ? idle_cycles + 1 : 0;
       cycle++;
     end
     @(negedge clk);
     beat = '0;
+    verdict = '0;
     repeat (DRAIN) begin
       @(negedge clk);
-      if (token.valid || (evt_valid && !evt_stall)) begin
+      if (token.valid || size.valid || (evt_valid && !evt_stall)) begin
         $display("FAIL output after the last expected token");
         errors++;
       end
     end
-
   endtask
 
   // Reset with beats in flight: the unit must come back empty, ready and quiet, and take a host
@@ -293,6 +600,8 @@ module tb_msg_extract;
     logic [31:0] rdata;
     logic error;
     rst_n = 1'b0;
+    beat = '0;
+    verdict = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     host_access(1'b0, 16'h0000, 32'd0, rdata, error);
@@ -302,10 +611,9 @@ module tb_msg_extract;
     end
     host_expect(16'h0100, 32'd0, "template after reset");
     host_expect(16'h0040, 32'd0, "tokens after reset");
-    beat = '0;
     repeat (20) begin
       @(negedge clk);
-      if (token.valid || evt_valid || !ready) begin
+      if (token.valid || size.valid || evt_valid || !ready) begin
         $display("FAIL output or backpressure after reset");
         errors++;
       end
@@ -318,12 +626,15 @@ module tb_msg_extract;
     errors = 0;
     host_req = '0;
     beat = '0;
+    verdict = '0;
     evt_stall = $test$plusargs("evt_stall");
+    // Beyond the arbiter's lane sharing, so that only ext_arb_ready holds the buffer back
+    buffer_full_rate = $test$plusargs("buffer_full_rate");
     evt_ready = !evt_stall;
     drops_seen = 0;
+    model_evt_drops = 0;
     time_all_cycle = '0;
     rst_n = 1'b0;
-    ready_low = 0;
     if (!$value$plusargs("case=%s", case_name)) begin
       $fatal(1, "FAIL no +case given");
     end
@@ -332,11 +643,39 @@ module tb_msg_extract;
     end
     $readmemh({case_name, ".beats"}, beats);
     $readmemh({case_name, ".tokens"}, tokens);
+    $readmemh({case_name, ".sizes"}, sizes);
+    $readmemh({case_name, ".verdicts"}, verdicts);
     $readmemh({case_name, ".events"}, events);
     $readmemh({case_name, ".cfg"}, config_words);
-    num_beats  = int'(config_words[67]);
+    num_beats = int'(config_words[67]);
     num_tokens = int'(config_words[68]);
-    num_events = int'(config_words[69]);
+    num_sizes = int'(config_words[69]);
+    num_verdicts = int'(config_words[70]);
+    num_events = int'(config_words[71]);
+    if (num_beats == 0 || num_beats > MAX_BEATS || num_tokens > MAX_TOKENS || num_sizes > MAX_TOKENS
+        || num_verdicts > MAX_VERDICTS || num_events > MAX_EVENTS) begin
+      $fatal(1, "FAIL case %s cannot run: %0d beats, %0d tokens, %0d sizes", case_name, num_beats,
+             num_tokens, num_sizes);
+    end
+
+    // Index the records by beat and context
+    for (int b = 0; b < num_beats; b++) begin
+      beat_first_token[b] = 0;
+      beat_tokens[b] = 0;
+      beat_first_size[b] = 0;
+      beat_sizes[b] = 0;
+      beat_verdict[b] = -1;
+      ctx_beat_list[int'(beats[b][169:168])].push_back(b);
+    end
+    for (int i = num_tokens - 1; i >= 0; i--) begin
+      beat_first_token[tok_beat(i)] = i;
+      beat_tokens[tok_beat(i)]++;
+    end
+    for (int i = num_sizes - 1; i >= 0; i--) begin
+      beat_first_size[size_beat(i)] = i;
+      beat_sizes[size_beat(i)]++;
+    end
+    for (int n = 0; n < num_verdicts; n++) beat_verdict[int'(verdicts[n][31:16])] = n;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -345,48 +684,88 @@ module tb_msg_extract;
       configure();
       run_stream(reset_at);
       reset_in_traffic();
-      ready_low = 0;
+      drops_seen = 0;
+      model_evt_drops = 0;
     end
 
-    latency_two   = 0;
-    latency_three = 0;
-    latency_more  = 0;
+    shown_tokens = 0;
+    shown_sizes = 0;
+    dropped_tokens = 0;
+    dropped_sizes = 0;
+    waited_tokens = 0;
+    early_tokens = 0;
+    on_time_tokens = 0;
+    late_tokens = 0;
+    ready_low = 0;
     configure();
     run_stream(0);
 
-    // Counters
-    for (int n = 0; n < 6; n++) begin
-      host_expect(16'h0040 + 16'(4 * n), config_words[70+n], $sformatf("counter %0d", n));
+    if (shown_tokens + dropped_tokens != num_tokens || shown_sizes + dropped_sizes != num_sizes) begin
+      $display("FAIL %0d of %0d price tokens and %0d of %0d size tokens accounted for",
+               shown_tokens + dropped_tokens, num_tokens, shown_sizes + dropped_sizes, num_sizes);
+      errors++;
     end
-    // With the event port held, the first event waits and every later one is dropped
+
+    // Counters
+    host_expect(16'h0040, 32'(shown_tokens), "TOKENS");
+    for (int n = 0; n < 5; n++) begin
+      host_expect(16'h0044 + 16'(4 * n), config_words[72+n], $sformatf("counter %0d", n + 1));
+    end
+    host_expect(16'h005C, 32'(shown_sizes), "SIZE_TOKENS");
+    host_expect(16'h0060, 32'(waited_tokens), "WAITED_TOKENS");
+
+    // With the event port held, each context's first event waits and every later one is dropped
     if (evt_stall) begin
-      if (!evt_valid || evt.code != tbt_evt_code_e'(events[0][71:64]) || evt.id != events[0][63:48]
-          || evt.aux != events[0][47:16]) begin
-        $display("FAIL held event is not the first one");
-        errors++;
+      int held;
+      int first[3];
+      held = 0;
+      for (int c = 0; c < 3; c++) first[c] = -1;
+      for (int n = 0; n < num_events; n++) begin
+        if (first[events[n][89:88]] < 0) begin
+          first[events[n][89:88]] = n;
+          held++;
+        end
       end
-      evt_ready = 1'b1;
-      @(negedge clk);
-      evt_ready = 1'b0;
+      // The record shown first stays shown, so the held events leave in any context order
+      repeat (held) begin
+        bit found;
+        found = 0;
+        for (int c = 0; c < 3; c++) begin
+          if (first[c] >= 0 && evt_valid && evt.id == events[first[c]][63:48]
+              && evt.aux == events[first[c]][47:16]) begin
+            found = 1;
+            first[c] = -1;
+            break;
+          end
+        end
+        if (!found) begin
+          $display("FAIL held event %04x %08x is no context's first one", evt.id, evt.aux);
+          errors++;
+        end
+        evt_ready = 1'b1;
+        @(negedge clk);
+        evt_ready = 1'b0;
+      end
       @(negedge clk);
       if (evt_valid) begin
-        $display("FAIL event still valid after it was taken");
+        $display("FAIL event still valid after every held one was taken");
         errors++;
       end
-      if (drops_seen != num_events - 1) begin
-        $display("FAIL %0d drop pulses for %0d events", drops_seen, num_events);
+      if (drops_seen != num_events - held) begin
+        $display("FAIL %0d drop pulses for %0d events, %0d held", drops_seen, num_events, held);
         errors++;
       end
-      host_expect(16'h0058, 32'(num_events - 1), "event drops");
+      host_expect(16'h0058, 32'(num_events - held), "event drops");
     end else begin
       host_expect(16'h0058, 32'd0, "event drops");
     end
 
     if (errors == 0) begin
-      $display("PASS %s: %0d beats, %0d tokens, %0d events, ready low in %0d cycles", case_name,
-               num_beats, num_tokens, num_events, ready_low);
-      $display("PASS %s: token latency 2 cycles for %0d tokens, 3 cycles for %0d, more for %0d",
-               case_name, latency_two, latency_three, latency_more);
+      $display("PASS %s: %0d beats, %0d price and %0d size tokens shown, %0d and %0d dropped",
+               case_name, num_beats, shown_tokens, shown_sizes, dropped_tokens, dropped_sizes);
+      $display("PASS %s: %0d tokens on time, %0d early, %0d waited, %0d later than 3 cycles",
+               case_name, on_time_tokens, early_tokens, waited_tokens, late_tokens);
+      $display("PASS %s: %0d events, ready low in %0d cycles", case_name, num_events, ready_low);
       $display("TEST PASSED");
       $finish;
     end else begin
