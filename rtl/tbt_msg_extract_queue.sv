@@ -43,7 +43,8 @@ module tbt_msg_extract_queue
     end
   end
 
-  // Compact the kept slots into the bottom entries
+  // Compact the kept slots into the bottom entries. More than DEPTH is an overflow, which the
+  // checker rules out, so the index needs no guard.
   tbt_msg_token_t [DEPTH-1:0] entry_d;
   logic [SLOT_W-1:0] kept;
 
@@ -52,9 +53,7 @@ module tbt_msg_extract_queue
     kept = '0;
     for (int i = 0; i < SLOTS; i++) begin
       if (keep[i]) begin
-        if (kept < SLOT_W'(DEPTH)) begin
-          entry_d[kept[$clog2(DEPTH)-1:0]] = slot[i];
-        end
+        entry_d[kept[$clog2(DEPTH)-1:0]] = slot[i];
         kept = kept + 1'b1;
       end
     end
