@@ -1,11 +1,17 @@
 Message extractor
 ~~~~~~~~~~~~~~~~~
 
-The extractor (``tbt_msg_extract``) reads the merged stream from the line arbiter, up to 16 bytes a
-cycle, cuts each UDP payload into the datagram header and its messages, and sends the book one
-token per message as soon as the message's deciding price has landed. Beats are never realigned
-upstream, so the extractor works byte by byte from each beat's ``keep`` and ``offset``. A beat taken
-in cycle 3 gives its token on ``ext_book_token`` in cycle 5 when nothing is queued ahead of it.
+The extractor (``tbt_msg_extract``) reads the three contexts of the merged stream, cuts each UDP
+payload into the datagram header and its messages, and sends the book a price token for every
+message as soon as its deciding price has landed, and a size token once its sizes have landed. Beats
+are never realigned upstream, so the extractor works byte by byte from each part's ``keep`` and
+``offset``.
+
+Each context (live A, live B and the buffer) has its own frame state with two field stages, so the
+three frames are cut side by side and never wait for each other. A beat shown in cycle 3 decides its
+tokens in cycle 5. The price tokens of the three contexts then meet in a merge that puts one token a
+cycle on ``ext_book_token``, in cycle 6 for a live token. The size tokens go through a skid of their
+own onto ``ext_book_size``. Templates and registers are shared by the three contexts.
 
 Ports
 ^^^^^
@@ -19,17 +25,25 @@ Ports
      - Meaning
    * - ``arb_ext_beat``
      - in
-     - Merged stream (``tbt_mrg_beat_t``). Live beats carry up to 8 bytes in lanes 0 to 7, replay
-       beats up to 16. A beat is taken in a cycle where ``valid`` and ``ext_arb_ready`` are both
-       high, and must be held while it is refused.
+     - Merged beat (``tbt_mrg_beat_t``), one part per context. The live parts carry up to 8 bytes
+       in lanes 0 to 7 and are always taken. The buffer part carries up to 16 bytes and is taken in
+       a cycle where its ``valid`` and ``ext_arb_ready`` are both high. It must be held while it is
+       refused.
    * - ``ext_arb_ready``
      - out
-     - Depends only on the queue occupancy, never on ``valid``. Low only while the token queue
-       could overflow (see below).
+     - Applies to the buffer part only. Depends only on the extractor's own registers, never on
+       ``valid`` (see Wait queues and backpressure).
+   * - ``arb_all_verdict``
+     - in
+     - Good and bad masks over the epoch pool (``tbt_verdict_t``), applied by every token held.
    * - ``ext_book_token``
      - out
-     - One message token (``tbt_msg_token_t``), registered, valid for one cycle. The book has no
+     - One price token (``tbt_msg_token_t``) a cycle at most, valid for one cycle. It comes from
+       the merge register, or from line A's field register for an early token. The book has no
        ready.
+   * - ``ext_book_size``
+     - out
+     - One size token (``tbt_size_token_t``) a cycle at most, registered. No ready.
    * - ``ext_mac_seq_cfg``
      - out
      - The SEQ_FIELD register, to both receive MACs.
@@ -46,7 +60,7 @@ Ports
 Datagrams and messages
 ^^^^^^^^^^^^^^^^^^^^^^
 
-A beat with ``sof`` starts a datagram, and the beat with ``eof`` ends it. Only ``keep`` lanes are
+Within one context, a beat with ``sof`` starts a datagram, and the beat with ``eof`` ends it. Only ``keep`` lanes are
 payload. The byte in lane ``i`` has payload offset ``offset + i`` (modulo 2^16). The first
 HEADER_LEN payload bytes are the datagram header. The extractor does not use it except for the
 sequence field, which the MACs read. Messages follow the header back to back up to the end of the
@@ -78,14 +92,13 @@ value.
 For example, a template with price at offset 12, width 6, big-endian, reads message bytes 14 to 17
 as the value, byte 14 being the most significant.
 
-Tokens
-^^^^^^
+Price tokens
+^^^^^^^^^^^^
 
 A field lands in the beat that holds its last byte. The deciding byte of a message is the latest
-last byte among its type, instrument and prices, and for a one-sided template also its side. In the
-beat where the deciding byte lands the message gives its price token. A size that landed in the same
-beat or earlier rides in the price token with its valid bit set. A size that lands in a later beat
-gives a size-only token in that beat, with the valid bit of every size landing there.
+last byte among its type, instrument and prices, and for a one-sided template also its side. The
+message's price token is decided two cycles after the beat in which its deciding byte lands. It
+carries no sizes.
 
 .. list-table::
    :header-rows: 1
@@ -94,22 +107,22 @@ gives a size-only token in that beat, with the valid bit of every size landing t
    * - Token field
      - Value
    * - ``kind``
-     - TOK_ONE_SIDED or TOK_TWO_SIDED for a price token, TOK_SIZE_ONLY for a size-only token.
+     - TOK_ONE_SIDED or TOK_TWO_SIDED.
    * - ``side``
      - One-sided: SIDE_BID when the side byte equals the bid code, otherwise SIDE_ASK. Two-sided:
        SIDE_BID.
    * - ``bid_price``, ``ask_price``
      - Two-sided: bid price and ask price. One-sided: the price in the field of its side, and 0 in
-       the other. A size-only token repeats the prices of its price token.
-   * - ``bid_size``, ``ask_size``
-     - The size fields, in the same places as the prices. A size is meaningful only with its valid
-       bit.
-   * - ``bid_size_valid``, ``ask_size_valid``
-     - Set for each size the token carries.
+       the other.
    * - ``instrument``, ``template_id``
      - The message's instrument and template number.
-   * - ``epoch``, ``channel``, ``replay``
-     - From the beat in which the token was decided.
+   * - ``early``
+     - Set on line A's token when it is shown a cycle ahead (see Merge and latency).
+   * - ``ctx``
+     - The context that carried the message (CTX_LIVE_A, CTX_LIVE_B or CTX_BUF).
+   * - ``epoch``, ``open``, ``channel``, ``replay``
+     - From the part of the beat in which the deciding byte landed. ``open`` is cleared by a good
+       verdict of the epoch while the token is held.
    * - ``stamp``
      - ``time_all_cycle`` in the cycle that beat was taken, less the three cycles of the receive
        MAC and the arbiter. For a live beat this is the count of cycle 0, the cycle in which the
@@ -119,39 +132,120 @@ A message whose instrument value is NUM_INSTRUMENTS or more gives no token at al
 (BAD_INSTRUMENT). So does a one-sided message whose side byte equals neither code (BAD_SIDE). Both
 are judged in the beat where the deciding byte lands, and the message is skipped by its length.
 
-Latency and the token queue
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Size tokens
+^^^^^^^^^^^
 
-A beat taken in cycle ``b`` decides its tokens in cycle ``b+1``. At most one token a cycle goes to
-the book. When two messages decide tokens in the same beat, the older message goes first. Tokens
-wait in an 8-entry queue behind the output register, never lost, so a token shows in cycle
-``max(b + 2, t + 1)``, where ``t`` is the cycle of the token before it.
+A message gives one size token, in the beat where the last of its size fields has landed together
+with everything that names them (instrument, type, and the side of a one-sided template). A two-sided
+token has both ``bid_valid`` and ``ask_valid`` set. A one-sided token sets the valid bit of its side
+and puts the size in that side's field. The token carries ``instrument``, ``epoch``, ``open`` and
+``channel`` as a price token does. A message that gives no price token for a bad instrument or side
+gives no size token either. A size token may be decided before the message's price token, because
+sizes can precede the price in a message.
 
-The main-path figure of 2 cycles therefore holds for templates whose instrument, side and type end
-no later than the price, and whose price ends at message offset 7 or later. Then two deciding bytes
-are at least 8 bytes apart and never share a live beat. Other templates are still processed:
+We send one size token per message rather than one per size field. Two sizes of a two-sided message
+can land in different beats, and at full rate on both lines two tokens per message would exceed the
+one token a cycle of ``ext_book_size``, so the skid would grow without bound. One token per message
+is at most one per 16 bytes of every context.
+
+The size tokens of a cycle enter a skid of 16 entries in decision order: line A, line B, then the
+buffer, the older message first within a context. The skid's output register takes one a cycle, so
+a size token is shown on ``ext_book_size`` one cycle after it was decided at the earliest, and in
+order after every earlier one. A size token dropped by a verdict while in the skid keeps its place
+and leaves as an empty cycle.
+
+Merge and latency
+^^^^^^^^^^^^^^^^^
+
+The merge follows the rules of Merge order in the interface specification. We keep one wait queue
+per context, and a token counts as waiting from its decision until the end of the cycle in which it
+is shown. In each cycle:
+
+* A live context's token is live when its template qualifies and no token of its context is
+  waiting, the one shown in this cycle included. A live token goes to the merge register and is
+  shown in the next cycle, which is cycle 6 of the main path.
+* When both live contexts have a live token, line A's token is shown at once from its field
+  register with ``early`` set (cycle 5), and line B's goes to the merge register (cycle 6). The
+  merge register is kept empty in the cycle before, so the early token never meets another one.
+* Every other token waits, and the oldest waiting token is shown in each cycle in which no live
+  token is shown (a free cycle). Oldest means decided first, then line A, line B and the buffer in
+  that order, and within a context the older message first.
+
+A template qualifies when its instrument, side and type fields end no later than its price (the
+later price end for a two-sided template) and its price ends at message offset 15 or later. The
+extractor works the bit out when the template is committed, and again for every template when
+MSG_FIELDS is written, because the type offset is part of the rule. Two deciding bytes of one
+context are then at least 16 bytes apart, so a live context decides at most one qualifying token
+every two cycles and a qualifying token always meets an empty queue unless a non-qualifying
+token of its own context is still waiting.
+
+For a beat taken in cycle ``b`` whose deciding byte lands in it, the token is shown as follows.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 54
 
    * - Case
-     - Token leaves
-   * - Instrument, side or type ends after the price
-     - 2 cycles after the beat with the latest of them, which is later than the price's beat
-       when they are in different beats.
-   * - Price ends before message offset 7, and a second deciding byte lands in the same live
-       beat (DR-12: two 16-byte messages with prices at offsets 12 to 15 and 3 to 6)
-     - The first token 2 cycles after the beat and the second 3 cycles after it.
-   * - Replay beats (16 bytes) with two tokens in one beat
-     - The same: 2 and 3 cycles.
-   * - Tokens still queued from earlier beats
-     - One cycle after the token ahead of it.
+     - Token shown
+   * - Qualifying template on a live context, nothing of its context waiting
+     - ``b + 3``, or ``b + 2`` with ``early`` set when the other live context has a live token in
+       the same cycle and this one is line A's.
+   * - Template that does not qualify (instrument, side or type after the price, or a price
+       ending before message offset 15)
+     - Waits, shown in the first free cycle from ``b + 3`` on, after every older waiting token.
+   * - Qualifying template behind a waiting token of its own context
+     - Waits like the token ahead of it.
+   * - Buffer context
+     - Always waits. Tokens of one buffer beat take free cycles one after the other.
 
-``ext_arb_ready`` is low in a cycle exactly when more than four tokens are waiting in the queue (not
-counting the output register). The beat taken in a cycle and the beat being decided can each add
-two tokens, so the queue never overflows. Size-only tokens need queue space too, so a stream of
-16-byte messages whose sizes land after the price can hold the merged stream.
+For example (review case DR-12), two 16-byte messages on line A with prices at 12 to 15 and 3 to 6
+put both price ends in one live word. The first token is live and shown in ``b + 3``, and the second
+waits and takes ``b + 4`` if no other live token is shown then.
+
+In review case DR-18, line A carries M1 with its price at 8 to 15 and then M2 with its price at 4 to
+7, and line B's qualifying price lands in the same cycle as M2's. M1 is live and on time. M2 and
+line B's token are decided together, B's token is live and takes the next cycle, and M2 is shown
+in the cycle after that, 4 cycles after its beat instead of 3. A qualifying message that follows M2
+on line A has its price end at least 16 bytes after M2's, so M2 has been shown by the time it is
+decided, and it is live and on time again.
+
+A free cycle is lost only when a token chosen for the merge register is dropped by a verdict in the
+cycle it is chosen. The cycle then shows nothing.
+
+Wait queues and backpressure
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each context has a wait queue of 8 tokens (WAIT_QUEUE_DEPTH), oldest first. A token dropped by a
+verdict leaves its queue at once and takes no cycle. The skid holds 16 size tokens
+(SIZE_SKID_DEPTH), not counting its output register.
+
+``ext_arb_ready`` is high exactly when both of these hold at the start of the cycle:
+
+* the buffer's wait queue holds at most ``8 - 2 - 2k`` tokens, where ``k`` is the number of buffer
+  beats taken in the two cycles before (0 to 2), because each beat in the field stages and the beat
+  taken now can add two tokens;
+* the skid holds at most 4 size tokens (SIZE_READY_LIMIT).
+
+Neither count includes the merge register or the skid's output register. The buffer's queue
+therefore never overflows, and the skid takes at most 6 more buffer tokens after it passes the
+limit.
+
+The live contexts cannot be held back, and their queues and the skid cannot overflow either.
+Messages are at least 16 bytes long, and the three contexts together carry at most 16 bytes a
+cycle, so over any run of ``n`` cycles they decide at most ``n`` tokens plus one partial message at
+each end of each context, on either path. Both paths show a token in every cycle in which they hold
+one (the cycle of an early token shows that token). The backlog of either path therefore stays at
+a few tokens, well below 8 per context and 16 in the skid.
+
+Verdicts
+^^^^^^^^
+
+Every token the extractor holds applies ``arb_all_verdict`` in the cycle it is shown: the beat as it
+is taken, the window stage, the field registers, the wait queues, the input of the merge register
+and the skid. A token with ``open`` set whose epoch is in the bad mask is dropped, and a good mask
+clears its ``open``. A token already on ``ext_book_token`` or ``ext_book_size`` is the book's to
+apply. The frame state itself does not look at verdicts, so messages are still cut and errors,
+events and counters of a bad frame stand.
 
 Errors and events
 ^^^^^^^^^^^^^^^^^
@@ -161,17 +255,16 @@ and EVT_MSG_SHORT is raised. This is judged in the beat where the length field l
 message gives no token in that beat or later. A message that runs past the end of the payload,
 because its length points past it or because the payload ends before its length field, ends the
 datagram with EVT_MSG_OVERRUN. This is judged in the ``eof`` beat, where the message gives no
-token. Tokens that a short or overrunning message gave in earlier beats stand, because the book
-cannot take them back. A payload shorter than HEADER_LEN holds no message and raises nothing.
+token. Tokens that a short or overrunning message gave in earlier beats stand. A payload shorter
+than HEADER_LEN holds no message and raises nothing.
 
-The extractor does not see verdicts, so a bad frame is judged like any other. When a live frame's
-verdict is bad, the line arbiter sends the rest of its beats with ``keep`` all zero, and a replay
-cut short by its verdict ends with one empty ``eof`` beat. A message that has bytes in earlier beats
-but does not end there is then cut off, and it ends the datagram with EVT_MSG_OVERRUN and counts in
-MSG_OVERRUN like a real overrun. Its ``data0`` holds the ``eof`` beat's offset plus one. The
-arbiter raises EVT_FRAME_BAD for the same frame on the same channel, which tells the host that the
-overrun came from the bad frame. A bad frame whose blanking starts on a message boundary raises
-nothing.
+When a live frame's verdict is bad, the line arbiter sends the rest of its beats with ``keep`` all
+zero, and a replay cut short by its verdict ends with one empty ``eof`` beat. A message that has
+bytes in earlier beats but does not end there is then cut off, and it ends the datagram with
+EVT_MSG_OVERRUN and counts in MSG_OVERRUN like a real overrun. Its ``data0`` holds the ``eof``
+beat's offset plus one. The arbiter raises EVT_FRAME_BAD for the same frame, which tells the host
+that the overrun came from the bad frame. A bad frame whose blanking starts on a message boundary
+raises nothing.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +277,7 @@ nothing.
    * - ``flags``
      - Bit 0: the datagram came from a replay.
    * - ``id``
-     - Channel in bits [9:8], epoch in bits [7:0].
+     - Channel in bits [9:8], epoch in bits [1:0].
    * - ``aux``
      - Length field value in bits [31:16] (0 if it has not landed), payload offset of the message's
        first byte in bits [15:0].
@@ -194,9 +287,12 @@ nothing.
    * - ``data1``
      - 0.
 
-The event leaves 2 cycles after the beat that shows the error is taken. The extractor holds one
-event record. An event that finds it still waiting for ``evt_ready`` is dropped, ``evt_drop``
-pulses for one cycle and EVT_DROPS counts it. There is at most one event per datagram.
+Each context holds one event record, loaded at the end of the cycle after the beat that shows the
+error was taken, so an event can be shown 2 cycles after that beat. The record shown stays shown
+until ``evt_ready`` takes it. Otherwise the lowest context with a record is shown, so two events of
+one cycle leave one after the other. An event that finds its own context's record still waiting is
+dropped and counted in EVT_DROPS, and ``evt_drop`` pulses once for every dropped event, one pulse a
+cycle from the cycle after the drop. There is at most one event per datagram.
 
 Register window
 ^^^^^^^^^^^^^^^
@@ -205,7 +301,7 @@ A template is written through its four staging words and committed whole by TPL_
 parity. A message uses the template that matched when its type byte landed. A commit changes the
 entry at the end of the cycle in which the unit takes it, so a message whose type lands later
 sees the new entry. HEADER_LEN, SEQ_FIELD and MSG_FIELDS must not change while a datagram is on
-the merged stream. A read of a template with wrong parity answers with an error, and a template
+any context of the merged stream. A read of a template with wrong parity answers with an error, and a template
 with wrong parity never matches. Writes to read-only registers are ignored. Any offset not listed
 answers with an error. The counters count from reset and wrap.
 
@@ -262,7 +358,7 @@ answers with an error. The counters count from reset and wrap.
      - TOKENS
      - RO
      - 0x00000000
-     - Tokens sent to the book, size-only tokens included.
+     - Price tokens shown on ``ext_book_token``.
    * - 0x0044
      - UNKNOWN_TYPE
      - RO
@@ -292,7 +388,17 @@ answers with an error. The counters count from reset and wrap.
      - EVT_DROPS
      - RO
      - 0x00000000
-     - Events dropped because the previous one was still waiting.
+     - Events dropped because their context's record was still waiting.
+   * - 0x005C
+     - SIZE_TOKENS
+     - RO
+     - 0x00000000
+     - Size tokens shown on ``ext_book_size``.
+   * - 0x0060
+     - WAITED_TOKENS
+     - RO
+     - 0x00000000
+     - Price tokens that were not live when decided, buffer tokens included.
    * - 0x0100
      - TPL_WORD0
      - RO
