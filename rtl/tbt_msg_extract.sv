@@ -200,9 +200,14 @@ module tbt_msg_extract
     if (evt_lock_q) begin
       evt_pick = evt_lock_ctx_q;
     end
-    evt = evt_q[evt_pick];
+    evt = '0;
     evt_taken = '0;
-    evt_taken[evt_pick] = evt_ready && evt_pending_q[evt_pick];
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (evt_pick == CTX_W'(c)) begin
+        evt = evt_q[c];
+        evt_taken[c] = evt_ready && evt_pending_q[c];
+      end
+    end
     evt_lost = ctx_evt_new & evt_pending_q & ~evt_taken;
   end
 
@@ -211,7 +216,7 @@ module tbt_msg_extract
       evt_lock_q <= 1'b0;
       evt_lock_ctx_q <= '0;
     end else begin
-      evt_lock_q <= evt_pending_q[evt_pick] && !evt_ready;
+      evt_lock_q <= evt_valid && !evt_ready;
       evt_lock_ctx_q <= evt_pick;
     end
   end
