@@ -71,6 +71,7 @@ module tb_msg_extract;
   int num_events;
   bit evt_stall;
   bit buffer_full_rate;
+  bit fields_last;
   int drops_seen;
 
   // Per beat: cycle it was taken, its tokens and its verdict
@@ -150,11 +151,15 @@ module tb_msg_extract;
     logic error;
     host_write(16'h0000, config_words[0]);
     host_write(16'h0004, config_words[1]);
-    host_write(16'h0008, config_words[2]);
+    // With fields_last, the templates are committed under a type offset past every price, so
+    // that only the MSG_FIELDS write after them can make them qualify
+    host_write(16'h0008, fields_last ? {config_words[2][31:22], 6'h3F, config_words[2][15:0]}
+                                     : config_words[2]);
     for (int t = 0; t < NUM_TEMPLATES; t++) begin
       for (int k = 0; k < 4; k++) host_write(16'h0010 + 16'(4 * k), config_words[3+4*t+k]);
       host_write(16'h0020, 32'(t));
     end
+    if (fields_last) host_write(16'h0008, config_words[2]);
     for (int t = 0; t < NUM_TEMPLATES; t++) begin
       for (int k = 0; k < 4; k++) begin
         host_expect(16'h0100 + 16'(16 * t + 4 * k), config_words[3+4*t+k], $sformatf(
@@ -630,6 +635,7 @@ module tb_msg_extract;
     evt_stall = $test$plusargs("evt_stall");
     // Beyond the arbiter's lane sharing, so that only ext_arb_ready holds the buffer back
     buffer_full_rate = $test$plusargs("buffer_full_rate");
+    fields_last = $test$plusargs("fields_last");
     evt_ready = !evt_stall;
     drops_seen = 0;
     model_evt_drops = 0;
