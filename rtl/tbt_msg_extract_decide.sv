@@ -128,7 +128,7 @@ module tbt_msg_extract_decide
     bad_side = seg.valid && !seg.dead && decided_now && !instrument_bad && side_bad;
   end
 
-  // Only the merge needs the price end
+  // The price end only serves the qualify bit
   logic unused_ok;
   assign unused_ok = ^derived.price_end;
 

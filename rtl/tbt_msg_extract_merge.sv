@@ -1,6 +1,6 @@
 // Merge of the three contexts' price tokens onto ext_book_token, one a cycle. A
 // qualifying token of a live context whose wait queue is empty is live and goes
-// straight to the merge register; when both live contexts have one, line A's is
+// straight to the merge register. When both live contexts have one, line A's is
 // shown a cycle early from its field register. Every other token waits in its
 // context's queue and takes the next cycle with no live token, oldest first.
 module tbt_msg_extract_merge
@@ -34,7 +34,7 @@ module tbt_msg_extract_merge
     end
   endfunction
 
-  // True when a stamp is older than another; stamps are a cycle count, so they order decisions
+  // Stamps count cycles, so they order the decisions of different contexts
   function automatic logic older(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
     logic [STAMP_W-1:0] diff;
     diff = a - b;
@@ -78,18 +78,17 @@ module tbt_msg_extract_merge
   end
 
   // Oldest waiting token: queue heads by stamp, line A first on a tie, then new tokens
-  logic [NUM_CTX-1:0] head_ok;
-  logic [CTX_W-1:0] head_pick;
-  logic head_any;
+  logic [NUM_CTX-1:0] head_pick;
+  tbt_msg_token_t head_token;
 
   always_comb begin
-    head_any  = 1'b0;
-    head_pick = '0;
+    head_pick  = '0;
+    head_token = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      head_ok[c] = count[c] != '0;
-      if (head_ok[c] && (!head_any || older(head[c].stamp, head[head_pick].stamp))) begin
-        head_pick = CTX_W'(c);
-        head_any  = 1'b1;
+      if ((count[c] != '0) && (head_pick == '0 || older(head[c].stamp, head_token.stamp))) begin
+        head_pick = '0;
+        head_pick[c] = 1'b1;
+        head_token = head[c];
       end
     end
   end
@@ -112,9 +111,9 @@ module tbt_msg_extract_merge
       taken = 1'b1;
     end else if (early_next) begin
       taken = 1'b1;
-    end else if (head_any) begin
-      next_token = head[head_pick];
-      pop[head_pick] = 1'b1;
+    end else if (head_pick != '0) begin
+      next_token = head_token;
+      pop = head_pick;
       taken = 1'b1;
     end
 

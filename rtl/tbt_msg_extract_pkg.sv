@@ -59,7 +59,7 @@ package tbt_msg_extract_pkg;
     tbt_field_bytes_t size2;
   } tbt_template_derived_t;
 
-  // Message offset of a field's last byte; widths outside 1 to 8 count as the nearest
+  // Message offset of a field's last byte, with widths outside 1 to 8 counted as the nearest
   function automatic logic [3:0] field_width(input logic [3:0] width);
     return (width == 4'd0) ? 4'd1 : (width > 4'd8) ? 4'd8 : width;
   endfunction
