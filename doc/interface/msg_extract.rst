@@ -223,7 +223,7 @@ verdict leaves its queue at once and takes no cycle. The skid holds 16 size toke
 
 * the buffer's wait queue holds at most ``8 - 2 - 2k`` tokens, where ``k`` is the number of buffer
   beats taken in the two cycles before (0 to 2), because each beat in the field stages and the beat
-  taken now can add two tokens;
+  taken now can add two tokens,
 * the skid holds at most 4 size tokens (SIZE_READY_LIMIT).
 
 Neither count includes the merge register or the skid's output register. The buffer's queue

@@ -27,8 +27,8 @@ WINDOW = 64
 EVT_SHORT, EVT_OVERRUN = 0x10, 0x11
 TOK_ONE, TOK_TWO = 0, 1
 LIVE_A, LIVE_B, BUF = 0, 1, 2
-# Epoch id of each context's frames; the testbench holds a frame until its predecessor's
-# verdict has been shown
+# Epoch id of each context's frames. The testbench holds a frame until its predecessor's
+# verdict has been shown.
 EPOCH_OF = (0, 1, 2)
 QUALIFY_PRICE_END = 15
 

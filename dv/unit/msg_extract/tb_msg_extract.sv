@@ -297,7 +297,7 @@ module tb_msg_extract;
       end
       ready_low += int'(!ready);
 
-      // Beats of each context; the buffer gets the lanes the live contexts leave
+      // Beats of each context, the buffer in the lanes the live contexts leave
       beat = '0;
       drive_lanes = MRG_BYTES;
       taken_buf.push_back(0);
@@ -412,7 +412,7 @@ module tb_msg_extract;
         if (!early) void'(pending[tok_ctx(expect_token)].pop_front());
       end
 
-      // Decided tokens wait until shown; then the token for the next cycle
+      // Decided tokens wait until shown, then the token for the next cycle
       for (int c = 0; c < 3; c++) begin
         for (int k = 0; k < decided[c].size(); k++) begin
           if (!(early && c == 0 && k == 0)) pending[c].push_back(decided[c][k]);
