@@ -6,7 +6,11 @@ package tbt_msg_extract_pkg;
   localparam int unsigned MSG_WINDOW_BYTES = 64;
   localparam int unsigned WINDOW_IDX_W = $clog2(MSG_WINDOW_BYTES);
   localparam int unsigned MRG_LANE_W = $clog2(MRG_BYTES);
-  localparam int unsigned TOKEN_QUEUE_DEPTH = 8;
+  localparam int unsigned WAIT_QUEUE_DEPTH = 8;
+  localparam int unsigned SIZE_SKID_DEPTH = 16;
+  localparam int unsigned SIZE_READY_LIMIT = 4;
+  localparam int unsigned QUALIFY_PRICE_END = 15;
+  localparam int unsigned LIVE_LANES = 8;
 
   // Where a field sits in a message
   typedef struct packed {
@@ -46,8 +50,8 @@ package tbt_msg_extract_pkg;
   // What the token decision needs of a template, worked out when the template is committed
   typedef struct packed {
     logic [8:0]       decide_end;
-    logic [8:0]       size1_end;
-    logic [8:0]       size2_end;
+    logic [8:0]       price_end;
+    logic [8:0]       size_end;
     tbt_field_bytes_t instrument;
     tbt_field_bytes_t price1;
     tbt_field_bytes_t size1;
@@ -55,7 +59,7 @@ package tbt_msg_extract_pkg;
     tbt_field_bytes_t size2;
   } tbt_template_derived_t;
 
-  // Message offset of a field's last byte; widths outside 1 to 8 count as the nearest
+  // Message offset of a field's last byte, with widths outside 1 to 8 counted as the nearest
   function automatic logic [3:0] field_width(input logic [3:0] width);
     return (width == 4'd0) ? 4'd1 : (width > 4'd8) ? 4'd8 : width;
   endfunction
