@@ -1,8 +1,9 @@
-// Frame builder. Each cycle the port is free we start the next ready order, or
-// else the next stored host frame, read its body or first store word, and walk
-// a word counter over the frame while the checksums finish in a short pipeline
-// beside it. The frame in flight ends when its last FCS byte is loaded or when
-// a bad verdict or a parity error aborts it.
+// Frame builder. In a cycle in which the port is free we start the queue's chosen order, or
+// else the next stored host frame, and load the start word straight into the transmit MAC's
+// input register. The start word is constant, so the body read and the header fields have until
+// the next word, and the checksums finish in a short pipeline beside the word counter. The frame
+// in flight ends when its last FCS byte is loaded, or when a bad verdict on its dep or a parity
+// error aborts it.
 module tbt_order_build
   import tbt_pkg::*;
   import tbt_order_pkg::*;
@@ -18,10 +19,9 @@ module tbt_order_build
     // Order queue
     input  tbt_order_next_t queue_build_next,
     input  logic            queue_build_next_ready,
-    input  logic            queue_build_next_verified,
+    input  logic            queue_build_partner_wait,
     output logic            build_queue_start,
     output logic            build_queue_remove,
-    input  logic            events_build_room,
 
     // Host frame store
     input  logic                              store_build_desc_valid,
@@ -60,10 +60,10 @@ module tbt_order_build
     output logic                            build_events_order,
     output logic                            build_events_aborted,
     output tbt_abort_e                      build_events_reason,
-    output logic                            build_events_unverified,
     output logic            [   PAIR_W-1:0] build_events_pair,
     output logic            [   INST_W-1:0] build_events_instrument,
     output logic            [  EPOCH_W-1:0] build_events_epoch,
+    output tbt_emask_t                      build_events_dep,
     output logic            [  STAMP_W-1:0] build_events_stamp,
     output logic            [SESSION_W-1:0] build_events_session,
     output logic            [         31:0] build_events_order_id,
@@ -90,19 +90,18 @@ module tbt_order_build
   logic              [     PRICE_W-1:0] ctx_price_q;
   logic              [      PAIR_W-1:0] ctx_pair_q;
   logic              [     EPOCH_W-1:0] ctx_epoch_q;
+  tbt_emask_t                           ctx_dep_q;
   logic              [     STAMP_W-1:0] ctx_stamp_q;
   logic              [   SESSION_W-1:0] ctx_session_q;
   logic              [            31:0] ctx_seq_q;
   logic              [            31:0] ctx_next_seq_q;
   logic              [            15:0] ctx_ip_id_q;
   logic              [            31:0] ctx_order_id_q;
-  logic                                 ctx_verified_q;
   logic              [STORE_ADDR_W-1:0] ctx_first_q;
   logic                                 ctx_patch_q;
   logic              [            31:0] ctx_old_seq_q;
   logic              [            15:0] ctx_old_csum_q;
   logic              [            15:0] ctx_payload_q;
-  tbt_abort_e                           start_reason_q;
   logic                                 start_on_port_q;
   logic              [      TIME_W-1:0] tod_start_q;
   logic              [     STAMP_W-1:0] latency_q;
@@ -126,7 +125,6 @@ module tbt_order_build
   logic              [            15:0] old_csum_inverse;
   logic              [            31:0] old_seq_inverse;
 
-  logic                                 seq_free;
   logic                                 start_order;
   logic                                 start_host;
   logic                                 start_any;
@@ -134,13 +132,17 @@ module tbt_order_build
   logic              [            31:0] start_seq;
   logic                                 commits;
   logic                                 verdict_bad_hit;
-  logic                                 verdict_good_hit;
+  tbt_emask_t                           dep_now;
+  tbt_abort_e                           start_reason;
+  logic                                 start_check;
+  logic                                 on_port;
   logic                                 abort_now;
   logic                                 done_now;
   logic                                 first_word;
   tbt_session_bank_t                    bank;
   tbt_patch_desc_t                      patch;
   tbt_tx_word_t                         word;
+  tbt_tx_word_t                         start_word;
   logic              [            31:0] word_crc;
   logic              [     FRAME_W-1:0] frame;
   logic              [            63:0] frame_words      [16];
@@ -156,18 +158,15 @@ module tbt_order_build
   logic              [WORD_INDEX_W-1:0] host_words;
   logic              [             3:0] host_last_bytes;
 
-  // Start of a frame
-  assign seq_free = !busy_q || (word_q == last_q + WORD_INDEX_W'(2));
-  assign start_order = seq_free && !abort_now && queue_build_next_ready
-      && (queue_build_next_verified || events_build_room);
-  assign start_host = seq_free && !abort_now && !start_order && store_build_desc_valid;
+  // Start of a frame. A frame's snd_nxt commit is in before the idle word after it, so the
+  // next start reads the committed value.
+  assign start_order = !busy_q && queue_build_next_ready;
+  assign start_host = !busy_q && !queue_build_next_ready && !queue_build_partner_wait
+      && store_build_desc_valid;
   assign start_any = start_order || start_host;
   assign start_session = start_order ? queue_build_next.session : store_build_desc.session;
+  assign start_seq = host_build_snd_nxt[start_session];
   assign commits = ctx_order_q || ctx_patch_q;
-
-  // The frame ending in this cycle has not committed its snd_nxt yet
-  assign start_seq = (done_now && commits && (ctx_session_q == start_session)) ? ctx_next_seq_q
-      : host_build_snd_nxt[start_session];
 
   assign host_words = WORD_INDEX_W'(store_build_desc.bytes[FRAME_LEN_W-1:3])
       + WORD_INDEX_W'(store_build_desc.bytes[2:0] != '0);
@@ -187,14 +186,14 @@ module tbt_order_build
     end
   end
 
-  // End of a frame
-  assign verdict_bad_hit = arb_all_verdict.valid && !arb_all_verdict.good && ctx_order_q
-      && (arb_all_verdict.epoch == ctx_epoch_q);
-  assign verdict_good_hit = arb_all_verdict.valid && arb_all_verdict.good
-      && (arb_all_verdict.epoch == ctx_epoch_q);
-  // A failed start check is registered with the start word, so the abort comes as it leaves
+  // End of a frame. The start checks read the body RAM in the cycle the start word waits in the
+  // MAC's input register, so a failed check keeps the start word off the port.
+  assign dep_now = ctx_dep_q & ~arb_all_verdict.good;
+  assign verdict_bad_hit = ctx_order_q && ((ctx_dep_q & arb_all_verdict.bad) != '0);
+  assign on_port = build_mac_word.kind != WORD_START;
+  assign start_check = live_q && ctx_order_q && !on_port;
   assign abort_now = live_q && (build_mac_word.error || verdict_bad_hit
-      || ((build_mac_word.kind == WORD_START) && ctx_order_q && (start_reason_q != ABORT_NONE)));
+      || (start_check && (start_reason != ABORT_NONE)));
   assign done_now = live_q && mac_build_fcs_done && !abort_now;
   assign build_mac_abort = abort_now;
   assign build_queue_remove = (done_now || abort_now) && ctx_order_q;
@@ -204,6 +203,9 @@ module tbt_order_build
   assign build_store_free = (done_now || abort_now) && !ctx_order_q;
   assign build_store_free_words = (STORE_ADDR_W + 1)'(last_q);
 
+  // Word counter: the start word leaves with the start, data words 1 to last, then the tail word
+  // and one idle word. An abort after the start word has left adds one idle word behind the abort
+  // word, so two idle words follow it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
@@ -214,17 +216,24 @@ module tbt_order_build
     end else begin
       if (start_any) begin
         busy_q <= 1'b1;
-        word_q <= '0;
+        word_q <= WORD_INDEX_W'(1);
         last_q <= start_order ? WORD_INDEX_W'(ORDER_LAST_WORD) : host_words;
         last_bytes_q <= start_order ? 4'(ORDER_LAST_BYTES) : host_last_bytes;
         live_q <= 1'b1;
-      end else begin
-        if (abort_now || (busy_q && (word_q == last_q + WORD_INDEX_W'(2)))) begin
+      end else if (abort_now) begin
+        live_q <= 1'b0;
+        if (on_port) begin
+          word_q <= last_q + WORD_INDEX_W'(2);
+        end else begin
           busy_q <= 1'b0;
-        end else if (busy_q) begin
+        end
+      end else if (busy_q) begin
+        if (word_q == last_q + WORD_INDEX_W'(2)) begin
+          busy_q <= 1'b0;
+        end else begin
           word_q <= word_q + 1'b1;
         end
-        if (abort_now || done_now) begin
+        if (done_now) begin
           live_q <= 1'b0;
         end
       end
@@ -239,12 +248,12 @@ module tbt_order_build
       ctx_price_q <= '0;
       ctx_pair_q <= '0;
       ctx_epoch_q <= '0;
+      ctx_dep_q <= '0;
       ctx_stamp_q <= '0;
       ctx_session_q <= '0;
       ctx_seq_q <= '0;
       ctx_ip_id_q <= '0;
       ctx_order_id_q <= '0;
-      ctx_verified_q <= 1'b0;
       ctx_first_q <= '0;
       ctx_patch_q <= 1'b0;
       ctx_old_seq_q <= '0;
@@ -258,19 +267,19 @@ module tbt_order_build
         ctx_price_q <= queue_build_next.price;
         ctx_pair_q <= queue_build_next.pair;
         ctx_epoch_q <= queue_build_next.epoch;
+        ctx_dep_q <= start_order ? queue_build_next.dep : '0;
         ctx_stamp_q <= queue_build_next.stamp;
         ctx_session_q <= start_session;
         ctx_seq_q <= start_seq;
         ctx_ip_id_q <= host_build_ip_id[start_session];
         ctx_order_id_q <= host_build_order_id;
-        ctx_verified_q <= queue_build_next_verified;
         ctx_first_q <= store_build_desc.first;
         ctx_patch_q <= start_host && store_build_desc.patch;
         ctx_old_seq_q <= store_build_desc.old_seq;
         ctx_old_csum_q <= store_build_desc.old_csum;
         ctx_payload_q <= store_build_desc.payload;
-      end else if (verdict_good_hit) begin
-        ctx_verified_q <= 1'b1;
+      end else begin
+        ctx_dep_q <= dep_now;
       end
     end
   end
@@ -315,26 +324,29 @@ module tbt_order_build
       | (BODY_W'(id_lanes) << {patch.id_offset, 3'b000})
       | (BODY_W'(side_code) << {patch.side_offset, 3'b000});
 
-  assign first_word = busy_q && ctx_order_q && (word_q == '0);
+  assign first_word = busy_q && ctx_order_q && (word_q == WORD_INDEX_W'(1));
 
-  // Body read and start checks
+  // Start checks, in the cycle the body word arrives
+  always_comb begin
+    if (!bank.valid) begin
+      start_reason = ABORT_NO_HEADER;
+    end else if (^bank != 1'b0) begin
+      start_reason = ABORT_HEADER_PARITY;
+    end else if (^host_build_body != 1'b0) begin
+      start_reason = ABORT_BODY_PARITY;
+    end else begin
+      start_reason = ABORT_NONE;
+    end
+  end
+
+  // Body read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       body_q <= '0;
       body_sum_q <= '0;
-      start_reason_q <= ABORT_NONE;
     end else if (first_word) begin
       body_q <= host_build_body[BODY_W-1:0] | overlay;
       body_sum_q <= host_build_body[BODY_W+:16];
-      if (!bank.valid) begin
-        start_reason_q <= ABORT_NO_HEADER;
-      end else if (^bank != 1'b0) begin
-        start_reason_q <= ABORT_HEADER_PARITY;
-      end else if (^host_build_body != 1'b0) begin
-        start_reason_q <= ABORT_BODY_PARITY;
-      end else begin
-        start_reason_q <= ABORT_NONE;
-      end
     end
   end
 
@@ -425,17 +437,18 @@ module tbt_order_build
     end
   end
 
-  assign build_store_re   = busy_q && !ctx_order_q && (word_q < last_q);
-  assign build_store_addr = ctx_first_q + STORE_ADDR_W'(word_q);
+  // The first store word is read in every free cycle in which a host frame waits, whether or not
+  // it starts, so the store's ready never waits on the order queue's choice
+  assign build_store_re = (!busy_q && store_build_desc_valid && !queue_build_partner_wait)
+      || (busy_q && !ctx_order_q && (word_q < last_q));
+  assign build_store_addr = busy_q ? ctx_first_q + STORE_ADDR_W'(word_q) : store_build_desc.first;
 
   // Frame word mux
   always_comb begin
     word = '0;
     word.kind = WORD_IDLE;
     if (busy_q) begin
-      if (word_q == '0) begin
-        word.kind = WORD_START;
-      end else if (word_q <= last_q) begin
+      if (word_q <= last_q) begin
         word.kind  = WORD_DATA;
         word.bytes = (word_q == last_q) ? last_bytes_q : 4'd8;
         word.last  = word_q == last_q;
@@ -461,9 +474,16 @@ module tbt_order_build
     end
   end
 
+  always_comb begin
+    start_word = '0;
+    start_word.kind = WORD_START;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       build_mac_word <= '0;
+    end else if (start_any) begin
+      build_mac_word <= start_word;
     end else if (abort_now) begin
       build_mac_word <= '0;
     end else begin
@@ -480,10 +500,10 @@ module tbt_order_build
       build_events_order <= 1'b0;
       build_events_aborted <= 1'b0;
       build_events_reason <= ABORT_NONE;
-      build_events_unverified <= 1'b0;
       build_events_pair <= '0;
       build_events_instrument <= '0;
       build_events_epoch <= '0;
+      build_events_dep <= '0;
       build_events_stamp <= '0;
       build_events_session <= '0;
       build_events_order_id <= '0;
@@ -499,7 +519,7 @@ module tbt_order_build
         ord_risk_done.qty <= ctx_qty_q;
         ord_risk_done.pair <= ctx_pair_q;
         ord_risk_done.session <= ctx_session_q;
-        ord_risk_done.epoch <= ctx_epoch_q;
+        ord_risk_done.dep <= dep_now;
         build_events_order <= ctx_order_q;
         build_events_aborted <= abort_now;
         if (!abort_now) begin
@@ -507,14 +527,14 @@ module tbt_order_build
         end else if (verdict_bad_hit) begin
           build_events_reason <= ABORT_VERDICT;
         end else if (ctx_order_q) begin
-          build_events_reason <= start_reason_q;
+          build_events_reason <= start_reason;
         end else begin
           build_events_reason <= ABORT_STORE_PARITY;
         end
-        build_events_unverified <= ctx_order_q && !ctx_verified_q && !verdict_good_hit;
         build_events_pair <= ctx_pair_q;
         build_events_instrument <= ctx_instrument_q;
         build_events_epoch <= ctx_epoch_q;
+        build_events_dep <= dep_now;
         build_events_stamp <= ctx_stamp_q;
         build_events_session <= ctx_session_q;
         build_events_order_id <= ctx_order_id_q;

@@ -1,8 +1,8 @@
-// Orders that left before their epoch's verdict, pair halts and the unit's
-// events. A sent order waits in a small table until its verdict: a good one
-// frees it, a bad one halts its pair and reports an unverified send, one pair
-// a cycle. Every event source has a one-entry holding register in front of the
-// output register, and an event that finds its register full is dropped.
+// Standing orders, pair halts and the unit's events. An order whose last FCS byte left while its
+// dep was not empty waits in a small table with what is left of its dep. Good verdicts clear bits
+// and retire the entries that empty, and a bad one halts the pair and reports an unverified send,
+// one pair a cycle. Every event source has a one-entry holding register in front of the output
+// register, and an event that finds its register full is dropped.
 module tbt_order_events
   import tbt_pkg::*;
   import tbt_order_pkg::*;
@@ -15,16 +15,16 @@ module tbt_order_events
     input  logic                       build_events_order,
     input  logic                       build_events_aborted,
     input  tbt_abort_e                 build_events_reason,
-    input  logic                       build_events_unverified,
     input  logic       [   PAIR_W-1:0] build_events_pair,
     input  logic       [   INST_W-1:0] build_events_instrument,
     input  logic       [  EPOCH_W-1:0] build_events_epoch,
+    input  tbt_emask_t                 build_events_dep,
     input  logic       [  STAMP_W-1:0] build_events_stamp,
     input  logic       [SESSION_W-1:0] build_events_session,
     input  logic       [         31:0] build_events_order_id,
     input  logic       [   TIME_W-1:0] build_events_tod,
     input  logic       [  STAMP_W-1:0] build_events_latency,
-    output logic                       events_build_room,
+    output logic                       events_queue_room,
 
     input logic                   store_events_drop,
     input logic [  SESSION_W-1:0] store_events_drop_session,
@@ -45,46 +45,45 @@ module tbt_order_events
   localparam int unsigned SRC_DROP = 2;
   localparam int unsigned SRC_UNVERIFIED = 3;
 
+  localparam int unsigned SLOT_W = $clog2(STANDING_SLOTS);
+
   typedef struct packed {
     logic                 valid;
     logic                 halt;
+    tbt_emask_t           dep;
     logic [EPOCH_W-1:0]   epoch;
     logic [PAIR_W-1:0]    pair;
     logic [SESSION_W-1:0] session;
     logic [INST_W-1:0]    instrument;
     logic [31:0]          order_id;
-  } sent_slot_t;
+  } standing_t;
 
-  sent_slot_t [        SENT_SLOTS-1:0] slot_q;
-  tbt_event_t [           SOURCES-1:0] held_q;
-  logic       [           SOURCES-1:0] held_valid_q;
+  standing_t  [STANDING_SLOTS-1:0] slot_q;
+  tbt_event_t [       SOURCES-1:0] held_q;
+  logic       [       SOURCES-1:0] held_valid_q;
 
-  logic                                verdict_good;
-  logic                                verdict_bad;
-  logic                                record;
-  logic                                sent_unverified;
-  logic                                record_bad;
-  logic       [  $clog2(SENT_SLOTS):0] free_count;
-  logic       [$clog2(SENT_SLOTS)-1:0] free_index;
-  logic                                drain;
-  logic       [$clog2(SENT_SLOTS)-1:0] drain_index;
-  logic                                parity_abort;
-  logic       [           SOURCES-1:0] arrive;
-  tbt_event_t [           SOURCES-1:0] arriving;
-  logic                                out_load;
-  logic       [           SOURCES-1:0] take;
-  logic       [                  31:0] end_aux;
+  logic                            record;
+  logic                            sent_unverified;
+  logic                            record_bad;
+  tbt_emask_t                      record_dep;
+  logic       [          SLOT_W:0] free_count;
+  logic       [        SLOT_W-1:0] free_index;
+  logic                            drain;
+  logic       [        SLOT_W-1:0] drain_index;
+  logic                            parity_abort;
+  logic       [       SOURCES-1:0] arrive;
+  tbt_event_t [       SOURCES-1:0] arriving;
+  logic                            out_load;
+  logic       [       SOURCES-1:0] take;
+  logic       [              31:0] end_aux;
 
-  assign verdict_good = arb_all_verdict.valid && arb_all_verdict.good;
-  assign verdict_bad = arb_all_verdict.valid && !arb_all_verdict.good;
-
-  // A sent order whose epoch is still open. A good verdict in the cycle the order completes
-  // counts as seen, for the table and for the flag of ORDER_SENT alike.
-  assign sent_unverified = build_events_unverified
-      && !(verdict_good && (arb_all_verdict.epoch == build_events_epoch));
+  // A sent order whose dep is not empty stands. The verdicts shown in the cycle the order
+  // completes count as seen, for the table and for the flag of ORDER_SENT alike.
+  assign record_dep = build_events_dep & ~arb_all_verdict.good;
+  assign sent_unverified = record_dep != '0;
   assign record = build_events_end && build_events_order && !build_events_aborted
       && sent_unverified;
-  assign record_bad = verdict_bad && (arb_all_verdict.epoch == build_events_epoch);
+  assign record_bad = (build_events_dep & arb_all_verdict.bad) != '0;
   assign parity_abort = build_events_end && build_events_aborted
       && ((build_events_reason == ABORT_BODY_PARITY) || (build_events_reason == ABORT_HEADER_PARITY)
           || (build_events_reason == ABORT_STORE_PARITY));
@@ -94,17 +93,17 @@ module tbt_order_events
     free_index  = '0;
     drain       = 1'b0;
     drain_index = '0;
-    for (int i = SENT_SLOTS - 1; i >= 0; i--) begin
+    for (int i = STANDING_SLOTS - 1; i >= 0; i--) begin
       if (!slot_q[i].valid) begin
-        free_index = ($clog2(SENT_SLOTS))'(i);
+        free_index = SLOT_W'(i);
       end
       if (slot_q[i].valid && slot_q[i].halt) begin
         drain = 1'b1;
-        drain_index = ($clog2(SENT_SLOTS))'(i);
+        drain_index = SLOT_W'(i);
       end
     end
-    for (int i = 0; i < SENT_SLOTS; i++) begin
-      free_count = free_count + ($clog2(SENT_SLOTS) + 1)'(!slot_q[i].valid);
+    for (int i = 0; i < STANDING_SLOTS; i++) begin
+      free_count = free_count + (SLOT_W + 1)'(!slot_q[i].valid);
     end
     // A parity halt has the port this cycle, and the drain needs its event register free
     if (parity_abort && build_events_order) begin
@@ -115,19 +114,23 @@ module tbt_order_events
     end
   end
 
-  // One slot for the frame on the wire and one spare
-  assign events_build_room = free_count >= ($clog2(SENT_SLOTS) + 1)'(2);
+  // A cut-through order with a dep starts only while two entries are free, one for the order
+  // that may still be recording and one for itself, so a record always finds a free entry
+  assign events_queue_room = free_count >= (SLOT_W + 1)'(2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_q <= '0;
     end else begin
-      for (int i = 0; i < SENT_SLOTS; i++) begin
-        if (slot_q[i].valid && (slot_q[i].epoch == arb_all_verdict.epoch)) begin
-          if (verdict_good) begin
-            slot_q[i].valid <= 1'b0;
-          end else if (verdict_bad) begin
+      for (int i = 0; i < STANDING_SLOTS; i++) begin
+        if (slot_q[i].valid && !slot_q[i].halt) begin
+          if ((slot_q[i].dep & arb_all_verdict.bad) != '0) begin
             slot_q[i].halt <= 1'b1;
+          end else begin
+            slot_q[i].dep <= slot_q[i].dep & ~arb_all_verdict.good;
+            if ((slot_q[i].dep & ~arb_all_verdict.good) == '0) begin
+              slot_q[i].valid <= 1'b0;
+            end
           end
         end
       end
@@ -138,6 +141,7 @@ module tbt_order_events
       if (record) begin
         slot_q[free_index].valid <= 1'b1;
         slot_q[free_index].halt <= record_bad;
+        slot_q[free_index].dep <= record_bad ? build_events_dep : record_dep;
         slot_q[free_index].epoch <= build_events_epoch;
         slot_q[free_index].pair <= build_events_pair;
         slot_q[free_index].session <= build_events_session;
@@ -182,7 +186,9 @@ module tbt_order_events
     arriving[SRC_END].data0 = build_events_tod;
     arriving[SRC_END].data1 = {build_events_latency, build_events_stamp, build_events_order_id};
     if (build_events_aborted) begin
-      arriving[SRC_END].data1 = {24'd0, build_events_epoch, build_events_order_id};
+      arriving[SRC_END].data1 = {
+        16'd0, 8'(build_events_dep), 8'(build_events_epoch), build_events_order_id
+      };
     end
 
     arrive[SRC_PARITY] = parity_abort;
@@ -207,7 +213,9 @@ module tbt_order_events
       slot_q[drain_index].session,
       slot_q[drain_index].pair
     };
-    arriving[SRC_UNVERIFIED].data0 = 64'(slot_q[drain_index].epoch);
+    arriving[SRC_UNVERIFIED].data0 = {
+      48'd0, 8'(slot_q[drain_index].dep), 8'(slot_q[drain_index].epoch)
+    };
     arriving[SRC_UNVERIFIED].data1 = 64'(slot_q[drain_index].order_id);
   end
 

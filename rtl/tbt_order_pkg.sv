@@ -30,7 +30,8 @@ package tbt_order_pkg;
   localparam int unsigned OFS_TCP_SEQ = 38;
   localparam int unsigned OFS_TCP_CSUM = 50;
 
-  localparam int unsigned SENT_SLOTS = 8;
+  // Orders whose last FCS byte left before every id of their dep had a verdict
+  localparam int unsigned STANDING_SLOTS = 8;
 
   // Abort reasons, carried in the event flags
   typedef enum logic [3:0] {
@@ -51,6 +52,7 @@ package tbt_order_pkg;
     logic [SESSION_W-1:0]    session;
     logic [EPOCH_W-1:0]      epoch;
     logic [STAMP_W-1:0]      stamp;
+    tbt_emask_t              dep;
   } tbt_order_next_t;
 
   // Where the order's fields go in the body

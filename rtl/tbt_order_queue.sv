@@ -1,9 +1,9 @@
-// Order queue: a flop table of issued leg orders, oldest in slot 0. Every cycle
-// we close up the gaps left in the previous cycle, drop the head in the cycle
-// after its frame ends and append this cycle's pushes in lane order. Verdicts
-// and kill clear entries in place, because they arrive late in the cycle; the
-// gaps they leave are closed up on the next cycle. Only the oldest entry can be
-// on the wire.
+// Order queue: a flop table of issued leg orders in issue order, oldest in slot 0. Each cycle we
+// close up the gaps left in the previous cycle and append this cycle's pushes in lane order.
+// Verdicts, kill and the removal of a finished order clear entries in place, because they arrive
+// late in the cycle, and the gaps they leave are closed up on the next cycle. Any entry can start
+// once it is ready, so we pick the oldest ready one, except that the partner of a started first
+// leg goes next.
 module tbt_order_queue
   import tbt_pkg::*;
   import tbt_order_pkg::*;
@@ -16,170 +16,158 @@ module tbt_order_queue
     input  tbt_order_entry_t [2*NUM_LANES_P-1:0] risk_ord_push,
     input  logic                                 risk_ord_kill,
     input  tbt_verdict_t                         arb_all_verdict,
+    input  logic                                 events_queue_room,
     input  logic                                 build_queue_start,
     input  logic                                 build_queue_remove,
     output tbt_order_entry_t [        DEPTH-1:0] ord_all_queue,
     output logic             [  $clog2(DEPTH):0] ord_risk_free,
     output tbt_order_next_t                      queue_build_next,
     output logic                                 queue_build_next_ready,
-    output logic                                 queue_build_next_verified
+    output logic                                 queue_build_partner_wait
 );
 
   localparam int unsigned PUSHES = 2 * NUM_LANES_P;
   localparam int unsigned COUNT_W = $clog2(DEPTH) + 1;
-  localparam int unsigned HALF_EPOCHS = 2 ** (EPOCH_W - 1);
+
+  // The entry's early bit doubles as its hold, which lasts exactly one cycle in the queue
+  if (LAT_EARLY_HOLD != 1) begin : g_hold_check
+    $error("the order queue holds an early entry for exactly one cycle");
+  end
 
   tbt_order_entry_t [  DEPTH-1:0]              queue_q;
-  tbt_order_entry_t [  DEPTH-1:0]              packed_entries;
-  tbt_order_entry_t [  DEPTH-1:0]              appended;
-  logic             [ PUSHES-1:0][COUNT_W-1:0] push_slot;
+  logic             [  DEPTH-1:0]              partner_q;
+  logic                                        remove_q;
+
+  tbt_order_entry_t [  DEPTH-1:0]              judged_entries;
+  logic             [  DEPTH-1:0]              judged_partner;
   tbt_order_entry_t [  DEPTH-1:0]              queue_d;
+  logic             [  DEPTH-1:0]              partner_d;
+  logic             [ PUSHES-1:0][COUNT_W-1:0] push_slot;
   logic             [COUNT_W-1:0]              used;
-  logic             [COUNT_W-2:0]              start_slot;
 
-  // Last verdict seen, so a late push from a closed epoch is not held forever
-  logic                                        closed_valid_q;
-  logic             [EPOCH_W-1:0]              closed_epoch_q;
-  logic                                        closed_good_q;
-
-  logic                                        head_leave_q;
-
-  logic                                        verdict_good;
-  logic                                        verdict_bad;
-  logic                                        next_index;
+  logic             [  DEPTH-1:0]              ready;
+  logic             [  DEPTH-1:0]              partner_open;
+  logic             [  DEPTH-1:0]              candidate;
+  logic             [  DEPTH-1:0]              select;
   tbt_order_entry_t                            next_entry;
-
-  assign verdict_good = arb_all_verdict.valid && arb_all_verdict.good;
-  assign verdict_bad  = arb_all_verdict.valid && !arb_all_verdict.good;
-
-  function automatic logic epoch_closed(input logic [EPOCH_W-1:0] epoch);
-    logic [EPOCH_W-1:0] behind;
-    behind = closed_epoch_q - epoch;
-    return closed_valid_q && (32'(behind) < HALF_EPOCHS);
-  endfunction
 
   // Verdict and kill act on each entry where it comes from, so they pass only the last mux
   function automatic tbt_order_entry_t judged(input tbt_order_entry_t entry);
     tbt_order_entry_t result;
-    logic same_epoch;
     result = entry;
-    same_epoch = entry.epoch == arb_all_verdict.epoch;
-    if (verdict_good && same_epoch) begin
-      result.verified = 1'b1;
-    end
-    if (!entry.started && (risk_ord_kill || (verdict_bad && same_epoch))) begin
+    result.dep = entry.dep & ~arb_all_verdict.good;
+    if (!entry.started && (risk_ord_kill || ((entry.dep & arb_all_verdict.bad) != '0))) begin
       result.valid = 1'b0;
     end
     return result;
   endfunction
 
-  // Close up the gaps; the moves depend on flops only
+  // Start choice, from the flops and this cycle's verdict
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      logic squashed;
+      logic waits;
+      squashed = (queue_q[i].dep & arb_all_verdict.bad) != '0;
+      waits = (queue_q[i].dep & ~arb_all_verdict.good) != '0;
+      ready[i] = queue_q[i].valid && !queue_q[i].started && !queue_q[i].early && !risk_ord_kill
+          && !squashed && (!waits || (!queue_q[i].verify && events_queue_room));
+      partner_open[i] = partner_q[i] && queue_q[i].valid && !queue_q[i].started;
+    end
+    candidate = (partner_open != '0) ? (ready & partner_open) : ready;
+    select = candidate & ~(candidate - 1'b1);
+  end
+
+  always_comb begin
+    next_entry = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (select[i]) begin
+        next_entry = next_entry | queue_q[i];
+      end
+    end
+  end
+
+  assign queue_build_next_ready = candidate != '0;
+  assign queue_build_partner_wait = partner_open != '0;
+  assign queue_build_next.instrument = next_entry.instrument;
+  assign queue_build_next.qty = next_entry.qty;
+  assign queue_build_next.price = next_entry.price;
+  assign queue_build_next.pair = next_entry.pair;
+  assign queue_build_next.session = next_entry.session;
+  assign queue_build_next.epoch = next_entry.epoch;
+  assign queue_build_next.stamp = next_entry.stamp;
+  assign queue_build_next.dep = next_entry.dep & ~arb_all_verdict.good;
+
+  // Updates in place: verdicts, hold, start marks and the removal of a finished order. A first
+  // leg's partner is the entry right behind it, because both legs are pushed in one cycle.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      judged_entries[i] = judged(queue_q[i]);
+      judged_entries[i].early = 1'b0;
+      judged_partner[i] = partner_q[i];
+      if (build_queue_start && select[i]) begin
+        judged_entries[i].started = 1'b1;
+      end
+      if (build_queue_start && (i > 0) && select[(i+DEPTH-1)%DEPTH]
+          && !queue_q[(i+DEPTH-1)%DEPTH].last_leg) begin
+        judged_partner[i] = 1'b1;
+      end
+      if (remove_q && queue_q[i].started) begin
+        judged_entries[i].valid = 1'b0;
+      end
+    end
+  end
+
+  // Close up the gaps and append the pushes; the moves depend on flops only
   always_comb begin
     logic [COUNT_W-1:0] fill;
-    packed_entries = '0;
+    queue_d = '0;
+    partner_d = '0;
     fill = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if (queue_q[i].valid) begin
-        packed_entries[fill[COUNT_W-2:0]] = judged(queue_q[i]);
+        queue_d[fill[COUNT_W-2:0]] = judged_entries[i];
+        partner_d[fill[COUNT_W-2:0]] = judged_partner[i];
         fill = fill + 1'b1;
       end
     end
     used = fill;
-  end
 
-  // The next order is in slot 0, or in slot 1 behind a started head that is not leaving
-  assign start_slot = (next_index && !head_leave_q) ? (COUNT_W - 1)'(1) : '0;
-
-  // Append the pushes behind the packed entries
-  always_comb begin
-    logic [COUNT_W-1:0] ahead;
-    tbt_order_entry_t entry;
-    entry = '0;
-    appended = packed_entries;
     for (int p = 0; p < PUSHES; p++) begin
-      ahead = used;
+      push_slot[p] = used;
       for (int q = 0; q < p; q++) begin
-        ahead = ahead + COUNT_W'(risk_ord_push[q].valid);
+        push_slot[p] = push_slot[p] + COUNT_W'(risk_ord_push[q].valid);
       end
-      push_slot[p] = ahead;
     end
     for (int j = 0; j < DEPTH; j++) begin
       for (int p = 0; p < PUSHES; p++) begin
         if (risk_ord_push[p].valid && (push_slot[p] == COUNT_W'(j))) begin
-          entry = risk_ord_push[p];
-          entry.started = 1'b0;
-          entry.verified = epoch_closed(risk_ord_push[p].epoch);
-          if (epoch_closed(
-                  risk_ord_push[p].epoch
-              ) && !closed_good_q && (risk_ord_push[p].epoch == closed_epoch_q)) begin
-            entry.valid = 1'b0;
-          end
-          appended[j] = judged(entry);
+          queue_d[j] = risk_ord_push[p];
+          queue_d[j].started = 1'b0;
+          queue_d[j] = judged(queue_d[j]);
+          partner_d[j] = 1'b0;
         end
       end
     end
   end
 
-  // The head leaves when its frame has ended; it is always started and in slot 0
-  always_comb begin
-    queue_d = appended;
-    if (head_leave_q) begin
-      for (int i = 0; i < DEPTH - 1; i++) begin
-        queue_d[i] = appended[i+1];
-      end
-      queue_d[DEPTH-1] = '0;
-    end
-    if (build_queue_start) begin
-      queue_d[start_slot].started = 1'b1;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_q <= '0;
+      queue_q   <= '0;
+      partner_q <= '0;
     end else begin
-      queue_q <= queue_d;
+      queue_q   <= queue_d;
+      partner_q <= partner_d;
     end
   end
 
-  // The head stays listed through the cycle in which ord_risk_done shows it, because the
-  // risk gate's position read includes that done only from the next cycle on
+  // A finished order stays listed through the cycle in which ord_risk_done shows it, because
+  // the risk gate's position read includes that done only from the next cycle on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_leave_q <= 1'b0;
+      remove_q <= 1'b0;
     end else begin
-      head_leave_q <= build_queue_remove;
+      remove_q <= build_queue_remove;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closed_valid_q <= 1'b0;
-      closed_epoch_q <= '0;
-      closed_good_q  <= 1'b0;
-    end else if (arb_all_verdict.valid) begin
-      closed_valid_q <= 1'b1;
-      closed_epoch_q <= arb_all_verdict.epoch;
-      closed_good_q  <= arb_all_verdict.good;
-    end
-  end
-
-  // Next order to start; right after a verdict it may sit behind a gap for a cycle
-  always_comb begin
-    logic same_epoch;
-    next_index = queue_q[0].valid && queue_q[0].started;
-    next_entry = queue_q[next_index];
-    same_epoch = next_entry.epoch == arb_all_verdict.epoch;
-    queue_build_next_verified = next_entry.verified || (verdict_good && same_epoch);
-    queue_build_next_ready = next_entry.valid && !next_entry.started && !risk_ord_kill
-        && !(verdict_bad && same_epoch) && (!next_entry.verify || queue_build_next_verified);
-    queue_build_next.instrument = next_entry.instrument;
-    queue_build_next.qty = next_entry.qty;
-    queue_build_next.price = next_entry.price;
-    queue_build_next.pair = next_entry.pair;
-    queue_build_next.session = next_entry.session;
-    queue_build_next.epoch = next_entry.epoch;
-    queue_build_next.stamp = next_entry.stamp;
   end
 
   assign ord_all_queue = queue_q;

@@ -1,7 +1,7 @@
-// Order builder and transmit MAC. Issued orders wait in the queue until the port
-// is free, then go out as one frame each: the session header, the instrument's
-// body with side, price, size and order ID patched in, and the FCS. Host frames
-// fill the port when no order is ready.
+// Order builder and transmit MAC. Issued orders wait in the queue until they are ready and the
+// port is free, then go out as one frame each: the session header, the instrument's body with
+// side, price, size and order ID patched in, and the FCS. Host frames fill the port when no order
+// is ready.
 module tbt_order_tx
   import tbt_pkg::*;
   import tbt_order_pkg::*;
@@ -47,7 +47,7 @@ module tbt_order_tx
   // Queue
   tbt_order_next_t queue_build_next;
   logic queue_build_next_ready;
-  logic queue_build_next_verified;
+  logic queue_build_partner_wait;
   logic build_queue_start;
   logic build_queue_remove;
 
@@ -92,16 +92,16 @@ module tbt_order_tx
   logic build_events_order;
   logic build_events_aborted;
   tbt_abort_e build_events_reason;
-  logic build_events_unverified;
   logic [PAIR_W-1:0] build_events_pair;
   logic [INST_W-1:0] build_events_instrument;
   logic [EPOCH_W-1:0] build_events_epoch;
+  tbt_emask_t build_events_dep;
   logic [STAMP_W-1:0] build_events_stamp;
   logic [SESSION_W-1:0] build_events_session;
   logic [31:0] build_events_order_id;
   logic [TIME_W-1:0] build_events_tod;
   logic [STAMP_W-1:0] build_events_latency;
-  logic events_build_room;
+  logic events_queue_room;
   logic events_host_unverified;
   logic end_parity;
   logic end_order_sent;
@@ -112,18 +112,19 @@ module tbt_order_tx
   tbt_order_queue #(
       .NUM_LANES_P(NUM_LANES_P)
   ) u_queue (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .risk_ord_push            (risk_ord_push),
-      .risk_ord_kill            (risk_ord_kill),
-      .arb_all_verdict          (arb_all_verdict),
-      .build_queue_start        (build_queue_start),
-      .build_queue_remove       (build_queue_remove),
-      .ord_all_queue            (ord_all_queue),
-      .ord_risk_free            (ord_risk_free),
-      .queue_build_next         (queue_build_next),
-      .queue_build_next_ready   (queue_build_next_ready),
-      .queue_build_next_verified(queue_build_next_verified)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .risk_ord_push           (risk_ord_push),
+      .risk_ord_kill           (risk_ord_kill),
+      .arb_all_verdict         (arb_all_verdict),
+      .events_queue_room       (events_queue_room),
+      .build_queue_start       (build_queue_start),
+      .build_queue_remove      (build_queue_remove),
+      .ord_all_queue           (ord_all_queue),
+      .ord_risk_free           (ord_risk_free),
+      .queue_build_next        (queue_build_next),
+      .queue_build_next_ready  (queue_build_next_ready),
+      .queue_build_partner_wait(queue_build_partner_wait)
   );
 
   tbt_order_store u_store (
@@ -206,58 +207,57 @@ module tbt_order_tx
   tbt_order_build #(
       .NUM_SESSIONS_P(NUM_SESSIONS_P)
   ) u_build (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .arb_all_verdict          (arb_all_verdict),
-      .time_all_tod             (time_all_tod),
-      .time_all_cycle           (time_all_cycle),
-      .queue_build_next         (queue_build_next),
-      .queue_build_next_ready   (queue_build_next_ready),
-      .queue_build_next_verified(queue_build_next_verified),
-      .build_queue_start        (build_queue_start),
-      .build_queue_remove       (build_queue_remove),
-      .events_build_room        (events_build_room),
-      .store_build_desc_valid   (store_build_desc_valid),
-      .store_build_desc         (store_build_desc),
-      .store_build_word         (store_build_word),
-      .build_store_re           (build_store_re),
-      .build_store_addr         (build_store_addr),
-      .build_store_pop          (build_store_pop),
-      .build_store_free         (build_store_free),
-      .build_store_free_words   (build_store_free_words),
-      .build_host_body_re       (build_host_body_re),
-      .build_host_body_addr     (build_host_body_addr),
-      .host_build_body          (host_build_body),
-      .host_build_bank          (host_build_bank),
-      .host_build_snd_nxt       (host_build_snd_nxt),
-      .host_build_ip_id         (host_build_ip_id),
-      .host_build_order_id      (host_build_order_id),
-      .build_host_session_busy  (build_host_session_busy),
-      .build_host_order_start   (build_host_order_start),
-      .build_host_start_session (build_host_start_session),
-      .build_host_snd_commit    (build_host_snd_commit),
-      .build_host_snd_session   (build_host_snd_session),
-      .build_host_snd_value     (build_host_snd_value),
-      .build_mac_word           (build_mac_word),
-      .build_mac_abort          (build_mac_abort),
-      .mac_build_fcs_done       (mac_build_fcs_done),
-      .mac_build_start_loaded   (mac_build_start_loaded),
-      .ord_risk_done            (ord_risk_done),
-      .build_events_end         (build_events_end),
-      .build_events_order       (build_events_order),
-      .build_events_aborted     (build_events_aborted),
-      .build_events_reason      (build_events_reason),
-      .build_events_unverified  (build_events_unverified),
-      .build_events_pair        (build_events_pair),
-      .build_events_instrument  (build_events_instrument),
-      .build_events_epoch       (build_events_epoch),
-      .build_events_stamp       (build_events_stamp),
-      .build_events_session     (build_events_session),
-      .build_events_order_id    (build_events_order_id),
-      .build_events_tod         (build_events_tod),
-      .build_events_latency     (build_events_latency),
-      .ord_time_sample_valid    (ord_time_sample_valid),
-      .ord_time_sample_cycles   (ord_time_sample_cycles)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .arb_all_verdict         (arb_all_verdict),
+      .time_all_tod            (time_all_tod),
+      .time_all_cycle          (time_all_cycle),
+      .queue_build_next        (queue_build_next),
+      .queue_build_next_ready  (queue_build_next_ready),
+      .queue_build_partner_wait(queue_build_partner_wait),
+      .build_queue_start       (build_queue_start),
+      .build_queue_remove      (build_queue_remove),
+      .store_build_desc_valid  (store_build_desc_valid),
+      .store_build_desc        (store_build_desc),
+      .store_build_word        (store_build_word),
+      .build_store_re          (build_store_re),
+      .build_store_addr        (build_store_addr),
+      .build_store_pop         (build_store_pop),
+      .build_store_free        (build_store_free),
+      .build_store_free_words  (build_store_free_words),
+      .build_host_body_re      (build_host_body_re),
+      .build_host_body_addr    (build_host_body_addr),
+      .host_build_body         (host_build_body),
+      .host_build_bank         (host_build_bank),
+      .host_build_snd_nxt      (host_build_snd_nxt),
+      .host_build_ip_id        (host_build_ip_id),
+      .host_build_order_id     (host_build_order_id),
+      .build_host_session_busy (build_host_session_busy),
+      .build_host_order_start  (build_host_order_start),
+      .build_host_start_session(build_host_start_session),
+      .build_host_snd_commit   (build_host_snd_commit),
+      .build_host_snd_session  (build_host_snd_session),
+      .build_host_snd_value    (build_host_snd_value),
+      .build_mac_word          (build_mac_word),
+      .build_mac_abort         (build_mac_abort),
+      .mac_build_fcs_done      (mac_build_fcs_done),
+      .mac_build_start_loaded  (mac_build_start_loaded),
+      .ord_risk_done           (ord_risk_done),
+      .build_events_end        (build_events_end),
+      .build_events_order      (build_events_order),
+      .build_events_aborted    (build_events_aborted),
+      .build_events_reason     (build_events_reason),
+      .build_events_pair       (build_events_pair),
+      .build_events_instrument (build_events_instrument),
+      .build_events_epoch      (build_events_epoch),
+      .build_events_dep        (build_events_dep),
+      .build_events_stamp      (build_events_stamp),
+      .build_events_session    (build_events_session),
+      .build_events_order_id   (build_events_order_id),
+      .build_events_tod        (build_events_tod),
+      .build_events_latency    (build_events_latency),
+      .ord_time_sample_valid   (ord_time_sample_valid),
+      .ord_time_sample_cycles  (ord_time_sample_cycles)
   );
 
   tbt_order_mac u_mac (
@@ -279,16 +279,16 @@ module tbt_order_tx
       .build_events_order       (build_events_order),
       .build_events_aborted     (build_events_aborted),
       .build_events_reason      (build_events_reason),
-      .build_events_unverified  (build_events_unverified),
       .build_events_pair        (build_events_pair),
       .build_events_instrument  (build_events_instrument),
       .build_events_epoch       (build_events_epoch),
+      .build_events_dep         (build_events_dep),
       .build_events_stamp       (build_events_stamp),
       .build_events_session     (build_events_session),
       .build_events_order_id    (build_events_order_id),
       .build_events_tod         (build_events_tod),
       .build_events_latency     (build_events_latency),
-      .events_build_room        (events_build_room),
+      .events_queue_room        (events_queue_room),
       .store_events_drop        (store_events_drop),
       .store_events_drop_session(store_events_drop_session),
       .store_events_drop_bytes  (store_events_drop_bytes),

@@ -27,6 +27,9 @@ module tbt_order_tx_chk
     input logic                                           build_start_host,
     input logic                                           build_abort,
     input logic                                           events_room,
+    input logic             [ORDER_QUEUE_DEPTH-1:0]       queue_select,
+    input logic                                           standing_record,
+    input logic             [                  3:0]       standing_free,
     input logic                                           mac_in_frame,
     input logic             [   NUM_SESSIONS_P-1:0][31:0] snd_nxt,
     input logic                                           snd_commit,
@@ -38,11 +41,20 @@ module tbt_order_tx_chk
   logic [QUEUE_IDX_W:0] pushes;
   logic bad_verdict;
   logic idle_push;
+  logic idle_push_early;
   logic calm;
   logic start_word;
-  tbt_order_entry_t head;
+  logic clearing;
   logic [QUEUE_IDX_W:0] started;
   logic [QUEUE_IDX_W:0] started_expect_q;
+  logic [ORDER_QUEUE_DEPTH-1:0] ready;
+  logic [ORDER_QUEUE_DEPTH-1:0] expect_select;
+  logic partner_pending_q;
+  tbt_order_entry_t partner_q;
+  logic partner_listed;
+  int unsigned partner_index;
+  int unsigned chosen_index;
+  logic chosen_found;
 
   always_comb begin
     pushes = '0;
@@ -51,23 +63,45 @@ module tbt_order_tx_chk
     end
   end
 
-  assign bad_verdict = arb_all_verdict.valid && !arb_all_verdict.good;
+  // Entries are told apart by their fields, so the unit tests give every entry its own stamp
+  function automatic logic same_order(input tbt_order_entry_t a, input tbt_order_entry_t b);
+    return (a.instrument == b.instrument) && (a.qty == b.qty) && (a.pair == b.pair)
+        && (a.session == b.session) && (a.stamp == b.stamp) && (a.price == b.price);
+  endfunction
+
+  assign bad_verdict = arb_all_verdict.bad != '0;
   assign start_word = (ord_txc == 8'h01) && (ord_txd[7:0] == XGMII_START);
   assign calm = !risk_ord_kill && !bad_verdict && !build_abort;
-  assign idle_push = risk_ord_push[0].valid && !risk_ord_push[0].verify
-      && (ord_risk_free == (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH)) && !build_busy && !build_live
-      && !build_start_host && events_room && calm;
+  assign clearing = bad_verdict || risk_ord_kill || ord_risk_done.valid;
 
-  // Budget: start word 4 cycles after a push that finds the port idle (no host frame starting)
+  // A push that finds the port idle and may start as soon as its hold is over
+  always_comb begin
+    logic may_start;
+    may_start = ((risk_ord_push[0].dep & ~arb_all_verdict.good) == '0)
+        || (!risk_ord_push[0].verify && events_room);
+    idle_push = risk_ord_push[0].valid && may_start
+        && (ord_risk_free == (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH)) && !build_busy && !build_live
+        && !build_start_host && calm;
+    idle_push_early = idle_push && risk_ord_push[0].early;
+  end
+
+  // Budget: start word LAT_ORDER_TX cycles after the push, one more for an early push
   order_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) idle_push ##1 calm [* 3] |=> start_word);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_push && !idle_push_early ##1 calm [* 2] |=> start_word);
+
+  order_budget_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_push_early ##1 calm [* 3] |=> !$past(
+      start_word
+  ) && start_word);
 
   // Risk never pushes more than the free slots
   push_within_free :
   assert property (@(posedge clk) disable iff (!rst_n) pushes <= ord_risk_free);
 
-  // Queue shape: slot 0 started, and slot 1 only behind a head whose ord_risk_done is shown;
-  // valid entries packed from slot 0 one cycle after the last bad verdict or kill
+  // At most one started entry is listed, and valid entries are packed from slot 0 one cycle
+  // after the last clearing
   function automatic logic queue_packed(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue);
     logic packed_so_far;
     packed_so_far = 1'b1;
@@ -78,71 +112,145 @@ module tbt_order_tx_chk
   endfunction
 
   always_comb begin
-    if (rst_n) begin
-      for (int i = 2; i < ORDER_QUEUE_DEPTH; i++) begin
-        started_oldest : assert (!ord_all_queue[i].started);
-      end
-      started_behind_done :
-      assert (!ord_all_queue[1].started || (ord_risk_done.valid && ord_all_queue[0].started));
-      free_in_range : assert (ord_risk_free <= (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
-    end
-  end
-
-  packed_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !bad_verdict && !risk_ord_kill ##1 !bad_verdict && !risk_ord_kill |-> queue_packed(
-      ord_all_queue
-  ));
-
-  // A bad verdict leaves no waiting entry of its epoch
-  function automatic logic waiting_in_epoch(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
-                                            input logic [EPOCH_W-1:0] epoch);
-    logic found;
-    found = 1'b0;
-    for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
-      found |= queue[i].valid && !queue[i].started && queue[i].epoch == epoch;
-    end
-    return found;
-  endfunction
-
-  bad_verdict_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_verdict |=> !waiting_in_epoch(
-      ord_all_queue, $past(arb_all_verdict.epoch)
-  ));
-
-  // Kill starts nothing and leaves at most the order on the wire
-  kill_starts_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) risk_ord_kill |-> !build_start_order);
-
-  kill_clears_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      risk_ord_kill |=> !ord_all_queue[1].valid && (!ord_all_queue[0].valid || ord_all_queue[0].started));
-
-  // A completion is always the started head
-  done_is_head :
-  assert property (@(posedge clk) disable iff (!rst_n) ord_risk_done.valid |-> $past(
-      ord_all_queue[0].valid && ord_all_queue[0].started
-  ));
-
-  // Position rule of the risk gate: an order is listed up to and including the cycle that
-  // shows its ord_risk_done and is gone from the next, so a lane counts it exactly once
-  always_comb begin
     started = '0;
     for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
       started += (QUEUE_IDX_W + 1)'(ord_all_queue[i].valid && ord_all_queue[i].started);
     end
   end
 
-  assign head = ord_all_queue[0];
+  always_comb begin
+    if (rst_n) begin
+      one_started : assert (started <= 1);
+      free_in_range : assert (ord_risk_free <= (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
+    end
+  end
+
+  packed_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clearing ##1 !clearing |-> queue_packed(
+      ord_all_queue
+  ));
+
+  // Verdicts: no waiting entry keeps a bad id, and no entry keeps a good one
+  function automatic logic holds_ids(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
+                                     input tbt_emask_t ids, input logic waiting_only);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
+      found |= queue[i].valid && !(waiting_only && queue[i].started)
+          && ((queue[i].dep & ids) != '0);
+    end
+    return found;
+  endfunction
+
+  bad_verdict_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_verdict |=> !holds_ids(
+      ord_all_queue, $past(arb_all_verdict.bad), 1'b1
+  ));
+
+  good_verdict_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_all_verdict.good != '0 |=> !holds_ids(
+      ord_all_queue, $past(arb_all_verdict.good), 1'b0
+  ));
+
+  // Kill starts nothing and leaves at most the order on the wire
+  kill_starts_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_ord_kill |-> !build_start_order);
+
+  function automatic logic any_waiting(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
+      found |= queue[i].valid && !queue[i].started;
+    end
+    return found;
+  endfunction
+
+  kill_clears_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_ord_kill |=> !any_waiting(
+      ord_all_queue
+  ));
+
+  // Start order: the partner of a started first leg if it is still listed, else the oldest
+  // ready entry. Ready is formed here from the listed fields.
+  always_comb begin
+    for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
+      ready[i] = ord_all_queue[i].valid && !ord_all_queue[i].started && !ord_all_queue[i].early
+          && !risk_ord_kill && ((ord_all_queue[i].dep & arb_all_verdict.bad) == '0)
+          && (((ord_all_queue[i].dep & ~arb_all_verdict.good) == '0)
+              || (!ord_all_queue[i].verify && events_room));
+    end
+    partner_listed = 1'b0;
+    partner_index  = 0;
+    for (int i = ORDER_QUEUE_DEPTH - 1; i >= 0; i--) begin
+      if (partner_pending_q && ord_all_queue[i].valid && !ord_all_queue[i].started
+          && same_order(ord_all_queue[i], partner_q)) begin
+        partner_listed = 1'b1;
+        partner_index  = i;
+      end
+    end
+    expect_select = '0;
+    if (partner_listed) begin
+      expect_select[partner_index] = ready[partner_index];
+    end else begin
+      for (int i = ORDER_QUEUE_DEPTH - 1; i >= 0; i--) begin
+        if (ready[i]) begin
+          expect_select = '0;
+          expect_select[i] = 1'b1;
+        end
+      end
+    end
+    chosen_found = 1'b0;
+    chosen_index = 0;
+    for (int i = ORDER_QUEUE_DEPTH - 1; i >= 0; i--) begin
+      if (expect_select[i]) begin
+        chosen_found = 1'b1;
+        chosen_index = i;
+      end
+    end
+  end
+
+  start_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !build_busy |-> build_start_order == (expect_select != '0));
+
+  start_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_start_order |-> queue_select == expect_select);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partner_pending_q <= 1'b0;
+      partner_q <= '0;
+    end else if (build_start_order && chosen_found) begin
+      partner_pending_q <= !ord_all_queue[chosen_index].last_leg
+          && (chosen_index + 1 < ORDER_QUEUE_DEPTH);
+      partner_q <= ord_all_queue[(chosen_index+1)%ORDER_QUEUE_DEPTH];
+    end else if (partner_pending_q && !partner_listed) begin
+      partner_pending_q <= 1'b0;
+    end
+  end
+
+  // A completion shows a started, listed entry with that entry's current dep
+  function automatic logic done_listed(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
+                                       input tbt_order_done_t done);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
+      found |= queue[i].valid && queue[i].started && (queue[i].instrument == done.instrument)
+          && (queue[i].qty == done.qty) && (queue[i].pair == done.pair)
+          && (queue[i].session == done.session) && (queue[i].dep == done.dep);
+    end
+    return found;
+  endfunction
 
   done_entry_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ord_risk_done.valid |-> head.valid && head.started
-      && (head.instrument == ord_risk_done.instrument) && (head.qty == ord_risk_done.qty)
-      && (head.pair == ord_risk_done.pair) && (head.session == ord_risk_done.session)
-      && (head.epoch == ord_risk_done.epoch));
+      ord_risk_done.valid |-> done_listed(
+      ord_all_queue, ord_risk_done
+  ));
 
-  // Started entries change only by a start and by the head leaving in the cycle after its done
+  // Started entries change only by a start and by leaving in the cycle after their done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_expect_q <= '0;
@@ -154,6 +262,10 @@ module tbt_order_tx_chk
 
   done_entry_gone_next :
   assert property (@(posedge clk) disable iff (!rst_n) started == started_expect_q);
+
+  // A standing order always finds a free entry
+  standing_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) standing_record |-> standing_free != '0);
 
   // Every frame ends, with its FCS or an abort
   frame_ends :
@@ -215,7 +327,10 @@ bind tbt_order_tx tbt_order_tx_chk #(
     .build_start_order (u_build.start_order),
     .build_start_host  (u_build.start_host),
     .build_abort       (u_build.abort_now),
-    .events_room       (u_events.events_build_room),
+    .events_room       (u_events.events_queue_room),
+    .queue_select      (u_queue.select),
+    .standing_record   (u_events.record),
+    .standing_free     (4'(u_events.free_count)),
     .mac_in_frame      (u_mac.in_frame_q),
     .snd_nxt           (u_host.snd_nxt_q),
     .snd_commit        (u_build.build_host_snd_commit),

@@ -1,12 +1,15 @@
 // Unit testbench of the order builder; +test=NAME picks the scenario
 module tb_order_tx;
   import tbt_pkg::*;
+  import tbt_order_pkg::tbt_order_next_t;
 
   localparam int unsigned SESSIONS = 4;
   localparam int unsigned MAX_BODIES = 16;
   localparam int unsigned HOST_WORDS = 4096;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned ORDER_FRAME_WORDS = 17;
+  // Main-path cycle of a push, and of an early one
+  localparam int unsigned PUSH_CYCLE = LAT_TICK_TO_TRADE - LAT_ORDER_TX;
   localparam logic [15:0] REG_ORDER_ID = 16'h0004;
   localparam logic [15:0] REG_ORDERS_SENT = 16'h0008;
   localparam logic [15:0] REG_ORDERS_ABORTED = 16'h000C;
@@ -194,9 +197,16 @@ module tb_order_tx;
     string versions;
   } expect_t;
 
+  // Orders are expected in the order they start, so each waits in pending until its start
   expect_t expected[$];
+  expect_t pending[$];
   int unsigned next_stamp;
 
+  function automatic tbt_emask_t id_mask(input logic [EPOCH_W-1:0] epoch);
+    return tbt_emask_t'(1) << epoch;
+  endfunction
+
+  // An order of one frame depends on that frame's id, and is the last leg of its action
   function automatic tbt_order_entry_t make_entry(
       input int unsigned body, input int unsigned session, input int qty, input int unsigned price,
       input logic [EPOCH_W-1:0] epoch, input logic verify, input int unsigned pair);
@@ -204,6 +214,8 @@ module tb_order_tx;
     entry = '0;
     entry.valid = 1'b1;
     entry.verify = verify;
+    entry.last_leg = 1'b1;
+    entry.dep = id_mask(epoch);
     entry.instrument = INST_W'(instrument_of(body));
     entry.qty = qty;
     entry.price = price;
@@ -223,18 +235,38 @@ module tb_order_tx;
     item.price = entry.price;
     item.outcome = outcome;
     item.versions = versions;
-    expected.push_back(item);
-    return expected.size() - 1;
+    pending.push_back(item);
+    return pending.size() - 1;
   endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_build.start_order) begin
+      tbt_order_next_t next;
+      int found;
+      next = dut.u_queue.queue_build_next;
+      found = -1;
+      foreach (pending[i]) begin
+        if (found < 0 && pending[i].session == next.session
+            && pending[i].instrument == next.instrument && pending[i].qty == next.qty
+            && pending[i].price == next.price) begin
+          found = i;
+        end
+      end
+      if (found >= 0) begin
+        expected.push_back(pending[found]);
+        pending.delete(found);
+      end
+    end
+  end
 
   // Pushes in one cycle; returns the push cycle
   task automatic push_orders(input tbt_order_entry_t entries[$], output int unsigned push_cycle);
     @(negedge clk);
     risk_ord_push = '0;
-    // Stamped as if the deciding price had been on the feed port 22 cycles ago
+    // Stamped as if the deciding price had been on the feed port PUSH_CYCLE cycles ago
     foreach (entries[i]) begin
       risk_ord_push[i] = entries[i];
-      risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(22);
+      risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE - int'(entries[i].early));
     end
     push_cycle = cycle;
     @(negedge clk);
@@ -247,11 +279,16 @@ module tb_order_tx;
     push_orders(entries, push_cycle);
   endtask
 
+  function automatic tbt_verdict_t verdict_of(input logic [EPOCH_W-1:0] epoch, input logic good);
+    tbt_verdict_t result;
+    result.good = good ? id_mask(epoch) : '0;
+    result.bad  = good ? '0 : id_mask(epoch);
+    return result;
+  endfunction
+
   task automatic verdict(input logic [EPOCH_W-1:0] epoch, input logic good);
     @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good  = good;
-    arb_all_verdict.epoch = epoch;
+    arb_all_verdict = verdict_of(epoch, good);
     @(negedge clk);
     arb_all_verdict = '0;
   endtask
@@ -426,6 +463,8 @@ module tb_order_tx;
   endtask
 
   task automatic flush_expect();
+    foreach (pending[i]) expected.push_back(pending[i]);
+    pending.delete();
     foreach (expected[i]) begin
       $fwrite(expect_fd, "order %0d %0d %0d %0d %s %s\n", expected[i].session,
               expected[i].instrument, expected[i].qty, expected[i].price, expected[i].outcome,

@@ -9,7 +9,7 @@ task automatic check_sent_done(input int unsigned from_done, input int unsigned 
   if (count != sent) fail($sformatf("%0d orders completed, %0d expected", count, sent));
 endtask
 
-// An order on an idle port starts 4 cycles after its push
+// An order on an idle port shows its start word LAT_ORDER_TX cycles after its push
 task automatic test_idle_latency();
   int unsigned push_cycle;
   int unsigned start_cycle;
@@ -254,11 +254,12 @@ task automatic test_abort_on_wire();
                        100 + i);
     queued = make_entry((i + 1) % (num_bodies - 1), session, random_qty(), $urandom(), epoch_now,
                         1'b0, 150 + i);
-    // The first starts in push + 1 and shows its start word 3 cycles later; the second
-    // starts 18 cycles after the first, and the first's last FCS byte is in start + 16.
-    first_outcome = offsets[i] <= -3 ? "dropped" : offsets[i] <= -1 ? "cancelled"
+    // The first starts in push + 1 and shows its start word S two cycles later; the second
+    // starts 18 cycles after the first, and the first's last FCS byte is in S + 16. A verdict
+    // in the cycle of a start drops the entry, and one in the cycle after cancels it.
+    first_outcome = offsets[i] <= -2 ? "dropped" : offsets[i] <= -1 ? "cancelled"
         : offsets[i] <= 15 ? "aborted" : "sent";
-    queued_outcome = offsets[i] <= 15 ? "dropped" : offsets[i] <= 17 ? "cancelled" : "aborted";
+    queued_outcome = offsets[i] <= 16 ? "dropped" : offsets[i] <= 17 ? "cancelled" : "aborted";
     void'(add_expect(entry, first_outcome));
     void'(add_expect(queued, queued_outcome));
     @(negedge clk);
@@ -268,9 +269,7 @@ task automatic test_abort_on_wire();
     @(negedge clk);
     risk_ord_push = '0;
     while (cycle < push_cycle + LAT_ORDER_TX + offsets[i]) @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good  = 1'b0;
-    arb_all_verdict.epoch = epoch_now;
+    arb_all_verdict = verdict_of(epoch_now, 1'b0);
     @(negedge clk);
     arb_all_verdict = '0;
     epoch_now++;
@@ -310,15 +309,13 @@ task automatic test_verify_wait();
     if (starts.size() != starts_before) fail("verify-mode order started before its verdict");
     if (!(ord_all_queue[0].valid && ord_all_queue[0].verify)) fail("verify-mode order not queued");
     @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good = i != 2;
-    arb_all_verdict.epoch = epoch_now;
+    arb_all_verdict = verdict_of(epoch_now, i != 2);
     push_cycle = cycle;
     @(negedge clk);
     arb_all_verdict = '0;
     if (i != 2) begin
       wait_start(starts_before, start_cycle);
-      if (start_cycle != push_cycle + 3)
+      if (start_cycle != push_cycle + LAT_ORDER_TX - 1)
         fail($sformatf("start %0d cycles after the verdict", start_cycle - push_cycle));
     end else if (ord_all_queue[0].valid) begin
       fail("bad verdict left the verify-mode order queued");
@@ -333,10 +330,8 @@ task automatic test_verify_wait();
     void'(add_expect(entry, i == 0 ? "sent" : "dropped"));
     @(negedge clk);
     risk_ord_push[0] = entry;
-    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(22);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good = i == 0;
-    arb_all_verdict.epoch = epoch_now;
+    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
+    arb_all_verdict = verdict_of(epoch_now, i == 0);
     push_cycle = cycle;
     @(negedge clk);
     risk_ord_push   = '0;
@@ -352,19 +347,20 @@ task automatic test_verify_wait();
     end
   end
 
-  // An epoch whose good verdict has passed is not waited for
+  // A verify-mode order with an empty dep does not wait
   wait_idle();
   starts_before = starts.size();
-  entry = make_entry(5, 1, random_qty(), $urandom(), epoch_now - 8'd2, 1'b1, 9);
+  entry = make_entry(5, 1, random_qty(), $urandom(), epoch_now, 1'b1, 9);
+  entry.dep = '0;
   void'(add_expect(entry, "sent"));
   push_one(entry, push_cycle);
   wait_start(starts_before, start_cycle);
-  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("order of a closed epoch waited");
+  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("verified order waited");
   wait_idle();
 endtask
 
-// Verify-mode orders wait through a good verdict of the epoch before and through
-// an idle verdict bus that carries their own epoch
+// Verify-mode orders wait through a good verdict of another id and a bad verdict of an id
+// outside their dep
 task automatic test_verify_other_epoch();
   tbt_order_entry_t entry;
   int unsigned push_cycle;
@@ -377,29 +373,26 @@ task automatic test_verify_other_epoch();
     void'(add_expect(entry, "sent"));
     push_one(entry, push_cycle);
     repeat (8) @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good  = 1'b1;
-    arb_all_verdict.epoch = epoch_now - 8'd1;
+    arb_all_verdict = verdict_of(epoch_now - 1'b1, 1'b1);
     @(negedge clk);
-    arb_all_verdict.valid = 1'b0;
-    arb_all_verdict.epoch = epoch_now;
-    repeat (20) @(negedge clk);
+    arb_all_verdict = verdict_of(epoch_now + 1'b1, 1'b0);
+    @(negedge clk);
     arb_all_verdict = '0;
+    repeat (20) @(negedge clk);
     if (starts.size() != starts_before)
-      fail("verify-mode order started on another epoch's verdict");
-    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify && !ord_all_queue[0].verified)) begin
-      fail("verify-mode order not waiting after another epoch's verdict");
+      fail("verify-mode order started on another id's verdict");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify
+          && ord_all_queue[0].dep == id_mask(epoch_now))) begin
+      fail("verify-mode order not waiting after another id's verdict");
     end
 
     @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good = 1'b1;
-    arb_all_verdict.epoch = epoch_now;
+    arb_all_verdict = verdict_of(epoch_now, 1'b1);
     push_cycle = cycle;
     @(negedge clk);
     arb_all_verdict = '0;
     wait_start(starts_before, start_cycle);
-    if (start_cycle != push_cycle + 3) begin
+    if (start_cycle != push_cycle + LAT_ORDER_TX - 1) begin
       fail($sformatf("start %0d cycles after the verdict", start_cycle - push_cycle));
     end
     epoch_now++;
@@ -486,7 +479,7 @@ task automatic test_body_race();
   wait_idle();
   for (int i = 0; i < 16; i++) begin
     int unsigned decision;
-    decision = starts[starts_before+i] - 3;
+    decision = starts[starts_before+i] - (LAT_ORDER_TX - 1);
     expected[first+i].versions = decision <= commit_begin ? "0" : decision > commit_end ? "1" : "0,1";
   end
   // Put the first body back for the other tests
@@ -709,11 +702,11 @@ task automatic test_cancel_restart();
   if (dones.size() != done_before + 2 || !dones[done_before].aborted) begin
     fail("cancelled order not reported aborted");
   end else begin
-    if (done_cycles[done_before] != push_cycle + 4) begin
+    if (done_cycles[done_before] != push_cycle + LAT_ORDER_TX) begin
       fail($sformatf("cancelled order done %0d cycles after its push",
                      done_cycles[done_before] - push_cycle));
     end
-    if (start_cycle != done_cycles[done_before] + 3) begin
+    if (start_cycle != done_cycles[done_before] + LAT_ORDER_TX - 1) begin
       fail($sformatf("next start word %0d cycles after the cancelled order's done",
                      start_cycle - done_cycles[done_before]));
     end
@@ -721,8 +714,9 @@ task automatic test_cancel_restart();
   if (starts.size() != starts_before + 1) fail("the cancelled order reached the port");
   load_body(3);
 
-  // Cancelled by a bad verdict one and two cycles before its start word
-  for (int lead = 2; lead <= 3; lead++) begin
+  // Cancelled by a bad verdict in the cycle before its start word; a verdict in the start cycle
+  // drops the entry instead, and one in the cycle of the start word aborts it on the wire
+  for (int lead = LAT_ORDER_TX - 1; lead <= LAT_ORDER_TX - 1; lead++) begin
     int unsigned verdict_cycle;
     entries.delete();
     starts_before = starts.size();
@@ -736,7 +730,7 @@ task automatic test_cancel_restart();
     push_orders(entries, push_cycle);
     while (cycle < push_cycle + lead) @(negedge clk);
     verdict_cycle = cycle;
-    arb_all_verdict = '{valid: 1'b1, good: 1'b0, epoch: epoch_now};
+    arb_all_verdict = verdict_of(epoch_now, 1'b0);
     @(negedge clk);
     arb_all_verdict = '0;
     wait_start(starts_before, start_cycle);
@@ -750,7 +744,7 @@ task automatic test_cancel_restart();
         fail($sformatf("aborted order done %0d cycles after its verdict",
                        done_cycles[done_before] - verdict_cycle));
       end
-      if (start_cycle != done_cycles[done_before] + 3) begin
+      if (start_cycle != done_cycles[done_before] + LAT_ORDER_TX - 1) begin
         fail($sformatf("next start word %0d cycles after the aborted order's done",
                        start_cycle - done_cycles[done_before]));
       end
@@ -783,7 +777,7 @@ task automatic test_sent_flag();
     push_one(entry, push_cycle);
     wait_start(starts_before, start_cycle);
     while (cycle < start_cycle + offsets[round]) @(negedge clk);
-    arb_all_verdict = '{valid: 1'b1, good: goods[round], epoch: epoch_now};
+    arb_all_verdict = verdict_of(epoch_now, goods[round]);
     @(negedge clk);
     arb_all_verdict = '0;
     epoch_now++;
@@ -825,11 +819,16 @@ task automatic watch_done_listing(input int unsigned count);
       done = ord_risk_done;
       free_at_done = ord_risk_free;
       seen++;
-      if (!(ord_all_queue[0].valid && ord_all_queue[0].started
-            && ord_all_queue[0].instrument == done.instrument && ord_all_queue[0].qty == done.qty
-            && ord_all_queue[0].pair == done.pair && ord_all_queue[0].session == done.session
-            && ord_all_queue[0].epoch == done.epoch)) begin
-        fail("order not listed in the cycle of its completion");
+      begin
+        bit listed;
+        listed = 1'b0;
+        foreach (ord_all_queue[i]) begin
+          listed |= ord_all_queue[i].valid && ord_all_queue[i].started
+              && ord_all_queue[i].instrument == done.instrument && ord_all_queue[i].qty == done.qty
+              && ord_all_queue[i].pair == done.pair && ord_all_queue[i].session == done.session
+              && ord_all_queue[i].dep == done.dep;
+        end
+        if (!listed) fail("order not listed in the cycle of its completion");
       end
       @(negedge clk);
       if (ord_risk_free != free_at_done + 1'b1) begin
@@ -901,9 +900,7 @@ task automatic test_done_listing();
       wait_start(starts_before, start_cycle);
       repeat (5) @(negedge clk);
       @(negedge clk);
-      arb_all_verdict.valid = 1'b1;
-      arb_all_verdict.good = 1'b0;
-      arb_all_verdict.epoch = epoch_now;
+      arb_all_verdict = verdict_of(epoch_now, 1'b0);
       verdict_cycle = cycle;
       @(negedge clk);
       arb_all_verdict = '0;
@@ -950,7 +947,7 @@ task automatic test_done_listing();
   wait_idle();
 endtask
 
-// A bad verdict in the push cycle (main-path cycle 22) drops the pushes of its epoch
+// A bad verdict in the push cycle (main-path cycle 23) drops the pushes of its epoch
 task automatic test_verdict_at_push();
   tbt_order_entry_t entries[$];
   tbt_order_entry_t entry;
@@ -981,11 +978,9 @@ task automatic test_verdict_at_push();
   @(negedge clk);
   foreach (entries[i]) begin
     risk_ord_push[i] = entries[i];
-    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(22);
+    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
   end
-  arb_all_verdict.valid = 1'b1;
-  arb_all_verdict.good = 1'b0;
-  arb_all_verdict.epoch = bad_epoch;
+  arb_all_verdict = verdict_of(bad_epoch, 1'b0);
   push_cycle = cycle;
   @(negedge clk);
   risk_ord_push   = '0;
@@ -993,20 +988,14 @@ task automatic test_verdict_at_push();
   if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH - 2)) begin
     fail($sformatf("%0d free slots after a push that met its bad verdict", ord_risk_free));
   end
-  // A push of the bad epoch in the next cycle is dropped too
-  entry = make_entry(6, 3, random_qty(), $urandom(), bad_epoch, 1'b0, 96);
-  void'(add_expect(entry, "dropped"));
-  risk_ord_push[0] = entry;
-  @(negedge clk);
-  risk_ord_push = '0;
   foreach (ord_all_queue[i]) begin
-    if (ord_all_queue[i].valid && ord_all_queue[i].epoch == bad_epoch) begin
+    if (ord_all_queue[i].valid && ord_all_queue[i].dep[bad_epoch]) begin
       fail("entry of the bad epoch queued");
     end
   end
-  // The survivors sat behind the cleared slots for one cycle
+  // The cut-through survivor starts on time, past the cleared slots
   wait_start(starts_before, start_cycle);
-  if (start_cycle != push_cycle + LAT_ORDER_TX + 1) begin
+  if (start_cycle != push_cycle + LAT_ORDER_TX) begin
     fail($sformatf("survivor started %0d cycles after the push", start_cycle - push_cycle));
   end
   verdict(bad_epoch + 1'b1, 1'b1);
@@ -1014,7 +1003,7 @@ task automatic test_verdict_at_push();
   if (starts.size() != starts_before + 2) fail("orders of the bad epoch started");
   if (dones.size() != done_before + 2) fail("wrong number of completions");
   for (int d = done_before; d < dones.size(); d++) begin
-    if (dones[d].epoch == bad_epoch || dones[d].aborted) fail("completion of the bad epoch");
+    if (dones[d].dep[bad_epoch] || dones[d].aborted) fail("completion of the bad epoch");
   end
   epoch_now += 2;
 
@@ -1044,16 +1033,14 @@ task automatic test_verdict_at_push();
   @(negedge clk);
   foreach (entries[i]) begin
     risk_ord_push[i] = entries[i];
-    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(22);
+    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
   end
-  arb_all_verdict.valid = 1'b1;
-  arb_all_verdict.good  = 1'b0;
-  arb_all_verdict.epoch = bad_epoch;
+  arb_all_verdict = verdict_of(bad_epoch, 1'b0);
   @(negedge clk);
   risk_ord_push   = '0;
   arb_all_verdict = '0;
   foreach (ord_all_queue[i]) begin
-    if (ord_all_queue[i].valid && ord_all_queue[i].epoch == bad_epoch) begin
+    if (ord_all_queue[i].valid && ord_all_queue[i].dep[bad_epoch]) begin
       fail("entry of the bad epoch queued behind the order on the wire");
     end
   end
@@ -1063,13 +1050,13 @@ task automatic test_verdict_at_push();
   else if (starts[starts_before+1] - starts[starts_before] != 18)
     fail("next order not back to back");
   for (int d = done_before; d < dones.size(); d++) begin
-    if (dones[d].epoch == bad_epoch || dones[d].aborted) fail("completion of the bad epoch");
+    if (dones[d].dep[bad_epoch] || dones[d].aborted) fail("completion of the bad epoch");
   end
   epoch_now += 3;
 endtask
 
 task automatic run_test(input string name);
-  epoch_now = 8'd1;
+  epoch_now = 2'd1;
   case (name)
     "idle_latency": test_idle_latency();
     "back_to_back": test_back_to_back();
