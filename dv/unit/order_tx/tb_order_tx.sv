@@ -2,6 +2,7 @@
 module tb_order_tx;
   import tbt_pkg::*;
   import tbt_order_pkg::tbt_order_next_t;
+  import tbt_order_pkg::STANDING_SLOTS;
 
   localparam int unsigned SESSIONS = 4;
   localparam int unsigned MAX_BODIES = 16;

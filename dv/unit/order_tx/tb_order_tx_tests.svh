@@ -1055,6 +1055,420 @@ task automatic test_verdict_at_push();
   epoch_now += 3;
 endtask
 
+// Completions from index from on, by pair, in the order they were shown
+function automatic string done_pairs(input int unsigned from);
+  string text;
+  text = "";
+  for (int d = from; d < dones.size(); d++) begin
+    text = {text, $sformatf("%0d", dones[d].pair)};
+    if (dones[d].aborted) text = {text, "a"};
+    text = {text, " "};
+  end
+  return text;
+endfunction
+
+function automatic int last_event(input tbt_evt_code_e code);
+  int found;
+  found = -1;
+  foreach (events[i]) if (events[i].code == code) found = i;
+  return found;
+endfunction
+
+task automatic expect_no_start(input int unsigned starts_before, input int unsigned cycles,
+                               input string what);
+  repeat (cycles) @(negedge clk);
+  if (starts.size() != starts_before) fail({what, " started"});
+endtask
+
+task automatic show_verdict(input tbt_emask_t good, input tbt_emask_t bad,
+                            output int unsigned verdict_cycle);
+  @(negedge clk);
+  arb_all_verdict.good = good;
+  arb_all_verdict.bad = bad;
+  verdict_cycle = cycle;
+  @(negedge clk);
+  arb_all_verdict = '0;
+endtask
+
+// An early push is held one cycle, so it shows its start word in the same main-path cycle
+task automatic test_early_latency();
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned samples_before;
+  int unsigned verdict_cycle;
+  tbt_order_entry_t entry;
+  for (int i = 0; i < 6; i++) begin
+    wait_idle();
+    starts_before  = starts.size();
+    samples_before = samples.size();
+    entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), 2'(i), 1'b0,
+                       110 + i);
+    entry.early = 1'b1;
+    void'(add_expect(entry, "sent"));
+    // Line B's order of the same decision is pushed one cycle later and starts behind it
+    @(negedge clk);
+    risk_ord_push[0] = entry;
+    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE - 1);
+    push_cycle = cycle;
+    @(negedge clk);
+    risk_ord_push = '0;
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].early)) fail("early entry not held");
+    if (i % 2 == 1) begin
+      risk_ord_push[0] = make_entry((i + 1) % (num_bodies - 1), (i + 1) % SESSIONS, random_qty(),
+                                    $urandom(), 2'(i + 1), 1'b0, 120 + i);
+      risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
+      void'(add_expect(risk_ord_push[0], "sent"));
+      @(negedge clk);
+      risk_ord_push = '0;
+    end
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX + LAT_EARLY_HOLD) begin
+      fail($sformatf("early start word %0d cycles after the push", start_cycle - push_cycle));
+    end
+    if (i % 2 == 1) begin
+      wait_start(starts_before + 1, start_cycle);
+      if (start_cycle != starts[starts_before] + 18) fail("line B's order not right behind");
+    end
+    show_verdict(id_mask(2'(i)) | id_mask(2'(i + 1)), '0, verdict_cycle);
+    wait_idle();
+    if (samples.size() <= samples_before || samples[samples_before] != STAMP_W'(LAT_TICK_TO_TRADE))
+      fail("early order's tick-to-trade sample wrong");
+  end
+endtask
+
+// DR-20: a verify-mode order waits at the head while later cut-through orders start, and the
+// IPv4 ID and snd_nxt follow the start order
+task automatic test_start_order();
+  tbt_order_entry_t x_order;
+  tbt_order_entry_t y_order;
+  tbt_order_entry_t w_order;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  logic [31:0] snd_before;
+  logic [31:0] snd_after;
+  logic [31:0] ip_id_before;
+  logic [31:0] ip_id_after;
+  for (int round = 0; round < 2; round++) begin
+    int unsigned session;
+    session = 1 + round;
+    wait_idle();
+    host_read(REG_SESSION + 16'(32 * session), snd_before);
+    host_read(REG_SESSION + 16'(32 * session) + 16'h4, ip_id_before);
+    starts_before = starts.size();
+    done_before = dones.size();
+    x_order = make_entry(1, session, random_qty(), $urandom(), 2'd0, 1'b1, 130);
+    y_order = make_entry(2, session, random_qty(), $urandom(), 2'd1, 1'b0, 131);
+    w_order = make_entry(3, session, random_qty(), $urandom(), 2'd2, 1'b0, 132);
+    void'(add_expect(x_order, "sent"));
+    void'(add_expect(y_order, "sent"));
+    void'(add_expect(w_order, "sent"));
+    push_one(x_order, push_cycle);
+    expect_no_start(starts_before, 6, "verify-mode order before its verdict");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify)) fail("X not waiting at the head");
+    push_one(y_order, push_cycle);
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX) fail("Y did not start at once behind X");
+    repeat (4) @(negedge clk);
+    push_one(w_order, push_cycle);
+    // In the first round X's verdict comes while Y is on the wire, so X, older than W, goes
+    // next. In the second it comes after W has started.
+    if (round == 0) begin
+      show_verdict(id_mask(2'd0), '0, verdict_cycle);
+    end else begin
+      wait_start(starts_before + 1, start_cycle);
+      show_verdict(id_mask(2'd0), '0, verdict_cycle);
+    end
+    show_verdict(id_mask(2'd1) | id_mask(2'd2), '0, verdict_cycle);
+    wait_idle();
+    if (starts.size() != starts_before + 3) fail("not every order started");
+    if (done_pairs(done_before) != ((round == 0) ? "131 130 132 " : "131 132 130 ")) begin
+      fail({"start order ", done_pairs(done_before)});
+    end
+    for (int i = starts_before + 1; i < starts.size(); i++) begin
+      if (starts[i] - starts[i-1] != 18) fail("orders not back to back");
+    end
+    host_read(REG_SESSION + 16'(32 * session), snd_after);
+    host_read(REG_SESSION + 16'(32 * session) + 16'h4, ip_id_after);
+    if (snd_after != snd_before + 3 * 64) fail("snd_nxt not moved on by three orders");
+    if (ip_id_after[15:0] != ip_id_before[15:0] + 16'd3) fail("IP_ID not moved on by three");
+  end
+endtask
+
+// Both legs of an action start back to back, even when an older entry becomes ready between
+task automatic test_legs_back_to_back();
+  tbt_order_entry_t x_order;
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  for (int round = 0; round < 2; round++) begin
+    wait_idle();
+    starts_before = starts.size();
+    done_before = dones.size();
+    x_order = make_entry(1, 0, random_qty(), $urandom(), 2'd0, 1'b1, 140);
+    void'(add_expect(x_order, "sent"));
+    push_one(x_order, push_cycle);
+    entries.delete();
+    for (int leg = 0; leg < 2; leg++) begin
+      entries.push_back(make_entry(2 + leg, 1 + leg, random_qty(), $urandom(), 2'd1, 1'b0,
+                                   141 + leg));
+      entries[leg].last_leg = leg == 1;
+      void'(add_expect(entries[leg], "sent"));
+    end
+    // In the second round a cut-through order of the same cycle sits behind the legs
+    if (round == 1) begin
+      entries.push_back(make_entry(4, 3, random_qty(), $urandom(), 2'd2, 1'b0, 143));
+      void'(add_expect(entries[2], "sent"));
+    end
+    push_orders(entries, push_cycle);
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX) fail("first leg late");
+    show_verdict(id_mask(2'd0), '0, verdict_cycle);
+    wait_start(starts_before + 1, start_cycle);
+    if (start_cycle != starts[starts_before] + 18) fail("second leg not back to back");
+    show_verdict(id_mask(2'd1) | id_mask(2'd2), '0, verdict_cycle);
+    wait_idle();
+    if (done_pairs(done_before) != ((round == 0) ? "141 142 140 " : "141 142 140 143 ")) begin
+      fail({"legs not back to back: ", done_pairs(done_before)});
+    end
+  end
+endtask
+
+// Bad verdicts on two-bit deps: queued entries dropped, the order on the wire aborted, and a
+// standing order halting its pair after its FCS has left; good verdicts retire standing orders
+task automatic test_bad_dep();
+  tbt_order_entry_t entry;
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned halts_before;
+  int unsigned unverified_before;
+  int unsigned verdict_cycle;
+  int found;
+  logic [31:0] snd_before;
+  logic [31:0] snd_after;
+
+  // Queued: only the entries whose dep holds the bad id leave, with no completion
+  wait_idle();
+  starts_before = starts.size();
+  done_before = dones.size();
+  for (int i = 0; i < 3; i++) begin
+    entry = make_entry(i, i, random_qty(), $urandom(), 2'd0, 1'b1, 150 + i);
+    entry.dep = (i == 0) ? id_mask(2'd0) : (i == 1) ? id_mask(2'd1) : id_mask(2'd0) | id_mask(2'd1);
+    entries.push_back(entry);
+    void'(add_expect(entry, (i == 0) ? "sent" : "dropped"));
+  end
+  push_orders(entries, push_cycle);
+  repeat (3) @(negedge clk);
+  show_verdict('0, id_mask(2'd1), verdict_cycle);
+  if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH - 1)) begin
+    fail("bad verdict did not clear exactly the entries holding its id");
+  end
+  expect_no_start(starts_before, 5, "order of an open id in verify mode");
+  show_verdict(id_mask(2'd0), '0, verdict_cycle);
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("survivor late after its verdict");
+  wait_idle();
+  if (done_pairs(done_before) != "150 ") fail({"completions ", done_pairs(done_before)});
+
+  // On the wire: one id good, the other bad, so the order is aborted and snd_nxt stays
+  host_read(REG_SESSION + 16'(32 * 2), snd_before);
+  starts_before = starts.size();
+  done_before = dones.size();
+  entry = make_entry(3, 2, random_qty(), $urandom(), 2'd2, 1'b0, 160);
+  entry.dep = id_mask(2'd2) | id_mask(2'd3);
+  void'(add_expect(entry, "aborted"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  show_verdict(id_mask(2'd2), '0, verdict_cycle);
+  repeat (2) @(negedge clk);
+  show_verdict('0, id_mask(2'd3), verdict_cycle);
+  wait_idle();
+  host_read(REG_SESSION + 16'(32 * 2), snd_after);
+  if (snd_after != snd_before) fail("snd_nxt moved for an aborted order");
+  if (dones.size() != done_before + 1 || !dones[done_before].aborted
+      || done_cycles[done_before] != verdict_cycle + 1) begin
+    fail("order on the wire not aborted in the cycle after the bad verdict");
+  end else if (dones[done_before].dep != id_mask(2'd3)) begin
+    fail("aborted order's completion does not show its remaining dep");
+  end
+
+  // Standing: the FCS leaves with one id open, which then turns bad
+  starts_before = starts.size();
+  done_before = dones.size();
+  halts_before = halts.size();
+  unverified_before = count_events(EVT_UNVERIFIED_SEND);
+  entry = make_entry(4, 3, random_qty(), $urandom(), 2'd0, 1'b0, 161);
+  entry.dep = id_mask(2'd0) | id_mask(2'd1);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  show_verdict(id_mask(2'd0), '0, verdict_cycle);
+  while (dones.size() == done_before) @(negedge clk);
+  if (dones[done_before].aborted || dones[done_before].dep != id_mask(2'd1)) begin
+    fail("standing order's completion wrong");
+  end
+  repeat (4) @(negedge clk);
+  if (halts.size() != halts_before) fail("pair halted before any bad verdict");
+  show_verdict('0, id_mask(2'd1), verdict_cycle);
+  repeat (10) @(negedge clk);
+  if (halts.size() != halts_before + 1 || halts[halts_before] != 161) begin
+    fail("standing order's pair not halted by the bad verdict");
+  end
+  found = last_event(EVT_UNVERIFIED_SEND);
+  if (count_events(EVT_UNVERIFIED_SEND) != unverified_before + 1 || found < 0) begin
+    fail("no unverified send event");
+  end else if (events[found].aux[7:0] != 8'd161 || events[found].data0[15:8] != 8'(id_mask(2'd1)))
+  begin
+    fail("unverified send event fields wrong");
+  end
+  found = last_event(EVT_ORDER_SENT);
+  if (found < 0 || !events[found].flags[0]) fail("standing order's ORDER_SENT not flagged");
+
+  // Standing, then retired by two good verdicts
+  starts_before = starts.size();
+  halts_before = halts.size();
+  entry = make_entry(5, 0, random_qty(), $urandom(), 2'd2, 1'b0, 162);
+  entry.dep = id_mask(2'd2) | id_mask(2'd3);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  while (cycle < start_cycle + 20) @(negedge clk);
+  if (dut.u_events.free_count != STANDING_SLOTS - 1) fail("standing order not kept");
+  show_verdict(id_mask(2'd2), '0, verdict_cycle);
+  if (dut.u_events.free_count != STANDING_SLOTS - 1) fail("standing order left with one id open");
+  show_verdict(id_mask(2'd3), '0, verdict_cycle);
+  if (dut.u_events.free_count != STANDING_SLOTS) fail("standing order not retired");
+  show_verdict('0, id_mask(2'd3) | id_mask(2'd2), verdict_cycle);
+  repeat (5) @(negedge clk);
+  if (halts.size() != halts_before) fail("retired standing order halted");
+  wait_idle();
+endtask
+
+// The table of standing orders holds STANDING_SLOTS entries. A cut-through order with a dep
+// waits while fewer than two are free; orders with an empty dep pass it.
+task automatic test_standing_full();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  wait_idle();
+  done_before = dones.size();
+  for (int i = 0; i < STANDING_SLOTS - 1; i++) begin
+    entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), 2'd1, 1'b0,
+                       170 + i);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+  end
+  wait_idle();
+  if (dut.u_events.free_count != 1) fail("standing orders not kept");
+  starts_before = starts.size();
+  entry = make_entry(0, 0, random_qty(), $urandom(), 2'd1, 1'b0, 180);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  expect_no_start(starts_before, 10, "cut-through order with one standing entry free");
+  entry = make_entry(1, 1, random_qty(), $urandom(), 2'd2, 1'b0, 181);
+  entry.dep = '0;
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("order with an empty dep held back");
+  while (dones.size() < done_before + STANDING_SLOTS) @(negedge clk);
+  expect_no_start(starts_before + 1, 10, "cut-through order with one standing entry free");
+  show_verdict(id_mask(2'd1), '0, verdict_cycle);
+  wait_start(starts_before + 1, start_cycle);
+  if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("waiting order late after its verdict");
+  wait_idle();
+  if (done_pairs(done_before) != "170 171 172 173 174 175 176 181 180 ") begin
+    fail({"completions ", done_pairs(done_before)});
+  end
+  if (count_events(EVT_UNVERIFIED_SEND) != 0) fail("unverified send without a bad verdict");
+endtask
+
+// Two verdicts in one cycle: a good and a bad id, then two good ids
+task automatic test_two_verdicts();
+  tbt_order_entry_t entry;
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  wait_idle();
+  starts_before = starts.size();
+  done_before = dones.size();
+  entry = make_entry(0, 0, random_qty(), $urandom(), 2'd1, 1'b0, 190);
+  void'(add_expect(entry, "aborted"));
+  push_one(entry, push_cycle);
+  for (int i = 0; i < 3; i++) begin
+    entry = make_entry(1 + i, 1 + i, random_qty(), $urandom(), 2'd0, 1'b1, 191 + i);
+    entry.dep = (i == 0) ? id_mask(2'd0) : (i == 1) ? id_mask(2'd1) : id_mask(2'd0) | id_mask(2'd1);
+    entries.push_back(entry);
+    void'(add_expect(entry, (i == 0) ? "sent" : "dropped"));
+  end
+  push_orders(entries, push_cycle);
+  wait_start(starts_before, start_cycle);
+  while (cycle < start_cycle + 5) @(negedge clk);
+  show_verdict(id_mask(2'd0), id_mask(2'd1), verdict_cycle);
+  wait_start(starts_before + 1, start_cycle);
+  if (start_cycle != verdict_cycle + 4) fail("order after the abort late");
+  wait_idle();
+  if (done_pairs(done_before) != "190a 191 ") fail({"completions ", done_pairs(done_before)});
+
+  // Both ids of a verify-mode order's dep good in one cycle
+  starts_before = starts.size();
+  entry = make_entry(4, 3, random_qty(), $urandom(), 2'd2, 1'b1, 195);
+  entry.dep = id_mask(2'd2) | id_mask(2'd3);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  expect_no_start(starts_before, 10, "verify-mode order before its verdicts");
+  show_verdict(id_mask(2'd2) | id_mask(2'd3), '0, verdict_cycle);
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("order late after two good verdicts");
+  wait_idle();
+endtask
+
+// A verify-mode order with a two-bit dep waits for both verdicts
+task automatic test_verify_two_ids();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned verdict_cycle;
+  for (int round = 0; round < 4; round++) begin
+    logic [EPOCH_W-1:0] first;
+    logic [EPOCH_W-1:0] second;
+    first  = 2'(round);
+    second = 2'(round + 1 + round % 2);
+    wait_idle();
+    starts_before = starts.size();
+    entry = make_entry(round, round, random_qty(), $urandom(), first, 1'b1, 200 + round);
+    entry.dep = id_mask(first) | id_mask(second);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    expect_no_start(starts_before, 8, "verify-mode order before any verdict");
+    show_verdict(id_mask(first), '0, verdict_cycle);
+    expect_no_start(starts_before, 20, "verify-mode order with one id open");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].dep == id_mask(second))) begin
+      fail("queued dep does not show the open id alone");
+    end
+    show_verdict(id_mask(second), '0, verdict_cycle);
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("order late after its last verdict");
+  end
+  wait_idle();
+endtask
+
 task automatic run_test(input string name);
   epoch_now = 2'd1;
   case (name)
@@ -1075,6 +1489,13 @@ task automatic run_test(input string name);
     "sent_flag": test_sent_flag();
     "done_listing": test_done_listing();
     "verdict_at_push": test_verdict_at_push();
+    "early_latency": test_early_latency();
+    "start_order": test_start_order();
+    "legs_back_to_back": test_legs_back_to_back();
+    "bad_dep": test_bad_dep();
+    "standing_full": test_standing_full();
+    "two_verdicts": test_two_verdicts();
+    "verify_two_ids": test_verify_two_ids();
     default: fail({"unknown test ", name});
   endcase
 endtask
