@@ -5,9 +5,11 @@ The order builder turns the risk gate's passing leg orders into TCP frames on th
 Each order is one frame: the session's 54-byte header (Ethernet, IPv4 and TCP without options),
 the instrument's 64-byte body with side, price, size and order ID written in, and the FCS. We keep
 the issued orders in a 16-entry queue of flops until their frame has left or been aborted, because
-the risk gate and the lanes count them as pending. The engine owns each session's TCP sequence
-number (``snd_nxt``), so host frames for a session are patched to follow the orders. The output
-register resets to error words, and idles follow reset.
+the risk gate and the lanes count them as pending. An order carries the set of frames it depends on
+(``dep``), and it may start before those frames are known to be good, so the queue is kept in
+issue order but an entry starts as soon as it is ready, not when it reaches the head. The engine
+owns each session's TCP sequence number (``snd_nxt``), so host frames for a session are patched to
+follow the orders. The output register resets to error words, and idles follow reset.
 
 Ports
 ^^^^^
@@ -21,15 +23,16 @@ Ports
      - Meaning
    * - ``risk_ord_push[8]``
      - in
-     - Up to eight ``tbt_order_entry_t`` a cycle in lane order, leg A before leg B (cycle 22).
-       ``started`` and ``verified`` are ignored. ``verify`` marks an order that waits for its
-       epoch's good verdict.
+     - Up to eight ``tbt_order_entry_t`` a cycle in lane order, leg A before leg B (cycle 23, or
+       22 with ``early`` set). ``started`` is ignored. ``dep`` holds the ids still without a
+       verdict, ``verify`` marks an order of a channel in verify mode, ``last_leg`` marks the last
+       order of its action and ``epoch`` is the deciding frame's id, reported in the events.
    * - ``risk_ord_kill``
      - in
      - Level. Drops every entry that has not started, and every push while it is high.
    * - ``arb_all_verdict``
      - in
-     - Verdict broadcast, applied in the cycle it is shown.
+     - Good and bad masks over the epoch pool, applied in the cycle they are shown.
    * - ``s_axis_host_*``
      - in/out
      - Host frames without FCS. ``tuser`` = {sequence patch enable, session[1:0]}, sampled with
@@ -43,16 +46,18 @@ Ports
      - Order port, registered. Reset value 0xFE in every lane with ``txc = 0xFF``.
    * - ``ord_all_queue[16]``
      - out
-     - The queue in issue order, oldest entry in slot 0. An order stays listed up to and
-       including the cycle in which ``ord_risk_done`` shows it. Entries cleared by a bad verdict
-       or by kill leave gaps for one cycle, which are closed up in the next cycle.
+     - The queue in issue order, oldest entry first, each entry with its current ``dep``. An
+       order stays listed up to and including the cycle in which ``ord_risk_done`` shows it.
+       Entries that leave (done, bad verdict or kill) leave gaps for one cycle, which are closed up
+       in the next cycle. ``early`` is shown only during the entry's one cycle of hold.
    * - ``ord_risk_free``
      - out
      - Free queue slots (0 to 16).
    * - ``ord_risk_done``
      - out
      - One-cycle record when an order's last FCS byte is on the port (``aborted = 0``) or its
-       frame is aborted (``aborted = 1``).
+       frame is aborted or cancelled (``aborted = 1``). ``dep`` is the order's dep with the
+       verdicts up to the cycle before applied, as the entry is listed in that cycle.
    * - ``ord_lane_halt_valid``, ``ord_lane_halt_pair``
      - out
      - One pair a cycle to be set HALTED.
@@ -72,9 +77,12 @@ Order timing
 ^^^^^^^^^^^^
 
 An entry pushed in cycle t is in ``ord_all_queue`` from cycle t+1, and ``ord_risk_free`` drops in
-the same cycle. When the port is idle the order starts in t+1: its body is read and the start
-word (/S/ in lane 0, six preamble bytes, SFD) is on ``ord_txd`` in cycle t+4, which is cycle 26
-of the main path. The frame's words follow one a cycle:
+the same cycle. When the port is idle and the entry is ready, the order starts in t+1. The start
+word (/S/ in lane 0, six preamble bytes, SFD) is constant, so it goes straight into the transmit
+MAC's input register and is on ``ord_txd`` in cycle t+3, which is cycle 26 of the main path. The
+body is read in the start cycle and the header fields are needed only from the next word on. An
+early entry (``early`` set, pushed in cycle 22) is held for one cycle in the queue, so it starts in
+t+2 and its start word is on the port in t+4, again cycle 26. The frame's words follow one a cycle:
 
 .. list-table::
    :header-rows: 1
@@ -104,19 +112,19 @@ of the FCS and /T/, or idles) and one idle word, which keeps the inter-packet ga
 more with every start in lane 0. An order that is ready always starts before a stored host frame,
 but it never interrupts one.
 
-``ord_risk_done`` shows the order in cycle t+20 on an idle port, the cycle of its last FCS byte,
-and the session's ``snd_nxt`` moves on by 64 in that cycle too. The entry is still listed in
-``ord_all_queue`` in that cycle and is gone from t+21, when ``ord_risk_free`` goes up. This
-matches the risk gate: the committed position a lane sees in cycle t+20 (read in t+19) does not
-hold the order yet, and the one it sees in t+21 does, so a lane that samples the queue and the
-position in one cycle counts the order exactly once. An aborted order leaves in the same way, in
-the cycle after the ``ord_risk_done`` that reports the abort. The next order can start one cycle
-before its predecessor's ``ord_risk_done``, so in the cycle of that ``ord_risk_done`` both are
-listed as started, in slots 0 and 1.
+Let S be the cycle of an order's start word. Its last FCS byte is on the port in D = S+16, which
+is t+19 on an idle port, and ``ord_risk_done`` shows the order in that cycle. The session's
+``snd_nxt`` moves on by 64 in the cycle before, so the next order, chosen in cycle D, reads the
+new value. The entry is still listed in ``ord_all_queue`` in cycle D and is gone from D+1, when
+``ord_risk_free`` goes up. This matches the risk gate: the committed position a lane sees in cycle
+D (read in D-1) does not hold the order yet, and the one it sees in D+1 does, so a lane that
+samples the queue and the position in one cycle counts the order exactly once. An aborted order
+leaves in the same way, in the cycle after the ``ord_risk_done`` that reports the abort. The next
+order is marked started from D+1, so at most one started entry is listed at a time.
 
 The tick-to-trade sample is the cycle counter in the start word's cycle minus the entry's
 ``stamp``, shown one cycle later. With the stamp taken in cycle 0 of the main path it is 26 for an
-order that found the port idle.
+order that found the port idle, early or not.
 
 Frame contents
 ^^^^^^^^^^^^^^
@@ -135,13 +143,13 @@ The stored header supplies every byte except these, which are written for each f
      - 104
    * - 18, 19
      - IPv4 ID
-     - The session's IP_ID, which then counts up by one (wrapping)
+     - The session's IP_ID at the order's start, which then counts up by one (wrapping)
    * - 24, 25
      - IPv4 header checksum
      - Over the stored header with the three fields above
    * - 38 to 41
      - TCP sequence number
-     - The session's ``snd_nxt``
+     - The session's ``snd_nxt`` at the order's start
    * - 50, 51
      - TCP checksum
      - Over the pseudo-header (TCP length 84), the header and the patched body
@@ -162,56 +170,87 @@ to body byte 0, 01 02 03 04 to bytes 1 to 4, 00 00 00 FA to bytes 5 to 8 and 00 
 
 The FCS is the CRC-32 of IEEE 802.3 over frame bytes 0 to 117, sent least significant byte first.
 
-Queue rules
+Start order
 ^^^^^^^^^^^
 
-The queue is kept in issue order. Pushes of one cycle are appended in lane order, and only the
-oldest entry can be on the wire. An entry marked ``verify`` starts only once its epoch's good
-verdict has been shown. Every entry records whether its epoch's good verdict has been seen
-(``verified``).
+The queue is kept in issue order, and pushes of one cycle are appended in lane order. An entry is
+ready when all of these hold in the cycle:
+
+* it has not started and its hold is over (an early entry is held for its first cycle in the
+  queue),
+* its ``dep`` is empty after this cycle's good mask, or its ``verify`` bit is clear and the table
+  of standing orders has at least two free entries (see Standing orders),
+* its ``dep`` does not meet this cycle's bad mask, and ``risk_ord_kill`` is low.
+
+In a cycle in which the port is free, the oldest ready entry starts, with one exception: after a
+first leg (an entry without ``last_leg``) has started, the next order to start is its partner,
+the entry pushed right behind it. While the partner is listed and has not started, no other order
+and no host frame starts, so the two legs go out back to back even when an older entry becomes
+ready in between. The IPv4 ID, the TCP sequence number and the order ID are taken when an order
+starts, so every session stays in sequence whatever order the entries start in.
+
+For example, suppose an order X of a channel in verify mode, with ``dep`` = {1}, waits at the head.
+Two cycles later an order Y of another channel, cut-through with ``dep`` = {2}, is pushed. Y is
+the oldest ready entry, so it starts at once and shows its start word three cycles after its push.
+X's good verdict comes while Y is on the wire, so X starts right after Y, 18 cycles after it. If X
+and Y are for the same session, Y carries that session's IP_ID n and ``snd_nxt`` s, and X carries
+n+1 and s+64.
+
+Verdicts
+^^^^^^^^
+
+Every queued entry, the order being started and the order in flight apply ``arb_all_verdict`` in
+the cycle it is shown. Two frames can end in one cycle, so several bits of either mask can be set
+at once, and they are applied together.
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Event in cycle v
-     - Effect, seen from cycle v+1
-   * - good verdict for epoch e
-     - Entries of epoch e are marked verified. A waiting ``verify`` entry of epoch e at the head
-       starts in cycle v itself.
-   * - bad verdict for epoch e
-     - Entries of epoch e that have not started leave the queue, with no ``ord_risk_done``. The
-       started entry of epoch e is aborted (below).
+   * - Verdict in cycle v
+     - Effect
+   * - good id in an entry's ``dep``
+     - The bit is cleared, as listed from v+1. A verify-mode entry whose ``dep`` empties is ready
+       in v itself, so with the port idle its start word is on the port in v+2.
+   * - bad id in the ``dep`` of an entry that has not started
+     - The entry leaves the queue (a gap in v+1) with no ``ord_risk_done``. The risk gate takes
+       back its position and tokens when the entry is cleared.
+   * - bad id in the ``dep`` of the started order
+     - The order is aborted or cancelled (see Bad verdict and abort).
+   * - any verdict in the cycle of a push
+     - The verdict applies to the push: a good id is cleared from its ``dep``, and a bad one drops
+       the push, so it never starts and gives no ``ord_risk_done``. This covers a bad verdict in
+       cycle 23 of the main path, after the risk gate's last squash.
    * - ``risk_ord_kill``
      - Every entry that has not started leaves, with no ``ord_risk_done``. Nothing starts while
        kill is high. The order on the wire finishes, commits ``snd_nxt`` and reports
        ``ord_risk_done`` with ``aborted = 0``.
-   * - either of the two above
-     - An order queued behind a gap that the clearing left starts one cycle later than it would
-       otherwise.
-   * - push of epoch e with a verdict for e in cycle v
-     - The verdict applies to the push: a good one marks it verified, a bad one drops it, so
-       it never starts and gives no ``ord_risk_done``. This covers a bad verdict in cycle 22 of
-       the main path, after the risk gate's last squash in cycle 21. The dropped pushes leave
-       gaps, so a push of another epoch in the same cycle starts one cycle later than it would
-       otherwise.
-   * - push of an epoch whose verdict came earlier
-     - Marked verified if that verdict was the last one seen and good, or if a later verdict has
-       been seen. Dropped if the last verdict seen was a bad one for that epoch.
    * - push beyond the free slots
      - Lost. The risk gate must never push more entries than ``ord_risk_free`` shows.
 
-An order sent before its epoch's verdict is kept in an 8-entry table of unverified sends until
-that verdict. A cut-through order that is not yet verified starts only while at least two of the
-eight entries are free. A good verdict frees its epoch's entries. A bad verdict halts the pair of
-each of its epoch's entries on ``ord_lane_halt``, one pair a cycle, with an EVT_UNVERIFIED_SEND for
-each.
+An id is reused only after its verdict has been applied everywhere, so the queue keeps no memory
+of past verdicts and treats every bit of a pushed ``dep`` as a frame still open.
+
+Standing orders
+^^^^^^^^^^^^^^^
+
+An order whose last FCS byte leaves (cycle D) while its ``dep`` is not empty, after the good mask
+of cycle D, stands. It is kept with its pair, session, instrument, order ID and the remaining
+``dep`` in a table of eight standing orders. A good verdict clears its bits, and the entry retires
+when the ``dep`` empties. A bad verdict that meets the remaining ``dep``, in cycle D or later, sets
+the pair HALTED on ``ord_lane_halt`` and raises EVT_UNVERIFIED_SEND, one pair a cycle, and
+UNVERIFIED_SENDS counts it.
+
+The table never loses an order. A cut-through order with a non-empty ``dep`` is ready only while
+at least two entries are free: one for the order that may still be recording in the cycle of the
+start, and one for itself. When the table is fuller, such orders wait in the queue as if they were
+in verify mode, and orders with an empty ``dep`` pass them. Good verdicts free the entries.
 
 Bad verdict and abort
 ^^^^^^^^^^^^^^^^^^^^^
 
-Let S be the cycle in which an order's start word is on the port and D = S + 16 the cycle of its
-last FCS byte. A bad verdict for the order's epoch shown in cycle V has this outcome:
+With S and D as above, the order starts in S-2. A bad verdict on the order's ``dep`` shown in
+cycle V has this outcome:
 
 .. list-table::
    :header-rows: 1
@@ -219,14 +258,15 @@ last FCS byte. A bad verdict for the order's epoch shown in cycle V has this out
 
    * - Verdict cycle
      - Outcome
-   * - V < S
-     - Nothing of the frame reaches the port. If the order had already started (V is S-2 or
-       S-1), ``ord_risk_done`` shows it with ``aborted = 1`` in cycle V+1. If V is S-3 or earlier,
-       the entry is dropped before it starts, with no ``ord_risk_done``.
+   * - V <= S-2
+     - The entry leaves the queue before it starts, with no ``ord_risk_done``.
+   * - V = S-1
+     - The start word is held back, so nothing of the frame reaches the port. ``ord_risk_done``
+       shows the order with ``aborted = 1`` in V+1.
    * - S <= V < D
      - The word in cycle V+1 is the abort word and the frame ends there. ``ord_risk_done`` with
-       ``aborted = 1`` in V+1. ``snd_nxt`` is unchanged, so the next order of the session reuses the
-       sequence number.
+       ``aborted = 1`` in V+1. ``snd_nxt`` is unchanged, so the next order of the session reuses
+       the sequence number.
    * - V >= D
      - The order stands. Its pair is halted and EVT_UNVERIFIED_SEND is raised.
 
@@ -235,18 +275,19 @@ in lanes 0 to 3, /E/ in lane 4, /T/ in lane 5 and idles in lanes 6 and 7 (``txc 
 words follow it before the next start. A frame cut by reset ends in the reset's error words.
 
 A parity error in the body word or in the session header bank, or a session with no committed
-header, is found when the frame starts. The frame is cancelled before its start word, so the port
-shows nothing of it. ``ord_risk_done`` shows it with ``aborted = 1`` three cycles after the start
-decision. For a parity error the pair is halted and EVT_PARITY is raised after
-EVT_ORDER_ABORT. A cancelled order has taken its session's IP_ID and its ORDER_ID, so the next
-order carries the following values, but it leaves snd_nxt unchanged. A parity error in a host frame's store word aborts that frame with the abort word
-in place of the word.
+header, is found in S-1, the cycle in which the body word arrives and the start word waits in the
+MAC's input register. The start word is held back, so the port shows nothing of the frame.
+``ord_risk_done`` shows the order with ``aborted = 1`` in S, two cycles after the start. For a
+parity error the pair is halted and EVT_PARITY is raised after EVT_ORDER_ABORT. A cancelled order
+has taken its session's IP_ID and its ORDER_ID, so the next order carries the following values,
+but it leaves ``snd_nxt`` unchanged. A parity error in a host frame's store word aborts that frame
+with the abort word in place of the word.
 
-After an order is cancelled before its start word, by its start check or by a bad verdict in S-2 or
-S-1, the next frame can start in the cycle of the cancelled order's ``ord_risk_done``, and its start
-word is on the port three cycles later. For a cancellation at the start check that is three cycles
-after the cancelled start word would have been, so an order pushed in cycle t behind an order with a
-bad body has its start word in t+7 instead of t+22. Nothing of the cancelled frame reaches the
+After an order is cancelled before its start word, by its start check or by a bad verdict in S-1,
+the next frame can start in the cycle of the cancelled order's ``ord_risk_done``, and its start
+word is on the port two cycles later. For a cancellation at the start check that is two cycles
+after the cancelled start word would have been, so an order pushed in cycle t behind an order with
+a bad body has its start word in t+5 instead of t+21. Nothing of the cancelled frame reaches the
 port, so no idle words are added for it.
 
 Host frames
@@ -259,7 +300,8 @@ frame's last) is in, and the transmit side reads one row for every four words it
 writing and reading share the RAM. When both want it in the same cycle the read goes first and the
 write waits one cycle. ``s_axis_host_tready`` is low in reset, while the store or its frame list is
 full, and while a finished row still waits for its write. A frame is listed, and can start, in the
-cycle after its last row is written. A frame longer than 4,096 bytes is dropped: the rest of its
+cycle after its last row is written, and it waits while a ready order or the partner of a started
+first leg waits. A frame longer than 4,096 bytes is dropped: the rest of its
 beats are taken and thrown away, and HOST_FRAMES_DROPPED and EVT_HOST_FRAME_DROP report it. The host
 must pad frames to 60 bytes.
 
@@ -455,10 +497,17 @@ Where requests meet
      - The commit goes first and the host write lands one cycle later, so the host's value stays.
        The same holds for IP_ID and ORDER_ID against an order start. Write these only while the
        session is quiet.
+   * - Verdict in the cycle an order is chosen to start
+     - The masks apply to the choice: an entry with a bad id is dropped and does not start, and
+       an entry whose last open id turns good can start in that cycle.
    * - Bad verdict in the cycle an order's last FCS byte is loaded (V = D-1)
      - The order is aborted.
-   * - Good verdict in the cycle an order completes
-     - The order counts as verified and is not kept as an unverified send.
+   * - Verdicts in the cycle an order's last FCS byte is on the port (V = D)
+     - A good id counts as seen, and the order stands only if bits remain. A bad id halts the pair
+       at once.
+   * - Good and bad ids in one cycle
+     - Both apply. An entry whose ``dep`` holds a bad id is dropped or aborted whatever else turns
+       good.
    * - Order ready and host frame stored in the same cycle
      - The order starts first.
    * - Host row write and transmit row read in the same cycle
@@ -491,12 +540,12 @@ in bits [9:8] and instrument in bits [25:16].
      - order ID [15:0]
      - pair, session, instrument
      - time of day at the start word, 0 if it never left
-     - order ID in [31:0], epoch in [39:32]
+     - order ID in [31:0], epoch in [39:32], ``dep`` in [47:40]
    * - EVT_UNVERIFIED_SEND
      - 0
      - order ID [15:0]
      - pair, session, instrument
-     - epoch
+     - epoch in [7:0], ``dep`` at the bad verdict in [15:8]
      - order ID
    * - EVT_PARITY
      - 2 body, 3 header, 5 host store
@@ -511,11 +560,12 @@ in bits [9:8] and instrument in bits [25:16].
      - 0
      - 0
 
-Bit 0 of EVT_ORDER_SENT is set when no good verdict for the order's epoch had been shown by cycle
-D, the cycle of its last FCS byte. A good verdict shown in any cycle up to D, D included, leaves it
-clear, even when the verdict came after the start word. The bit is therefore set for exactly the
-orders that are kept in the table of unverified sends, and a bad verdict after the event can halt
-the pair only of an order whose bit is set.
+Bit 0 of EVT_ORDER_SENT is set when the order's ``dep`` still holds an id after the good mask of
+cycle D, the cycle of its last FCS byte. Good verdicts shown in any cycle up to D, D included,
+clear it, even when they came after the start word. The bit is therefore set for exactly the
+standing orders, and a bad verdict after the event can halt the pair only of an order whose bit
+is set. The ``dep`` of EVT_ORDER_ABORT is the order's remaining ``dep`` in the cycle of the abort,
+which for a bad verdict holds the bad id.
 
 Each event source has one holding register ahead of the event output. An event that finds its
 register still full is dropped and ``evt_drop`` pulses. Unverified sends wait instead of being
