@@ -114,8 +114,8 @@ but it never interrupts one.
 
 Let S be the cycle of an order's start word. Its last FCS byte is on the port in D = S+16, which
 is t+19 on an idle port, and ``ord_risk_done`` shows the order in that cycle. The session's
-``snd_nxt`` moves on by 64 in the cycle before, so the next order, chosen in cycle D, reads the
-new value. The entry is still listed in ``ord_all_queue`` in cycle D and is gone from D+1, when
+``snd_nxt`` holds the value moved on by 64 from cycle D, so the next order, chosen in D, reads
+it. The entry is still listed in ``ord_all_queue`` in cycle D and is gone from D+1, when
 ``ord_risk_free`` goes up. This matches the risk gate: the committed position a lane sees in cycle
 D (read in D-1) does not hold the order yet, and the one it sees in D+1 does, so a lane that
 samples the queue and the position in one cycle counts the order exactly once. An aborted order

@@ -63,7 +63,7 @@ module tbt_order_tx_chk
     end
   end
 
-  // Entries are told apart by their fields, so the unit tests give every entry its own stamp
+  // Entries are told apart by their fields, which the unit tests keep distinct
   function automatic logic same_order(input tbt_order_entry_t a, input tbt_order_entry_t b);
     return (a.instrument == b.instrument) && (a.qty == b.qty) && (a.pair == b.pair)
         && (a.session == b.session) && (a.stamp == b.stamp) && (a.price == b.price);
