@@ -30,8 +30,9 @@ package tbt_order_pkg;
   localparam int unsigned OFS_TCP_SEQ = 38;
   localparam int unsigned OFS_TCP_CSUM = 50;
 
-  // Orders whose last FCS byte left before every id of their dep had a verdict
-  localparam int unsigned STANDING_SLOTS = 8;
+  // Orders whose last FCS byte left before every id of their dep had a verdict. Sixteen cover
+  // the orders that can leave during one frame of the default MAX_FRAME_LEN.
+  localparam int unsigned STANDING_SLOTS = 16;
 
   // Abort reasons, carried in the event flags
   typedef enum logic [3:0] {

@@ -236,7 +236,7 @@ Standing orders
 
 An order whose last FCS byte leaves (cycle D) while its ``dep`` is not empty, after the good mask
 of cycle D, stands. It is kept with its pair, session, instrument, order ID and the remaining
-``dep`` in a table of eight standing orders. A good verdict clears its bits, and the entry retires
+``dep`` in a table of 16 standing orders. A good verdict clears its bits, and the entry retires
 when the ``dep`` empties. A bad verdict that meets the remaining ``dep``, in cycle D or later, sets
 the pair HALTED on ``ord_lane_halt`` and raises EVT_UNVERIFIED_SEND, one pair a cycle, and
 UNVERIFIED_SENDS counts it.
@@ -244,7 +244,11 @@ UNVERIFIED_SENDS counts it.
 The table never loses an order. A cut-through order with a non-empty ``dep`` is ready only while
 at least two entries are free: one for the order that may still be recording in the cycle of the
 start, and one for itself. When the table is fuller, such orders wait in the queue as if they were
-in verify mode, and orders with an empty ``dep`` pass them. Good verdicts free the entries.
+in verify mode, and orders with an empty ``dep`` pass them. Good verdicts free the entries. The
+size covers live frames of the default MAX_FRAME_LEN: such a frame is on its line for about 191
+cycles and an order takes 18, so about 11 orders can leave while its verdict is pending. A frame
+that stays open longer, such as a long frame delivered from a replay buffer while both lines are
+busy, can fill the table, and its orders then wait for verdicts.
 
 Bad verdict and abort
 ^^^^^^^^^^^^^^^^^^^^^

@@ -1362,13 +1362,16 @@ task automatic test_standing_full();
   int unsigned starts_before;
   int unsigned done_before;
   int unsigned verdict_cycle;
+  string order;
   wait_idle();
   done_before = dones.size();
+  order = "";
   for (int i = 0; i < STANDING_SLOTS - 1; i++) begin
     entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), 2'd1, 1'b0,
-                       170 + i);
+                       210 + i);
     void'(add_expect(entry, "sent"));
     push_one(entry, push_cycle);
+    order = {order, $sformatf("%0d ", 210 + i)};
   end
   wait_idle();
   if (dut.u_events.free_count != 1) fail("standing orders not kept");
@@ -1389,7 +1392,7 @@ task automatic test_standing_full();
   wait_start(starts_before + 1, start_cycle);
   if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("waiting order late after its verdict");
   wait_idle();
-  if (done_pairs(done_before) != "170 171 172 173 174 175 176 181 180 ") begin
+  if (done_pairs(done_before) != {order, "181 180 "}) begin
     fail({"completions ", done_pairs(done_before)});
   end
   if (count_events(EVT_UNVERIFIED_SEND) != 0) fail("unverified send without a bad verdict");
