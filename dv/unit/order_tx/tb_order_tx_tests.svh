@@ -9,7 +9,7 @@ task automatic check_sent_done(input int unsigned from_done, input int unsigned 
   if (count != sent) fail($sformatf("%0d orders completed, %0d expected", count, sent));
 endtask
 
-// An order on an idle port starts 4 cycles after its push
+// An order on an idle port shows its start word LAT_ORDER_TX cycles after its push
 task automatic test_idle_latency();
   int unsigned push_cycle;
   int unsigned start_cycle;
@@ -254,11 +254,12 @@ task automatic test_abort_on_wire();
                        100 + i);
     queued = make_entry((i + 1) % (num_bodies - 1), session, random_qty(), $urandom(), epoch_now,
                         1'b0, 150 + i);
-    // The first starts in push + 1 and shows its start word 3 cycles later; the second
-    // starts 18 cycles after the first, and the first's last FCS byte is in start + 16.
-    first_outcome = offsets[i] <= -3 ? "dropped" : offsets[i] <= -1 ? "cancelled"
+    // The first starts in push + 1 and shows its start word S two cycles later; the second
+    // starts 18 cycles after the first, and the first's last FCS byte is in S + 16. A verdict
+    // in the cycle of a start drops the entry, and one in the cycle after cancels it.
+    first_outcome = offsets[i] <= -2 ? "dropped" : offsets[i] <= -1 ? "cancelled"
         : offsets[i] <= 15 ? "aborted" : "sent";
-    queued_outcome = offsets[i] <= 15 ? "dropped" : offsets[i] <= 17 ? "cancelled" : "aborted";
+    queued_outcome = offsets[i] <= 16 ? "dropped" : offsets[i] <= 17 ? "cancelled" : "aborted";
     void'(add_expect(entry, first_outcome));
     void'(add_expect(queued, queued_outcome));
     @(negedge clk);
@@ -268,9 +269,7 @@ task automatic test_abort_on_wire();
     @(negedge clk);
     risk_ord_push = '0;
     while (cycle < push_cycle + LAT_ORDER_TX + offsets[i]) @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good  = 1'b0;
-    arb_all_verdict.epoch = epoch_now;
+    arb_all_verdict = verdict_of(epoch_now, 1'b0);
     @(negedge clk);
     arb_all_verdict = '0;
     epoch_now++;
@@ -310,15 +309,13 @@ task automatic test_verify_wait();
     if (starts.size() != starts_before) fail("verify-mode order started before its verdict");
     if (!(ord_all_queue[0].valid && ord_all_queue[0].verify)) fail("verify-mode order not queued");
     @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good = i != 2;
-    arb_all_verdict.epoch = epoch_now;
+    arb_all_verdict = verdict_of(epoch_now, i != 2);
     push_cycle = cycle;
     @(negedge clk);
     arb_all_verdict = '0;
     if (i != 2) begin
       wait_start(starts_before, start_cycle);
-      if (start_cycle != push_cycle + 3)
+      if (start_cycle != push_cycle + LAT_ORDER_TX - 1)
         fail($sformatf("start %0d cycles after the verdict", start_cycle - push_cycle));
     end else if (ord_all_queue[0].valid) begin
       fail("bad verdict left the verify-mode order queued");
@@ -333,10 +330,8 @@ task automatic test_verify_wait();
     void'(add_expect(entry, i == 0 ? "sent" : "dropped"));
     @(negedge clk);
     risk_ord_push[0] = entry;
-    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(22);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good = i == 0;
-    arb_all_verdict.epoch = epoch_now;
+    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
+    arb_all_verdict = verdict_of(epoch_now, i == 0);
     push_cycle = cycle;
     @(negedge clk);
     risk_ord_push   = '0;
@@ -352,19 +347,20 @@ task automatic test_verify_wait();
     end
   end
 
-  // An epoch whose good verdict has passed is not waited for
+  // A verify-mode order with an empty dep does not wait
   wait_idle();
   starts_before = starts.size();
-  entry = make_entry(5, 1, random_qty(), $urandom(), epoch_now - 8'd2, 1'b1, 9);
+  entry = make_entry(5, 1, random_qty(), $urandom(), epoch_now, 1'b1, 9);
+  entry.dep = '0;
   void'(add_expect(entry, "sent"));
   push_one(entry, push_cycle);
   wait_start(starts_before, start_cycle);
-  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("order of a closed epoch waited");
+  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("verified order waited");
   wait_idle();
 endtask
 
-// Verify-mode orders wait through a good verdict of the epoch before and through
-// an idle verdict bus that carries their own epoch
+// Verify-mode orders wait through a good verdict of another id and a bad verdict of an id
+// outside their dep
 task automatic test_verify_other_epoch();
   tbt_order_entry_t entry;
   int unsigned push_cycle;
@@ -377,29 +373,26 @@ task automatic test_verify_other_epoch();
     void'(add_expect(entry, "sent"));
     push_one(entry, push_cycle);
     repeat (8) @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good  = 1'b1;
-    arb_all_verdict.epoch = epoch_now - 8'd1;
+    arb_all_verdict = verdict_of(epoch_now - 1'b1, 1'b1);
     @(negedge clk);
-    arb_all_verdict.valid = 1'b0;
-    arb_all_verdict.epoch = epoch_now;
-    repeat (20) @(negedge clk);
+    arb_all_verdict = verdict_of(epoch_now + 1'b1, 1'b0);
+    @(negedge clk);
     arb_all_verdict = '0;
+    repeat (20) @(negedge clk);
     if (starts.size() != starts_before)
-      fail("verify-mode order started on another epoch's verdict");
-    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify && !ord_all_queue[0].verified)) begin
-      fail("verify-mode order not waiting after another epoch's verdict");
+      fail("verify-mode order started on another id's verdict");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify
+          && ord_all_queue[0].dep == id_mask(epoch_now))) begin
+      fail("verify-mode order not waiting after another id's verdict");
     end
 
     @(negedge clk);
-    arb_all_verdict.valid = 1'b1;
-    arb_all_verdict.good = 1'b1;
-    arb_all_verdict.epoch = epoch_now;
+    arb_all_verdict = verdict_of(epoch_now, 1'b1);
     push_cycle = cycle;
     @(negedge clk);
     arb_all_verdict = '0;
     wait_start(starts_before, start_cycle);
-    if (start_cycle != push_cycle + 3) begin
+    if (start_cycle != push_cycle + LAT_ORDER_TX - 1) begin
       fail($sformatf("start %0d cycles after the verdict", start_cycle - push_cycle));
     end
     epoch_now++;
@@ -486,7 +479,7 @@ task automatic test_body_race();
   wait_idle();
   for (int i = 0; i < 16; i++) begin
     int unsigned decision;
-    decision = starts[starts_before+i] - 3;
+    decision = starts[starts_before+i] - (LAT_ORDER_TX - 1);
     expected[first+i].versions = decision <= commit_begin ? "0" : decision > commit_end ? "1" : "0,1";
   end
   // Put the first body back for the other tests
@@ -709,11 +702,11 @@ task automatic test_cancel_restart();
   if (dones.size() != done_before + 2 || !dones[done_before].aborted) begin
     fail("cancelled order not reported aborted");
   end else begin
-    if (done_cycles[done_before] != push_cycle + 4) begin
+    if (done_cycles[done_before] != push_cycle + LAT_ORDER_TX) begin
       fail($sformatf("cancelled order done %0d cycles after its push",
                      done_cycles[done_before] - push_cycle));
     end
-    if (start_cycle != done_cycles[done_before] + 3) begin
+    if (start_cycle != done_cycles[done_before] + LAT_ORDER_TX - 1) begin
       fail($sformatf("next start word %0d cycles after the cancelled order's done",
                      start_cycle - done_cycles[done_before]));
     end
@@ -721,8 +714,9 @@ task automatic test_cancel_restart();
   if (starts.size() != starts_before + 1) fail("the cancelled order reached the port");
   load_body(3);
 
-  // Cancelled by a bad verdict one and two cycles before its start word
-  for (int lead = 2; lead <= 3; lead++) begin
+  // Cancelled by a bad verdict in the cycle before its start word; a verdict in the start cycle
+  // drops the entry instead, and one in the cycle of the start word aborts it on the wire
+  for (int lead = LAT_ORDER_TX - 1; lead <= LAT_ORDER_TX - 1; lead++) begin
     int unsigned verdict_cycle;
     entries.delete();
     starts_before = starts.size();
@@ -736,7 +730,7 @@ task automatic test_cancel_restart();
     push_orders(entries, push_cycle);
     while (cycle < push_cycle + lead) @(negedge clk);
     verdict_cycle = cycle;
-    arb_all_verdict = '{valid: 1'b1, good: 1'b0, epoch: epoch_now};
+    arb_all_verdict = verdict_of(epoch_now, 1'b0);
     @(negedge clk);
     arb_all_verdict = '0;
     wait_start(starts_before, start_cycle);
@@ -750,7 +744,7 @@ task automatic test_cancel_restart();
         fail($sformatf("aborted order done %0d cycles after its verdict",
                        done_cycles[done_before] - verdict_cycle));
       end
-      if (start_cycle != done_cycles[done_before] + 3) begin
+      if (start_cycle != done_cycles[done_before] + LAT_ORDER_TX - 1) begin
         fail($sformatf("next start word %0d cycles after the aborted order's done",
                        start_cycle - done_cycles[done_before]));
       end
@@ -783,7 +777,7 @@ task automatic test_sent_flag();
     push_one(entry, push_cycle);
     wait_start(starts_before, start_cycle);
     while (cycle < start_cycle + offsets[round]) @(negedge clk);
-    arb_all_verdict = '{valid: 1'b1, good: goods[round], epoch: epoch_now};
+    arb_all_verdict = verdict_of(epoch_now, goods[round]);
     @(negedge clk);
     arb_all_verdict = '0;
     epoch_now++;
@@ -825,11 +819,16 @@ task automatic watch_done_listing(input int unsigned count);
       done = ord_risk_done;
       free_at_done = ord_risk_free;
       seen++;
-      if (!(ord_all_queue[0].valid && ord_all_queue[0].started
-            && ord_all_queue[0].instrument == done.instrument && ord_all_queue[0].qty == done.qty
-            && ord_all_queue[0].pair == done.pair && ord_all_queue[0].session == done.session
-            && ord_all_queue[0].epoch == done.epoch)) begin
-        fail("order not listed in the cycle of its completion");
+      begin
+        bit listed;
+        listed = 1'b0;
+        foreach (ord_all_queue[i]) begin
+          listed |= ord_all_queue[i].valid && ord_all_queue[i].started
+              && ord_all_queue[i].instrument == done.instrument && ord_all_queue[i].qty == done.qty
+              && ord_all_queue[i].pair == done.pair && ord_all_queue[i].session == done.session
+              && ord_all_queue[i].dep == done.dep;
+        end
+        if (!listed) fail("order not listed in the cycle of its completion");
       end
       @(negedge clk);
       if (ord_risk_free != free_at_done + 1'b1) begin
@@ -901,9 +900,7 @@ task automatic test_done_listing();
       wait_start(starts_before, start_cycle);
       repeat (5) @(negedge clk);
       @(negedge clk);
-      arb_all_verdict.valid = 1'b1;
-      arb_all_verdict.good = 1'b0;
-      arb_all_verdict.epoch = epoch_now;
+      arb_all_verdict = verdict_of(epoch_now, 1'b0);
       verdict_cycle = cycle;
       @(negedge clk);
       arb_all_verdict = '0;
@@ -950,7 +947,7 @@ task automatic test_done_listing();
   wait_idle();
 endtask
 
-// A bad verdict in the push cycle (main-path cycle 22) drops the pushes of its epoch
+// A bad verdict in the push cycle (main-path cycle 23) drops the pushes of its epoch
 task automatic test_verdict_at_push();
   tbt_order_entry_t entries[$];
   tbt_order_entry_t entry;
@@ -981,11 +978,9 @@ task automatic test_verdict_at_push();
   @(negedge clk);
   foreach (entries[i]) begin
     risk_ord_push[i] = entries[i];
-    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(22);
+    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
   end
-  arb_all_verdict.valid = 1'b1;
-  arb_all_verdict.good = 1'b0;
-  arb_all_verdict.epoch = bad_epoch;
+  arb_all_verdict = verdict_of(bad_epoch, 1'b0);
   push_cycle = cycle;
   @(negedge clk);
   risk_ord_push   = '0;
@@ -993,20 +988,14 @@ task automatic test_verdict_at_push();
   if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH - 2)) begin
     fail($sformatf("%0d free slots after a push that met its bad verdict", ord_risk_free));
   end
-  // A push of the bad epoch in the next cycle is dropped too
-  entry = make_entry(6, 3, random_qty(), $urandom(), bad_epoch, 1'b0, 96);
-  void'(add_expect(entry, "dropped"));
-  risk_ord_push[0] = entry;
-  @(negedge clk);
-  risk_ord_push = '0;
   foreach (ord_all_queue[i]) begin
-    if (ord_all_queue[i].valid && ord_all_queue[i].epoch == bad_epoch) begin
+    if (ord_all_queue[i].valid && ord_all_queue[i].dep[bad_epoch]) begin
       fail("entry of the bad epoch queued");
     end
   end
-  // The survivors sat behind the cleared slots for one cycle
+  // The cut-through survivor starts on time, past the cleared slots
   wait_start(starts_before, start_cycle);
-  if (start_cycle != push_cycle + LAT_ORDER_TX + 1) begin
+  if (start_cycle != push_cycle + LAT_ORDER_TX) begin
     fail($sformatf("survivor started %0d cycles after the push", start_cycle - push_cycle));
   end
   verdict(bad_epoch + 1'b1, 1'b1);
@@ -1014,7 +1003,7 @@ task automatic test_verdict_at_push();
   if (starts.size() != starts_before + 2) fail("orders of the bad epoch started");
   if (dones.size() != done_before + 2) fail("wrong number of completions");
   for (int d = done_before; d < dones.size(); d++) begin
-    if (dones[d].epoch == bad_epoch || dones[d].aborted) fail("completion of the bad epoch");
+    if (dones[d].dep[bad_epoch] || dones[d].aborted) fail("completion of the bad epoch");
   end
   epoch_now += 2;
 
@@ -1044,16 +1033,14 @@ task automatic test_verdict_at_push();
   @(negedge clk);
   foreach (entries[i]) begin
     risk_ord_push[i] = entries[i];
-    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(22);
+    risk_ord_push[i].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
   end
-  arb_all_verdict.valid = 1'b1;
-  arb_all_verdict.good  = 1'b0;
-  arb_all_verdict.epoch = bad_epoch;
+  arb_all_verdict = verdict_of(bad_epoch, 1'b0);
   @(negedge clk);
   risk_ord_push   = '0;
   arb_all_verdict = '0;
   foreach (ord_all_queue[i]) begin
-    if (ord_all_queue[i].valid && ord_all_queue[i].epoch == bad_epoch) begin
+    if (ord_all_queue[i].valid && ord_all_queue[i].dep[bad_epoch]) begin
       fail("entry of the bad epoch queued behind the order on the wire");
     end
   end
@@ -1063,13 +1050,430 @@ task automatic test_verdict_at_push();
   else if (starts[starts_before+1] - starts[starts_before] != 18)
     fail("next order not back to back");
   for (int d = done_before; d < dones.size(); d++) begin
-    if (dones[d].epoch == bad_epoch || dones[d].aborted) fail("completion of the bad epoch");
+    if (dones[d].dep[bad_epoch] || dones[d].aborted) fail("completion of the bad epoch");
   end
   epoch_now += 3;
 endtask
 
+// Completions from index from on, by pair, in the order they were shown
+function automatic string done_pairs(input int unsigned from);
+  string text;
+  text = "";
+  for (int d = from; d < dones.size(); d++) begin
+    text = {text, $sformatf("%0d", dones[d].pair)};
+    if (dones[d].aborted) text = {text, "a"};
+    text = {text, " "};
+  end
+  return text;
+endfunction
+
+function automatic int last_event(input tbt_evt_code_e code);
+  int found;
+  found = -1;
+  foreach (events[i]) if (events[i].code == code) found = i;
+  return found;
+endfunction
+
+task automatic expect_no_start(input int unsigned starts_before, input int unsigned cycles,
+                               input string what);
+  repeat (cycles) @(negedge clk);
+  if (starts.size() != starts_before) fail({what, " started"});
+endtask
+
+task automatic show_verdict(input tbt_emask_t good, input tbt_emask_t bad,
+                            output int unsigned verdict_cycle);
+  @(negedge clk);
+  arb_all_verdict.good = good;
+  arb_all_verdict.bad = bad;
+  verdict_cycle = cycle;
+  @(negedge clk);
+  arb_all_verdict = '0;
+endtask
+
+// An early push is held one cycle, so it shows its start word in the same main-path cycle
+task automatic test_early_latency();
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned samples_before;
+  int unsigned verdict_cycle;
+  tbt_order_entry_t entry;
+  for (int i = 0; i < 6; i++) begin
+    wait_idle();
+    starts_before  = starts.size();
+    samples_before = samples.size();
+    entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), 2'(i), 1'b0,
+                       110 + i);
+    entry.early = 1'b1;
+    void'(add_expect(entry, "sent"));
+    // Line B's order of the same decision is pushed one cycle later and starts behind it
+    @(negedge clk);
+    risk_ord_push[0] = entry;
+    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE - 1);
+    push_cycle = cycle;
+    @(negedge clk);
+    risk_ord_push = '0;
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].early)) fail("early entry not held");
+    if (i % 2 == 1) begin
+      risk_ord_push[0] = make_entry((i + 1) % (num_bodies - 1), (i + 1) % SESSIONS, random_qty(),
+                                    $urandom(), 2'(i + 1), 1'b0, 120 + i);
+      risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
+      void'(add_expect(risk_ord_push[0], "sent"));
+      @(negedge clk);
+      risk_ord_push = '0;
+    end
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX + LAT_EARLY_HOLD) begin
+      fail($sformatf("early start word %0d cycles after the push", start_cycle - push_cycle));
+    end
+    if (i % 2 == 1) begin
+      wait_start(starts_before + 1, start_cycle);
+      if (start_cycle != starts[starts_before] + 18) fail("line B's order not right behind");
+    end
+    show_verdict(id_mask(2'(i)) | id_mask(2'(i + 1)), '0, verdict_cycle);
+    wait_idle();
+    if (samples.size() <= samples_before || samples[samples_before] != STAMP_W'(LAT_TICK_TO_TRADE))
+      fail("early order's tick-to-trade sample wrong");
+  end
+endtask
+
+// DR-20: a verify-mode order waits at the head while later cut-through orders start, and the
+// IPv4 ID and snd_nxt follow the start order
+task automatic test_start_order();
+  tbt_order_entry_t x_order;
+  tbt_order_entry_t y_order;
+  tbt_order_entry_t w_order;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  logic [31:0] snd_before;
+  logic [31:0] snd_after;
+  logic [31:0] ip_id_before;
+  logic [31:0] ip_id_after;
+  for (int round = 0; round < 2; round++) begin
+    int unsigned session;
+    session = 1 + round;
+    wait_idle();
+    host_read(REG_SESSION + 16'(32 * session), snd_before);
+    host_read(REG_SESSION + 16'(32 * session) + 16'h4, ip_id_before);
+    starts_before = starts.size();
+    done_before = dones.size();
+    x_order = make_entry(1, session, random_qty(), $urandom(), 2'd0, 1'b1, 130);
+    y_order = make_entry(2, session, random_qty(), $urandom(), 2'd1, 1'b0, 131);
+    w_order = make_entry(3, session, random_qty(), $urandom(), 2'd2, 1'b0, 132);
+    void'(add_expect(x_order, "sent"));
+    void'(add_expect(y_order, "sent"));
+    void'(add_expect(w_order, "sent"));
+    push_one(x_order, push_cycle);
+    expect_no_start(starts_before, 6, "verify-mode order before its verdict");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].verify)) fail("X not waiting at the head");
+    push_one(y_order, push_cycle);
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX) fail("Y did not start at once behind X");
+    repeat (4) @(negedge clk);
+    push_one(w_order, push_cycle);
+    // In the first round X's verdict comes while Y is on the wire, so X, older than W, goes
+    // next. In the second it comes after W has started.
+    if (round == 0) begin
+      show_verdict(id_mask(2'd0), '0, verdict_cycle);
+    end else begin
+      wait_start(starts_before + 1, start_cycle);
+      show_verdict(id_mask(2'd0), '0, verdict_cycle);
+    end
+    show_verdict(id_mask(2'd1) | id_mask(2'd2), '0, verdict_cycle);
+    wait_idle();
+    if (starts.size() != starts_before + 3) fail("not every order started");
+    if (done_pairs(done_before) != ((round == 0) ? "131 130 132 " : "131 132 130 ")) begin
+      fail({"start order ", done_pairs(done_before)});
+    end
+    for (int i = starts_before + 1; i < starts.size(); i++) begin
+      if (starts[i] - starts[i-1] != 18) fail("orders not back to back");
+    end
+    host_read(REG_SESSION + 16'(32 * session), snd_after);
+    host_read(REG_SESSION + 16'(32 * session) + 16'h4, ip_id_after);
+    if (snd_after != snd_before + 3 * 64) fail("snd_nxt not moved on by three orders");
+    if (ip_id_after[15:0] != ip_id_before[15:0] + 16'd3) fail("IP_ID not moved on by three");
+  end
+endtask
+
+// Both legs of an action start back to back, even when an older entry becomes ready between
+task automatic test_legs_back_to_back();
+  tbt_order_entry_t x_order;
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  for (int round = 0; round < 2; round++) begin
+    wait_idle();
+    starts_before = starts.size();
+    done_before = dones.size();
+    x_order = make_entry(1, 0, random_qty(), $urandom(), 2'd0, 1'b1, 140);
+    void'(add_expect(x_order, "sent"));
+    push_one(x_order, push_cycle);
+    entries.delete();
+    for (int leg = 0; leg < 2; leg++) begin
+      entries.push_back(make_entry(2 + leg, 1 + leg, random_qty(), $urandom(), 2'd1, 1'b0,
+                                   141 + leg));
+      entries[leg].last_leg = leg == 1;
+      void'(add_expect(entries[leg], "sent"));
+    end
+    // In the second round a cut-through order of the same cycle sits behind the legs
+    if (round == 1) begin
+      entries.push_back(make_entry(4, 3, random_qty(), $urandom(), 2'd2, 1'b0, 143));
+      void'(add_expect(entries[2], "sent"));
+    end
+    push_orders(entries, push_cycle);
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX) fail("first leg late");
+    show_verdict(id_mask(2'd0), '0, verdict_cycle);
+    wait_start(starts_before + 1, start_cycle);
+    if (start_cycle != starts[starts_before] + 18) fail("second leg not back to back");
+    show_verdict(id_mask(2'd1) | id_mask(2'd2), '0, verdict_cycle);
+    wait_idle();
+    if (done_pairs(done_before) != ((round == 0) ? "141 142 140 " : "141 142 140 143 ")) begin
+      fail({"legs not back to back: ", done_pairs(done_before)});
+    end
+  end
+endtask
+
+// Bad verdicts on two-bit deps: queued entries dropped, the order on the wire aborted, and a
+// standing order halting its pair after its FCS has left; good verdicts retire standing orders
+task automatic test_bad_dep();
+  tbt_order_entry_t entry;
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned halts_before;
+  int unsigned unverified_before;
+  int unsigned verdict_cycle;
+  int found;
+  logic [31:0] snd_before;
+  logic [31:0] snd_after;
+
+  // Queued: only the entries whose dep holds the bad id leave, with no completion
+  wait_idle();
+  starts_before = starts.size();
+  done_before = dones.size();
+  for (int i = 0; i < 3; i++) begin
+    entry = make_entry(i, i, random_qty(), $urandom(), 2'd0, 1'b1, 150 + i);
+    entry.dep = (i == 0) ? id_mask(2'd0) : (i == 1) ? id_mask(2'd1) : id_mask(2'd0) | id_mask(2'd1);
+    entries.push_back(entry);
+    void'(add_expect(entry, (i == 0) ? "sent" : "dropped"));
+  end
+  push_orders(entries, push_cycle);
+  repeat (3) @(negedge clk);
+  show_verdict('0, id_mask(2'd1), verdict_cycle);
+  if (ord_risk_free != ($bits(ord_risk_free))'(ORDER_QUEUE_DEPTH - 1)) begin
+    fail("bad verdict did not clear exactly the entries holding its id");
+  end
+  expect_no_start(starts_before, 5, "order of an open id in verify mode");
+  show_verdict(id_mask(2'd0), '0, verdict_cycle);
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("survivor late after its verdict");
+  wait_idle();
+  if (done_pairs(done_before) != "150 ") fail({"completions ", done_pairs(done_before)});
+
+  // On the wire: one id good, the other bad, so the order is aborted and snd_nxt stays
+  host_read(REG_SESSION + 16'(32 * 2), snd_before);
+  starts_before = starts.size();
+  done_before = dones.size();
+  entry = make_entry(3, 2, random_qty(), $urandom(), 2'd2, 1'b0, 160);
+  entry.dep = id_mask(2'd2) | id_mask(2'd3);
+  void'(add_expect(entry, "aborted"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  show_verdict(id_mask(2'd2), '0, verdict_cycle);
+  repeat (2) @(negedge clk);
+  show_verdict('0, id_mask(2'd3), verdict_cycle);
+  wait_idle();
+  host_read(REG_SESSION + 16'(32 * 2), snd_after);
+  if (snd_after != snd_before) fail("snd_nxt moved for an aborted order");
+  if (dones.size() != done_before + 1 || !dones[done_before].aborted
+      || done_cycles[done_before] != verdict_cycle + 1) begin
+    fail("order on the wire not aborted in the cycle after the bad verdict");
+  end else if (dones[done_before].dep != id_mask(2'd3)) begin
+    fail("aborted order's completion does not show its remaining dep");
+  end
+
+  // Standing: the FCS leaves with one id open, which then turns bad
+  starts_before = starts.size();
+  done_before = dones.size();
+  halts_before = halts.size();
+  unverified_before = count_events(EVT_UNVERIFIED_SEND);
+  entry = make_entry(4, 3, random_qty(), $urandom(), 2'd0, 1'b0, 161);
+  entry.dep = id_mask(2'd0) | id_mask(2'd1);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  show_verdict(id_mask(2'd0), '0, verdict_cycle);
+  while (dones.size() == done_before) @(negedge clk);
+  if (dones[done_before].aborted || dones[done_before].dep != id_mask(2'd1)) begin
+    fail("standing order's completion wrong");
+  end
+  repeat (4) @(negedge clk);
+  if (halts.size() != halts_before) fail("pair halted before any bad verdict");
+  show_verdict('0, id_mask(2'd1), verdict_cycle);
+  repeat (10) @(negedge clk);
+  if (halts.size() != halts_before + 1 || halts[halts_before] != 161) begin
+    fail("standing order's pair not halted by the bad verdict");
+  end
+  found = last_event(EVT_UNVERIFIED_SEND);
+  if (count_events(EVT_UNVERIFIED_SEND) != unverified_before + 1 || found < 0) begin
+    fail("no unverified send event");
+  end else if (events[found].aux[7:0] != 8'd161 || events[found].data0[15:8] != 8'(id_mask(2'd1)))
+  begin
+    fail("unverified send event fields wrong");
+  end
+  found = last_event(EVT_ORDER_SENT);
+  if (found < 0 || !events[found].flags[0]) fail("standing order's ORDER_SENT not flagged");
+
+  // Standing, then retired by two good verdicts
+  starts_before = starts.size();
+  halts_before = halts.size();
+  entry = make_entry(5, 0, random_qty(), $urandom(), 2'd2, 1'b0, 162);
+  entry.dep = id_mask(2'd2) | id_mask(2'd3);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  while (cycle < start_cycle + 20) @(negedge clk);
+  if (dut.u_events.free_count != STANDING_SLOTS - 1) fail("standing order not kept");
+  show_verdict(id_mask(2'd2), '0, verdict_cycle);
+  if (dut.u_events.free_count != STANDING_SLOTS - 1) fail("standing order left with one id open");
+  show_verdict(id_mask(2'd3), '0, verdict_cycle);
+  if (dut.u_events.free_count != STANDING_SLOTS) fail("standing order not retired");
+  show_verdict('0, id_mask(2'd3) | id_mask(2'd2), verdict_cycle);
+  repeat (5) @(negedge clk);
+  if (halts.size() != halts_before) fail("retired standing order halted");
+  wait_idle();
+endtask
+
+// The table of standing orders holds STANDING_SLOTS entries. A cut-through order with a dep
+// waits while fewer than two are free; orders with an empty dep pass it.
+task automatic test_standing_full();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  string order;
+  wait_idle();
+  done_before = dones.size();
+  order = "";
+  for (int i = 0; i < STANDING_SLOTS - 1; i++) begin
+    entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), 2'd1, 1'b0,
+                       210 + i);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    order = {order, $sformatf("%0d ", 210 + i)};
+  end
+  wait_idle();
+  if (dut.u_events.free_count != 1) fail("standing orders not kept");
+  starts_before = starts.size();
+  entry = make_entry(0, 0, random_qty(), $urandom(), 2'd1, 1'b0, 180);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  expect_no_start(starts_before, 10, "cut-through order with one standing entry free");
+  entry = make_entry(1, 1, random_qty(), $urandom(), 2'd2, 1'b0, 181);
+  entry.dep = '0;
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("order with an empty dep held back");
+  while (dones.size() < done_before + STANDING_SLOTS) @(negedge clk);
+  expect_no_start(starts_before + 1, 10, "cut-through order with one standing entry free");
+  show_verdict(id_mask(2'd1), '0, verdict_cycle);
+  wait_start(starts_before + 1, start_cycle);
+  if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("waiting order late after its verdict");
+  wait_idle();
+  if (done_pairs(done_before) != {order, "181 180 "}) begin
+    fail({"completions ", done_pairs(done_before)});
+  end
+  if (count_events(EVT_UNVERIFIED_SEND) != 0) fail("unverified send without a bad verdict");
+endtask
+
+// Two verdicts in one cycle: a good and a bad id, then two good ids
+task automatic test_two_verdicts();
+  tbt_order_entry_t entry;
+  tbt_order_entry_t entries[$];
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned done_before;
+  int unsigned verdict_cycle;
+  wait_idle();
+  starts_before = starts.size();
+  done_before = dones.size();
+  entry = make_entry(0, 0, random_qty(), $urandom(), 2'd1, 1'b0, 190);
+  void'(add_expect(entry, "aborted"));
+  push_one(entry, push_cycle);
+  for (int i = 0; i < 3; i++) begin
+    entry = make_entry(1 + i, 1 + i, random_qty(), $urandom(), 2'd0, 1'b1, 191 + i);
+    entry.dep = (i == 0) ? id_mask(2'd0) : (i == 1) ? id_mask(2'd1) : id_mask(2'd0) | id_mask(2'd1);
+    entries.push_back(entry);
+    void'(add_expect(entry, (i == 0) ? "sent" : "dropped"));
+  end
+  push_orders(entries, push_cycle);
+  wait_start(starts_before, start_cycle);
+  while (cycle < start_cycle + 5) @(negedge clk);
+  show_verdict(id_mask(2'd0), id_mask(2'd1), verdict_cycle);
+  wait_start(starts_before + 1, start_cycle);
+  if (start_cycle != verdict_cycle + 4) fail("order after the abort late");
+  wait_idle();
+  if (done_pairs(done_before) != "190a 191 ") fail({"completions ", done_pairs(done_before)});
+
+  // Both ids of a verify-mode order's dep good in one cycle
+  starts_before = starts.size();
+  entry = make_entry(4, 3, random_qty(), $urandom(), 2'd2, 1'b1, 195);
+  entry.dep = id_mask(2'd2) | id_mask(2'd3);
+  void'(add_expect(entry, "sent"));
+  push_one(entry, push_cycle);
+  expect_no_start(starts_before, 10, "verify-mode order before its verdicts");
+  show_verdict(id_mask(2'd2) | id_mask(2'd3), '0, verdict_cycle);
+  wait_start(starts_before, start_cycle);
+  if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("order late after two good verdicts");
+  wait_idle();
+endtask
+
+// A verify-mode order with a two-bit dep waits for both verdicts
+task automatic test_verify_two_ids();
+  tbt_order_entry_t entry;
+  int unsigned push_cycle;
+  int unsigned start_cycle;
+  int unsigned starts_before;
+  int unsigned verdict_cycle;
+  for (int round = 0; round < 4; round++) begin
+    logic [EPOCH_W-1:0] first;
+    logic [EPOCH_W-1:0] second;
+    first  = 2'(round);
+    second = 2'(round + 1 + round % 2);
+    wait_idle();
+    starts_before = starts.size();
+    entry = make_entry(round, round, random_qty(), $urandom(), first, 1'b1, 200 + round);
+    entry.dep = id_mask(first) | id_mask(second);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    expect_no_start(starts_before, 8, "verify-mode order before any verdict");
+    show_verdict(id_mask(first), '0, verdict_cycle);
+    expect_no_start(starts_before, 20, "verify-mode order with one id open");
+    if (!(ord_all_queue[0].valid && ord_all_queue[0].dep == id_mask(second))) begin
+      fail("queued dep does not show the open id alone");
+    end
+    show_verdict(id_mask(second), '0, verdict_cycle);
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("order late after its last verdict");
+  end
+  wait_idle();
+endtask
+
 task automatic run_test(input string name);
-  epoch_now = 8'd1;
+  epoch_now = 2'd1;
   case (name)
     "idle_latency": test_idle_latency();
     "back_to_back": test_back_to_back();
@@ -1088,6 +1492,13 @@ task automatic run_test(input string name);
     "sent_flag": test_sent_flag();
     "done_listing": test_done_listing();
     "verdict_at_push": test_verdict_at_push();
+    "early_latency": test_early_latency();
+    "start_order": test_start_order();
+    "legs_back_to_back": test_legs_back_to_back();
+    "bad_dep": test_bad_dep();
+    "standing_full": test_standing_full();
+    "two_verdicts": test_two_verdicts();
+    "verify_two_ids": test_verify_two_ids();
     default: fail({"unknown test ", name});
   endcase
 endtask
