@@ -243,11 +243,12 @@ Merge order
 ^^^^^^^^^^^
 
 The extractor keeps one frame state per context and sends at most one price token a cycle on
-``ext_book_token``. A token is *decided* in the cycle in which it leaves the field stages, two cycles after the beat
-holding its deciding byte was shown on ``arb_ext_beat`` (cycle 5 of the main path). Each context has a wait queue. In each cycle:
+``ext_book_token``. A token is *decided* in the cycle in which it leaves the field stages, two
+cycles after the beat holding its deciding byte was shown on ``arb_ext_beat`` (cycle 5 of the main
+path). Each context has a wait queue. In each cycle:
 
 1. A token decided by a live context is *live* when its template qualifies and its context's wait
-   queue is empty at the start of the cycle. Every other token (of a non-qualifying template, of a
+   queue is empty at the start of the cycle (a waiting token shown in that cycle still counts). Every other token (of a non-qualifying template, of a
    context with tokens waiting, or of the buffer context) joins its context's wait queue in message
    order.
 2. A live token is shown one cycle after it was decided, through the merge register. When both live
@@ -263,8 +264,9 @@ line B, then buffered tokens, except that tokens of one context never pass each 
 token's orders are held one cycle before they start, so every live order still starts in cycle 26.
 The reference model follows these rules.
 
-Sizes take their own path. Every size field gives a size token (``tbt_size_token_t``) on
-``ext_book_size`` when it lands, in the size path's order, and never enters the decision path. The
+Sizes take their own path. Each message with size fields gives one size token
+(``tbt_size_token_t``) on ``ext_book_size``, once its last size field and its instrument, side and
+type fields have landed. Size tokens never enter the decision path. The
 book writes sizes into an array of their own with its own slots and flags, under the same rules as
 the prices (see the book section).
 
