@@ -1,9 +1,10 @@
 // One pair lane: the leg mirrors, the double-buffered parameters, the exact r and z, the
 // risk pre-checks and the trigger state machines of the pairs p with p mod 4 = LANE.
-// A message reads its pair row in cycle 7, merges its own leg into the mirror and writes it
-// back in cycle 8, selects the leg prices in half ticks, and reaches the decision in cycle 19,
-// so its action is on lane_risk_action in cycle 20 whatever it carries. A refresh record from
-// the book takes the same path, rewrites one leg of the mirror and makes no decision.
+// A message reads its pair row in cycle 8, merges its own leg into the mirror and writes it
+// back in cycle 9, and reaches the decision in cycle 20, so its action is on lane_risk_action in
+// cycle 21 whatever it carries. Every record in flight holds a dependency mask over the epoch pool
+// and applies the verdict masks in every cycle. A refresh record from the book takes the same
+// path, rewrites one leg of the mirror and makes no decision.
 module tbt_pair_lane
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
@@ -42,17 +43,6 @@ module tbt_pair_lane
   localparam int unsigned MIRROR_W = $bits(tbt_lane_mirror_t);
   localparam int unsigned COUNT_W = 8;
 
-  // Verdict as seen by a message of one epoch
-  function automatic logic verdict_good_for(input tbt_verdict_t verdict,
-                                            input logic [EPOCH_W-1:0] epoch);
-    return verdict.valid && verdict.good && (verdict.epoch == epoch);
-  endfunction
-
-  function automatic logic verdict_bad_for(input tbt_verdict_t verdict,
-                                           input logic [EPOCH_W-1:0] epoch);
-    return verdict.valid && !verdict.good && (verdict.epoch == epoch);
-  endfunction
-
   // The mid is added up on entry and kept in the mirror, so the merge cycle only selects
   function automatic logic [HPRICE_W-1:0] leg_price(
       input logic [PRICE_W-1:0] bid, input logic [PRICE_W-1:0] ask, input logic [HPRICE_W-1:0] mid,
@@ -64,40 +54,26 @@ module tbt_pair_lane
     endcase
   endfunction
 
-  // Last verdict, for messages whose epoch closed before they arrived
-  tbt_verdict_t last_verdict;
+  // Per-row flops, and per leg the mirror's committed pointer, flag and open writer
+  logic [    NUM_ROWS-1:0][1:0]              mirror_committed;
+  logic [    NUM_ROWS-1:0][1:0]              mirror_flag;
+  logic [    NUM_ROWS-1:0][1:0][EPOCH_W-1:0] mirror_writer;
+  logic [    NUM_ROWS-1:0]                   mirror_written;
+  logic [    NUM_ROWS-1:0]                   active_bank;
+  logic [    NUM_ROWS-1:0][1:0]              bank_valid;
+  logic [    NUM_ROWS-1:0][1:0]              limit_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_verdict <= '0;
-    end else if (arb_all_verdict.valid) begin
-      last_verdict <= arb_all_verdict;
-    end
-  end
-
-  // Per-row flops
-  logic [    NUM_ROWS-1:0]      mirror_committed;
-  logic [    NUM_ROWS-1:0]      mirror_flag;
-  logic [    NUM_ROWS-1:0]      mirror_written;
-  logic [    NUM_ROWS-1:0]      active_bank;
-  logic [    NUM_ROWS-1:0][1:0] bank_valid;
-  logic [    NUM_ROWS-1:0][1:0] limit_valid;
-
-  // Lane entry, cycle 7
-  logic                         msg_take;
-  logic [  ROW_ADDR_W-1:0]      msg_row;
-  logic [PARAM_ADDR_W-1:0]      msg_param_addr;
+  // Lane entry, cycle 8
+  logic                                      msg_take;
+  logic [  ROW_ADDR_W-1:0]                   msg_row;
+  logic [PARAM_ADDR_W-1:0]                   msg_param_addr;
 
   // A refresh is taken even when its epoch has turned bad, since it still owes the committed top
-  logic                         msg_bad;
+  logic                                      msg_bad;
 
   assign msg_row = ROW_ADDR_W'(book_lane_msg.slot.row);
-  assign msg_bad = verdict_bad_for(
-      arb_all_verdict, book_lane_msg.epoch
-  ) || verdict_bad_for(
-      last_verdict, book_lane_msg.epoch
-  );
-  assign msg_take = book_lane_msg.valid && book_lane_msg.slot.valid && !book_lane_msg.size_only
+  assign msg_bad = book_lane_msg.open && arb_all_verdict.bad[book_lane_msg.epoch];
+  assign msg_take = book_lane_msg.valid && book_lane_msg.slot.valid
       && (32'(book_lane_msg.slot.row) < NUM_ROWS) && (!msg_bad || book_lane_msg.refresh);
   // Row flags of the message, selected by compare so that no index passes the last row
   logic       msg_active_bank;
@@ -123,6 +99,7 @@ module tbt_pair_lane
   assign msg_param_addr = PARAM_ADDR_W'({msg_row, msg_active_bank});
 
   typedef struct packed {
+    logic                 early;
     logic [EPOCH_W-1:0]   epoch;
     logic [CHANNEL_W-1:0] channel;
     logic [STAMP_W-1:0]   stamp;
@@ -130,8 +107,8 @@ module tbt_pair_lane
     logic [SESSION_W-1:0] session;
     tbt_pair_slot_t       slot;
     logic                 inhibit;
-    tbt_top_t             top;
-    tbt_top_t             committed;
+    tbt_quote_t           top;
+    tbt_quote_t           committed;
   } lane_msg_t;
 
   lane_msg_t                  msg_s1;
@@ -142,7 +119,7 @@ module tbt_pair_lane
   logic                       bad_s1;
   logic        [NUM_ROWS-1:0] row_hit_s1;
   logic                       valid_s1;
-  logic                       closed_s1;
+  logic                       open_s1;
   logic                       bank_valid_s1;
   logic        [         1:0] limit_valid_s1;
   logic                       written_s1;
@@ -160,6 +137,7 @@ module tbt_pair_lane
   always_ff @(posedge clk) begin
     if (msg_take) begin
       msg_s1 <= '{
+          early: book_lane_msg.early,
           epoch: book_lane_msg.epoch,
           channel: book_lane_msg.channel,
           stamp: book_lane_msg.stamp,
@@ -179,11 +157,8 @@ module tbt_pair_lane
       for (int r = 0; r < NUM_ROWS; r++) begin
         row_hit_s1[r] <= msg_row == ROW_ADDR_W'(r);
       end
-      closed_s1 <= verdict_good_for(
-          arb_all_verdict, book_lane_msg.epoch
-      ) || verdict_good_for(
-          last_verdict, book_lane_msg.epoch
-      );
+      open_s1 <= book_lane_msg.open && !arb_all_verdict.good[book_lane_msg.epoch]
+          && !arb_all_verdict.bad[book_lane_msg.epoch];
       bank_valid_s1 <= msg_bank_valid;
       limit_valid_s1 <= msg_limit_valid;
       written_s1 <= msg_written;
@@ -257,28 +232,30 @@ module tbt_pair_lane
       .rdata(mirror_read_s1)
   );
 
-  // Mirror merge, cycle 8
-  logic                                 squash_s1;
-  logic                                 bad_now_s1;
-  logic                                 closed_now_s1;
-  logic                                 write_open_s1;
-  logic                                 refresh_top_s1;
-  logic                [ROW_ADDR_W-1:0] row_s1;
-  logic                                 forward_hit_s1;
-  tbt_lane_mirror_t                     word_s1;
-  logic                                 committed_now_s1;
-  logic                                 flag_now_s1;
-  tbt_lane_leg_t       [           1:0] merged_s1;
-  tbt_lane_committed_t [           1:0] committed_top_s1;
-  logic                [           1:0] leg_parity_error_s1;
-  logic                                 mirror_valid_s2;
-  logic                [ROW_ADDR_W-1:0] mirror_row_s2;
-  tbt_lane_mirror_t                     mirror_word_s2;
+  // Mirror merge, cycle 9
+  logic                                              squash_s1;
+  logic                                              bad_now_s1;
+  logic                                              open_now_s1;
+  logic                                              write_open_s1;
+  logic                                              refresh_top_s1;
+  logic                [ROW_ADDR_W-1:0]              row_s1;
+  logic                                              forward_hit_s1;
+  tbt_lane_mirror_t                                  word_s1;
+  logic                [           1:0]              committed_now_s1;
+  logic                [           1:0]              flag_now_s1;
+  logic                [           1:0][EPOCH_W-1:0] writer_s1;
+  tbt_emask_t                                        dep_s1;
+  tbt_lane_leg_t       [           1:0]              merged_s1;
+  tbt_lane_committed_t [           1:0]              committed_top_s1;
+  logic                [           1:0]              leg_parity_error_s1;
+  logic                                              mirror_valid_s2;
+  logic                [ROW_ADDR_W-1:0]              mirror_row_s2;
+  tbt_lane_mirror_t                                  mirror_word_s2;
 
   assign row_s1 = ROW_ADDR_W'(msg_s1.slot.row);
-  assign squash_s1 = verdict_bad_for(arb_all_verdict, msg_s1.epoch);
+  assign squash_s1 = open_s1 && arb_all_verdict.bad[msg_s1.epoch];
   assign bad_now_s1 = bad_s1 || squash_s1;
-  assign closed_now_s1 = closed_s1 || verdict_good_for(arb_all_verdict, msg_s1.epoch);
+  assign open_now_s1 = open_s1 && !arb_all_verdict.good[msg_s1.epoch] && !squash_s1;
   assign forward_hit_s1 = mirror_valid_s2 && (mirror_row_s2 == row_s1);
 
   always_comb begin
@@ -291,26 +268,43 @@ module tbt_pair_lane
     end
   end
 
+  // Pointers and flags of the row with this cycle's verdict applied. The flops already hold the
+  // write of the message one cycle ahead, so only its word comes by forwarding.
   always_comb begin
-    committed_now_s1 = 1'b0;
-    flag_now_s1      = 1'b0;
+    committed_now_s1 = '0;
+    flag_now_s1      = '0;
+    writer_s1        = '0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (row_hit_s1[r]) begin
         committed_now_s1 = mirror_committed[r];
         flag_now_s1      = mirror_flag[r];
+        writer_s1        = mirror_writer[r];
       end
     end
-    if (arb_all_verdict.valid) begin
-      if (arb_all_verdict.good && flag_now_s1) begin
-        committed_now_s1 = !committed_now_s1;
+    for (int leg = 0; leg < 2; leg++) begin
+      if (flag_now_s1[leg] && arb_all_verdict.good[writer_s1[leg]]) begin
+        committed_now_s1[leg] = !committed_now_s1[leg];
       end
-      flag_now_s1 = 1'b0;
+      if (arb_all_verdict.good[writer_s1[leg]] || arb_all_verdict.bad[writer_s1[leg]]) begin
+        flag_now_s1[leg] = 1'b0;
+      end
+    end
+  end
+
+  // The message depends on its own open epoch and on the open writer of the other leg
+  always_comb begin
+    dep_s1 = '0;
+    if (open_now_s1) begin
+      dep_s1 |= epoch_bit(msg_s1.epoch);
+    end
+    if (flag_now_s1[!msg_s1.slot.leg]) begin
+      dep_s1 |= epoch_bit(writer_s1[!msg_s1.slot.leg]);
     end
   end
 
   // A refresh record writes the view only while its epoch is not bad
   assign refresh_top_s1 = speculative_s1 && !bad_now_s1;
-  assign write_open_s1  = refresh_s1 ? (refresh_top_s1 && !closed_now_s1) : !closed_now_s1;
+  assign write_open_s1  = refresh_s1 ? (refresh_top_s1 && open_now_s1) : open_now_s1;
 
   tbt_lane_leg_t       own_leg_s1;
   tbt_lane_committed_t own_top_s1;
@@ -368,35 +362,48 @@ module tbt_pair_lane
 
   // Mirror slot flops, with the verdict applied before this cycle's write
   for (genvar r = 0; r < NUM_ROWS; r++) begin : g_mirror_row
-    logic committed_next;
-    logic flag_next;
+    for (genvar leg = 0; leg < 2; leg++) begin : g_leg
+      logic committed_next;
+      logic flag_next;
+      logic writer_good;
+      logic writer_bad;
 
-    always_comb begin
-      committed_next = mirror_committed[r];
-      flag_next      = mirror_flag[r];
-      if (arb_all_verdict.valid) begin
-        if (arb_all_verdict.good && flag_next) begin
+      assign writer_good = arb_all_verdict.good[mirror_writer[r][leg]];
+      assign writer_bad  = arb_all_verdict.bad[mirror_writer[r][leg]];
+
+      always_comb begin
+        committed_next = mirror_committed[r][leg];
+        flag_next      = mirror_flag[r][leg];
+        if (flag_next && writer_good) begin
           committed_next = !committed_next;
         end
-        flag_next = 1'b0;
+        if (writer_good || writer_bad) begin
+          flag_next = 1'b0;
+        end
+        if (mirror_write && row_hit_s1[r] && write_open_s1 && (msg_s1.slot.leg == tbt_leg_e'(leg)))
+        begin
+          flag_next = 1'b1;
+        end
       end
-      if (mirror_write && row_hit_s1[r] && write_open_s1) begin
-        flag_next = 1'b1;
-      end
-    end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        mirror_committed[r] <= 1'b0;
-        mirror_flag[r]      <= 1'b0;
-      end else begin
-        mirror_committed[r] <= committed_next;
-        mirror_flag[r]      <= flag_next;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mirror_committed[r][leg] <= 1'b0;
+          mirror_flag[r][leg]      <= 1'b0;
+          mirror_writer[r][leg]    <= '0;
+        end else begin
+          mirror_committed[r][leg] <= committed_next;
+          mirror_flag[r][leg]      <= flag_next;
+          if (mirror_write && row_hit_s1[r] && write_open_s1
+              && (msg_s1.slot.leg == tbt_leg_e'(leg))) begin
+            mirror_writer[r][leg] <= msg_s1.epoch;
+          end
+        end
       end
     end
   end
 
-  // Parameters and limits of the message, cycle 8
+  // Parameters and limits of the message, cycle 9
   logic                  param_error_s1;
   logic            [1:0] limit_error_s1;
   tbt_limits_t     [1:0] limits_s1;
@@ -420,7 +427,7 @@ module tbt_pair_lane
     end
   end
 
-  // Operands and context, registered into cycle 9
+  // Operands and context, registered into cycle 10
   logic                [    HPRICE_W-1:0]            price_a_s2;
   logic                [    HPRICE_W-1:0]            price_b_s2;
   logic signed         [        NB_W-1:0]            neg_beta_s2;
@@ -440,7 +447,8 @@ module tbt_pair_lane
   always_comb begin
     ctx_next_s2 = '0;
     ctx_next_s2.valid = valid_s1 && !squash_s1 && !refresh_s1;
-    ctx_next_s2.closed = closed_now_s1;
+    ctx_next_s2.early = msg_s1.early;
+    ctx_next_s2.dep = dep_s1;
     ctx_next_s2.epoch = msg_s1.epoch;
     ctx_next_s2.channel = msg_s1.channel;
     ctx_next_s2.stamp = msg_s1.stamp;
@@ -483,19 +491,18 @@ module tbt_pair_lane
     limits_ok_s2 <= limits_ok_s1;
   end
 
-  // Context pipeline, cycles 9 to 19, squashed and closed by the verdict on the way
+  // Context pipeline, cycles 10 to 20. A message whose mask meets a bad id loses its decision, and
+  // good ids leave the mask.
   tbt_lane_ctx_t ctx_pipe[2:12];
 
   function automatic tbt_lane_ctx_t ctx_verdict(input tbt_lane_ctx_t ctx,
                                                 input tbt_verdict_t verdict);
     tbt_lane_ctx_t next;
     next = ctx;
-    if (verdict_good_for(verdict, ctx.epoch)) begin
-      next.closed = 1'b1;
-    end
-    if (verdict_bad_for(verdict, ctx.epoch)) begin
+    if ((ctx.dep & verdict.bad) != '0) begin
       next.valid = 1'b0;
     end
+    next.dep = ctx.dep & ~verdict.good;
     return next;
   endfunction
 
@@ -535,7 +542,7 @@ module tbt_pair_lane
       .remap_fsm_marked_s12(remap_s12)
   );
 
-  // Cooldown and timeout ride beside the context up to cycle 18
+  // Cooldown and timeout ride beside the context up to cycle 19
   localparam int unsigned DEADLINE_DELAY = 10;
 
   logic [DEADLINE_W-1:0] cooldown_delay[DEADLINE_DELAY];

@@ -1,7 +1,7 @@
 // Risk pre-checks of the four orders a pair could send: both legs, buying and selling.
 // Price, quantity, collar and notional are checked while the math runs. The position is
-// sampled in cycle 18 (committed position plus the queued orders on the same side, so that a
-// queued order never gives credit) and turned into a headroom in cycle 19, when the decision
+// sampled in cycle 19 (committed position plus the queued orders on the same side, so that a
+// queued order never gives credit) and turned into a headroom in cycle 20, when the decision
 // picks the two orders it needs.
 module tbt_pair_lane_check
   import tbt_pkg::*;
@@ -34,7 +34,7 @@ module tbt_pair_lane_check
     {(WIDE_W - HEADROOM_W + 1) {1'b1}}, {(HEADROOM_W - 1) {1'b0}}
   };
 
-  // Order prices and the cheap checks, cycle 9
+  // Order prices and the cheap checks, cycle 10
   tbt_lane_precheck_t [1:0][1:0] order_s3;
   logic [1:0][HPRICE_W-1:0] centre_s3;
   logic [1:0] uncommitted_s3;
@@ -72,7 +72,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Collar, cycles 10 and 11. A leg without a committed top has no centre and fails.
+  // Collar, cycles 11 and 12. A leg without a committed top has no centre and fails.
   logic signed [1:0][1:0][DIFF_W-1:0] collar_diff_s4;
   logic [1:0] uncommitted_s4;
   logic [1:0][1:0] collar_fail_s5;
@@ -99,7 +99,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Notional, cycles 10 to 14
+  // Notional, cycles 11 to 15
   logic [1:0][1:0][NOTIONAL_W-1:0] notional_s7;
   logic [1:0][1:0] notional_fail_s8;
 
@@ -128,7 +128,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Gather the fail bits in cycle 15
+  // Gather the fail bits in cycle 16
   tbt_lane_precheck_t [1:0][1:0] order_delay[CHECK_DELAY];
   tbt_lane_precheck_t [1:0][1:0] order_s9;
   logic [1:0][1:0] collar_fail_delay[3];
@@ -172,7 +172,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Position sample, cycle 18, one total per side kept in carry-save form until the headroom
+  // Position sample, cycle 19, one total per side kept in carry-save form until the headroom
   // adds it up. Queued buys (positive) go into the buy total, queued sells into the sell total.
   logic [1:0][INST_W-1:0] leg_instrument;
   logic [1:0][POS_W-1:0] leg_position;
@@ -210,7 +210,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Headroom in the order's direction, cycle 19
+  // Headroom in the order's direction, cycle 20
   always_comb begin
     for (int leg = 0; leg < 2; leg++) begin
       for (int side = 0; side < 2; side++) begin

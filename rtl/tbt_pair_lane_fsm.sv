@@ -1,10 +1,11 @@
-// Trigger state machines of the lane's pairs and the decision in cycle 19.
-// Every pair keeps two slots of its trigger state in flops with a committed pointer and a
-// speculative flag. In one cycle the timeout scan, the verdict, the decision, the risk result,
-// a host command and an order halt can all touch the state, and we apply them in that order,
-// each on the result of the one before. Open-epoch updates go to the speculative slot, every
-// other update goes to the committed slot and, when the flag is set, to the speculative one too.
-// The cooldown compare is taken one cycle ahead of the decision, so the decision only selects it.
+// Trigger state machines of the lane's pairs and the decision in cycle 20.
+// Every pair keeps its trigger state as a committed version and up to two speculative versions,
+// each with the mask of open epochs it depends on. The decision reads the newest version and
+// writes it back, or adds a version when its own mask is larger. In one cycle the timeout scan,
+// the verdict, the decision, the risk result, a host command and an order halt can all touch the
+// state, and we apply them in that order, each on the result of the one before. The scan, risk
+// results, commands and halts write every version, each from its own value. The cooldown compare
+// is taken one cycle ahead of the decision, so the decision only selects it.
 module tbt_pair_lane_fsm
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
@@ -48,10 +49,8 @@ module tbt_pair_lane_fsm
   localparam int unsigned SCAN_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
 
   // Per-pair state flops
-  tbt_lane_pair_t [           1:0] pair_slot     [NUM_ROWS];
-  logic                            pair_committed[NUM_ROWS];
-  logic                            pair_flag     [NUM_ROWS];
-  logic           [DEADLINE_W-1:0] now;
+  tbt_lane_versions_t                  pair_ver[NUM_ROWS];
+  logic               [DEADLINE_W-1:0] now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,6 +59,70 @@ module tbt_pair_lane_fsm
       now <= now + 1'b1;
     end
   end
+
+  // Newest version left after the bad mask, so that its value need not wait for the collapse
+  function automatic logic [1:0] newest_kept(
+      input logic [1:0] count, input tbt_emask_t [NUM_VERSIONS-1:1] mask, input tbt_emask_t bad);
+    logic [1:0] kept;
+    kept = count;
+    if ((count != 2'd0) && ((mask[1] & bad) != '0)) begin
+      kept = 2'd0;
+    end else if ((count == 2'd2) && ((mask[2] & bad) != '0)) begin
+      kept = 2'd1;
+    end
+    return kept;
+  endfunction
+
+  // Verdict on the versions of one pair: drop every version that holds a bad id, clear the good
+  // ids, promote the newest version whose mask is empty, and keep the newer of two equal masks.
+  // source[k] names the version whose value ends up at index k.
+  function automatic tbt_lane_versions_t collapse(input tbt_lane_versions_t versions,
+                                                  input tbt_verdict_t verdict,
+                                                  output logic [NUM_VERSIONS-1:0][1:0] source);
+    tbt_lane_versions_t next;
+    logic [1:0] kept;
+    tbt_emask_t older;
+    tbt_emask_t newer;
+    next = versions;
+    source = {2'd2, 2'd1, 2'd0};
+    kept = newest_kept(versions.count, versions.mask[NUM_VERSIONS-1:1], verdict.bad);
+    older = versions.mask[1] & ~verdict.good;
+    newer = versions.mask[2] & ~verdict.good;
+    next.count = kept;
+    next.mask[1] = older;
+    next.mask[2] = newer;
+    if (kept == 2'd1) begin
+      if (older == '0) begin
+        next.value[0] = versions.value[1];
+        source[0] = 2'd1;
+        next.count = 2'd0;
+      end
+    end else if (kept == 2'd2) begin
+      if (newer == '0) begin
+        next.value[0] = versions.value[2];
+        source[0] = 2'd2;
+        next.count = 2'd0;
+      end else if (older == '0) begin
+        next.value[0] = versions.value[1];
+        next.value[1] = versions.value[2];
+        next.mask[1] = newer;
+        source[0] = 2'd1;
+        source[1] = 2'd2;
+        next.count = 2'd1;
+      end else if (older == newer) begin
+        next.value[1] = versions.value[2];
+        source[1] = 2'd2;
+        next.count = 2'd1;
+      end
+    end
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      if (k > int'(next.count)) begin
+        next.mask[k] = '0;
+      end
+    end
+    next.mask[0] = '0;
+    return next;
+  endfunction
 
   // Deadlines are added up a cycle ahead, since now moves by one a cycle. A timeout of 0
   // starts no deadline, so the pending state waits for the host.
@@ -74,20 +137,29 @@ module tbt_pair_lane_fsm
   end
 
   // Cooldown compare of the next decision's row, on the deadlines as they stand one cycle
-  // before it. A deadline written in that cycle always comes with the armed flag cleared, so
-  // the older value it is compared against can never let an entry through.
-  logic [1:0] ahead_s12;
+  // before it. The versions can move in that cycle, so each result follows its version to its new
+  // index. A deadline written in that cycle always comes with the armed flag cleared, so the
+  // older value it is compared against can never let an entry through.
+  logic [NUM_VERSIONS-1:0]      ahead_s11;
+  logic [NUM_VERSIONS-1:0]      ahead_s12;
+  logic [NUM_VERSIONS-1:0][1:0] source_s11;
 
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < 2; slot++) begin
+  always_comb begin
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
       logic [DEADLINE_W-1:0] deadline;
       deadline = '0;
       for (int r = 0; r < NUM_ROWS; r++) begin
         if (ctx_row_s11 == ROW_W'(r)) begin
-          deadline = pair_slot[r][slot].deadline;
+          deadline = pair_ver[r].value[k].deadline;
         end
       end
-      ahead_s12[slot] <= !deadline_reached(now + 1'b1, deadline);
+      ahead_s11[k] = !deadline_reached(now + 1'b1, deadline);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      ahead_s12[k] <= ahead_s11[source_s11[k]];
     end
   end
 
@@ -106,55 +178,61 @@ module tbt_pair_lane_fsm
   end
 
   // Decision
-  tbt_pair_state_e view_state;
-  logic            view_short;
-  logic            view_armed;
-  logic            view_halt;
-  logic            view_in_flight;
-  logic            view_active;
-  logic            view_ahead;
-  logic            valid_now;
-  logic            closed_now;
-  logic            inhibit;
-  logic            halted;
-  logic            can_act;
-  logic            cooling;
-  logic            enter_short;
-  logic            enter_long;
-  logic            leave;
-  logic            act;
-  logic            shadow;
-  logic            rearm;
-  tbt_action_e     action;
-  tbt_order_side_e side_a;
-  tbt_order_side_e side_b;
+  tbt_pair_state_e       view_state;
+  logic                  view_short;
+  logic                  view_armed;
+  logic                  view_halt;
+  logic                  view_in_flight;
+  logic                  view_active;
+  logic                  view_ahead;
+  logic                  valid_now;
+  tbt_emask_t            dep_now;
+  tbt_emask_t            view_mask;
+  logic            [1:0] view_index;
+  logic                  inhibit;
+  logic                  halted;
+  logic                  can_act;
+  logic                  cooling;
+  logic                  enter_short;
+  logic                  enter_long;
+  logic                  leave;
+  logic                  act;
+  logic                  shadow;
+  logic                  rearm;
+  tbt_action_e           action;
+  tbt_order_side_e       side_a;
+  tbt_order_side_e       side_b;
 
-  // The decision needs no deadline, only whether one is running
+  // The newest version that this cycle's bad mask leaves. The decision needs no deadline, only
+  // whether one is running.
   always_comb begin
+    view_index     = '0;
+    view_mask      = '0;
     view_state     = PAIR_FLAT;
     view_short     = 1'b0;
     view_armed     = 1'b0;
     view_halt      = 1'b0;
     view_in_flight = 1'b0;
     view_active    = 1'b0;
-    view_ahead     = 1'b0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (ctx_s12.row == ROW_W'(r)) begin
-        view_ahead = ahead_s12[pair_flag[r]^pair_committed[r]];
-        view_state = pair_slot[r][pair_flag[r]^pair_committed[r]].state;
-        view_short = pair_slot[r][pair_flag[r]^pair_committed[r]].short_side;
-        view_armed = pair_slot[r][pair_flag[r]^pair_committed[r]].armed;
-        view_halt = pair_slot[r][pair_flag[r]^pair_committed[r]].halt;
-        view_in_flight = pair_slot[r][pair_flag[r]^pair_committed[r]].in_flight;
-        view_active = pair_slot[r][pair_flag[r]^pair_committed[r]].deadline_active;
+        view_index =
+            newest_kept(pair_ver[r].count, pair_ver[r].mask[NUM_VERSIONS-1:1], arb_all_verdict.bad);
+        view_mask = pair_ver[r].mask[view_index] & ~arb_all_verdict.good;
+        view_state = pair_ver[r].value[view_index].state;
+        view_short = pair_ver[r].value[view_index].short_side;
+        view_armed = pair_ver[r].value[view_index].armed;
+        view_halt = pair_ver[r].value[view_index].halt;
+        view_in_flight = pair_ver[r].value[view_index].in_flight;
+        view_active = pair_ver[r].value[view_index].deadline_active;
       end
     end
+    view_ahead = ahead_s12[view_index];
   end
 
-  assign valid_now = ctx_s12.valid && !(arb_all_verdict.valid && !arb_all_verdict.good
-                                        && (arb_all_verdict.epoch == ctx_s12.epoch));
-  assign closed_now = ctx_s12.closed || (arb_all_verdict.valid && arb_all_verdict.good
-                                         && (arb_all_verdict.epoch == ctx_s12.epoch));
+  // The decision depends on the message's mask and on the version it read
+  assign valid_now = ctx_s12.valid && ((ctx_s12.dep & arb_all_verdict.bad) == '0);
+  assign dep_now = (ctx_s12.dep & ~arb_all_verdict.good) | view_mask;
   assign inhibit = ctx_s12.inhibit || !ctx_s12.z_valid || (ctx_s12.parity_error != '0)
       || lane_fsm_remap_s12 || chan_blocked_s12[ctx_s12.channel_a]
       || chan_blocked_s12[ctx_s12.channel_b];
@@ -191,9 +269,9 @@ module tbt_pair_lane_fsm
   tbt_lane_update_t decision_update;
 
   always_comb begin
-    decision_update      = '0;
-    decision_update.row  = ctx_s12.row;
-    decision_update.open = !closed_now;
+    decision_update     = '0;
+    decision_update.row = ctx_s12.row;
+    decision_update.dep = dep_now;
     if (act) begin
       decision_update.op.kind = OP_ACT;
       if (shadow) begin
@@ -224,6 +302,8 @@ module tbt_pair_lane_fsm
       lane_risk_action <= '0;
     end else begin
       lane_risk_action.valid                <= act && !shadow;
+      lane_risk_action.early                <= ctx_s12.early;
+      lane_risk_action.dep                  <= dep_now;
       lane_risk_action.epoch                <= ctx_s12.epoch;
       lane_risk_action.channel              <= ctx_s12.channel;
       lane_risk_action.stamp                <= ctx_s12.stamp;
@@ -251,12 +331,11 @@ module tbt_pair_lane_fsm
     end
   end
 
-  // Actions waiting for their risk result in cycle 22
+  // Actions waiting for their risk result in cycle 23
   typedef struct packed {
-    logic               valid;
-    logic               closed;
-    logic [EPOCH_W-1:0] epoch;
-    logic [ROW_W-1:0]   row;
+    logic             valid;
+    tbt_emask_t       dep;
+    logic [ROW_W-1:0] row;
   } track_t;
 
   track_t track_s13;
@@ -269,22 +348,14 @@ module tbt_pair_lane_fsm
   function automatic track_t track_verdict(input track_t track, input tbt_verdict_t verdict);
     track_t next;
     next = track;
-    if (verdict.valid && (verdict.epoch == track.epoch)) begin
-      if (verdict.good) begin
-        next.closed = 1'b1;
-      end else begin
-        next.valid = 1'b0;
-      end
+    if ((track.dep & verdict.bad) != '0) begin
+      next.valid = 1'b0;
     end
+    next.dep = track.dep & ~verdict.good;
     return next;
   endfunction
 
-  assign track_next_s13 = '{
-          valid: act && !shadow,
-          closed: closed_now,
-          epoch: ctx_s12.epoch,
-          row: ctx_s12.row
-      };
+  assign track_next_s13 = '{valid: act && !shadow, dep: dep_now, row: ctx_s12.row};
   assign track_next_s14 = track_verdict(track_s13, arb_all_verdict);
   assign track_next_s15 = track_verdict(track_s14, arb_all_verdict);
 
@@ -300,25 +371,24 @@ module tbt_pair_lane_fsm
     end
   end
 
+  // A result of an action that lost its decision to a bad verdict is ignored. The result names
+  // the action's mask, and the action is held by the versions whose masks contain it.
   logic             track_valid_now;
-  logic             track_closed_now;
   tbt_lane_update_t risk_update;
 
-  assign track_valid_now = track_s15.valid && !(arb_all_verdict.valid && !arb_all_verdict.good
-                                                && (arb_all_verdict.epoch == track_s15.epoch));
-  assign track_closed_now = track_s15.closed || (arb_all_verdict.valid && arb_all_verdict.good
-                                                 && (arb_all_verdict.epoch == track_s15.epoch));
+  assign track_valid_now = track_s15.valid && ((track_s15.dep & arb_all_verdict.bad) == '0);
 
   always_comb begin
-    risk_update      = '0;
-    risk_update.row  = track_s15.row;
-    risk_update.open = !track_closed_now;
-    if (risk_lane_result.valid && track_valid_now && (risk_lane_result.row == track_s15.row)) begin
+    risk_update     = '0;
+    risk_update.row = track_s15.row;
+    risk_update.dep = risk_lane_result.dep & ~arb_all_verdict.good;
+    if (risk_lane_result.valid && track_valid_now && (risk_lane_result.row == track_s15.row)
+        && ((risk_lane_result.dep & arb_all_verdict.bad) == '0)) begin
       risk_update.op.kind = risk_lane_result.pass ? OP_RISK_PASS : OP_RISK_FAIL;
     end
   end
 
-  // Host command, written to both slots one cycle after it arrives
+  // Host command, written to every version one cycle after it arrives
   tbt_pair_cmd_t                     host_cmd_q;
   logic             [DEADLINE_W-1:0] host_cooldown_end_q;
   logic             [DEADLINE_W-1:0] host_timeout_end_q;
@@ -372,12 +442,13 @@ module tbt_pair_lane_fsm
 
   // Timeout scan, one row every cycle. It raises pending timeouts and clears every deadline
   // that has passed, so that no deadline is left to look ahead again after the counter wraps.
-  logic           [SCAN_W-1:0] scan_row;
-  logic                        timeout_event;
-  tbt_lane_pair_t [       1:0] scan_slot;
-  logic                        scan_view_index;
-  logic           [       1:0] scan_expired;
-  logic           [       1:0] scan_halts;
+  // The event follows the newest version that this cycle's bad mask leaves.
+  logic               [      SCAN_W-1:0] scan_row;
+  logic                                  timeout_event;
+  tbt_lane_versions_t                    scan_ver;
+  logic               [             1:0] scan_view_index;
+  logic               [NUM_VERSIONS-1:0] scan_expired;
+  logic               [NUM_VERSIONS-1:0] scan_halts;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,20 +459,20 @@ module tbt_pair_lane_fsm
   end
 
   always_comb begin
-    scan_slot       = '0;
-    scan_view_index = 1'b0;
+    scan_ver = '0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (32'(scan_row) == r) begin
-        scan_slot       = pair_slot[r];
-        scan_view_index = pair_flag[r] ^ pair_committed[r];
+        scan_ver = pair_ver[r];
       end
     end
-    for (int slot = 0; slot < 2; slot++) begin
-      scan_expired[slot] = scan_slot[slot].deadline_active &&
-          deadline_reached(now, scan_slot[slot].deadline);
-      scan_halts[slot] = scan_expired[slot] && !scan_slot[slot].halt
-          && ((scan_slot[slot].state == PAIR_ENTRY_PENDING)
-              || (scan_slot[slot].state == PAIR_EXIT_PENDING));
+    scan_view_index =
+        newest_kept(scan_ver.count, scan_ver.mask[NUM_VERSIONS-1:1], arb_all_verdict.bad);
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      scan_expired[k] = (k <= int'(scan_ver.count)) && scan_ver.value[k].deadline_active
+          && deadline_reached(now, scan_ver.value[k].deadline);
+      scan_halts[k] = scan_expired[k] && !scan_ver.value[k].halt
+          && ((scan_ver.value[k].state == PAIR_ENTRY_PENDING)
+              || (scan_ver.value[k].state == PAIR_EXIT_PENDING));
     end
   end
 
@@ -412,41 +483,60 @@ module tbt_pair_lane_fsm
 
   assign updates = {halt_update, host_update, risk_update, decision_update};
 
+  logic [NUM_VERSIONS-1:0][1:0] row_source[NUM_ROWS];
+
   for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
-    tbt_lane_pair_t [1:0] slot_next;
-    logic                 committed_next;
-    logic                 flag_next;
+    tbt_lane_versions_t                         ver_next;
+    logic               [NUM_VERSIONS-1:0][1:0] source;
+
+    assign row_source[r] = source;
 
     always_comb begin
-      slot_next      = pair_slot[r];
-      committed_next = pair_committed[r];
-      flag_next      = pair_flag[r];
+      tbt_lane_versions_t scanned;
+      logic [1:0] newest;
+      scanned = pair_ver[r];
       if (32'(scan_row) == r) begin
-        for (int slot = 0; slot < 2; slot++) begin
-          if (scan_expired[slot]) begin
-            slot_next[slot].deadline_active = 1'b0;
+        for (int k = 0; k < NUM_VERSIONS; k++) begin
+          if (scan_expired[k]) begin
+            scanned.value[k].deadline_active = 1'b0;
           end
-          if (scan_halts[slot]) begin
-            slot_next[slot].halt = 1'b1;
+          if (scan_halts[k]) begin
+            scanned.value[k].halt = 1'b1;
           end
         end
       end
-      if (arb_all_verdict.valid) begin
-        if (arb_all_verdict.good && flag_next) begin
-          committed_next = !committed_next;
+      ver_next = collapse(scanned, arb_all_verdict, source);
+      newest   = ver_next.count;
+
+      // Decision: overwrite the newest version when the masks match, otherwise add one. A mask
+      // holds two ids at most, so a third version is never needed.
+      if ((decision_update.op.kind != OP_NONE) && (decision_update.row == ROW_W'(r))) begin
+        if (decision_update.dep == ver_next.mask[newest]) begin
+          ver_next.value[newest] = apply_update(ver_next.value[newest], decision_update.op);
+        end else if (newest != 2'd2) begin
+          ver_next.value[newest+1] = apply_update(ver_next.value[newest], decision_update.op);
+          ver_next.mask[newest+1]  = decision_update.dep;
+          source[newest+1]         = source[newest];
+          ver_next.count           = newest + 1'b1;
         end
-        flag_next = 1'b0;
       end
-      for (int u = 0; u < NUM_UPDATES; u++) begin
+
+      // Risk result: every version that holds the action
+      if ((risk_update.op.kind != OP_NONE) && (risk_update.row == ROW_W'(r))) begin
+        for (int k = 0; k < NUM_VERSIONS; k++) begin
+          if ((k <= int'(ver_next.count)) && ver_next.value[k].in_flight
+              && ((risk_update.dep & ~ver_next.mask[k]) == '0)) begin
+            ver_next.value[k] = apply_update(ver_next.value[k], risk_update.op);
+          end
+        end
+      end
+
+      // Host command and halt: every version
+      for (int u = 2; u < NUM_UPDATES; u++) begin
         if ((updates[u].op.kind != OP_NONE) && (updates[u].row == ROW_W'(r))) begin
-          if (updates[u].open) begin
-            slot_next[!committed_next] =
-                apply_update(slot_next[committed_next^flag_next], updates[u].op);
-            flag_next = 1'b1;
-          end else begin
-            slot_next[committed_next] = apply_update(slot_next[committed_next], updates[u].op);
-            if (flag_next) begin
-              slot_next[!committed_next] = apply_update(slot_next[!committed_next], updates[u].op);
+          for (int k = 0; k < NUM_VERSIONS; k++) begin
+            if (k <= int'(ver_next.count)) begin
+              ver_next.value[k] = apply_update(ver_next.value[k], updates[u].op);
             end
           end
         end
@@ -455,32 +545,38 @@ module tbt_pair_lane_fsm
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pair_slot[r]      <= '0;
-        pair_committed[r] <= 1'b0;
-        pair_flag[r]      <= 1'b0;
+        pair_ver[r] <= '0;
       end else begin
-        pair_slot[r]      <= slot_next;
-        pair_committed[r] <= committed_next;
-        pair_flag[r]      <= flag_next;
+        pair_ver[r] <= ver_next;
       end
     end
   end
 
-  // Host status, committed slot
+  // Version moves of the next decision's row, for its cooldown compare
+  always_comb begin
+    source_s11 = {2'd2, 2'd1, 2'd0};
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (ctx_row_s11 == ROW_W'(r)) begin
+        source_s11 = row_source[r];
+      end
+    end
+  end
+
+  // Host status, committed version
   always_comb begin
     fsm_host_status      = '0;
     fsm_host_status_flag = 1'b0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (host_fsm_status_row == ROW_W'(r)) begin
         fsm_host_status = {
-          pair_slot[r][pair_committed[r]].deadline_active,
-          pair_slot[r][pair_committed[r]].halt,
-          pair_slot[r][pair_committed[r]].in_flight,
-          pair_slot[r][pair_committed[r]].armed,
-          pair_slot[r][pair_committed[r]].short_side,
-          pair_slot[r][pair_committed[r]].halt ? PAIR_HALTED : pair_slot[r][pair_committed[r]].state
+          pair_ver[r].value[0].deadline_active,
+          pair_ver[r].value[0].halt,
+          pair_ver[r].value[0].in_flight,
+          pair_ver[r].value[0].armed,
+          pair_ver[r].value[0].short_side,
+          pair_ver[r].value[0].halt ? PAIR_HALTED : pair_ver[r].value[0].state
         };
-        fsm_host_status_flag = pair_flag[r];
+        fsm_host_status_flag = pair_ver[r].count != 2'd0;
       end
     end
   end
@@ -497,13 +593,13 @@ module tbt_pair_lane_fsm
       fsm_evt.id    = 16'({ctx_s12.row, LANE_W'(LANE)});
       fsm_evt.aux   = {25'd0, decision_update.op.state, 2'd0, action};
       fsm_evt.data0 = 64'(signed'(math_fsm_z_report_s12));
-      fsm_evt.data1 = {32'd0, ctx_s12.epoch, 6'd0, ctx_s12.channel, ctx_s12.stamp};
+      fsm_evt.data1 = {32'd0, 8'(ctx_s12.epoch), 6'd0, ctx_s12.channel, ctx_s12.stamp};
     end else if (valid_now && (ctx_s12.parity_error != '0)) begin
       fsm_evt_valid = 1'b1;
       fsm_evt.code  = EVT_PARITY;
       fsm_evt.id    = 16'({ctx_s12.row, LANE_W'(LANE)});
       fsm_evt.aux   = {29'd0, ctx_s12.parity_error};
-      fsm_evt.data1 = {32'd0, ctx_s12.epoch, 6'd0, ctx_s12.channel, ctx_s12.stamp};
+      fsm_evt.data1 = {32'd0, 8'(ctx_s12.epoch), 6'd0, ctx_s12.channel, ctx_s12.stamp};
     end
   end
 
@@ -512,8 +608,8 @@ module tbt_pair_lane_fsm
     fsm_timeout_evt.unit  = UNIT_LANE;
     fsm_timeout_evt.code  = EVT_PENDING_TIMEOUT;
     fsm_timeout_evt.id    = 16'({ROW_W'(scan_row), LANE_W'(LANE)});
-    fsm_timeout_evt.aux   = {29'd0, scan_slot[scan_view_index].state};
-    fsm_timeout_evt.data0 = 64'(scan_slot[scan_view_index].deadline);
+    fsm_timeout_evt.aux   = {29'd0, scan_ver.value[scan_view_index].state};
+    fsm_timeout_evt.data0 = 64'(scan_ver.value[scan_view_index].deadline);
     fsm_timeout_evt.data1 = 64'(now);
     fsm_timeout_evt_valid = timeout_event;
   end

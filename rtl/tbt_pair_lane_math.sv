@@ -1,8 +1,8 @@
 // Exact residual and z-score of one message, with the threshold compares and the reported z.
 // r = P_A*2^24 + (-beta)*P_B + (-mu) comes out of the first multiplier after four cycles and is
 // registered once more, z = r * (1/sigma) out of the second after four more, and the compares
-// and the rounding of the report take the last cycle. Operands enter in cycle 9 of the main path
-// and the results leave in cycle 19.
+// and the rounding of the report take the last cycle. Operands enter in cycle 10 of the main path
+// and the results leave in cycle 20.
 module tbt_pair_lane_math
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;

@@ -84,10 +84,12 @@ package tbt_pair_lane_pkg;
     logic [DEADLINE_W-1:0] deadline;
   } tbt_lane_pair_t;
 
-  // Message context carried beside the math
+  // Message context carried beside the math. dep: the message's own open epoch and the open
+  // writer of the other leg's mirror entry it read
   typedef struct packed {
     logic                 valid;
-    logic                 closed;
+    logic                 early;
+    tbt_emask_t           dep;
     logic [EPOCH_W-1:0]   epoch;
     logic [CHANNEL_W-1:0] channel;
     logic [STAMP_W-1:0]   stamp;
@@ -147,10 +149,24 @@ package tbt_pair_lane_pkg;
   } tbt_lane_op_t;
 
   typedef struct packed {
-    logic             open;
     logic [ROW_W-1:0] row;
+    tbt_emask_t       dep;
     tbt_lane_op_t     op;
   } tbt_lane_update_t;
+
+  // Trigger state of one pair: the committed version and up to two speculative ones, the newer's
+  // mask a strict superset of the older's. Index 0 is the committed version, count the newest.
+  localparam int unsigned NUM_VERSIONS = 3;
+
+  typedef struct packed {
+    tbt_lane_pair_t [NUM_VERSIONS-1:0] value;
+    tbt_emask_t [NUM_VERSIONS-1:0]     mask;
+    logic [1:0]                        count;
+  } tbt_lane_versions_t;
+
+  function automatic tbt_emask_t epoch_bit(input logic [EPOCH_W-1:0] epoch);
+    return tbt_emask_t'(1) << epoch;
+  endfunction
 
   // Deadline reached, modulo the counter width: now - deadline is below 2^31
   function automatic logic deadline_reached(input logic [DEADLINE_W-1:0] now,

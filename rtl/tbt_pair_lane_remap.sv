@@ -1,5 +1,5 @@
 // Leg remap marks of one lane. A remap marks its row and leg, and the pair makes no decision
-// while either leg is marked. The refresh that follows clears the mark in its cycle 19, so every
+// while either leg is marked. The refresh that follows clears the mark in its cycle 20, so every
 // message ahead of it decides while the mark is set. A refresh that a later remap of its leg
 // overtakes clears nothing, since it may carry the instrument that the leg has just left.
 module tbt_pair_lane_remap
@@ -23,7 +23,7 @@ module tbt_pair_lane_remap
     return remap.valid && (remap.row == row) && (remap.leg == leg);
   endfunction
 
-  // Refreshes in flight from cycle 8 to 19, each dropped by a remap of its own leg
+  // Refreshes in flight from cycle 9 to 20, each dropped by a remap of its own leg
   tbt_lane_refresh_t refresh_pipe[1:REFRESH_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
