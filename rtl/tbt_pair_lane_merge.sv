@@ -51,11 +51,13 @@ module tbt_pair_lane_merge
     own_committed_leg.parity = parity_of(512'(own_committed_leg)) ^ host_merge_inject;
   end
 
-  // A leg that fails parity is dropped from the view until its instrument updates it again
+  // A leg that fails parity is dropped from the view until its instrument updates it again. The
+  // message's own leg is replaced, so its stored copy raises no error.
   always_comb begin
     for (int leg = 0; leg < 2; leg++) begin
       merge_legs_s1[leg] = row_word_s1[row_committed_now_s1[leg]^row_flag_now_s1[leg]][leg];
-      merge_parity_error_s1[leg] = merge_legs_s1[leg].valid && parity_of(512'(merge_legs_s1[leg]));
+      merge_parity_error_s1[leg] = merge_legs_s1[leg].valid && (row_leg_s1 != tbt_leg_e'(leg))
+          && parity_of(512'(merge_legs_s1[leg]));
       if (merge_parity_error_s1[leg]) begin
         merge_legs_s1[leg].valid = 1'b0;
       end

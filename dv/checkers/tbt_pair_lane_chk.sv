@@ -1,7 +1,10 @@
 // Port and budget checks for every tbt_pair_lane
 module tbt_pair_lane_chk
   import tbt_pkg::*;
-(
+  import tbt_pair_lane_pkg::*;
+#(
+    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
+) (
     input logic                                     clk,
     input logic                                     rst_n,
     input tbt_host_req_t                            host_req,
@@ -18,7 +21,8 @@ module tbt_pair_lane_chk
     input tbt_pos_read_t                            lane_risk_pos_rd,
     input tbt_risk_result_t                         risk_lane_result,
     input tbt_verdict_t                             arb_all_verdict,
-    input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue
+    input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue,
+    input tbt_lane_versions_t                       versions         [NUM_ROWS]
 );
 
   function automatic logic queue_holds(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
@@ -64,7 +68,7 @@ module tbt_pair_lane_chk
       msg_take, LAT_LANE
   ));
 
-  // Position read in cycle 17 of a message that entered in cycle 7
+  // Position read in cycle 18 of a message that entered in cycle 8
   position_read_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) lane_risk_pos_rd.valid |-> $past(
       msg_take, 10
@@ -90,20 +94,68 @@ module tbt_pair_lane_chk
       lane_risk_action.valid |-> lane_risk_action.leg[0].valid
           && (lane_risk_action.action != ACT_NONE) && !lane_risk_action.shadow);
 
-  // At most one action per pair in flight: the risk result comes two cycles later
-  one_action_per_pair_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_risk_action.valid |=> !(lane_risk_action.valid
-                                   && (lane_risk_action.pair == $past(
-      lane_risk_action.pair
-  ))));
+  // At most one action per pair in flight: the risk result comes two cycles later. Only a bad
+  // verdict on the first action's mask frees the pair earlier.
+  typedef struct packed {
+    logic              valid;
+    logic [PAIR_W-1:0] pair;
+    tbt_emask_t        dep;
+  } recent_t;
 
-  one_action_per_pair_second :
+  recent_t recent[2];
+
+  function automatic recent_t recent_verdict(input recent_t entry, input tbt_verdict_t verdict);
+    recent_t next;
+    next = entry;
+    if ((entry.dep & verdict.bad) != '0) begin
+      next.valid = 1'b0;
+    end
+    next.dep = entry.dep & ~verdict.good;
+    return next;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent[0] <= '0;
+      recent[1] <= '0;
+    end else begin
+      recent[0] <= recent_verdict(
+          '{valid: lane_risk_action.valid, pair: lane_risk_action.pair, dep: lane_risk_action.dep},
+          arb_all_verdict
+      );
+      recent[1] <= recent_verdict(recent[0], arb_all_verdict);
+    end
+  end
+
+  one_action_per_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> !(
+      (recent[0].valid && (recent[0].pair == lane_risk_action.pair))
+      || (recent[1].valid && (recent[1].pair == lane_risk_action.pair))));
+
+  // A decision depends on at most two frames, one per channel of the pair's legs
+  action_dep_two_ids :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_risk_action.valid |=> ##1 !(lane_risk_action.valid
-                                      && (lane_risk_action.pair == $past(
-      lane_risk_action.pair, 2
-  ))));
+      lane_risk_action.valid |-> $countones(lane_risk_action.dep) <= 2);
+
+  // Versions: at most two speculative ones, none with an empty mask, the older strictly inside
+  // the newer, and no mask of more than two ids
+  function automatic logic versions_nested(input tbt_lane_versions_t entry);
+    logic ok;
+    ok = entry.count <= 2'd2;
+    if (entry.count >= 2'd1) begin
+      ok &= (entry.mask[1] != '0) && ($countones(entry.mask[1]) <= 2);
+    end
+    if (entry.count == 2'd2) begin
+      ok &= ((entry.mask[1] & ~entry.mask[2]) == '0) && (entry.mask[1] != entry.mask[2])
+          && ($countones(entry.mask[2]) <= 2);
+    end
+    return ok;
+  endfunction
+
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
+    versions_nested_row :
+    assert property (@(posedge clk) disable iff (!rst_n) versions_nested(versions[r]));
+  end
 
   // No decision for a pair while an order of its last action is queued, built or on the wire
   no_action_while_queued :
@@ -111,11 +163,10 @@ module tbt_pair_lane_chk
       $past(ord_all_queue), lane_risk_action.pair
   ));
 
-  // A verdict and a risk result carry known fields
+  // A verdict and a risk result carry known fields, and the verdict's masks never share a bit
   verdict_known :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_all_verdict.valid |-> !$isunknown(
-      arb_all_verdict
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(arb_all_verdict)
+                   && ((arb_all_verdict.good & arb_all_verdict.bad) == '0));
 
   risk_result_known :
   assert property (@(posedge clk) disable iff (!rst_n) risk_lane_result.valid |-> !$isunknown(
@@ -124,7 +175,9 @@ module tbt_pair_lane_chk
 
 endmodule
 
-bind tbt_pair_lane tbt_pair_lane_chk u_pair_lane_chk (
+bind tbt_pair_lane tbt_pair_lane_chk #(
+    .NUM_ROWS(NUM_ROWS)
+) u_pair_lane_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .host_req        (host_req),
@@ -141,5 +194,6 @@ bind tbt_pair_lane tbt_pair_lane_chk u_pair_lane_chk (
     .lane_risk_pos_rd(lane_risk_pos_rd),
     .risk_lane_result(risk_lane_result),
     .arb_all_verdict (arb_all_verdict),
-    .ord_all_queue   (ord_all_queue)
+    .ord_all_queue   (ord_all_queue),
+    .versions        (u_fsm.pair_ver)
 );

@@ -1,4 +1,5 @@
-// Unit test of tbt_pair_lane: exact math from generated cases, trigger state machines and pre-checks
+// Unit test of tbt_pair_lane: exact math from generated cases, trigger state machines, pre-checks
+// and the dependency masks of two open frames
 module tb_pair_lane;
 
   import tbt_pkg::*;
@@ -183,12 +184,21 @@ module tb_pair_lane;
     end
   endtask
 
+  // Ids whose frames have closed good. The single-frame tests treat every id as open except the
+  // one of the last good verdict, and send their closed messages with that id.
+  tbt_emask_t closed_ids;
+
+  function automatic logic id_open(input logic [EPOCH_W-1:0] epoch);
+    return !closed_ids[epoch];
+  endfunction
+
   // Messages
   task automatic send(input int row, input tbt_leg_e leg, input logic [31:0] bid,
                       input logic [31:0] ask, input logic [EPOCH_W-1:0] epoch, input logic inhibit);
     book_lane_msg                     = '0;
     book_lane_msg.valid               = 1'b1;
     book_lane_msg.epoch               = epoch;
+    book_lane_msg.open                = id_open(epoch);
     book_lane_msg.stamp               = 16'(tick);
     book_lane_msg.instrument          = INST_W'(row * 2 + int'(leg));
     book_lane_msg.session             = SESSION_W'(leg);
@@ -204,10 +214,19 @@ module tb_pair_lane;
     book_lane_msg = '0;
   endtask
 
-  task automatic verdict(input logic [EPOCH_W-1:0] epoch, input logic good);
-    arb_all_verdict = '{valid: 1'b1, good: good, epoch: epoch};
+  // Verdicts of one cycle
+  task automatic verdicts(input tbt_emask_t good, input tbt_emask_t bad);
+    arb_all_verdict = '{good: good, bad: bad};
+    closed_ids      = (closed_ids | good) & ~bad;
     @(negedge clk);
     arb_all_verdict = '0;
+  endtask
+
+  task automatic verdict(input logic [EPOCH_W-1:0] epoch, input logic good);
+    tbt_emask_t mask;
+    mask = tbt_emask_t'(1) << epoch;
+    verdicts(good ? mask : '0, good ? '0 : mask);
+    closed_ids = good ? mask : closed_ids;
   endtask
 
   task automatic set_limits(input int row, input tbt_leg_e leg, input tbt_limits_t limits);
@@ -224,20 +243,35 @@ module tb_pair_lane;
   logic             [ROW_W-1:0] result_row     [2];
   logic             [      1:0] result_due;
   logic                         result_pass    [2];
+  tbt_emask_t                   result_dep     [2];
+
+  // The gate clears good ids from the action's mask in every cycle it holds the action
+  always @(posedge clk) begin
+    result_dep[0] &= ~arb_all_verdict.good;
+    result_dep[1] &= ~arb_all_verdict.good;
+  end
 
   always @(negedge clk) begin
     risk_lane_result = '0;
     if (result_due[1]) begin
-      risk_lane_result = '{valid: 1'b1, row: result_row[1], pass: result_pass[1], reason: '0};
+      risk_lane_result = '{
+          valid: 1'b1,
+          row: result_row[1],
+          dep: result_dep[1],
+          pass: result_pass[1],
+          reason: '0
+      };
     end
     result_due[1]  = result_due[0];
     result_row[1]  = result_row[0];
     result_pass[1] = result_pass[0];
+    result_dep[1]  = result_dep[0];
     result_due[0]  = 1'b0;
     if (rst_n && lane_risk_action.valid) begin
       action_log.push_back(lane_risk_action);
       action_tick.push_back(tick);
       result_due[0]  = 1'b1;
+      result_dep[0]  = lane_risk_action.dep;
       result_row[0]  = ROW_W'(lane_risk_action.pair >> LANE_W);
       result_pass[0] = !risk_fail_next && !(random_risk && ($urandom_range(0, 3) == 0));
       risk_fail_next = 1'b0;
@@ -670,34 +704,34 @@ module tb_pair_lane;
 
     // Confirm fill in an open epoch, then a good and a bad verdict
     arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry before open epoch");
-    send_z(0, 8'd1);
+    send_z(0, 2'd1);
     repeat (15) @(negedge clk);
     read_status(ROW, status);
     if (!status[12]) fail("open-epoch message left no speculative flag");
     command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
     expect_state(ROW, PAIR_SHORT, "confirm in open epoch");
-    verdict(8'd1, 1'b1);
-    base_epoch = 8'd1;
+    verdict(2'd1, 1'b1);
+    base_epoch = 2'd1;
     expect_state(ROW, PAIR_SHORT, "confirm then good verdict");
     command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
     arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry before bad epoch");
-    send_z(0, 8'd2);
+    send_z(0, 2'd2);
     repeat (15) @(negedge clk);
     command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
-    verdict(8'd2, 1'b0);
+    verdict(2'd2, 1'b0);
     expect_state(ROW, PAIR_SHORT, "confirm then bad verdict");
     read_status(ROW, status);
     if (status[12]) fail("speculative flag left after the bad verdict");
 
     // A bad verdict squashes an action of its epoch before the decision
     command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
-    verdict(8'd3, 1'b1);
-    base_epoch = 8'd3;
+    verdict(2'd3, 1'b1);
+    base_epoch = 2'd3;
     send_z(0, base_epoch);
     sent = tick;
-    send_z(1, 8'd4);
+    send_z(1, 2'd0);
     repeat (4) @(negedge clk);
-    verdict(8'd4, 1'b0);
+    verdict(2'd0, 1'b0);
     expect_quiet(sent, "squashed entry");
     expect_state(ROW, PAIR_FLAT, "squashed entry");
     $display("PASS fsm: %0d actions, %0d events", action_log.size(), event_log.size());
@@ -722,7 +756,7 @@ module tb_pair_lane;
     verdict('0, 1'b1);
     base_epoch = '0;
     send(ROW, LEG_B, BASE, BASE + 2, '0, 1'b0);
-    epoch = 8'd1;
+    epoch = 2'd1;
 
     // A bad verdict for the message's own epoch squashes it, one for another
     // epoch leaves it alone
@@ -770,8 +804,8 @@ module tb_pair_lane;
         where =
             $sformatf("%s good verdict %0d cycles after a rearm", own ? "own" : "other", offset);
         open_epoch = epoch;
-        other_epoch = epoch + 8'd1;
-        epoch += 8'd2;
+        other_epoch = epoch + 2'd1;
+        epoch += 2'd2;
 
         // Disarmed by a risk failure
         risk_fail_next = 1'b1;
@@ -862,12 +896,12 @@ module tb_pair_lane;
   typedef struct {
     logic             valid;
     logic [ROW_W-1:0] row;
-    logic [7:0]       epoch;
+    logic [EPOCH_W-1:0] epoch;
     logic [15:0]      stamp;
   } sent_t;
 
   sent_t       sent_by_tick   [int unsigned];
-  int unsigned bad_since      [logic          [7:0]];
+  int unsigned bad_since      [logic          [EPOCH_W-1:0]];
   int          random_actions;
   logic        random_done;
 
@@ -879,7 +913,9 @@ module tb_pair_lane;
       sent.epoch = book_lane_msg.epoch;
       sent.stamp = book_lane_msg.stamp;
       if (sent.valid) sent_by_tick[tick] = sent;
-      if (arb_all_verdict.valid && !arb_all_verdict.good) bad_since[arb_all_verdict.epoch] = tick;
+      for (int id = 0; id < NUM_EPOCHS; id++) begin
+        if (arb_all_verdict.bad[id]) bad_since[EPOCH_W'(id)] = tick;
+      end
       if (lane_risk_action.valid && sent_by_tick.exists(tick - LAT_LANE)) begin
         sent = sent_by_tick[tick-LAT_LANE];
         random_actions++;
@@ -904,7 +940,7 @@ module tb_pair_lane;
   task automatic run_random();
     tbt_limits_t       limits;
     params_t           p;
-    logic        [7:0] epoch;
+    logic        [EPOCH_W-1:0] epoch;
     int unsigned       frame_end;
 
     drops_allowed = 1'b1;
@@ -924,7 +960,7 @@ module tb_pair_lane;
       load_params(r, p);
     end
     swap_banks();
-    epoch = 8'd0;
+    epoch = '0;
     verdict(epoch, 1'b1);
     fork
       begin
@@ -939,8 +975,8 @@ module tb_pair_lane;
               book_lane_msg                = '0;
               book_lane_msg.valid          = 1'b1;
               book_lane_msg.epoch          = epoch;
+              book_lane_msg.open           = id_open(epoch);
               book_lane_msg.stamp          = 16'(tick);
-              book_lane_msg.size_only      = $urandom_range(0, 15) == 0;
               book_lane_msg.slot.valid     = $urandom_range(0, 15) != 0;
               book_lane_msg.slot.row       = ROW_W'(row);
               book_lane_msg.slot.leg       = tbt_leg_e'($urandom_range(0, 1));
@@ -1277,7 +1313,7 @@ module tb_pair_lane;
     for (int ending = 0; ending < 3; ending++) begin
       string where;
       where = ending == 0 ? "kill" : ending == 1 ? "legs sent" : "bad verdict";
-      open_epoch = base_epoch + 8'd1;
+      open_epoch = base_epoch + 2'd1;
       command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
       send_z(0, base_epoch);
       sent = tick;
@@ -1322,7 +1358,7 @@ module tb_pair_lane;
         command(ROW, HCMD_REJECT, PAIR_FLAT);
         expect_state(ROW, PAIR_SHORT, {where, ": exit rejected"});
       end else begin
-        base_epoch = open_epoch + 8'd1;
+        base_epoch = open_epoch + 2'd1;
         verdict(base_epoch, 1'b1);
         expect_state(ROW, PAIR_FLAT, {where, ": entry rolled back"});
         sent = tick;
@@ -1689,6 +1725,7 @@ module tb_pair_lane;
     book_lane_msg.refresh             = 1'b1;
     book_lane_msg.speculative         = speculative;
     book_lane_msg.epoch               = epoch;
+    book_lane_msg.open                = speculative && id_open(epoch);
     book_lane_msg.stamp               = 16'(tick);
     book_lane_msg.instrument          = instrument;
     book_lane_msg.session             = SESSION_W'(3);
@@ -1786,9 +1823,9 @@ module tb_pair_lane;
     // A speculative refresh whose epoch turns bad leaves the committed top behind
     send_z_from(30, 0, base_epoch);
     remap(ROW, LEG_B);
-    refresh_leg_b(NEW_INSTRUMENT + 4, BASE + 60, BASE + 62, BASE + 40, BASE + 42, 8'd7, 1'b1);
+    refresh_leg_b(NEW_INSTRUMENT + 4, BASE + 60, BASE + 62, BASE + 40, BASE + 42, 2'd3, 1'b1);
     repeat (2) @(negedge clk);
-    verdict(8'd7, 1'b0);
+    verdict(2'd3, 1'b0);
     repeat (LAT_LANE) @(negedge clk);
     send_z_from(40, 0, base_epoch);
     sent = tick;
@@ -1801,13 +1838,13 @@ module tb_pair_lane;
     // A speculative refresh whose epoch closes good leaves the view, and one that stays open
     // is read by later messages of its epoch
     remap(ROW, LEG_B);
-    refresh_leg_b(NEW_INSTRUMENT + 5, BASE + 60, BASE + 62, BASE + 40, BASE + 42, 8'd8, 1'b1);
-    send_z_from(60, 0, 8'd8);
+    refresh_leg_b(NEW_INSTRUMENT + 5, BASE + 60, BASE + 62, BASE + 40, BASE + 42, 2'd1, 1'b1);
+    send_z_from(60, 0, 2'd1);
     sent = tick;
-    send_z_from(60, 1, 8'd8);
+    send_z_from(60, 1, 2'd1);
     expect_leg_b(sent, ACT_ENTER_SHORT, NEW_INSTRUMENT + 5, BASE + 63, "open epoch of the refresh");
-    verdict(8'd8, 1'b1);
-    base_epoch = 8'd8;
+    verdict(2'd1, 1'b1);
+    base_epoch = 2'd1;
     repeat (3) @(negedge clk);
     command(ROW, HCMD_REJECT, PAIR_FLAT);
     send_z_from(60, 0, base_epoch);
@@ -1972,10 +2009,10 @@ module tb_pair_lane;
     base_epoch = '0;
 
     // Leg B's first message comes in an open epoch with no committed top, then closes good
-    send(ROW, LEG_B, BASE, BASE + 2, 8'd1, 1'b0);
+    send(ROW, LEG_B, BASE, BASE + 2, 2'd1, 1'b0);
     book_lane_msg = '0;
-    verdict(8'd1, 1'b1);
-    base_epoch = 8'd1;
+    verdict(2'd1, 1'b1);
+    base_epoch = 2'd1;
 
     // Leg A's message carries a committed top: both legs pass
     arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "collar with committed tops");
@@ -2006,18 +2043,308 @@ module tb_pair_lane;
 
     // Leg B moves in an open epoch: its centre stays at the committed slot, so its buy at the
     // new ask (BASE + 7) is 12 half ticks off, while leg A's own centre comes with its message
-    send(ROW, LEG_B, BASE + 5, BASE + 7, 8'd2, 1'b0);
-    send_z_from(5, 0, 8'd2);
+    send(ROW, LEG_B, BASE + 5, BASE + 7, 2'd2, 1'b0);
+    send_z_from(5, 0, 2'd2);
     sent = tick;
-    send_z_from(5, 1, 8'd2);
+    send_z_from(5, 1, 2'd2);
     expect_action(sent, ACT_ENTER_SHORT, 1'b1, "leg B speculative");
     seen = action_log[action_log.size()-1];
     if (seen.leg[0].precheck_fail.collar || !seen.leg[1].precheck_fail.collar)
       fail("collar of a speculative leg B");
-    verdict(8'd2, 1'b0);
+    verdict(2'd2, 1'b0);
     repeat (3) @(negedge clk);
     command(ROW, HCMD_REJECT, PAIR_FLAT);
     $display("PASS collar");
+  endtask
+
+  // Two open frames on one pair. Leg A's instrument is on channel 0 and leg B's on channel 1, and
+  // frame X (id 1) carries leg A while frame Y (id 2) carries leg B.
+  localparam logic [EPOCH_W-1:0] ID_X = 2'd1;
+  localparam logic [EPOCH_W-1:0] ID_Y = 2'd2;
+  localparam tbt_emask_t MASK_X = 4'b0010;
+  localparam tbt_emask_t MASK_Y = 4'b0100;
+
+  task automatic send_live(input int row, input tbt_leg_e leg, input logic [31:0] bid,
+                           input logic [31:0] ask, input logic [EPOCH_W-1:0] epoch,
+                           input logic open, input logic early);
+    book_lane_msg                     = '0;
+    book_lane_msg.valid               = 1'b1;
+    book_lane_msg.early               = early;
+    book_lane_msg.epoch               = epoch;
+    book_lane_msg.open                = open;
+    book_lane_msg.channel             = CHANNEL_W'(leg);
+    book_lane_msg.stamp               = 16'(tick);
+    book_lane_msg.instrument          = INST_W'(row * 2 + int'(leg));
+    book_lane_msg.session             = SESSION_W'(leg);
+    book_lane_msg.slot.valid          = 1'b1;
+    book_lane_msg.slot.row            = ROW_W'(row);
+    book_lane_msg.slot.leg            = leg;
+    book_lane_msg.top.bid_price       = bid;
+    book_lane_msg.top.ask_price       = ask;
+    book_lane_msg.committed.bid_price = bid;
+    book_lane_msg.committed.ask_price = ask;
+    @(negedge clk);
+    book_lane_msg = '0;
+  endtask
+
+  // Both legs committed at BASE, so z is 0 and the pair arms
+  task automatic live_rearm(input int row);
+    int unsigned sent;
+    sent = tick;
+    send_live(row, LEG_B, BASE, BASE + 2, '0, 1'b0, 1'b0);
+    send_live(row, LEG_A, BASE, BASE + 2, '0, 1'b0, 1'b0);
+    expect_quiet(sent, "rearm");
+  endtask
+
+  task automatic expect_versions(input int row, input int count, input tbt_emask_t older,
+                                 input tbt_emask_t newer, input string where);
+    tbt_pair_lane_pkg::tbt_lane_versions_t versions;
+    versions = dut.u_fsm.pair_ver[row];
+    if (int'(versions.count) != count || (count > 0 && versions.mask[1] != older)
+        || (count > 1 && versions.mask[2] != newer)) begin
+      fail($sformatf(
+           "%s: %0d versions with masks %b and %b, expected %0d with %b and %b",
+           where,
+           versions.count,
+           versions.mask[1],
+           versions.mask[2],
+           count,
+           older,
+           newer
+           ));
+    end
+  endtask
+
+  task automatic expect_dep(input tbt_emask_t dep, input string where);
+    if (action_log.size() == 0 || action_log[action_log.size()-1].dep != dep) begin
+      fail($sformatf("%s: action mask %b, expected %b", where,
+                     action_log.size() ? action_log[action_log.size()-1].dep : '0, dep));
+    end
+  endtask
+
+  task automatic live_setup(input int row, input logic [1:0] mode);
+    pair_setup(row, fsm_params(mode));
+    closed_ids = '0;
+    live_rearm(row);
+  endtask
+
+  // S12: a leg A message of X and, one cycle behind it, a leg B message of Y that reads X's write
+  // and would enter short. X turns bad and Y good, in four orders and cycles, and once after Y's
+  // decision. The next leg A message must compute z from Y's price (an entry whose leg B buys at
+  // Y's ask plus one), while Y's own decision is lost unless it was made before the verdicts.
+  task automatic run_live_s12();
+    int unsigned sent_x;
+    int unsigned sent_y;
+    int unsigned sent;
+    live_setup(ROW, MODE_BOTH_LEGS);
+    for (int variant = 0; variant < 5; variant++) begin
+      string where;
+      where  = $sformatf("S12 variant %0d", variant);
+      sent_x = tick;
+      send_live(ROW, LEG_A, BASE, BASE + 2, ID_X, 1'b1, variant == 3);
+      sent_y = tick;
+      send_live(ROW, LEG_B, BASE - 1, BASE + 1, ID_Y, 1'b1, 1'b0);
+      case (variant)
+        0: begin
+          repeat (2) @(negedge clk);
+          verdicts(MASK_Y, MASK_X);
+        end
+        1: begin
+          @(negedge clk);
+          verdicts('0, MASK_X);
+          repeat (8) @(negedge clk);
+          verdicts(MASK_Y, '0);
+        end
+        2: begin
+          verdicts(MASK_Y, '0);
+          repeat (3) @(negedge clk);
+          verdicts('0, MASK_X);
+        end
+        3: begin
+          repeat (10) @(negedge clk);
+          verdicts('0, MASK_X);
+          verdicts(MASK_Y, '0);
+        end
+        default: begin
+          expect_action(sent_y, ACT_ENTER_SHORT, 1'b1, {where, ": decision before the verdicts"});
+          expect_dep(MASK_X | MASK_Y, where);
+          repeat (3) @(negedge clk);
+          verdicts('0, MASK_X);
+          verdicts(MASK_Y, '0);
+        end
+      endcase
+      if (variant != 4) begin
+        expect_quiet(sent_x, {where, ": Y's decision after X turned bad"});
+      end
+      expect_state(ROW, PAIR_FLAT, where);
+      expect_versions(ROW, 0, '0, '0, where);
+      repeat (5) @(negedge clk);
+
+      // Leg A at BASE against Y's leg B at BASE - 1 / BASE + 1 gives z = 2
+      sent = tick;
+      send_live(ROW, LEG_A, BASE, BASE + 2, '0, 1'b0, 1'b0);
+      expect_action(sent, ACT_ENTER_SHORT, 1'b1, {where, ": next leg A message"});
+      expect_dep('0, where);
+      if (action_log[action_log.size()-1].leg[1].price != BASE + 2) begin
+        fail($sformatf("%s: leg B buys at %0d, expected Y's ask plus one", where,
+                       action_log[action_log.size()-1].leg[1].price));
+      end
+      repeat (3) @(negedge clk);
+      command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+      live_rearm(ROW);
+    end
+    $display("PASS live_s12: %0d actions", action_log.size());
+  endtask
+
+  // S15: X enters long, the risk gate passes it and the host confirms the fill, so X's version is
+  // LONG. Y's message reads it and exits in a version of its own. The verdicts then come in five
+  // orders, two of them in one cycle.
+  task automatic run_live_s15();
+    int unsigned sent;
+    tbt_pair_state_e expected[5] = '{PAIR_LONG, PAIR_LONG, PAIR_LONG, PAIR_FLAT, PAIR_EXIT_PENDING};
+    live_setup(ROW, MODE_BOTH_LEGS);
+    for (int variant = 0; variant < 5; variant++) begin
+      string where;
+      logic [31:0] status;
+      where = $sformatf("S15 variant %0d", variant);
+      sent  = tick;
+      send_live(ROW, LEG_A, BASE - 1, BASE + 1, ID_X, 1'b1, 1'b0);
+      expect_action(sent, ACT_ENTER_LONG, 1'b1, {where, ": X's entry"});
+      expect_dep(MASK_X, where);
+      repeat (4) @(negedge clk);
+      command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+      expect_versions(ROW, 1, MASK_X, '0, {where, ": X's version"});
+      if (dut.u_fsm.pair_ver[ROW].value[1].state != PAIR_LONG) fail({where, ": X's version not LONG"});
+
+      sent = tick;
+      send_live(ROW, LEG_B, BASE - 1, BASE + 1, ID_Y, 1'b1, 1'b0);
+      expect_action(sent, ACT_EXIT, 1'b1, {where, ": Y's exit"});
+      expect_dep(MASK_X | MASK_Y, where);
+      expect_versions(ROW, 2, MASK_X, MASK_X | MASK_Y, {where, ": Y's version"});
+      repeat (4) @(negedge clk);
+
+      case (variant)
+        0: begin
+          verdicts('0, MASK_Y);
+          verdicts(MASK_X, '0);
+        end
+        1: begin
+          verdicts(MASK_X, '0);
+          expect_versions(ROW, 1, MASK_Y, '0, {where, ": after X's good verdict"});
+          verdicts('0, MASK_Y);
+        end
+        2: verdicts(MASK_X, MASK_Y);
+        3: verdicts(MASK_Y, MASK_X);
+        default: begin
+          verdicts(MASK_Y, '0);
+          expect_versions(ROW, 1, MASK_X, '0, {where, ": equal masks after Y's good verdict"});
+          verdicts(MASK_X, '0);
+        end
+      endcase
+      expect_versions(ROW, 0, '0, '0, where);
+      expect_state(ROW, expected[variant], where);
+      read_status(ROW, status);
+      if (status[5] || status[12]) fail({where, ": in flight or speculative after the verdicts"});
+      command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+      live_rearm(ROW);
+    end
+    $display("PASS live_s15: %0d actions", action_log.size());
+  endtask
+
+  // Three-deep chains in shadow mode: X enters long in its version, Y exits in a second one, and
+  // every order of verdicts collapses them. A halt in between must outlast every rollback.
+  task automatic run_live_versions();
+    int unsigned sent;
+    tbt_emask_t good_first[7] = '{MASK_X, MASK_Y, '0, '0, MASK_X | MASK_Y, MASK_X, MASK_Y};
+    tbt_emask_t bad_first[7] = '{'0, '0, MASK_Y, MASK_X, '0, MASK_Y, MASK_X};
+    tbt_pair_state_e expected[7] = '{PAIR_FLAT, PAIR_FLAT, PAIR_LONG, PAIR_FLAT, PAIR_FLAT,
+                                     PAIR_LONG, PAIR_FLAT};
+    live_setup(ROW, MODE_SHADOW);
+    for (int variant = 0; variant < 8; variant++) begin
+      string where;
+      logic [31:0] status;
+      logic halted;
+      where  = $sformatf("versions variant %0d", variant);
+      halted = variant == 7;
+      sent   = tick;
+      send_live(ROW, LEG_A, BASE - 1, BASE + 1, ID_X, 1'b1, 1'b0);
+      send_live(ROW, LEG_B, BASE - 1, BASE + 1, ID_Y, 1'b1, 1'b0);
+      while (tick < sent + LAT_LANE + 2) @(negedge clk);
+      expect_versions(ROW, 2, MASK_X, MASK_X | MASK_Y, {where, ": chain"});
+      if (dut.u_fsm.pair_ver[ROW].value[1].state != PAIR_LONG
+          || dut.u_fsm.pair_ver[ROW].value[2].state != PAIR_FLAT
+          || !dut.u_fsm.pair_ver[ROW].value[2].deadline_active) begin
+        fail({where, ": chain values"});
+      end
+      expect_state(ROW, PAIR_FLAT, {where, ": committed under the chain"});
+      if (halted) begin
+        ord_lane_halt_valid = 1'b1;
+        ord_lane_halt_pair  = PAIR;
+        @(negedge clk);
+        ord_lane_halt_valid = 1'b0;
+      end
+
+      if (variant < 7) begin
+        verdicts(good_first[variant], bad_first[variant]);
+        case (variant)
+          0: expect_versions(ROW, 1, MASK_Y, '0, {where, ": X promoted"});
+          1: expect_versions(ROW, 1, MASK_X, '0, {where, ": equal masks"});
+          2: expect_versions(ROW, 1, MASK_X, '0, {where, ": Y dropped"});
+          default: expect_versions(ROW, 0, '0, '0, {where, ": one step"});
+        endcase
+        verdicts((MASK_X | MASK_Y) & ~good_first[variant] & ~bad_first[variant], '0);
+        expect_versions(ROW, 0, '0, '0, where);
+        expect_state(ROW, expected[variant], where);
+      end else begin
+        verdicts('0, MASK_X);
+        expect_versions(ROW, 0, '0, '0, where);
+        expect_state(ROW, PAIR_HALTED, {where, ": halt through the rollback"});
+        verdicts(MASK_Y, '0);
+        command(ROW, HCMD_CLEAR_HALT, PAIR_FLAT);
+      end
+      read_status(ROW, status);
+      if (variant == 0 || variant == 1 || variant == 4) begin
+        if (!status[7]) fail({where, ": Y's cooldown not committed"});
+      end
+      command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+      live_rearm(ROW);
+    end
+    $display("PASS live_versions: %0d events", event_log.size());
+  endtask
+
+  // Early messages: line A's message is shown one cycle ahead and line B's right behind it on
+  // another pair. Each action leaves 13 cycles after its message with its own early bit and mask.
+  task automatic run_live_early();
+    int unsigned sent;
+    live_setup(ROW, MODE_BOTH_LEGS);
+    live_setup(ROW2, MODE_BOTH_LEGS);
+    sent = tick;
+    send_live(ROW, LEG_A, BASE + 1, BASE + 3, ID_X, 1'b1, 1'b1);
+    send_live(ROW2, LEG_B, BASE - 1, BASE + 1, ID_Y, 1'b1, 1'b0);
+    while (tick <= sent + LAT_LANE + 1) @(negedge clk);
+    if (action_tick.size() < 2 || action_tick[action_tick.size()-2] != sent + LAT_LANE
+        || action_tick[action_tick.size()-1] != sent + LAT_LANE + 1) begin
+      fail("early: actions not in consecutive cycles 13 cycles after their messages");
+    end else begin
+      tbt_lane_action_t first;
+      tbt_lane_action_t second;
+      first  = action_log[action_log.size()-2];
+      second = action_log[action_log.size()-1];
+      if (!first.early || first.dep != MASK_X || first.pair != PAIR || first.epoch != ID_X
+          || first.action != ACT_ENTER_SHORT) begin
+        fail("early: line A's action");
+      end
+      if (second.early || second.dep != MASK_Y || second.pair != PAIR_W'(ROW2 * NUM_LANES + LANE)
+          || second.epoch != ID_Y || second.action != ACT_ENTER_SHORT) begin
+        fail("early: line B's action");
+      end
+    end
+    verdicts(MASK_X | MASK_Y, '0);
+    expect_state(ROW, PAIR_ENTRY_PENDING, "early: line A's entry committed");
+    expect_state(ROW2, PAIR_ENTRY_PENDING, "early: line B's entry committed");
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    command(ROW2, HCMD_REJECT, PAIR_FLAT);
+    $display("PASS live_early: %0d actions", action_log.size());
   endtask
 
   // Reset between tests, with a host access right behind it
@@ -2053,7 +2380,9 @@ module tb_pair_lane;
     parity_pulses       = 0;
     drops_allowed       = 1'b0;
     base_epoch          = '0;
+    closed_ids          = '0;
     result_due          = '0;
+    result_dep          = '{'0, '0};
     for (int r = 0; r < NUM_ROWS; r++) position_table[r] = '0;
     random_actions = 0;
     random_done    = 1'b0;
@@ -2078,6 +2407,15 @@ module tb_pair_lane;
     if (test_name == "remap") run_remap();
     if (test_name == "inject") run_inject();
     if (test_name == "collar") run_collar();
+    if (test_name == "live_s12") run_live_s12();
+    if (test_name == "live_s15") run_live_s15();
+    if (test_name == "live_versions") run_live_versions();
+    if (test_name == "live_early") run_live_early();
+    if (!(test_name inside {"math", "all", "fsm", "precheck", "random", "host", "queue_confirm",
+                            "queue_kill", "verdict", "deadline", "queue_credit", "remap", "inject",
+                            "collar", "live_s12", "live_s15", "live_versions", "live_early"})) begin
+      fail($sformatf("unknown test %s", test_name));
+    end
 
     repeat (10) @(negedge clk);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
