@@ -185,6 +185,7 @@ module tbt_pair_lane_fsm
   logic                  view_in_flight;
   logic                  view_active;
   logic                  view_ahead;
+  logic                  live_now;
   logic                  valid_now;
   tbt_emask_t            dep_now;
   tbt_emask_t            view_mask;
@@ -230,9 +231,12 @@ module tbt_pair_lane_fsm
     view_ahead = ahead_s12[view_index];
   end
 
-  // The decision depends on the message's mask and on the version it read
-  assign valid_now = ctx_s12.valid && ((ctx_s12.dep & arb_all_verdict.bad) == '0);
+  // The decision depends on the message's mask and on the version it read. A mask can name a
+  // third frame only after a leg moved to another channel with frames open, and a decision that
+  // would need a third version then does nothing.
   assign dep_now = (ctx_s12.dep & ~arb_all_verdict.good) | view_mask;
+  assign live_now = ctx_s12.valid && ((ctx_s12.dep & arb_all_verdict.bad) == '0);
+  assign valid_now = live_now && !((view_index == 2'd2) && (dep_now != view_mask));
   assign inhibit = ctx_s12.inhibit || !ctx_s12.z_valid || (ctx_s12.parity_error != '0)
       || lane_fsm_remap_s12 || chan_blocked_s12[ctx_s12.channel_a]
       || chan_blocked_s12[ctx_s12.channel_b];
@@ -594,7 +598,7 @@ module tbt_pair_lane_fsm
       fsm_evt.aux   = {25'd0, decision_update.op.state, 2'd0, action};
       fsm_evt.data0 = 64'(signed'(math_fsm_z_report_s12));
       fsm_evt.data1 = {32'd0, 8'(ctx_s12.epoch), 6'd0, ctx_s12.channel, ctx_s12.stamp};
-    end else if (valid_now && (ctx_s12.parity_error != '0)) begin
+    end else if (live_now && (ctx_s12.parity_error != '0)) begin
       fsm_evt_valid = 1'b1;
       fsm_evt.code  = EVT_PARITY;
       fsm_evt.id    = 16'({ctx_s12.row, LANE_W'(LANE)});
