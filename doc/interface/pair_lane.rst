@@ -3,16 +3,24 @@ Pair lanes
 
 Four lanes evaluate the pairs. Pair p lives in lane p mod 4 at row p div 4, so each lane has 64 rows
 (``NUM_ROWS``, smaller in the formal builds). A message whose instrument is a leg of a pair in a lane
-reaches that lane in cycle 7 on ``book_lane_msg``. The lane updates its copy of the leg's prices,
+reaches that lane in cycle 8 on ``book_lane_msg``. The lane updates its copy of the leg's prices,
 computes the residual r and the z-score exactly, compares z with the pair's thresholds, runs the
 pair's trigger state machine and, when the pair must trade, hands the risk gate an action in cycle
-20. Every message takes exactly 13 cycles through the lane, whatever it carries and whether or not it
-acts. The book also sends refresh records on the same port when the host moves a leg to another
-instrument (see Leg remaps). They take the same path and make no decision.
+21. Every message takes exactly 13 cycles through the lane, whatever it carries and whether or not it
+acts. An early message (``early`` set) arrives in cycle 7 and leaves in cycle 20, and the lane only
+passes the bit on to its action. Messages can follow each other in consecutive cycles, from either
+line and any channel. The book also sends refresh records on the same port when the host moves a
+leg to another instrument (see Leg remaps). They take the same path and make no decision.
 
 Each lane keeps three RAMs, all ``tbt_ram_1r1w``: the leg mirrors (both legs' prices in two slots per
 row), the parameters (two banks per row) and the leg limits (one RAM per leg). The trigger state of
 every pair is held in flops.
+
+Since both feed lines are live at once, two frames can be open on one pair, one for each leg's
+channel. We therefore keep the speculative state per writer. Each leg mirror entry has its own
+open writer, and the trigger state is a committed version plus up to two speculative versions.
+Every message, decision and action carries a dependency mask over the epoch pool, and every record
+applies the verdict masks in the cycle they are shown (see Dependencies).
 
 Ports
 ^^^^^
@@ -35,8 +43,9 @@ Ports
      - Events (see Events).
    * - ``book_lane_msg``
      - in
-     - The message in cycle 7. It is used when ``valid`` and ``slot.valid`` are set and
-       ``size_only`` is clear, and the slot's row is below ``NUM_ROWS``.
+     - The message in cycle 8 (cycle 7 when ``early`` is set). It is used when ``valid`` and
+       ``slot.valid`` are set and the slot's row is below ``NUM_ROWS``. ``epoch`` and ``open`` name
+       the message's own frame.
    * - ``book_lane_limit``
      - in
      - Limit update for one row and leg.
@@ -45,32 +54,32 @@ Ports
      - A leg whose instrument changes (valid, row, leg). See Leg remaps.
    * - ``arb_all_verdict``
      - in
-     - Verdict of an epoch, applied in the cycle it is shown.
+     - Good and bad masks over the epoch pool, applied in the cycle they are shown.
    * - ``arb_all_chan_status[4]``
      - in
-     - Stale and gap status per channel, sampled in cycle 18 for the decision in cycle 19.
+     - Stale and gap status per channel, sampled in cycle 19 for the decision in cycle 20.
    * - ``risk_lane_result``
      - in
-     - Pass or fail of the lane's action, in cycle 22.
+     - Pass or fail of the lane's action in cycle 23, with the action's dependency mask.
    * - ``risk_lane_pos``
      - in
-     - Committed positions of the pair's legs, in cycle 18.
+     - Committed positions of the pair's legs, in cycle 19.
    * - ``ord_all_queue[16]``
      - in
-     - The order queue, sampled in cycle 18 for the position and in cycle 19 for the pair's own
+     - The order queue, sampled in cycle 19 for the position and in cycle 20 for the pair's own
        orders.
    * - ``ord_lane_halt_valid``, ``ord_lane_halt_pair``
      - in
      - Halt request for a pair. The lane takes it when the pair is one of its own.
    * - ``lane_risk_action``
      - out
-     - The action in cycle 20, registered.
+     - The action in cycle 21, registered, with ``early`` and ``dep``.
    * - ``lane_risk_pos_rd``
      - out
-     - Position read request (valid and row) in cycle 17, registered.
+     - Position read request (valid and row) in cycle 18, registered.
    * - ``lane_time_parity``
      - out
-     - One-cycle pulse, registered, in cycle 10 of every message that met a parity error. The
+     - One-cycle pulse, registered, in cycle 11 of every message that met a parity error. The
        statistics unit counts it.
 
 The module is ``tbt_pair_lane #(LANE, NUM_ROWS, CYCLE_START)``. ``CYCLE_START`` is the value the
@@ -81,7 +90,7 @@ Pipeline
 ^^^^^^^^
 
 A message is followed cycle by cycle below. Cycle numbers are those of the main path, so the message
-is on ``book_lane_msg`` in cycle 7.
+is on ``book_lane_msg`` in cycle 8. An early message is one cycle ahead all the way.
 
 .. list-table::
    :header-rows: 1
@@ -89,58 +98,82 @@ is on ``book_lane_msg`` in cycle 7.
 
    * - Cycle
      - Work
-   * - 7
+   * - 8
      - The row's mirror word, its parameters in the bank that is active now, and both leg limits
        are read. The message takes the bank here and keeps it to the end.
-   * - 8
-     - The message's leg is merged into the mirror and written back. Leg prices in half ticks are
-       selected.
-   * - 9 to 13
+   * - 9
+     - The message's leg is merged into the mirror and written back. The other leg's writer joins
+       the message's mask. Leg prices in half ticks are selected.
+   * - 10 to 14
      - r = P_A * 2^24 - beta * P_B - mu.
-   * - 14 to 17
-     - z = r * (1/sigma). The position read is requested in cycle 17.
-   * - 18
+   * - 15 to 18
+     - z = r * (1/sigma). The position read is requested in cycle 18.
+   * - 19
      - Exact compares of z with the thresholds, the reported z, the position sample, and the
        cooldown compare of the pair's deadlines.
-   * - 19
-     - Decision, trigger state update and the choice of the two leg orders.
    * - 20
+     - Decision on the newest trigger-state version, its write-back and the choice of the two leg
+       orders.
+   * - 21
      - ``lane_risk_action`` shows the action, when there is one.
-   * - 22
+   * - 23
      - ``risk_lane_result`` returns the gate's answer and updates the pair.
 
-A message whose epoch gets a bad verdict in any of cycles 7 to 19 is squashed. Its writes are
-dropped or discarded with the speculative slot, and it sends no action. A bad verdict that comes
-after the action has left is for the gate to act on, and the lane ignores the risk result of that
-action. A good verdict on its epoch marks it closed, so its writes go to the committed state.
-A message that arrives after its epoch has already closed good (the epoch of the last verdict) is
-closed from the start.
+Dependencies
+^^^^^^^^^^^^
+
+A message carries its own frame's ``epoch`` and ``open``. Its mask (``dep``) starts with its own id
+when ``open`` is set. In cycle 9 it gains the writer's id of the other leg's mirror entry when that
+entry is flagged, and in cycle 20 the mask of the trigger-state version the decision reads. The
+action carries the result as ``dep``. A pair's legs belong to at most two channels, each with at
+most one open frame, so a mask holds two ids at most.
+
+Every stage applies the verdict masks in the cycle they are shown:
+
+* good ids leave the mask, and a message whose own id turns good writes the committed state from
+  then on;
+* a message whose own id turns bad before its mirror write in cycle 9 is squashed and writes
+  nothing;
+* a message whose mask meets the bad mask later, or whose mask meets it through the other leg or the
+  version it read, keeps its own mirror write and loses its decision and its trigger-state write.
+  The decision is not made again.
+
+A bad verdict that comes after the action has left is for the gate to act on. The lane then finds
+the action's version gone with the frame, so the risk result of that action changes nothing.
+
+For example, a message of frame X (id 1) on leg A and, one cycle behind it, a message of frame Y
+(id 2) on leg B of the same pair reach the lane. The Y message reads X's leg A by forwarding, so its
+mask is 0110. If X turns bad and Y good before cycle 20 of the Y message, leg B keeps Y's prices
+and the pair does not act on the Y message. The next leg A message computes z from Y's leg B.
 
 Leg mirrors
 ^^^^^^^^^^^
 
 Each row holds, for both legs, the last message seen on that leg: instrument, session, channel, the
-inhibit bit, bid and ask, their sum (added up in cycle 7), the committed bid and ask and a parity
-bit. A row holds two slots of this, with a committed pointer and a speculative flag per row in
-flops, like the book. The view of a row is
-the speculative slot while the flag is set and the committed slot otherwise.
+inhibit bit, bid and ask, their sum (added up in cycle 8) and a parity bit. Each leg has two slots
+of this in the row's RAM word. In flops, each row and leg has a committed pointer, a speculative
+flag and the epoch id of its open writer, like a book row. The view of a leg is its speculative slot
+while its flag is set and its committed slot otherwise. Since an instrument belongs to one channel
+and a channel has one open frame, a leg has at most one open writer.
 
-In cycle 8 the message's own leg replaces that leg in the view and the result is written back:
+In cycle 9 the message's own leg replaces that leg in the view and only that leg is written back:
 
-* to the speculative slot, setting the flag, when the message's epoch is open,
-* to the committed slot when it has closed good. While the row's flag is set, the message's leg is
-  also written into the speculative slot, so the row's open write keeps the new leg whatever its
-  verdict, and the committed slot never takes the open write's other leg.
+* to its speculative slot, setting the leg's flag and writer id, when the message is open,
+* to its committed slot when it is not. While the leg's flag is set, the message's leg is also
+  written into the speculative slot, so it survives either verdict of the open writer.
 
-A good verdict moves every flagged row's pointer to the speculative slot and clears the flag. A bad
-verdict clears every flag. A message one cycle behind another on the same row gets the newer word by
-forwarding, so both legs of one datagram can update one pair back to back. Farther apart, the RAM
-already holds the newer word.
+A good verdict moves the pointer of every flagged leg whose writer is in the good mask to the
+speculative slot and clears the flag. A bad verdict clears the flag of every leg whose writer is in
+the bad mask. The other leg of the row keeps its own state, so a bad frame on one leg never rolls
+back the other. A message one cycle behind another on the same row gets the newer word by
+forwarding, so both legs of one datagram, or two frames on two lines, can update one pair back to
+back. The flags and writer ids are flops and are always current. Farther apart, the RAM already
+holds the newer word.
 
 A row that was never written (after reset, or after the host's MIRROR_RESET) reads with both legs
-absent. A leg whose parity fails reads as absent and raises EVT_PARITY. The next message on that leg
-writes it again with good parity. While either leg is absent, z is not valid and the pair does not
-act.
+absent. A leg whose parity fails reads as absent and raises EVT_PARITY, unless the message replaces
+that leg itself. The next message on that leg writes it again with good parity. While either leg is
+absent, z is not valid and the pair does not act.
 
 Math
 ^^^^
@@ -190,20 +223,55 @@ Trigger state machine
 
 Every pair has a state (FLAT, ENTRY_PENDING, LONG, SHORT, EXIT_PENDING, HALTED), a direction bit, an
 armed flag, a halt flag, an action-in-flight flag and one deadline with its active bit. The deadline
-is the cooldown end in FLAT and the pending timeout in the two pending states. All of it is kept in
-flops in two slots per pair, with a committed pointer and a speculative flag, and follows the same
-rules as the mirrors. The pair is HALTED whenever its halt flag is set, whatever its stored
-state, and CLEAR_HALT returns it to FLAT.
+is the cooldown end in FLAT and the pending timeout in the two pending states. The pair is HALTED
+whenever its halt flag is set, whatever its stored state, and CLEAR_HALT returns it to FLAT.
 
-A message decides in cycle 19 on the view of its pair. The pair may act only if every one of these
-holds:
+All of it is kept in flops as versions. Version 0 is the committed state. Up to two speculative
+versions follow, each with the mask of open frames it depends on, and the newer mask is a strict
+superset of the older one. The newest version is the pair's view.
 
-* the message is valid and not squashed, and z is valid (both legs present, the active bank
-  committed and its parity good, no parity error in the message, neither leg marked by a remap),
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Event
+     - Versions
+   * - Decision write
+     - The decision reads the newest version, so its mask contains that version's mask. When the
+       two masks are equal, the write replaces the newest version. When the decision's mask is
+       larger, the write adds a version with that mask. A mask has two ids at most, so a third
+       speculative version is never needed. If one would be (a leg moved to another channel while
+       frames were open), the message neither acts nor arms.
+   * - Bad verdict
+     - Every version whose mask holds a bad id is dropped.
+   * - Good verdict
+     - Good ids leave every mask. The newest version whose mask becomes empty becomes the committed
+       one, with the versions older than it. Of two versions left with equal masks, the newer is
+       kept.
+   * - Both in one cycle
+     - The bad mask is applied first, then the good one.
+   * - Risk result
+     - Written into every version that holds the action: its mask contains the result's ``dep``
+       and its action flag is set. Each version is updated from its own value.
+   * - Host command, halt, timeout scan
+     - Written into every version, each from its own value.
+
+For example, frame X (id 1) enters long in version 1 with mask 0010, the gate passes it and the host
+confirms the fill, so version 1 is LONG while version 0 is still FLAT. A message of frame Y (id 2)
+reads version 1 and exits, which adds version 2 with mask 0110 in EXIT_PENDING. When Y turns bad,
+version 2 is dropped, and when X then turns good, version 1 becomes the committed state, so the pair
+is LONG. Had X turned bad, both versions would have gone and the pair would be FLAT.
+
+A message decides in cycle 20 on the newest version of its pair. The pair may act only if every one
+of these holds:
+
+* the message is valid and its mask meets no bad id, and z is valid (both legs present, the active
+  bank committed and its parity good, no parity error in the message, neither leg marked by a
+  remap),
 * neither leg's inhibit bit is set (crossed or parity error in the book),
-* neither leg's channel is stale or in a gap on ``arb_all_chan_status`` in cycle 18,
+* neither leg's channel is stale or in a gap on ``arb_all_chan_status`` in cycle 19,
 * the mode is not off, no action is in flight and the pair is not halted,
-* no valid entry of ``ord_all_queue`` in cycle 19 carries the pair's number.
+* no valid entry of ``ord_all_queue`` in cycle 20 carries the pair's number.
 
 The channel status is registered in the lane before the decision, so a change of ``stale`` or
 ``gap`` shown in cycle N takes effect on decisions from cycle N+1. For example, a gap that rises in
@@ -252,9 +320,9 @@ The remaining updates are:
 
    * - Source
      - Effect
-   * - Risk pass (cycle 22)
+   * - Risk pass (cycle 23)
      - Clears the action-in-flight flag. The action's orders then hold the pair through the queue.
-   * - Risk fail (cycle 22)
+   * - Risk fail (cycle 23)
      - Clears in flight and armed. ENTRY_PENDING returns to FLAT and EXIT_PENDING to LONG or SHORT,
        with no deadline running.
    * - Host CONFIRM_FILL
@@ -272,7 +340,8 @@ The remaining updates are:
      - Sets the halt flag.
    * - Timeout scan
      - Visits one row a cycle. A deadline that has passed is cleared. In a pending state it also sets
-       the halt flag and raises EVT_PENDING_TIMEOUT.
+       the halt flag and raises EVT_PENDING_TIMEOUT, once for the newest version that the cycle's
+       bad mask leaves.
 
 Deadlines
 ^^^^^^^^^
@@ -287,10 +356,11 @@ deadline S + C, and it holds back every entry decided in cycles S + 1 to S + C -
 in cycle S + C or later may act, so a cooldown of 0 or 1 holds back nothing. S is the decision cycle
 for a shadow exit, and for CONFIRM_FILL of an exit it is the cycle in which the command's write is
 answered. For example, with a cooldown of 40 and the command answered in cycle A, a message reaching
-its decision (cycle 19) in cycle A + 39 cannot enter and one in cycle A + 40 can. We compare the
-cooldown one cycle before the decision, on the deadlines as they stand then, so that the decision
-only selects the result. A deadline written in that cycle always comes with the armed flag cleared,
-so the older value cannot let an entry through.
+its decision (cycle 20) in cycle A + 39 cannot enter and one in cycle A + 40 can. We compare the
+cooldown one cycle before the decision, on the deadlines of every version as they stand then, so
+that the decision only selects the result. A verdict or a decision in that cycle can move a version
+to another index, and each result follows its version. A deadline written in that cycle always
+comes with the armed flag cleared, so the older value cannot let an entry through.
 
 A pending timeout of T set in cycle S (the decision, or the answer of FORCE_STATE) has the deadline
 S + T. The scan visits every row once every ``NUM_ROWS`` cycles, in a fixed order and without ever
@@ -306,18 +376,17 @@ a finished cooldown from counting as ahead again once the count has moved on by 
 Updates of one cycle
 ^^^^^^^^^^^^^^^^^^^^
 
-A result from the gate, a host command, the halt input and the scan are written to the committed
-slot and, when the pair's flag is set, to the speculative slot too, so none of them is lost at the
-next verdict. An open-epoch decision or risk result writes only the speculative slot. All updates
-of one cycle are applied to a pair in this order, each on the result of the previous one: timeout
-scan, verdict, decision, risk result, host command, halt. The decision itself reads the pair as it
-was at the start of the cycle. For example, a risk failure and the decision of a later message on
+A host command, the halt input and the scan are written to every version, and a result from the
+gate to every version that holds its action, so none of them is lost at the next verdict. All
+updates of one cycle are applied to a pair in this order, each on the result of the previous one:
+timeout scan, verdict, decision, risk result, host command, halt. The decision itself reads the
+pair as it was at the start of the cycle, less the versions that the cycle's bad mask drops. For example, a risk failure and the decision of a later message on
 the same pair in one cycle leave the pair FLAT and disarmed with no new action, because the decision
 still saw the action in flight.
 
 A pair has at most one action in flight, from its decision until its last order has been sent or
-dropped. The action flag covers the action up to its risk result in cycle 22, and a passed action's
-orders are listed in the queue from cycle 23 on. They stay listed while they wait, while their
+dropped. The action flag covers the action up to its risk result in cycle 23, and a passed action's
+orders are listed in the queue from cycle 24 on. They stay listed while they wait, while their
 headers are built and while they are on the wire, up to the cycle in which ``ord_risk_done`` reports
 them, so the flag and the queue leave no cycle uncovered. A message on the pair one to three cycles
 behind an action therefore cannot act, and neither can any later one while a leg of the action is
@@ -333,8 +402,9 @@ gone.
 Actions and pre-checks
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``lane_risk_action`` is valid in cycle 20 only when the decision acts outside shadow mode. It carries
-the message's epoch, channel and stamp, the pair number (row * 4 + lane), the action, the reported
+``lane_risk_action`` is valid in cycle 21 only when the decision acts outside shadow mode. It carries
+the message's ``early`` bit, epoch, channel and stamp, the decision's mask (``dep``), with the good
+ids of cycle 20 already cleared, the pair number (row * 4 + lane), the action, the reported
 z with its saturation flag, and one leg order per leg (``leg[0]`` is leg A). ``shadow`` is always
 clear. The leg B order is valid only in both legs mode. Each leg order carries its instrument,
 session, side, the pair's quantity for that leg, the price, the headroom and the pre-check failures.
@@ -363,7 +433,7 @@ leg's limits from the last ``book_lane_limit`` update for that row and leg, are:
    * - position
      - headroom < quantity.
 
-The collar is centred on the leg's committed mid, taken in cycle 8. The message's own leg uses the
+The collar is centred on the leg's committed mid, taken in cycle 9. The message's own leg uses the
 committed top that the message carries. The other leg uses the bid and ask of its entry in the
 mirror's committed slot, which hold its last message whose epoch closed good. A leg has no committed
 top when its committed bid or ask is zero, when its committed entry is absent, or when that entry
@@ -377,7 +447,7 @@ that frame then closes good. A later message on leg A finds leg B's committed en
 so leg B's buy at 1002 is 2 half ticks from its centre. Had leg B moved to 1005/1007 in a frame
 that is still open, its buy at 1007 would be 12 half ticks from the same centre.
 
-The position is sampled in cycle 18 from ``risk_lane_pos`` (requested in cycle 17) and the valid
+The position is sampled in cycle 19 from ``risk_lane_pos`` (requested in cycle 18) and the valid
 ``ord_all_queue`` entries on the leg's instrument. A queued order never gives credit, because a bad
 verdict or an abort can still remove it, so queued buys count only against the long limit and
 queued sells only against the short one. The headroom in the order's direction is
@@ -387,7 +457,7 @@ queued sells only against the short one. The headroom in the order's direction i
 
 saturated to 33 bits signed. For example, with a limit of 100, a position of +100 and a sell of 50
 queued, a buy has a headroom of 0 and a buy of 50 fails, while a sell has a headroom of 150. The
-gate subtracts the orders it passed on the same side after cycle 18. The lane sets no other reason
+gate subtracts the orders it passed on the same side after cycle 19. The lane sets no other reason
 bits.
 
 Leg remaps
@@ -403,14 +473,15 @@ pair until all of it has been copied for the new instrument. The book drives the
    on ``book_lane_limit`` as for any limit update.
 #. The book then sends a refresh record on ``book_lane_msg`` with ``refresh`` set and ``slot``
    naming the row and leg. Its ``top`` is the book row's view, ``committed`` its committed top,
-   ``epoch`` the writer epoch of the speculative slot, and ``speculative`` is set while that slot is
-   live. The other fields are those of a message of the instrument.
+   ``epoch`` the writer epoch of the speculative slot, ``open`` whether that epoch is still open,
+   and ``speculative`` is set while that slot is live. The other fields are those of a message of
+   the instrument.
 
-No leg is marked after reset. A decision in cycle 19 finds the pair marked when either leg was
-marked at the start of the cycle, and a z taken while marked is not valid. The pair then neither acts nor arms. The trigger state is
-not touched.
+No leg is marked after reset. A decision in cycle 20 finds the pair marked when either leg was
+marked at the start of the cycle, and a z taken while marked is not valid. The pair then neither
+acts nor arms. The trigger state is not touched.
 
-The refresh takes the 13-cycle path of a message and occupies its own slot only. In cycle 8 it
+The refresh takes the 13-cycle path of a message and occupies its own slot only. In cycle 9 it
 writes its leg into the mirror:
 
 .. list-table::
@@ -420,33 +491,34 @@ writes its leg into the mirror:
    * - Refresh
      - Mirror write
    * - ``speculative`` clear
-     - The committed top, written as a message of a closed epoch writes its leg.
-   * - ``speculative`` set, epoch open
-     - The view, written as a message of that epoch writes its leg, and the committed top into the
-       leg's entry of the committed slot.
-   * - ``speculative`` set, epoch closed good
-     - The view, written as a message of a closed epoch writes its leg.
-   * - ``speculative`` set, epoch bad
+     - The committed top, written as a message with ``open`` clear writes its leg.
+   * - ``speculative`` and ``open`` set, epoch without a verdict
+     - The view, written as an open message of that epoch writes its leg, and the committed top into
+       the leg's committed slot.
+   * - ``speculative`` set, ``open`` clear or epoch good
+     - The view, written as a message with ``open`` clear writes its leg.
+   * - ``speculative`` and ``open`` set, epoch bad
      - The committed top, as for ``speculative`` clear. The refresh is never squashed.
 
 A bad verdict for the refresh's epoch therefore always leaves the new instrument's committed top in
 the committed slot. The refresh makes no decision, requests no position, counts no parity error and
-raises no event. It clears the mark of its leg at the end of its cycle 19, so every message that
+raises no event. It clears the mark of its leg at the end of its cycle 20, so every message that
 entered ahead of it decides while the mark is set, and every message behind it sees the new prices
 (by forwarding when it follows one cycle behind). A remap and a clear of one leg in the same cycle
 leave the leg marked.
 
 A second remap of the leg before its refresh has cleared the mark keeps the leg marked. A refresh
-clears the mark only when no remap of its leg came between its entry in cycle 7 and its cycle 19
+clears the mark only when no remap of its leg came between its entry in cycle 8 and its cycle 20
 (both included), because it may carry the instrument that the leg has just left. The book must
 therefore send a refresh after the last remap of a leg, and every refresh must carry the
 instrument that the slot names when the refresh is sent. It may send one refresh after every
 remap, and then the refresh that follows the last remap clears the mark.
 
 An action decided before the leg was marked goes on. It keeps the old instrument, takes its risk
-result in cycle 22, and its orders hold the pair through the queue as usual. A pair in a pending
+result in cycle 23, and its orders hold the pair through the queue as usual. A pair in a pending
 state stays there until its fill, reject or timeout, so the host usually remaps a leg while its pair
-is flat.
+is flat. The host should also remap a leg only while no frame of its old or new channel is open.
+Otherwise the leg can see a second open writer, whose data the first writer's verdict then decides.
 
 Parameters
 ^^^^^^^^^^
@@ -458,7 +530,7 @@ and usually SWAP_REQUEST. A write to SWAP then swaps the banks of every pair wit
 cycle, and clears the requests. The staging registers and SWAP are common to the four lanes, so one
 SWAP write swaps every requested pair of the block at the same time.
 
-A message takes its bank in cycle 7 and carries every parameter it needs from there, so a swap
+A message takes its bank in cycle 8 and carries every parameter it needs from there, so a swap
 between the two legs of one datagram gives each message one consistent bank, and a commit never
 touches a bank that a message in flight is using. A pair whose active bank was never committed has
 mode off and does not compute a valid z.
@@ -750,7 +822,7 @@ lane 0.
      - A swap is requested.
    * - [12]
      - SPECULATIVE
-     - The pair's trigger state has an open-epoch update.
+     - The pair's trigger state has a speculative version.
    * - [13]
      - MIRROR_VALID
      - The mirror row has been written since reset or MIRROR_RESET.
@@ -797,7 +869,7 @@ a cycle, so the second of two drops in one cycle is signalled in a later cycle. 
      - the deadline
      - the cycle count when it fired
 
-Data1 of EVT_SHADOW and EVT_PARITY holds the message's epoch in bits [31:24], its channel in bits
+Data1 of EVT_SHADOW and EVT_PARITY holds the message's epoch id in bits [31:24], its channel in bits
 [17:16] and its stamp in bits [15:0].
 
 Meetings on one resource
@@ -811,13 +883,13 @@ Meetings on one resource
      - Outcome
    * - Two messages on one row, one cycle apart
      - The second sees the first's mirror write by forwarding.
-   * - ``book_lane_limit`` and a message on the same row and leg in cycle 7
+   * - ``book_lane_limit`` and a message on the same row and leg in cycle 8
      - The message uses the new limits.
-   * - SWAP and a message in cycle 7
+   * - SWAP and a message in cycle 8
      - The message uses the bank that was active before the swap.
    * - COMMIT and a message on the same pair
      - They never meet: the commit writes the inactive bank.
-   * - Host read of a parameter and a message in cycle 7
+   * - Host read of a parameter and a message in cycle 8
      - The message goes first and the read waits for a free cycle.
    * - MIRROR_RESET and a message writing the row
      - The message wins and the row stays valid.
@@ -825,11 +897,15 @@ Meetings on one resource
      - All apply in one cycle, in the order given under Trigger state machine.
    * - Verdict and a message of its epoch
      - Applied in the same cycle: bad squashes the message, good closes it.
+   * - Verdict on a frame whose state a message read
+     - Applied in the same cycle: bad takes the decision away, good leaves the mask.
+   * - Good and bad verdicts in one cycle
+     - The bad mask is applied first, then the good one (see Trigger state machine).
    * - A decision and an order of the same pair in ``ord_all_queue``
      - The pair does not act. The message may still set the armed flag.
    * - ``book_lane_remap`` and a decision on the pair in one cycle
      - The decision is not held. The next one is.
-   * - ``book_lane_remap`` and the refresh of the same leg in its cycle 19
+   * - ``book_lane_remap`` and the refresh of the same leg in its cycle 20
      - The leg stays marked.
    * - A decision, the pair's cooldown deadline and the scan of its row
      - The decision compares the deadline itself, so the scan's clear changes nothing for it.
@@ -887,6 +963,11 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
      - Random messages, epochs and verdicts (one in ten bad), risk results, host commands, halts,
        stale channels and event backpressure. Every action must come from the message 13 cycles
        earlier with its epoch and stamp, and none from a message whose epoch turned bad first.
+   * - tbt_pair_lane_verdict_cycles
+     - A bad verdict in each of the 13 cycles of a message, of its own epoch (no action) and of
+       another one (action), and a good verdict in each cycle of a rearm, of its own epoch (the
+       rearm outlives a later bad verdict) and of another one (the rearm goes with its bad
+       verdict).
    * - tbt_pair_lane_queue_confirm_fill
      - An entry's legs are listed in the queue from the cycle after its risk pass, for 2 to 20
        cycles, while CONFIRM_FILL is answered at 11 different cycles around the risk result and a
@@ -926,11 +1007,32 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
      - Collar centres from the committed tops: a leg whose first quote came in a frame that then
        closed good passes, a message with no committed top fails on its own leg only, and a leg
        moved in an open frame is measured from its committed entry.
+   * - tbt_pair_lane_live_s12
+     - The S12 counterexample of the protocol models: a leg A message of frame X, then one cycle
+       later a leg B message of frame Y that would enter. X turns bad and Y good in four orders and
+       cycles (one with X's message early): Y's message does not act, and the next leg A message
+       enters with leg B at Y's prices and an empty mask. With both verdicts after Y's decision,
+       the action carries the mask 0110.
+   * - tbt_pair_lane_live_s15
+     - The S15 counterexample: X enters long, passes risk and is confirmed, and Y's message exits
+       in a second version. Y bad then X good, X good then Y bad, both in one cycle either way,
+       and both good: the pair ends LONG, LONG, LONG, FLAT and EXIT_PENDING, with the version
+       masks checked after each step.
+   * - tbt_pair_lane_live_versions
+     - Committed state plus two versions in shadow mode (LONG with mask 0010, FLAT with mask
+       0110), collapsed by every order of verdicts: promotion, equal masks, one dropped, both
+       dropped, both promoted at once. A halt given under the chain stays through the rollback.
+   * - tbt_pair_lane_live_early
+     - An early message on one pair and a message of another frame on another pair in the next
+       cycle: both actions 13 cycles after their messages, with their own ``early`` bit and mask.
 
 The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
 position read, one action in flight per pair (no second action in the two cycles before the risk
-result, and no action while ``ord_all_queue`` holds an order of the pair), no action from a refresh
-record or from a decision in the cycle after a remap of the pair's row, and the host and event handshakes.
+result unless a bad verdict has removed the first, and no action while ``ord_all_queue`` holds an
+order of the pair), no action from a refresh record or from a decision in the cycle after a remap
+of the pair's row, at most two ids in an action's mask, versions nested (at most two, none with
+an empty mask, the older mask strictly inside the newer), verdict masks that share no bit, and the
+host and event handshakes.
 
 The expected values of the newer tests are worked out in the testbench from the rules above: the
 first entry a cooldown allows, the deadline and the lateness bound of a timeout, the headroom from
