@@ -1025,6 +1025,13 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
    * - tbt_pair_lane_live_early
      - An early message on one pair and a message of another frame on another pair in the next
        cycle: both actions 13 cycles after their messages, with their own ``early`` bit and mask.
+   * - tbt_pair_lane_live_random
+     - Two channels (leg A on one, leg B on the other) with a frame of each open at once, 300
+       frames with ids from the pool, replays with ``open`` clear, verdicts of both frames in one
+       cycle, one in eight bad, risk results, host commands and halts. Every action comes 13 cycles
+       after its message, its mask holds the message's own id and the other leg's writer while
+       their frames are open, and no id that had a verdict or was given out after the message. At
+       the end no version and no mirror flag is left.
 
 The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
 position read, one action in flight per pair (no second action in the two cycles before the risk

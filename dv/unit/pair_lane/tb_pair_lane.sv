@@ -897,10 +897,14 @@ module tb_pair_lane;
     logic             valid;
     logic [ROW_W-1:0] row;
     logic [EPOCH_W-1:0] epoch;
+    logic             open;
+    logic             leg;
     logic [15:0]      stamp;
   } sent_t;
 
   sent_t       sent_by_tick   [int unsigned];
+  int unsigned id_given       [NUM_EPOCHS];
+  int unsigned id_verdict     [NUM_EPOCHS];
   int unsigned bad_since      [logic          [EPOCH_W-1:0]];
   int          random_actions;
   logic        random_done;
@@ -911,6 +915,8 @@ module tb_pair_lane;
       sent.valid = book_lane_msg.valid && book_lane_msg.slot.valid;
       sent.row   = book_lane_msg.slot.row;
       sent.epoch = book_lane_msg.epoch;
+      sent.open  = book_lane_msg.open;
+      sent.leg   = book_lane_msg.slot.leg;
       sent.stamp = book_lane_msg.stamp;
       if (sent.valid) sent_by_tick[tick] = sent;
       for (int id = 0; id < NUM_EPOCHS; id++) begin
@@ -926,12 +932,14 @@ module tb_pair_lane;
                lane_risk_action.pair
                ));
         end
-        if (bad_since.exists(
+        // An id given out again after the message belongs to another frame
+        if (sent.open && id_given[sent.epoch] <= tick - LAT_LANE && bad_since.exists(
                 sent.epoch
             ) && bad_since[sent.epoch] >= tick - LAT_LANE && bad_since[sent.epoch] < tick) begin
           fail($sformatf("action of epoch %0d after its bad verdict", sent.epoch));
         end
-      end else if (lane_risk_action.valid && !random_done && test_name == "random") begin
+      end else if (lane_risk_action.valid && !random_done
+                   && (test_name == "random" || test_name == "live_random")) begin
         fail("action without a message 13 cycles before");
       end
     end
@@ -2347,6 +2355,191 @@ module tb_pair_lane;
     $display("PASS live_early: %0d actions", action_log.size());
   endtask
 
+  // Random traffic of two channels, each with at most one open frame: leg A messages of channel 0
+  // and leg B messages of channel 1 on every row, random verdicts (sometimes two in a cycle, one
+  // in eight bad), replayed frames with open clear, risk results, host commands and halts. Every
+  // action must name in its mask the message's own id while that frame is open, and no id that
+  // had a verdict or was given out after the message. When everything has closed, no version and
+  // no mirror flag may be left.
+
+  // Last open write of each row and leg: its id and cycle
+  logic [EPOCH_W-1:0] open_writer     [NUM_ROWS][2];
+  int unsigned        open_write_tick [NUM_ROWS][2];
+
+  // Verdicts are taken on the rising edge, which ends the cycle they are shown in
+  always @(posedge clk) begin
+    for (int id = 0; id < NUM_EPOCHS; id++) begin
+      if (arb_all_verdict.good[id] || arb_all_verdict.bad[id]) id_verdict[id] = tick;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && test_name == "live_random") begin
+      if (book_lane_msg.valid && book_lane_msg.open && book_lane_msg.slot.valid) begin
+        open_writer[book_lane_msg.slot.row][book_lane_msg.slot.leg]     = book_lane_msg.epoch;
+        open_write_tick[book_lane_msg.slot.row][book_lane_msg.slot.leg] = tick;
+      end
+      if (lane_risk_action.valid && sent_by_tick.exists(tick - LAT_LANE)) begin
+        sent_t sent;
+        sent = sent_by_tick[tick-LAT_LANE];
+        for (int id = 0; id < NUM_EPOCHS; id++) begin
+          logic closed_before;
+          closed_before = id_verdict[id] >= id_given[id] && id_verdict[id] < tick;
+          if (lane_risk_action.dep[id] && (id_given[id] > tick - LAT_LANE || closed_before)) begin
+            fail($sformatf("action mask %b names id %0d, given in cycle %0d, verdict in %0d",
+                           lane_risk_action.dep, id, id_given[id], id_verdict[id]));
+          end
+          if (sent.open && sent.epoch == EPOCH_W'(id) && id_verdict[id] < tick - LAT_LANE
+              && !lane_risk_action.dep[id]) begin
+            fail($sformatf("action mask %b lacks the message's own id %0d", lane_risk_action.dep,
+                           id));
+          end
+        end
+
+        // The other leg's open writer, while its frame has no verdict
+        begin
+          logic [EPOCH_W-1:0] writer;
+          int unsigned        written;
+          writer  = open_writer[sent.row][!sent.leg];
+          written = open_write_tick[sent.row][!sent.leg];
+          if (written != 0 && written < tick - LAT_LANE && id_given[writer] <= written
+              && id_verdict[writer] < written && !lane_risk_action.dep[writer]) begin
+            fail($sformatf("action mask %b lacks the other leg's writer %0d",
+                           lane_risk_action.dep, writer));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic run_live_random();
+    params_t                  p;
+    logic       [        1:0] frame_open;
+    logic       [        1:0] frame_replay;
+    logic [1:0][EPOCH_W-1:0] frame_id;
+    int unsigned              frame_end     [2];
+    int unsigned              frame_start   [2];
+    tbt_emask_t               free_ids;
+    int                       frames;
+
+    drops_allowed = 1'b1;
+    random_risk   = 1'b1;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      set_limits(r, LEG_A, wide_limits());
+      set_limits(r, LEG_B, wide_limits());
+      p = fsm_params(($urandom_range(0, 3) == 0) ? MODE_SHADOW : MODE_BOTH_LEGS);
+      p.cooldown = 32'($urandom_range(0, 30));
+      p.timeout = 32'($urandom_range(60, 300));
+      load_params(r, p);
+    end
+    swap_banks();
+    free_ids = '1;
+    frame_open = '0;
+    frame_replay = '0;
+    frame_id = '0;
+    frame_start = '{tick, tick + 3};
+    frame_end = '{0, 0};
+    frames = 0;
+    for (int id = 0; id < NUM_EPOCHS; id++) begin
+      id_given[id]   = 0;
+      id_verdict[id] = 0;
+    end
+    fork
+      begin
+        while (frames < 300 || frame_open != '0) begin
+          tbt_emask_t good;
+          tbt_emask_t bad;
+          int         channel;
+
+          // Frames start and end
+          good = '0;
+          bad  = '0;
+          for (int c = 0; c < 2; c++) begin
+            if (frame_open[c] && tick >= frame_end[c]) begin
+              frame_open[c]  = 1'b0;
+              frame_start[c] = tick + $urandom_range(1, 6);
+              if (!frame_replay[c]) begin
+                if ($urandom_range(0, 7) == 0) bad[frame_id[c]] = 1'b1;
+                else good[frame_id[c]] = 1'b1;
+              end
+            end else if (!frame_open[c] && tick >= frame_start[c] && frames < 300) begin
+              frame_open[c]   = 1'b1;
+              frame_replay[c] = $urandom_range(0, 9) == 0;
+              frame_end[c]    = tick + $urandom_range(2, 30);
+              frames++;
+              if (!frame_replay[c]) begin
+                for (int id = NUM_EPOCHS - 1; id >= 0; id--) begin
+                  if (free_ids[id]) frame_id[c] = EPOCH_W'(id);
+                end
+                free_ids[frame_id[c]] = 1'b0;
+                id_given[frame_id[c]] = tick;
+              end
+            end
+          end
+
+          // One message a cycle from either channel's frame
+          book_lane_msg = '0;
+          channel = $urandom_range(0, 1);
+          if (frame_open[channel] && $urandom_range(0, 2) != 0) begin
+            int row;
+            row                               = $urandom_range(0, NUM_ROWS - 1);
+            book_lane_msg.valid               = 1'b1;
+            book_lane_msg.early               = channel == 0 && $urandom_range(0, 3) == 0;
+            book_lane_msg.open                = !frame_replay[channel];
+            book_lane_msg.epoch               = frame_replay[channel] ? '0 : frame_id[channel];
+            book_lane_msg.channel             = CHANNEL_W'(channel);
+            book_lane_msg.stamp               = 16'(tick);
+            book_lane_msg.slot.valid          = 1'b1;
+            book_lane_msg.slot.row            = ROW_W'(row);
+            book_lane_msg.slot.leg            = tbt_leg_e'(channel);
+            book_lane_msg.instrument          = INST_W'(row * 2 + channel);
+            book_lane_msg.session             = SESSION_W'(channel);
+            book_lane_msg.top.bid_price       = BASE + 32'($urandom_range(0, 6)) - 3;
+            book_lane_msg.top.ask_price       = book_lane_msg.top.bid_price + 2;
+            book_lane_msg.committed.bid_price = BASE;
+            book_lane_msg.committed.ask_price = BASE + 2;
+          end
+          arb_all_verdict     = '{good: good, bad: bad};
+          ord_lane_halt_valid = $urandom_range(0, 300) == 0;
+          ord_lane_halt_pair  = PAIR_W'($urandom_range(0, NUM_ROWS * 4 - 1));
+          @(negedge clk);
+          free_ids = free_ids | good | bad;
+        end
+        book_lane_msg       = '0;
+        arb_all_verdict     = '0;
+        ord_lane_halt_valid = 1'b0;
+        random_done         = 1'b1;
+      end
+      begin
+        while (!random_done) begin
+          int          row;
+          logic [31:0] status;
+          row = $urandom_range(0, NUM_ROWS - 1);
+          case ($urandom_range(
+              0, 5
+          ))
+            0: command(row, HCMD_CONFIRM_FILL, PAIR_FLAT);
+            1: command(row, HCMD_REJECT, PAIR_FLAT);
+            2: command(row, HCMD_CLEAR_HALT, PAIR_FLAT);
+            3: command(row, HCMD_FORCE_STATE, tbt_pair_state_e'($urandom_range(0, 5)));
+            default: read_status(row, status);
+          endcase
+          repeat ($urandom_range(0, 20)) @(negedge clk);
+        end
+      end
+    join
+    evt_ready = 1'b1;
+    repeat (LAT_LANE + 5) @(negedge clk);
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (dut.u_fsm.pair_ver[r].count != 2'd0) fail($sformatf("row %0d keeps a version", r));
+      if (dut.mirror_flag[r] != '0) fail($sformatf("row %0d keeps a mirror flag", r));
+    end
+    if (random_actions < 20) fail($sformatf("only %0d actions in the random run", random_actions));
+    drops_allowed = 1'b0;
+    random_risk   = 1'b0;
+    $display("PASS live_random: %0d frames, %0d actions", frames, random_actions);
+  endtask
+
   // Reset between tests, with a host access right behind it
   task automatic reset_lane();
     rst_n = 1'b0;
@@ -2411,9 +2604,10 @@ module tb_pair_lane;
     if (test_name == "live_s15") run_live_s15();
     if (test_name == "live_versions") run_live_versions();
     if (test_name == "live_early") run_live_early();
+    if (test_name == "live_random") run_live_random();
     if (!(test_name inside {"math", "all", "fsm", "precheck", "random", "host", "queue_confirm",
                             "queue_kill", "verdict", "deadline", "queue_credit", "remap", "inject",
-                            "collar", "live_s12", "live_s15", "live_versions", "live_early"})) begin
+                            "collar", "live_s12", "live_s15", "live_versions", "live_early", "live_random"})) begin
       fail($sformatf("unknown test %s", test_name));
     end
 
