@@ -60,6 +60,44 @@ module tbt_pair_lane_fsm
     end
   end
 
+  // Version selects by a 2-bit index, written out so that index 3 reads version 0 and not past
+  // the end of the arrays
+  function automatic tbt_lane_pair_t version_value(input tbt_lane_pair_t [NUM_VERSIONS-1:0] value,
+                                                   input logic [1:0] index);
+    case (index)
+      2'd1: return value[1];
+      2'd2: return value[2];
+      default: return value[0];
+    endcase
+  endfunction
+
+  function automatic tbt_emask_t version_mask(input tbt_emask_t [NUM_VERSIONS-1:0] mask,
+                                              input logic [1:0] index);
+    case (index)
+      2'd1: return mask[1];
+      2'd2: return mask[2];
+      default: return mask[0];
+    endcase
+  endfunction
+
+  function automatic logic version_bit(input logic [NUM_VERSIONS-1:0] bits,
+                                       input logic [1:0] index);
+    case (index)
+      2'd1: return bits[1];
+      2'd2: return bits[2];
+      default: return bits[0];
+    endcase
+  endfunction
+
+  function automatic logic [1:0] version_source(input logic [NUM_VERSIONS-1:0][1:0] source,
+                                                input logic [1:0] index);
+    case (index)
+      2'd1: return source[1];
+      2'd2: return source[2];
+      default: return source[0];
+    endcase
+  endfunction
+
   // Newest version left after the bad mask, so that its value need not wait for the collapse
   function automatic logic [1:0] newest_kept(
       input logic [1:0] count, input tbt_emask_t [NUM_VERSIONS-1:1] mask, input tbt_emask_t bad);
@@ -159,7 +197,7 @@ module tbt_pair_lane_fsm
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NUM_VERSIONS; k++) begin
-      ahead_s12[k] <= ahead_s11[source_s11[k]];
+      ahead_s12[k] <= version_bit(ahead_s11, source_s11[k]);
     end
   end
 
@@ -219,16 +257,16 @@ module tbt_pair_lane_fsm
       if (ctx_s12.row == ROW_W'(r)) begin
         view_index =
             newest_kept(pair_ver[r].count, pair_ver[r].mask[NUM_VERSIONS-1:1], arb_all_verdict.bad);
-        view_mask = pair_ver[r].mask[view_index] & ~arb_all_verdict.good;
-        view_state = pair_ver[r].value[view_index].state;
-        view_short = pair_ver[r].value[view_index].short_side;
-        view_armed = pair_ver[r].value[view_index].armed;
-        view_halt = pair_ver[r].value[view_index].halt;
-        view_in_flight = pair_ver[r].value[view_index].in_flight;
-        view_active = pair_ver[r].value[view_index].deadline_active;
+        view_mask = version_mask(pair_ver[r].mask, view_index) & ~arb_all_verdict.good;
+        view_state = version_value(pair_ver[r].value, view_index).state;
+        view_short = version_value(pair_ver[r].value, view_index).short_side;
+        view_armed = version_value(pair_ver[r].value, view_index).armed;
+        view_halt = version_value(pair_ver[r].value, view_index).halt;
+        view_in_flight = version_value(pair_ver[r].value, view_index).in_flight;
+        view_active = version_value(pair_ver[r].value, view_index).deadline_active;
       end
     end
-    view_ahead = ahead_s12[view_index];
+    view_ahead = version_bit(ahead_s12, view_index);
   end
 
   // The decision depends on the message's mask and on the version it read. A mask can name a
@@ -480,7 +518,7 @@ module tbt_pair_lane_fsm
     end
   end
 
-  assign timeout_event = scan_halts[scan_view_index];
+  assign timeout_event = version_bit(scan_halts, scan_view_index);
 
   // Apply every update of the cycle
   tbt_lane_update_t [NUM_UPDATES-1:0] updates;
@@ -498,6 +536,7 @@ module tbt_pair_lane_fsm
     always_comb begin
       tbt_lane_versions_t scanned;
       logic [1:0] newest;
+      tbt_lane_pair_t written;
       scanned = pair_ver[r];
       if (32'(scan_row) == r) begin
         for (int k = 0; k < NUM_VERSIONS; k++) begin
@@ -511,17 +550,26 @@ module tbt_pair_lane_fsm
       end
       ver_next = collapse(scanned, arb_all_verdict, source);
       newest   = ver_next.count;
+      written  = apply_update(version_value(ver_next.value, newest), decision_update.op);
 
       // Decision: overwrite the newest version when the masks match, otherwise add one. A mask
       // holds two ids at most, so a third version is never needed.
       if ((decision_update.op.kind != OP_NONE) && (decision_update.row == ROW_W'(r))) begin
-        if (decision_update.dep == ver_next.mask[newest]) begin
-          ver_next.value[newest] = apply_update(ver_next.value[newest], decision_update.op);
+        if (decision_update.dep == version_mask(ver_next.mask, newest)) begin
+          for (int k = 0; k < NUM_VERSIONS; k++) begin
+            if (k == int'(newest)) begin
+              ver_next.value[k] = written;
+            end
+          end
         end else if (newest != 2'd2) begin
-          ver_next.value[newest+1] = apply_update(ver_next.value[newest], decision_update.op);
-          ver_next.mask[newest+1]  = decision_update.dep;
-          source[newest+1]         = source[newest];
-          ver_next.count           = newest + 1'b1;
+          for (int k = 1; k < NUM_VERSIONS; k++) begin
+            if (k == int'(newest) + 1) begin
+              ver_next.value[k] = written;
+              ver_next.mask[k]  = decision_update.dep;
+              source[k]         = version_source(source, newest);
+            end
+          end
+          ver_next.count = newest + 1'b1;
         end
       end
 
@@ -612,8 +660,8 @@ module tbt_pair_lane_fsm
     fsm_timeout_evt.unit  = UNIT_LANE;
     fsm_timeout_evt.code  = EVT_PENDING_TIMEOUT;
     fsm_timeout_evt.id    = 16'({ROW_W'(scan_row), LANE_W'(LANE)});
-    fsm_timeout_evt.aux   = {29'd0, scan_ver.value[scan_view_index].state};
-    fsm_timeout_evt.data0 = 64'(scan_ver.value[scan_view_index].deadline);
+    fsm_timeout_evt.aux   = {29'd0, version_value(scan_ver.value, scan_view_index).state};
+    fsm_timeout_evt.data0 = 64'(version_value(scan_ver.value, scan_view_index).deadline);
     fsm_timeout_evt.data1 = 64'(now);
     fsm_timeout_evt_valid = timeout_event;
   end
