@@ -174,6 +174,39 @@ module tbt_pair_lane_check
 
   // Position sample, cycle 19, one total per side kept in carry-save form until the headroom
   // adds it up. Queued buys (positive) go into the buy total, queued sells into the sell total.
+  // The position and the 16 queue terms are added in a tree of 3:2 compressors, six levels deep,
+  // since a chain of 16 was the longest path of the lane.
+  localparam int unsigned NUM_TERMS = ORDER_QUEUE_DEPTH + 1;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  function automatic void compress(input wide_t terms[NUM_TERMS], output wide_t sum,
+                                   output wide_t carry);
+    wide_t level[NUM_TERMS];
+    wide_t next [NUM_TERMS];
+    int    count;
+    int    kept;
+    level = terms;
+    count = NUM_TERMS;
+    while (count > 2) begin
+      kept = 0;
+      for (int first = 0; first + 2 < count; first += 3) begin
+        next[kept] = level[first] ^ level[first+1] ^ level[first+2];
+        next[kept+1] = ((level[first] & level[first+1]) | (level[first] & level[first+2])
+            | (level[first+1] & level[first+2])) << 1;
+        kept += 2;
+      end
+      for (int left = count - count % 3; left < count; left++) begin
+        next[kept] = level[left];
+        kept++;
+      end
+      level = next;
+      count = kept;
+    end
+    sum   = level[0];
+    carry = level[1];
+  endfunction
+
   logic [1:0][INST_W-1:0] leg_instrument;
   logic [1:0][POS_W-1:0] leg_position;
   logic [1:0][1:0][WIDE_W-1:0] total_sum_s12;
@@ -186,25 +219,21 @@ module tbt_pair_lane_check
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < 2; leg++) begin
       for (int side = 0; side < 2; side++) begin
-        logic [WIDE_W-1:0] fold_sum;
-        logic [WIDE_W-1:0] fold_carry;
-        logic [WIDE_W-1:0] addend;
-        logic [WIDE_W-1:0] next_sum;
-        fold_sum   = WIDE_W'($signed(leg_position[leg]));
-        fold_carry = '0;
+        wide_t terms [NUM_TERMS];
+        wide_t sum;
+        wide_t carry;
+        terms[ORDER_QUEUE_DEPTH] = WIDE_W'($signed(leg_position[leg]));
         for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
-          addend = '0;
+          terms[entry] = '0;
           if (ord_all_queue[entry].valid
               && (ord_all_queue[entry].instrument == leg_instrument[leg])
               && (ord_all_queue[entry].qty[QTY_W-1] == (side == int'(ORDER_SELL)))) begin
-            addend = WIDE_W'(ord_all_queue[entry].qty);
+            terms[entry] = WIDE_W'(ord_all_queue[entry].qty);
           end
-          next_sum = fold_sum ^ fold_carry ^ addend;
-          fold_carry = ((fold_sum & fold_carry) | (fold_sum & addend) | (fold_carry & addend)) << 1;
-          fold_sum = next_sum;
         end
-        total_sum_s12[leg][side]   <= fold_sum;
-        total_carry_s12[leg][side] <= fold_carry;
+        compress(terms, sum, carry);
+        total_sum_s12[leg][side]   <= sum;
+        total_carry_s12[leg][side] <= carry;
       end
       max_position_s12[leg] <= limits_delay[LIMIT_DELAY-1][leg].max_position;
     end

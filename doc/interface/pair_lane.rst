@@ -130,13 +130,13 @@ most one open frame, so a mask holds two ids at most.
 
 Every stage applies the verdict masks in the cycle they are shown:
 
-* good ids leave the mask, and a message whose own id turns good writes the committed state from
-  then on;
-* a message whose own id turns bad before its mirror write in cycle 9 is squashed and writes
-  nothing;
-* a message whose mask meets the bad mask later, or whose mask meets it through the other leg or the
-  version it read, keeps its own mirror write and loses its decision and its trigger-state write.
-  The decision is not made again.
+* Good ids leave the mask, and a message whose own id turns good writes the committed state from
+  then on.
+* A message whose own id turns bad before its mirror write in cycle 9 is squashed and writes
+  nothing.
+* A message whose mask meets the bad mask later, or whose mask meets it through the other leg or
+  the version it read, keeps its own mirror write and loses its decision and its trigger-state
+  write. The decision is not made again.
 
 A bad verdict that comes after the action has left is for the gate to act on. The lane then finds
 the action's version gone with the frame, so the risk result of that action changes nothing.
