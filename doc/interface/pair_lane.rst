@@ -60,7 +60,9 @@ Ports
      - Stale and gap status per channel, sampled in cycle 19 for the decision in cycle 20.
    * - ``risk_lane_result``
      - in
-     - Pass or fail of the lane's action in cycle 23, with the action's dependency mask.
+     - Pass or fail of the lane's action in cycle 23, with the action's dependency mask. The gate
+       clears good ids from it as they come, like every record, since the lane matches it against
+       its versions' masks.
    * - ``risk_lane_pos``
      - in
      - Committed positions of the pair's legs, in cycle 19.
@@ -132,8 +134,8 @@ Every stage applies the verdict masks in the cycle they are shown:
 
 * Good ids leave the mask, and a message whose own id turns good writes the committed state from
   then on.
-* A message whose own id turns bad before its mirror write in cycle 9 is squashed and writes
-  nothing.
+* A message whose own id turns bad in cycle 8 or 9, up to its mirror write, is squashed and
+  writes nothing.
 * A message whose mask meets the bad mask later, or whose mask meets it through the other leg or
   the version it read, keeps its own mirror write and loses its decision and its trigger-state
   write. The decision is not made again.
