@@ -1043,6 +1043,10 @@ of the pair's row, at most two ids in an action's mask, versions nested (at most
 an empty mask, the older mask strictly inside the newer), verdict masks that share no bit, and the
 host and event handshakes.
 
+In every test the testbench also checks that the cooldown compare taken one cycle early equals the
+compare of the version the decision reads, whenever that version is armed and has a deadline
+running.
+
 The expected values of the newer tests are worked out in the testbench from the rules above: the
 first entry a cooldown allows, the deadline and the lateness bound of a timeout, the headroom from
 the position, the limit and the queue, and the order prices of a remapped leg.

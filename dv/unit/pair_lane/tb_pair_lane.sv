@@ -2540,6 +2540,20 @@ module tb_pair_lane;
     $display("PASS live_random: %0d frames, %0d actions", frames, random_actions);
   endtask
 
+  // The cooldown compare is taken a cycle early and follows its version to its new index. Where it
+  // matters (an armed pair with a deadline running), it must equal the compare of the version the
+  // decision reads.
+  always @(negedge clk) begin
+    if (rst_n && dut.u_fsm.ctx_s12.valid && dut.u_fsm.view_armed && dut.u_fsm.view_active) begin
+      logic [31:0] deadline;
+      deadline = dut.u_fsm.pair_ver[dut.u_fsm.ctx_s12.row].value[dut.u_fsm.view_index].deadline;
+      if (dut.u_fsm.view_ahead !== (dut.u_fsm.now - deadline >= 32'h8000_0000)) begin
+        fail($sformatf("cooldown compare %b for deadline %h at count %h", dut.u_fsm.view_ahead,
+                       deadline, dut.u_fsm.now));
+      end
+    end
+  end
+
   // Reset between tests, with a host access right behind it
   task automatic reset_lane();
     rst_n = 1'b0;
