@@ -1,7 +1,7 @@
 // Risk pre-checks of the four orders a pair could send: both legs, buying and selling.
 // Price, quantity, collar and notional are checked while the math runs. The position is
-// sampled in cycle 18 (committed position plus the queued orders on the same side, so that a
-// queued order never gives credit) and turned into a headroom in cycle 19, when the decision
+// sampled in cycle 19 (committed position plus the queued orders on the same side, so that a
+// queued order never gives credit) and turned into a headroom in cycle 20, when the decision
 // picks the two orders it needs.
 module tbt_pair_lane_check
   import tbt_pkg::*;
@@ -34,7 +34,7 @@ module tbt_pair_lane_check
     {(WIDE_W - HEADROOM_W + 1) {1'b1}}, {(HEADROOM_W - 1) {1'b0}}
   };
 
-  // Order prices and the cheap checks, cycle 9
+  // Order prices and the cheap checks, cycle 10
   tbt_lane_precheck_t [1:0][1:0] order_s3;
   logic [1:0][HPRICE_W-1:0] centre_s3;
   logic [1:0] uncommitted_s3;
@@ -72,7 +72,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Collar, cycles 10 and 11. A leg without a committed top has no centre and fails.
+  // Collar, cycles 11 and 12. A leg without a committed top has no centre and fails.
   logic signed [1:0][1:0][DIFF_W-1:0] collar_diff_s4;
   logic [1:0] uncommitted_s4;
   logic [1:0][1:0] collar_fail_s5;
@@ -99,7 +99,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Notional, cycles 10 to 14
+  // Notional, cycles 11 to 15
   logic [1:0][1:0][NOTIONAL_W-1:0] notional_s7;
   logic [1:0][1:0] notional_fail_s8;
 
@@ -128,7 +128,7 @@ module tbt_pair_lane_check
     end
   end
 
-  // Gather the fail bits in cycle 15
+  // Gather the fail bits in cycle 16
   tbt_lane_precheck_t [1:0][1:0] order_delay[CHECK_DELAY];
   tbt_lane_precheck_t [1:0][1:0] order_s9;
   logic [1:0][1:0] collar_fail_delay[3];
@@ -172,8 +172,41 @@ module tbt_pair_lane_check
     end
   end
 
-  // Position sample, cycle 18, one total per side kept in carry-save form until the headroom
+  // Position sample, cycle 19, one total per side kept in carry-save form until the headroom
   // adds it up. Queued buys (positive) go into the buy total, queued sells into the sell total.
+  // The position and the 16 queue terms are added in a tree of 3:2 compressors, six levels deep,
+  // since a chain of 16 was the longest path of the lane.
+  localparam int unsigned NUM_TERMS = ORDER_QUEUE_DEPTH + 1;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  function automatic void compress(input wide_t terms[NUM_TERMS], output wide_t sum,
+                                   output wide_t carry);
+    wide_t level[NUM_TERMS];
+    wide_t next [NUM_TERMS];
+    int    count;
+    int    kept;
+    level = terms;
+    count = NUM_TERMS;
+    while (count > 2) begin
+      kept = 0;
+      for (int first = 0; first + 2 < count; first += 3) begin
+        next[kept] = level[first] ^ level[first+1] ^ level[first+2];
+        next[kept+1] = ((level[first] & level[first+1]) | (level[first] & level[first+2])
+            | (level[first+1] & level[first+2])) << 1;
+        kept += 2;
+      end
+      for (int left = count - count % 3; left < count; left++) begin
+        next[kept] = level[left];
+        kept++;
+      end
+      level = next;
+      count = kept;
+    end
+    sum   = level[0];
+    carry = level[1];
+  endfunction
+
   logic [1:0][INST_W-1:0] leg_instrument;
   logic [1:0][POS_W-1:0] leg_position;
   logic [1:0][1:0][WIDE_W-1:0] total_sum_s12;
@@ -186,31 +219,27 @@ module tbt_pair_lane_check
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < 2; leg++) begin
       for (int side = 0; side < 2; side++) begin
-        logic [WIDE_W-1:0] fold_sum;
-        logic [WIDE_W-1:0] fold_carry;
-        logic [WIDE_W-1:0] addend;
-        logic [WIDE_W-1:0] next_sum;
-        fold_sum   = WIDE_W'($signed(leg_position[leg]));
-        fold_carry = '0;
+        wide_t terms [NUM_TERMS];
+        wide_t sum;
+        wide_t carry;
+        terms[ORDER_QUEUE_DEPTH] = WIDE_W'($signed(leg_position[leg]));
         for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
-          addend = '0;
+          terms[entry] = '0;
           if (ord_all_queue[entry].valid
               && (ord_all_queue[entry].instrument == leg_instrument[leg])
               && (ord_all_queue[entry].qty[QTY_W-1] == (side == int'(ORDER_SELL)))) begin
-            addend = WIDE_W'(ord_all_queue[entry].qty);
+            terms[entry] = WIDE_W'(ord_all_queue[entry].qty);
           end
-          next_sum = fold_sum ^ fold_carry ^ addend;
-          fold_carry = ((fold_sum & fold_carry) | (fold_sum & addend) | (fold_carry & addend)) << 1;
-          fold_sum = next_sum;
         end
-        total_sum_s12[leg][side]   <= fold_sum;
-        total_carry_s12[leg][side] <= fold_carry;
+        compress(terms, sum, carry);
+        total_sum_s12[leg][side]   <= sum;
+        total_carry_s12[leg][side] <= carry;
       end
       max_position_s12[leg] <= limits_delay[LIMIT_DELAY-1][leg].max_position;
     end
   end
 
-  // Headroom in the order's direction, cycle 19
+  // Headroom in the order's direction, cycle 20
   always_comb begin
     for (int leg = 0; leg < 2; leg++) begin
       for (int side = 0; side < 2; side++) begin
