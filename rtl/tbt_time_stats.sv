@@ -50,7 +50,7 @@ module tbt_time_stats
   localparam logic [15:0] REG_ERR_CTRL = 16'h0040;
   localparam logic [15:0] REG_ERR0 = 16'h0200;
 
-  localparam int unsigned NUM_ERR_COUNTERS = 18 + NUM_RISK_REASONS;
+  localparam int unsigned NUM_ERR_COUNTERS = 19 + NUM_RISK_REASONS;
   localparam int unsigned ERR_INDEX_W = $clog2(NUM_ERR_COUNTERS);
 
   // Time of day

@@ -7,7 +7,7 @@ module tbt_time_stats_err
 #(
     parameter int unsigned COUNT_W = 32,
     parameter int unsigned EVT_DROP_W = $clog2(NUM_EVT_SOURCES + 2),
-    parameter int unsigned NUM_ERR_COUNTERS = 18 + NUM_RISK_REASONS
+    parameter int unsigned NUM_ERR_COUNTERS = 19 + NUM_RISK_REASONS
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -41,6 +41,7 @@ module tbt_time_stats_err
   localparam int unsigned CNT_UNVERIFIED = 16;
   localparam int unsigned CNT_EVT_DROP = 17;
   localparam int unsigned CNT_RISK_FAIL = 18;
+  localparam int unsigned CNT_CHANNEL_MISMATCH = CNT_RISK_FAIL + NUM_RISK_REASONS;
   localparam int unsigned LINE_STRIDE = CNT_FCS_B - CNT_FCS_A;
 
   // Widest increment of one cycle: the event drops, seven parity pulses or four risk fails
@@ -111,6 +112,7 @@ module tbt_time_stats_err
     end
     increment[CNT_CROSSED] = INC_W'(book_s1.crossed);
     increment[CNT_BAND] = INC_W'(book_s1.band);
+    increment[CNT_CHANNEL_MISMATCH] = INC_W'(book_s1.foreign);
     increment[CNT_ABORT] = INC_W'(order_s1.aborted);
     increment[CNT_UNVERIFIED] = INC_W'(order_s1.unverified);
     increment[CNT_EVT_DROP] = INC_W'(evt_drop_s1);

@@ -64,13 +64,13 @@ Error counters
 ^^^^^^^^^^^^^^
 
 Every unit reports the errors of each cycle to time and statistics as pulses or small counts, and
-29 counters add them up. All increments of one cycle are added together, so nothing is lost when
+30 counters add them up. All increments of one cycle are added together, so nothing is lost when
 several units report in the same cycle. The counters are 32 bits wide, saturate at 0xFFFFFFFF and
 are cleared by reset. An error reported in cycle ``t`` is in its counter from cycle ``t+2``.
 
 The host never reads a counter directly. Writing 1 to bit 0 (SNAPSHOT) of TIME_ERR_CTRL copies every
-counter, in one cycle, into the snapshot registers TIME_ERR_FCS_A to TIME_ERR_RISK_FAIL, so one
-snapshot shows the counts of one cycle. Writing 1 to bit 1 (CLEAR) clears the counters but not the
+counter, in one cycle, into the snapshot registers TIME_ERR_FCS_A to TIME_ERR_CHANNEL_MISMATCH, so
+one snapshot shows the counts of one cycle. Writing 1 to bit 1 (CLEAR) clears the counters but not the
 snapshot. A write with both bits set takes the snapshot and clears the counters in the same cycle,
 and the counters then keep only what arrived after the copied values. Reading the snapshot after such
 a write therefore gives the counts since the previous one, and no error is lost or counted twice.
@@ -128,6 +128,10 @@ a write therefore gives the counts since the previous one, and no error is lost 
      - ``risk_time_stat.fails[i]``
      - Each lane whose action failed with reason bit ``i`` of ``tbt_risk_reason_t`` set, up to four
        in one cycle. Entry 0 is ``heartbeat`` and entry 10 is ``inhibit``.
+   * - TIME_ERR_CHANNEL_MISMATCH
+     - ``book_time_stat.foreign``
+     - A price or size token dropped because its instrument belongs to another channel (an
+       EVT_CHANNEL_MISMATCH).
 
 A frame with several reasons adds one to each counter whose reason bits it has, and one only, so a
 frame with both ``fcs`` and ``xgmii_error`` adds one to TIME_ERR_FCS_A. Verdicts with no reason bit
@@ -315,3 +319,8 @@ Any offset not listed answers with an error. Writes to read-only registers are i
      - RO
      - 0x00000000
      - Snapshot: risk fails by reason bit, 11 entries, stride 0x4.
+   * - 0x0274
+     - TIME_ERR_CHANNEL_MISMATCH
+     - RO
+     - 0x00000000
+     - Snapshot: tokens dropped for an instrument of another channel.

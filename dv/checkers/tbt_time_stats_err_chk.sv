@@ -1,7 +1,7 @@
 // Counting rules of the error counters in tbt_time_stats_err
 module tbt_time_stats_err_chk #(
     parameter int unsigned COUNT_W = 32,
-    parameter int unsigned NUM_ERR_COUNTERS = 29
+    parameter int unsigned NUM_ERR_COUNTERS = 30
 ) (
     input logic                                     clk,
     input logic                                     rst_n,

@@ -25,6 +25,7 @@ module tb_time_stats #(
   localparam logic [15:0] TIME_ERR_CTRL = 16'h0040;
   localparam logic [15:0] TIME_ERR_FIRST = 16'h0200;
   localparam logic [15:0] TIME_ERR_RISK_FAIL = 16'h0248;
+  localparam logic [15:0] TIME_ERR_CHANNEL_MISMATCH = 16'h0274;
 
   // Counters in register order
   localparam int unsigned ERR_FCS_A = 0;
@@ -45,7 +46,8 @@ module tb_time_stats #(
   localparam int unsigned ERR_ABORT = 15;
   localparam int unsigned ERR_UNVERIFIED = 16;
   localparam int unsigned ERR_EVT_DROP = 17;
-  localparam int unsigned NUM_ERR = (TIME_ERR_RISK_FAIL - TIME_ERR_FIRST) / 4 + 11;
+  localparam int unsigned ERR_CHANNEL_MISMATCH = (TIME_ERR_CHANNEL_MISMATCH - TIME_ERR_FIRST) / 4;
+  localparam int unsigned NUM_ERR = ERR_CHANNEL_MISMATCH + 1;
   localparam int unsigned EVT_DROP_W = 4;
 
   localparam logic [7:0] INCR_NS_DEFAULT = 8'd2;
@@ -598,6 +600,7 @@ module tb_time_stats #(
     for (int lane = 0; lane < NUM_LANES; lane++) inc[ERR_PARITY] += lane_time_parity[lane];
     inc[ERR_CROSSED] = book_time_stat.crossed;
     inc[ERR_BAND] = book_time_stat.band;
+    inc[ERR_CHANNEL_MISMATCH] = book_time_stat.foreign;
     inc[ERR_ABORT] = ord_time_stat.aborted;
     inc[ERR_UNVERIFIED] = ord_time_stat.unverified;
     inc[ERR_EVT_DROP] = ctrl_time_evt_drop;
@@ -652,7 +655,7 @@ module tb_time_stats #(
     risk.parity = ($urandom_range(15, 0) < err_density);
     risk_time_stat <= risk;
     arb_time_stat <= ($urandom_range(15, 0) < err_density) ? 4'($urandom) : '0;
-    book_time_stat <= ($urandom_range(15, 0) < err_density) ? 3'($urandom) : '0;
+    book_time_stat <= ($urandom_range(15, 0) < err_density) ? 4'($urandom) : '0;
     lane_time_parity <= ($urandom_range(15, 0) < err_density) ? NUM_LANES'($urandom) : '0;
     ord_time_stat <= ($urandom_range(15, 0) < err_density) ? 3'($urandom) : '0;
     ctrl_time_evt_drop <= ($urandom_range(
@@ -714,12 +717,56 @@ module tb_time_stats #(
     if (ERR_COUNT_W < 32 && err_saturated == 0) fail("no counter reached saturation");
   endtask
 
+  // Dropped tokens of another channel alone, in bursts, with snapshots and clears
+  task automatic test_channel_mismatch(input int rounds);
+    tbt_book_stat_t foreign;
+    longint unsigned expected;
+    logic [31:0] data;
+    foreign = '0;
+    foreign.foreign = 1'b1;
+    expected = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int pulses;
+      // Set at the falling edge, so that single and back-to-back pulses are each seen once
+      pulses = 0;
+      repeat ($urandom_range(40, 1)) begin
+        @(negedge clk);
+        book_time_stat = $urandom_range(1, 0) ? foreign : '0;
+        pulses += book_time_stat.foreign;
+      end
+      @(negedge clk);
+      book_time_stat = '0;
+      expected += pulses;
+      wait_cycles(2);
+      if (round % 3 == 2) begin
+        // Pulses in the cycle of the clear stay counted after it
+        @(negedge clk);
+        book_time_stat = foreign;
+        host_write(TIME_ERR_CTRL, 32'h3);
+        @(negedge clk);
+        book_time_stat = '0;
+        expected = 0;
+      end else begin
+        host_write(TIME_ERR_CTRL, 32'h1);
+      end
+      host_read(TIME_ERR_CHANNEL_MISMATCH, data);
+      expect_eq("channel mismatch snapshot", 64'(data), err_snapshot[ERR_CHANNEL_MISMATCH]);
+      if (round % 3 != 2) expect_eq("channel mismatch count", 64'(data), expected);
+      expected = err_count[ERR_CHANNEL_MISMATCH] + err_pending[ERR_CHANNEL_MISMATCH];
+      host_read(TIME_ERR_FIRST + 16'(4 * ERR_BAND), data);
+      expect_eq("band count beside the mismatches", 64'(data), 0);
+    end
+    wait_cycles(4);
+    host_write(TIME_ERR_CTRL, 32'h1);
+    err_check_snapshot();
+  endtask
+
   // Offsets around the counters
   task automatic test_err_offsets();
     logic [31:0] data;
     logic error;
     host_access(1'b0, TIME_ERR_FIRST + 16'(4 * NUM_ERR) - 16'd4, '0, data, error);
-    expect_eq("error of the last risk counter", 64'(error), 0);
+    expect_eq("error of the last counter", 64'(error), 0);
     host_access(1'b0, TIME_ERR_FIRST + 16'(4 * NUM_ERR), '0, data, error);
     expect_eq("error past the last counter", 64'(error), 1);
     host_access(1'b0, TIME_ERR_FIRST - 16'd4, '0, data, error);
@@ -773,6 +820,7 @@ module tb_time_stats #(
       "reset_mid": test_reset_mid(rounds);
       "err_counters": test_err_counters(rounds);
       "err_offsets": test_err_offsets();
+      "channel_mismatch": test_channel_mismatch(rounds);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
