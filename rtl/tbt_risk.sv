@@ -1,9 +1,10 @@
-// Pre-trade risk gate. The lanes' actions of one message are resolved in lane
-// order in two cycles. Cycle 20 sums what the lanes' samples could not see and
-// what each lower lane would take. Cycle 21 adds what the message just ahead
+// Pre-trade risk gate. The lanes' actions of one cycle are resolved in lane
+// order in two cycles. Cycle 21 sums what the lanes' samples could not see and
+// what each lower lane would take. Cycle 22 adds what the actions just ahead
 // passed, which is only known then, checks every set of lower lanes that could
 // pass and picks the real set lane by lane. Passing legs go to the order queue
-// in lane order, leg A first.
+// in lane order, leg A first. Every held action and pushed leg applies the
+// verdict masks in the cycle they are shown.
 module tbt_risk
   import tbt_pkg::*;
 #(
@@ -49,6 +50,7 @@ module tbt_risk
   // A pushed leg as the checks of later messages see it
   typedef struct packed {
     logic              valid;
+    tbt_emask_t        dep;
     logic [INST_W-1:0] instrument;
     tbt_order_side_e   side;
     logic [QTY_W-1:0]  qty;
@@ -64,8 +66,14 @@ module tbt_risk
   logic [  PAIR_LEVEL_W-1:0] pair_level      [NUM_PAIRS];
   logic [     NUM_PAIRS-1:0] pair_row_bad;
 
-  logic                      bad_now;
-  assign bad_now = arb_all_verdict.valid && !arb_all_verdict.good;
+  // Verdict masks of this cycle
+  function automatic logic squashed(input tbt_emask_t dep);
+    return |(dep & arb_all_verdict.bad);
+  endfunction
+
+  function automatic tbt_emask_t cleared(input tbt_emask_t dep);
+    return dep & ~arb_all_verdict.good;
+  endfunction
 
   // Sum of many operands: carry-save rows down to two, then one add
   function automatic logic [SUM_W-1:0] add_many(input logic [CSA_OPS-1:0][SUM_W-1:0] ops);
@@ -109,9 +117,10 @@ module tbt_risk
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cycle 20: everything but the message just ahead
+  // Cycle 21: everything but the actions just ahead
 
   recent_t          [NUM_RECENT-1:0]                                         recent;
+  tbt_lane_action_t [ NUM_LANES-1:0]                                         a_action;
   tbt_lane_action_t [ NUM_LANES-1:0]                                         b_action;
 
   logic             [ NUM_LANES-1:0]                                         a_active;
@@ -146,9 +155,10 @@ module tbt_risk
     a_queue_free  = $signed(SLOT_W'(ord_risk_free)) - $signed(SLOT_W'(in_flight));
 
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      a_action[lane] = lane_risk_action[lane];
+      a_action[lane].dep = cleared(lane_risk_action[lane].dep);
       a_active[lane] = lane_risk_action[lane].valid && lane_risk_action[lane].action != ACT_NONE
-          && !lane_risk_action[lane].shadow
-          && !(bad_now && arb_all_verdict.epoch == lane_risk_action[lane].epoch);
+          && !lane_risk_action[lane].shadow && !squashed(lane_risk_action[lane].dep);
       a_legs[lane] = leg_count(lane_risk_action[lane]);
       a_inhibit[lane] = pair_inhibit[lane_risk_action[lane].pair]
           || pair_row_bad[lane_risk_action[lane].pair] || global_inhibit;
@@ -241,9 +251,11 @@ module tbt_risk
   logic signed      [  TOKEN_W-1:0]                                         b_global_free;
   logic signed      [   SLOT_W-1:0]                                         b_queue_free;
 
-  // Message just ahead: its passes and legs, as pushed now
+  // Actions just ahead: their passes, legs and masks, as pushed now
   logic             [NUM_LANES-1:0]                                         ahead_pass;
   logic             [NUM_LANES-1:0][  LEGS_W-1:0]                           ahead_legs;
+  tbt_emask_t       [NUM_LANES-1:0]                                         ahead_dep;
+  logic             [NUM_LANES-1:0]                                         ahead_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,7 +266,7 @@ module tbt_risk
   end
 
   always_ff @(posedge clk) begin
-    b_action      <= lane_risk_action;
+    b_action      <= a_action;
     b_legs        <= a_legs;
     b_room        <= a_room;
     b_lower_qty   <= a_lower_qty;
@@ -269,9 +281,18 @@ module tbt_risk
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 21: the message just ahead, then lane order
+  // Cycle 22: the actions just ahead, then lane order
+
+  // A push dropped by a bad verdict in its own cycle never reaches the queue,
+  // so it takes neither room, tokens nor slots from the actions behind it.
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ahead_live[lane] = ahead_pass[lane] && !squashed(ahead_dep[lane]);
+    end
+  end
 
   logic             [NUM_LANES-1:0]               b_live;
+  tbt_emask_t       [NUM_LANES-1:0]               b_dep;
   logic             [NUM_LANES-1:0]               b_pass;
   tbt_risk_reason_t [NUM_LANES-1:0]               b_reason;
   tbt_risk_reason_t [NUM_LANES-1:0][NUM_SETS-1:0] b_set_reason;
@@ -286,18 +307,19 @@ module tbt_risk
 
     ahead_total = '0;
     for (int lower = 0; lower < NUM_LANES; lower++) begin
-      ahead_total += ahead_pass[lower] ? ahead_legs[lower] : '0;
+      ahead_total += ahead_live[lower] ? ahead_legs[lower] : '0;
     end
 
     b_set_reason = '0;
     b_ok         = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      b_live[lane] = b_active[lane] && !(bad_now && arb_all_verdict.epoch == b_action[lane].epoch);
-      ahead_own = (ahead_pass[lane] && b_same_pair[lane]) ? ahead_legs[lane] : '0;
+      b_live[lane] = b_active[lane] && !squashed(b_action[lane].dep);
+      b_dep[lane] = cleared(b_action[lane].dep);
+      ahead_own = (ahead_live[lane] && b_same_pair[lane]) ? ahead_legs[lane] : '0;
       for (int leg = 0; leg < 2; leg++) begin
         ahead_qty[leg] = '0;
         for (int lower = 0; lower < NUM_LANES; lower++) begin
-          ahead_qty[leg] += ahead_pass[lower] ? b_ahead_qty[lane][leg][lower] : '0;
+          ahead_qty[leg] += ahead_live[lower] ? b_ahead_qty[lane][leg][lower] : '0;
         end
       end
 
@@ -343,7 +365,7 @@ module tbt_risk
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 22: pushes and results
+  // Cycle 23: pushes and results
 
   logic             [ NUM_LEGS-1:0] push_valid;
   tbt_order_entry_t [ NUM_LEGS-1:0] push_body;
@@ -368,16 +390,20 @@ module tbt_risk
 
   always_ff @(posedge clk) begin
     ahead_legs <= b_legs;
+    ahead_dep  <= b_dep;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       result_body[lane].valid  <= 1'b1;
       result_body[lane].row    <= b_action[lane].pair[PAIR_W-1:LANE_W];
+      result_body[lane].dep    <= b_dep[lane];
       result_body[lane].pass   <= b_pass[lane];
       result_body[lane].reason <= b_reason[lane];
       for (int leg = 0; leg < 2; leg++) begin
         push_body[2*lane+leg].valid <= 1'b1;
         push_body[2*lane+leg].started <= 1'b0;
         push_body[2*lane+leg].verify <= arb_all_chan_status[b_action[lane].channel].verify_mode;
-        push_body[2*lane+leg].verified <= 1'b0;
+        push_body[2*lane+leg].early <= b_action[lane].early;
+        push_body[2*lane+leg].dep <= b_dep[lane];
+        push_body[2*lane+leg].channel <= b_action[lane].channel;
         push_body[2*lane+leg].instrument <= b_action[lane].leg[leg].instrument;
         push_body[2*lane+leg].qty <= (b_action[lane].leg[leg].side == ORDER_BUY)
             ? b_action[lane].leg[leg].qty : -b_action[lane].leg[leg].qty;
@@ -387,6 +413,10 @@ module tbt_risk
         push_body[2*lane+leg].epoch <= b_action[lane].epoch;
         push_body[2*lane+leg].stamp <= b_action[lane].stamp;
       end
+
+      // Leg B is last when it goes, so the builder starts both legs back to back
+      push_body[2*lane].last_leg   <= !b_action[lane].leg[1].valid;
+      push_body[2*lane+1].last_leg <= 1'b1;
     end
   end
 
@@ -403,7 +433,16 @@ module tbt_risk
 
   // Recent pushes with their side and size kept apart: [0] is on risk_ord_push now
   logic    [HISTORY-1:0][NUM_LEGS-1:0] recent_valid;
+  logic    [HISTORY-1:0][NUM_LEGS-1:0] recent_live;
   recent_t [HISTORY-1:0][NUM_LEGS-1:0] recent_body;
+
+  always_comb begin
+    for (int age = 0; age < HISTORY; age++) begin
+      for (int slot = 0; slot < NUM_LEGS; slot++) begin
+        recent_live[age][slot] = recent_valid[age][slot] && !squashed(recent_body[age][slot].dep);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +454,7 @@ module tbt_risk
         end
       end
       for (int age = 1; age < HISTORY; age++) begin
-        recent_valid[age] <= recent_valid[age-1];
+        recent_valid[age] <= recent_live[age-1];
       end
     end
   end
@@ -424,6 +463,7 @@ module tbt_risk
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int leg = 0; leg < 2; leg++) begin
         recent_body[0][2*lane+leg].valid      <= 1'b1;
+        recent_body[0][2*lane+leg].dep        <= b_dep[lane];
         recent_body[0][2*lane+leg].instrument <= b_action[lane].leg[leg].instrument;
         recent_body[0][2*lane+leg].side       <= b_action[lane].leg[leg].side;
         recent_body[0][2*lane+leg].qty        <= b_action[lane].leg[leg].qty;
@@ -432,6 +472,9 @@ module tbt_risk
     end
     for (int age = 1; age < HISTORY; age++) begin
       recent_body[age] <= recent_body[age-1];
+      for (int slot = 0; slot < NUM_LEGS; slot++) begin
+        recent_body[age][slot].dep <= cleared(recent_body[age-1][slot].dep);
+      end
     end
   end
 
@@ -439,7 +482,7 @@ module tbt_risk
     for (int age = 0; age < HISTORY; age++) begin
       for (int slot = 0; slot < NUM_LEGS; slot++) begin
         recent[age*NUM_LEGS+slot]       = recent_body[age][slot];
-        recent[age*NUM_LEGS+slot].valid = recent_valid[age][slot];
+        recent[age*NUM_LEGS+slot].valid = recent_live[age][slot];
       end
     end
   end
@@ -528,7 +571,7 @@ module tbt_risk
       queue_data[lane].flags <= {2'b00, b_action[lane].action};
       queue_data[lane].id <= 16'(b_action[lane].pair);
       queue_data[lane].aux <= {
-        b_action[lane].stamp, 6'd0, b_action[lane].channel, b_action[lane].epoch
+        b_action[lane].stamp, 6'd0, b_action[lane].channel, b_dep[lane], 2'd0, b_action[lane].epoch
       };
       queue_data[lane].data0 <= 64'(b_reason[lane]);
       queue_data[lane].data1 <= {b_action[lane].leg[1].qty, b_action[lane].leg[0].qty};

@@ -1,12 +1,13 @@
 Pre-trade risk gate
 ~~~~~~~~~~~~~~~~~~~
 
-The risk gate takes the actions that the four pair lanes decide on one message and lets through
-those that every limit allows. Each lane has already checked its own orders during the math (price,
+The risk gate takes the actions that the four pair lanes decide and lets through those that every
+limit allows. Each lane has already checked its own orders during the math (price,
 quantity, notional, collar and position), so the gate only has to settle what the lanes share: the
 quantities of orders that a lane could not see, the global token bucket, the pair buckets and the
-order queue space. It does this exactly in lane order, in two fixed cycles. The gate also owns the
-committed positions, the lanes' position mirrors and the token buckets.
+order queue space. It does this exactly in lane order, in two fixed cycles, for the actions of both
+feed lines. The gate also owns the committed positions, the lanes' position mirrors and the token
+buckets.
 
 Ports
 ^^^^^
@@ -20,16 +21,18 @@ Ports
      - Use
    * - ``lane_risk_action``
      - in
-     - Each lane's action of one message, in cycle 20.
+     - Each lane's action, in cycle 21 (cycle 20 for an early action).
    * - ``arb_all_verdict``, ``arb_all_chan_status``
      - in
-     - Frame verdicts, and each channel's verify mode for the pushed entries.
+     - Good and bad masks of the epoch pool, applied in the cycle they are shown, and each
+       channel's verify mode for the pushed entries.
    * - ``ord_all_queue``, ``ord_risk_free``
      - in
-     - The order queue's entries and free slots, sampled in cycle 20.
+     - The order queue's entries and free slots, sampled in cycle 21.
    * - ``ord_risk_done``
      - in
-     - An order's FCS has left (or the order was aborted). Updates positions and buckets.
+     - An order's FCS has left (or the order was aborted). Updates positions and buckets. Its
+       ``dep`` is not used: an order whose FCS has left stands whatever its verdicts.
    * - ``book_risk_slot_upd``
      - in
      - New pair slots of one instrument, valid for one cycle. At most one is outstanding.
@@ -38,10 +41,10 @@ Ports
      - Position reads of a lane's mirror, answered in the next cycle.
    * - ``risk_lane_result``
      - out
-     - Pass or fail of each action, in cycle 22.
+     - Pass or fail of each action, with its dependency mask, in cycle 23.
    * - ``risk_ord_push``
      - out
-     - The legs of passing actions, in cycle 22, two slots a lane.
+     - The legs of passing actions, in cycle 23, two slots a lane.
    * - ``risk_ord_kill``
      - out
      - Kill switch or heartbeat lapse, registered.
@@ -58,13 +61,20 @@ Ports
 Combining the lanes
 ^^^^^^^^^^^^^^^^^^^
 
-The lanes show their actions of one message on ``lane_risk_action`` in cycle 20. An action takes
-part when it is valid, is not ACT_NONE and is not a shadow action. The gate then resolves lane 0,
-lane 1, lane 2 and lane 3 in that order. An action passes when every check below holds, with the
-legs, tokens and queue slots of the lower lanes that passed counted as already taken. Both legs of
-an action pass or fail together. In cycle 22 ``risk_lane_result[lane]`` answers every action that
-took part, and ``risk_ord_push[2*lane+leg]`` shows each valid leg of each passing action (leg A in
-slot ``2*lane``, leg B in slot ``2*lane+1``). A failing lane does not delay the lanes above it.
+The lanes show their actions on ``lane_risk_action`` in cycle 21 of their message. An early action
+(line A's, when both lines landed a price in one cycle) comes in cycle 20 and everything below
+happens one cycle earlier for it, so the gate only sees actions that arrive in consecutive cycles.
+The actions of one cycle usually belong to one message, but nothing in the gate relies on that: two
+messages of the two lines whose actions meet in one cycle are resolved together in lane order.
+
+An action takes part when it is valid, is not ACT_NONE, is not a shadow action and has not been
+squashed by a bad verdict (see Verdicts). The gate then resolves lane 0, lane 1, lane 2 and lane 3
+in that order. An action passes when every check below holds, with the legs, tokens and queue slots
+of the lower lanes that passed counted as already taken. Both legs of an action pass or fail
+together. Two cycles after the action, ``risk_lane_result[lane]`` answers every action that took
+part, and ``risk_ord_push[2*lane+leg]`` shows each valid leg of each passing action (leg A in slot
+``2*lane``, leg B in slot ``2*lane+1``). A failing lane does not delay the lanes above it. In the
+rest of this section cycles are those of an action that is not early.
 
 .. list-table::
    :header-rows: 1
@@ -73,7 +83,7 @@ slot ``2*lane``, leg B in slot ``2*lane+1``). A failing lane does not delay the 
    * - Reason bit
      - The action fails when
    * - inhibit
-     - a leg's lane reported it, or a parity fault in cycle 20 covers the pair (see Parity).
+     - a leg's lane reported it, or a parity fault in cycle 21 covers the pair (see Parity).
    * - price, qty, notional, collar
      - a leg's lane reported it in ``precheck_fail``.
    * - position
@@ -87,44 +97,94 @@ slot ``2*lane``, leg B in slot ``2*lane+1``). A failing lane does not delay the 
      - the free queue slots are fewer than this action's legs plus the legs of the lower lanes
        that passed.
    * - kill
-     - the kill switch is set in cycle 21.
+     - the kill switch is set in cycle 22.
    * - heartbeat
-     - the heartbeat has lapsed in cycle 21.
+     - the heartbeat has lapsed in cycle 22.
 
-``risk_lane_result`` carries the pair's row, the pass bit and every reason bit that holds, so a
-failed action has at least one reason bit set and a passed one has none.
+``risk_lane_result`` carries the pair's row, the action's dependency mask, the pass bit and every
+reason bit that holds, so a failed action has at least one reason bit set and a passed one has
+none.
 
-Each pushed entry carries the leg's instrument, session and price, the signed quantity (positive
-to buy, negative to sell), the pair, and the action's epoch and stamp. ``verify`` is the
-verify-mode bit of the action's channel in ``arb_all_chan_status`` in cycle 21, and ``started``
-and ``verified`` are zero.
+Each pushed entry is filled in as follows.
 
-Everything an action needs is sampled in cycle 20 except what the message just ahead passed,
-which is only known at the end of that cycle. Cycle 20 therefore works out each leg's room and
-what each lower lane and each lane of the message ahead would take of it. Cycle 21 checks every set
-of lower lanes that could pass, with the legs that the message just ahead pushed, and picks the
-real set lane by lane. A message's passes thus reach the next message's checks through one add, one
-compare and the lane-order muxes.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``instrument``, ``session``, ``price``
+     - The leg's.
+   * - ``qty``
+     - The leg's quantity, signed (positive to buy, negative to sell).
+   * - ``pair``, ``stamp``, ``epoch``, ``channel``, ``early``
+     - The action's.
+   * - ``dep``
+     - The action's mask, less the good ids shown in cycles 21 and 22.
+   * - ``verify``
+     - The verify-mode bit of the action's channel in ``arb_all_chan_status`` in cycle 22.
+   * - ``last_leg``
+     - Set on leg B when both legs go, and on the only leg otherwise, so that the order builder
+       can start the legs back to back.
+   * - ``started``
+     - Zero.
+
+Everything an action needs is sampled in cycle 21 except what the actions just ahead passed,
+which is only known at the end of that cycle. Cycle 21 therefore works out each leg's room and
+what each lower lane and each lane of the actions ahead would take of it. Cycle 22 checks every set
+of lower lanes that could pass, with the legs that the actions just ahead pushed, and picks the
+real set lane by lane. The passes of one cycle thus reach the next cycle's checks through one add,
+one compare and the lane-order muxes.
+
+Verdicts
+^^^^^^^^
+
+The gate holds every action for two cycles and keeps the legs it pushed for three more, for the
+checks of later actions. Each of these records applies ``arb_all_verdict`` in the cycle it is shown,
+as every unit does: the good ids are cleared from its ``dep``, and a record whose ``dep`` meets the
+bad mask is squashed. The last verdict seen plays no part. The outcome for an action depends on the
+cycle in which a bad id of its mask is shown:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bad verdict in
+     - Outcome
+   * - cycle 21 or 22
+     - The action is dropped. It gives no result, no push, no fail event and no count, and takes
+       nothing from the actions beside it or behind it. The lane squashes the decision itself, so
+       it waits for no result.
+   * - cycle 23
+     - The result and the pushes are shown with the bad id still in ``dep``. The lane and the
+       order builder apply the verdict to them in that cycle, so the entries never reach the
+       queue. The actions checked in cycle 23 do not count those legs.
+   * - cycle 24 or later
+     - Left to the order builder, which drops or aborts the queued entries.
+
+For example, lane 0 acts for a frame of id 1 and lane 1 for a frame of id 2, both in cycle 21. The
+arbiter shows a good mask of {2} and a bad mask of {1} in cycle 22. Lane 0 gets no result and
+nothing is pushed for it, and lane 1 gets its result in cycle 23 with ``dep`` empty, its legs
+pushed as verified. Two ids shown in one cycle are applied together in the same way.
 
 Position check across messages
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A lane samples the committed position (``risk_lane_pos``) and the valid entries of
-``ord_all_queue`` in cycle 18 of its message and sends the leg's headroom in the order's direction.
-A queued order never gives credit: for a buy the headroom is MAX_POSITION minus the position and
-the queued buys of the instrument, and for a sell it is MAX_POSITION plus the position minus the
-queued sells. An entry pushed in cycle ``t`` is visible in the queue from ``t+1``, so the sample
-misses the orders shown on ``risk_ord_push`` in cycles 18 to 21 of the message (by the four
-messages just ahead, from either line) and the orders of lower lanes of the same message. For a buy
-leg, call ``U`` the sum of the buy quantities among those orders on the leg's instrument, and for a
-sell leg the sum of the sell quantities. Orders on the other side are not counted. The leg passes
-when
+A lane samples the committed position (``risk_lane_pos``) and the valid entries of ``ord_all_queue``
+in cycle 19 of its message and sends the leg's headroom in the order's direction. A queued order
+never gives credit: for a buy the headroom is MAX_POSITION minus the position and the queued buys of
+the instrument, and for a sell it is MAX_POSITION plus the position minus the queued sells. An entry
+pushed in cycle ``t`` is visible in the queue from ``t+1``, so the sample misses the orders shown on
+``risk_ord_push`` in cycles 19 to 22 of the message (by the actions of the four cycles just ahead,
+from either line) and the orders of lower lanes of the same cycle. For a buy leg, call ``U`` the sum
+of the buy quantities among those orders on the leg's instrument, and for a sell leg the sum of the
+sell quantities. Orders on the other side are not counted. The leg passes when
 
     qty + U <= headroom.
 
 For example, with a limit of 100 and a position of 0, message M1 makes lane 0 buy 60 of X and
 passes. Message M2, three cycles later, makes lane 1 buy 60 of X. Its lane sampled the queue before
-M1's order was pushed and sends a headroom of 100, but M1's order was pushed in cycle 19 of M2, so
+M1's order was pushed and sends a headroom of 100, but M1's order was pushed in cycle 20 of M2, so
 U is 60 and M2 fails with the position bit. Five cycles later the lane sees M1's order itself, sends
 a headroom of 40, and U is 0.
 
@@ -133,8 +193,17 @@ passes, and the next message buys 50 of X. Its lane sends a buy headroom of 0 wh
 the sell, U is 0, and the buy fails. If the sell were counted and its frame then turned out bad,
 the buy would commit and X would reach +150.
 
-An order that was counted in ``U`` and then aborted (by a bad verdict or a kill) is still counted,
-so the gate can fail an action that would have passed, never the other way round.
+The two lines are treated alike (design review DR-19). With a limit of 100 and a position of 90,
+pair P1 in lane 0 and pair P2 in lane 1 each have instrument I as a leg, and a message of line A
+and a message of line B land together, each making its lane buy 10 of I with a headroom of 10.
+Line A's action is early and comes a cycle ahead of line B's, so line B's buy finds line A's in
+``U`` and fails. If the two actions came in one cycle, lane 1 would find lane 0's buy among the
+lower lanes. Either way only one buy of 10 passes.
+
+A pushed order leaves ``U`` when a bad verdict for its mask is shown in or before the cycle of the
+check, because it then never reaches the queue. An order that was counted in ``U`` and is dropped
+or aborted later (by a bad verdict or a kill) stays counted for that check, so the gate can fail an
+action that would have passed, never the other way round.
 
 Token buckets
 ^^^^^^^^^^^^^
@@ -146,16 +215,17 @@ has left the port. The drop is seen by every check from the next cycle, which is
 cycle in which the order builder no longer lists the entry. A check subtracts from the level
 everything the bucket has promised but not yet sent:
 
-* the valid entries of ``ord_all_queue`` in cycle 20 (of the pair, or all of them),
-* the legs shown on ``risk_ord_push`` in cycles 20 and 21 of the message (of the pair, or all),
-* the legs of the lower lanes of the same message that passed (global bucket only, as a lane's
+* the valid entries of ``ord_all_queue`` in cycle 21 (of the pair, or all of them),
+* the legs shown on ``risk_ord_push`` in cycles 21 and 22 of the action (of the pair, or all),
+  except those dropped by a bad verdict shown in the same cycle,
+* the legs of the lower lanes of the same cycle that passed (global bucket only, as a lane's
   pairs are its own).
 
 An action passes the bucket when what is left is at least its number of legs. An order that is
 dropped or aborted (bad verdict, kill, heartbeat lapse, parity abort) leaves the queue without
 lowering the level, so its token is back in the cycle its entry is cleared, and a bad frame leaves
-the buckets as they were. A queued entry that is cleared while still within the two cycles of
-``risk_ord_push`` above is counted until it reaches the queue.
+the buckets as they were. Only valid queue entries and live pushes are counted, so orders dropped
+or aborted by a bad verdict cost nothing from the cycle the order builder stops listing them.
 
 The global bucket adds one token at the end of every GLOBAL_PERIOD cycles. Pair buckets count in
 pair ticks, one every PAIR_TICK cycles, and pair ``p`` adds one token every PERIOD ticks of its
@@ -173,15 +243,15 @@ reset, so nothing passes until the host has written the depths, the periods and 
 
 Each pair keeps its level, depth, period and refill counter in flops (8, 8, 16 and 16 bits and a
 parity bit), so every pair refills and is charged in the same cycle and the four lanes read their
-pairs in cycle 20 without a RAM port. At 256 pairs this is about 12,600 flops, about a third of the
+pairs in cycle 21 without a RAM port. At 256 pairs this is about 12,600 flops, about a third of the
 gate's registers.
 
 Queue space
 ^^^^^^^^^^^
 
-``ord_risk_free`` in cycle 20 counts the free slots before the pushes shown in that cycle, so the
-gate subtracts the legs shown in cycles 20 and 21 of the message before it checks the message's
-legs.
+``ord_risk_free`` in cycle 21 counts the free slots before the pushes shown in that cycle, so the
+gate subtracts the legs shown in cycles 21 and 22 of the action, less those dropped by a bad
+verdict in the cycle they are shown, before it checks the action's legs.
 
 Kill switch and heartbeat
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -190,7 +260,7 @@ Bit 0 of CONTROL is the kill switch. With bit 1 of CONTROL set, the heartbeat la
 to HEARTBEAT has arrived for more than HEARTBEAT_WINDOW cycles, and the next write to HEARTBEAT ends
 the lapse. ``risk_ord_kill`` is set from the cycle after the kill switch is set or the heartbeat
 lapses, and while it is set no entry is pushed and the order builder starts no order. An action
-whose cycle 21 comes after the change fails with the kill or heartbeat bit.
+whose cycle 22 comes after the change fails with the kill or heartbeat bit.
 
 Let ``w`` be the cycle in which the gate's window takes a write that sets the kill bit (the first
 cycle of the request on ``host_req``). The switch is set from ``w+1``, the last push is shown in
@@ -347,11 +417,12 @@ Events and error counts
      - 0
      - 0
 
-EVT_RISK_FAIL has the action's stamp in ``aux`` bits [31:16], its channel in bits [9:8] and its
-epoch in bits [7:0]. The other events have ``aux`` at 0. EVT_KILL is raised when the kill switch is
-set and EVT_HEARTBEAT_LAPSE when the heartbeat lapses. Each lane has its own queue of four fail
-events and the other events share a fifth. The queues are drained lowest lane first. An event that
-finds its queue full is dropped and ``evt_drop`` pulses.
+EVT_RISK_FAIL has the action's stamp in ``aux`` bits [31:16], its channel in bits [9:8], its
+dependency mask as in its result in bits [7:4] and its epoch in bits [1:0]. The other events have
+``aux`` at 0. EVT_KILL is raised when the kill switch is set and EVT_HEARTBEAT_LAPSE when the
+heartbeat lapses. Each lane has its own queue of four fail events and the other events share a
+fifth. The queues are drained lowest lane first. An event that finds its queue full is dropped and
+``evt_drop`` pulses.
 
 ``risk_time_stat.fails`` is shown in the cycle after the results it counts. ``fails[r]`` is the
 number of lanes whose action failed with reason bit ``r`` set, in the bit order of
@@ -508,8 +579,10 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - Lanes of one message on the same instrument, bucket or queue space
-     - Resolved in lane order, lower lanes first.
+   * - Lanes of one cycle on the same instrument, bucket or queue space
+     - Resolved in lane order, lower lanes first, whichever line each message came from.
+   * - Actions of the two lines in consecutive cycles on the same instrument or bucket
+     - The later one counts what the earlier one passed (DR-19).
    * - An order done, a slot update and a host operation in one cycle
      - The order done goes first, then the slot update, and the others wait a cycle.
    * - An order done and a lane position read of the same row in one cycle
@@ -517,10 +590,12 @@ Requests that meet
    * - An order done and a token check in one cycle
      - The check sees the order in the queue and the level before the charge, so it counts the
        order once.
-   * - A host write of CONTROL or HEARTBEAT and an action in cycle 21
+   * - A host write of CONTROL or HEARTBEAT and an action in cycle 22
      - The action sees the old value.
    * - A charge and a bucket refill in one cycle
      - Both apply, and the level is then limited to the depth.
-   * - A bad verdict for the action's epoch in cycle 20 or 21
-     - The action is dropped without a result or push. A bad verdict in cycle 22 is left to the
-       order builder, which drops entries of that epoch pushed in the verdict cycle.
+   * - A bad verdict for an id of the action's mask in cycle 21 or 22
+     - The action is dropped without a result or push. In cycle 23 the receivers drop the result
+       and the pushes (see Verdicts).
+   * - A good and a bad verdict, or two bad ones, in one cycle
+     - Both apply to every record in that cycle.

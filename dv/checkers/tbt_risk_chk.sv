@@ -1,4 +1,4 @@
-// Bound checks of tbt_risk: budget, legs together, queue space, kill, counts, handshakes
+// Bound checks of tbt_risk: budget, verdict masks, legs together, queue space, kill, counts
 module tbt_risk_chk
   import tbt_pkg::*;
 #(
@@ -11,6 +11,8 @@ module tbt_risk_chk
     input tbt_event_t                         evt,
     input logic                               evt_valid,
     input logic                               evt_ready,
+    input tbt_verdict_t                       arb_all_verdict,
+    input tbt_chan_status_t [ NUM_CHANNELS-1:0] arb_all_chan_status,
     input tbt_lane_action_t [  NUM_LANES-1:0] lane_risk_action,
     input logic             [  QUEUE_IDX_W:0] ord_risk_free,
     input tbt_risk_result_t [  NUM_LANES-1:0] risk_lane_result,
@@ -24,10 +26,22 @@ module tbt_risk_chk
 );
 
   logic [2*NUM_LANES-1:0] push_valid;
+  logic [2*NUM_LANES-1:0] push_kept;
 
+  // A push whose mask meets this cycle's bad mask never reaches the queue
   always_comb begin
     for (int slot = 0; slot < 2 * NUM_LANES; slot++) begin
       push_valid[slot] = risk_ord_push[slot].valid;
+      push_kept[slot] = risk_ord_push[slot].valid
+          && (risk_ord_push[slot].dep & arb_all_verdict.bad) == '0;
+    end
+  end
+
+  logic [NUM_CHANNELS-1:0] verify_seen;
+
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      verify_seen[channel] <= arb_all_chan_status[channel].verify_mode;
     end
   end
 
@@ -55,19 +69,64 @@ module tbt_risk_chk
       ));
     end
 
+    // Squash on a bad verdict in either cycle, good bits cleared from the mask
+    logic       valid_first;
+    logic       valid_second;
+    tbt_emask_t dep_first;
+    tbt_emask_t dep_second;
+    logic       hit_first;
+    logic       hit_second;
+
+    always_ff @(posedge clk) begin
+      valid_first  <= lane_risk_action[lane].valid;
+      dep_first    <= lane_risk_action[lane].dep & ~arb_all_verdict.good;
+      hit_first    <= (lane_risk_action[lane].dep & arb_all_verdict.bad) != '0;
+      valid_second <= valid_first;
+      dep_second   <= dep_first & ~arb_all_verdict.good;
+      hit_second   <= hit_first || (dep_first & arb_all_verdict.bad) != '0;
+    end
+
+    squash_on_bad :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_second && hit_second |-> !risk_lane_result[lane].valid);
+
+    result_dep :
+    assert property (@(posedge clk) disable iff (!rst_n) risk_lane_result[lane].valid |->
+        risk_lane_result[lane].dep == dep_second);
+
+    last_leg_marked :
+    assert property (@(posedge clk) disable iff (!rst_n) risk_ord_push[2*lane].valid |->
+        risk_ord_push[2*lane].last_leg == !risk_ord_push[2*lane+1].valid);
+
+    last_leg_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        risk_ord_push[2*lane+1].valid |-> risk_ord_push[2*lane+1].last_leg);
+
+    for (genvar leg = 0; leg < 2; leg++) begin : g_copy
+      push_copied :
+      assert property (@(posedge clk) disable iff (!rst_n) risk_ord_push[2*lane+leg].valid |->
+          risk_ord_push[2*lane+leg].dep == risk_lane_result[lane].dep
+          && risk_ord_push[2*lane+leg].early == $past(lane_risk_action[lane].early, LAT_RISK)
+          && risk_ord_push[2*lane+leg].epoch == $past(lane_risk_action[lane].epoch, LAT_RISK)
+          && risk_ord_push[2*lane+leg].channel == $past(lane_risk_action[lane].channel, LAT_RISK)
+          && risk_ord_push[2*lane+leg].verify == verify_seen[risk_ord_push[2*lane+leg].channel]
+          && !risk_ord_push[2*lane+leg].started);
+    end
+
     fail_has_reason :
     assert property (@(posedge clk) disable iff (!rst_n)
         risk_lane_result[lane].valid |-> risk_lane_result[lane].pass == (risk_lane_result[lane].reason == '0));
   end
 
-  // Pushes fit in the queue space sampled two cycles before, less the pushes since
+  // Pushes fit in the queue space sampled two cycles before, less the pushes
+  // since that reached the queue
   queue_space :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid != '0 |-> $countones(
       push_valid
   ) + $past(
-      $countones(push_valid)
+      $countones(push_kept)
   ) + $past(
-      $countones(push_valid), 2
+      $countones(push_kept), 2
   ) <= $past(
       ord_risk_free, 2
   ));
@@ -153,6 +212,8 @@ bind tbt_risk tbt_risk_chk #(
     .evt                (evt),
     .evt_valid          (evt_valid),
     .evt_ready          (evt_ready),
+    .arb_all_verdict    (arb_all_verdict),
+    .arb_all_chan_status(arb_all_chan_status),
     .lane_risk_action   (lane_risk_action),
     .ord_risk_free      (ord_risk_free),
     .risk_lane_result   (risk_lane_result),

@@ -272,16 +272,22 @@ module tb_risk;
         done_last = 0;
         continue;
       end
-      // The cycle just ended: its done leaves, its pushes enter, its bad verdict clears
+      // The cycle just ended: its done leaves, its pushes enter, its verdict masks apply
       if (done_last) void'(order_queue.pop_front());
+      // A push dropped by the verdict of its own cycle never enters, and an
+      // entry dropped behind the head leaves at once
       foreach (pushed_last[slot]) begin
-        if (pushed_last[slot].valid) order_queue.push_back(pushed_last[slot]);
+        if (pushed_last[slot].valid && (pushed_last[slot].dep & verdict_last.bad) == '0) begin
+          order_queue.push_back(pushed_last[slot]);
+        end
       end
       if (order_queue.size() > ORDER_QUEUE_DEPTH) fail("order queue overflow");
-      if (verdict_last.valid && !verdict_last.good) begin
-        foreach (order_queue[entry]) begin
-          if (order_queue[entry].epoch == verdict_last.epoch) order_queue[entry].valid = 1'b0;
-        end
+      foreach (order_queue[entry]) begin
+        if ((order_queue[entry].dep & verdict_last.bad) != '0) order_queue[entry].valid = 1'b0;
+        order_queue[entry].dep &= ~verdict_last.good;
+      end
+      for (int entry = order_queue.size() - 1; entry > 0; entry--) begin
+        if (!order_queue[entry].valid) order_queue.delete(entry);
       end
       foreach (pushed_last[slot]) pushed_last[slot] = risk_ord_push[slot];
       verdict_last = arb_all_verdict;
@@ -301,7 +307,7 @@ module tb_risk;
         ord_risk_done.instrument = order_queue[0].instrument;
         ord_risk_done.qty = order_queue[0].qty;
         ord_risk_done.pair = order_queue[0].pair;
-        ord_risk_done.epoch = order_queue[0].epoch;
+        ord_risk_done.dep = order_queue[0].dep;
         done_last = 1;
         if (finish_requests != 0) finish_requests--;
       end
@@ -412,6 +418,7 @@ module tb_risk;
     act = '0;
     act.valid = 1'b1;
     act.epoch = epoch;
+    act.dep = tbt_emask_t'(1) << epoch;
     act.channel = CHANNEL_W'($urandom);
     act.stamp = STAMP_W'($urandom);
     act.pair = PAIR_W'(row * NUM_LANES + lane);
@@ -743,7 +750,7 @@ module tb_risk;
 
     // A bad frame clears its queued orders, and their tokens come back at once
     @(negedge clk);
-    arb_all_verdict = '{valid: 1'b1, good: 1'b0, epoch: 8'd2};
+    arb_all_verdict = '{good: '0, bad: tbt_emask_t'(1) << 2};
     @(negedge clk);
     arb_all_verdict = '0;
     idle(2);
@@ -942,38 +949,202 @@ module tb_risk;
     idle(4);
   endtask
 
-  // Review DR-19: limit 100, position 90. Messages from the two lines land in
-  // consecutive cycles, one per lane, each buying 10 with 10 of headroom.
+  // Review DR-19: limit 100, position 90. The messages of the two lines land
+  // together, one per lane, each buying 10 with 10 of headroom. Their actions
+  // come in consecutive cycles (line A's early) or in one cycle.
   task automatic test_two_lines();
     tbt_lane_action_t [NUM_LANES-1:0] line_a;
     tbt_lane_action_t [NUM_LANES-1:0] line_b;
     fill_buckets(1000, 10);
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 16; round++) begin
+      int  first;
+      int  second;
+      bit  together;
+      bit  swapped;
+      int  winner;
+      first = round % NUM_LANES;
+      second = (round + 1) % NUM_LANES;
+      together = round >= 8;
+      swapped = (round / 4) % 2 == 1;
       line_a = '0;
       line_b = '0;
-      line_a[round%NUM_LANES] = make_action(round % NUM_LANES, 30 + round, 8'd1,
-                                             make_leg(145, ORDER_BUY, 10, 10), '0);
-      line_b[(round+1)%NUM_LANES] = make_action((round + 1) % NUM_LANES, 30 + round, 8'd2,
-                                                 make_leg(145, ORDER_BUY, 10, 10), '0);
+      line_a[first] = make_action(first, 30 + round, 2'd0, make_leg(145, ORDER_BUY, 10, 10), '0);
+      line_a[first].early = 1'b1;
+      line_b[second] = make_action(second, 30 + round, 2'd1, make_leg(145, ORDER_BUY, 10, 10), '0);
+      if (swapped) begin
+        tbt_lane_action_t [NUM_LANES-1:0] held;
+        held = line_a;
+        line_a = line_b;
+        line_b = held;
+      end
       @(negedge clk);
-      lane_risk_action = line_a;
-      @(negedge clk);
-      lane_risk_action = line_b;
+      if (together) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (line_b[lane].valid) line_a[lane] = line_b[lane];
+        end
+        lane_risk_action = line_a;
+        winner = (first < second) ? first : second;
+      end else begin
+        lane_risk_action = line_a;
+        @(negedge clk);
+        lane_risk_action = line_b;
+        winner = swapped ? second : first;
+      end
       @(negedge clk);
       lane_risk_action = '0;
       idle(3);
-      if (!last_result[round%NUM_LANES].pass) fail("the first buy of 10 failed");
-      if (last_result[(round+1)%NUM_LANES].pass) fail("both buys of 10 passed with 10 of headroom");
+      if (!last_result[winner].pass) fail($sformatf("the first buy of 10 failed (round %0d)", round));
+      if (last_result[first+second-winner].pass) begin
+        fail($sformatf("both buys of 10 passed with 10 of headroom (round %0d)", round));
+      end else if (!last_result[first+second-winner].reason.position) begin
+        fail($sformatf("the second buy of 10 failed without the position bit (round %0d)", round));
+      end
       idle(4);
     end
-    // Both on one message
-    line_a = '0;
-    line_a[0] = make_action(0, 40, 8'd1, make_leg(145, ORDER_BUY, 10, 10), '0);
-    line_a[1] = make_action(1, 40, 8'd1, make_leg(145, ORDER_BUY, 10, 10), '0);
-    message(line_a);
-    idle(3);
-    if (!last_result[0].pass || last_result[1].pass) fail("lane order broken on one message");
+  endtask
+
+  // A bad verdict for the action's own frame in the cycle it arrives, the
+  // cycle after, and the cycle its legs are pushed. The other frame's action
+  // beside it passes, with the good id cleared from its mask.
+  task automatic test_squash_stages();
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    queue_on = 1;
+    fill_buckets(1000, 10);
+    for (int stage = 0; stage < 3; stage++) begin
+      acts = '0;
+      acts[0] = make_action(0, 5 + stage, 2'd1, make_leg(150, ORDER_BUY, 1, 100),
+                            make_leg(151, ORDER_SELL, 1, 100));
+      acts[1] = make_action(1, 5 + stage, 2'd2, make_leg(152, ORDER_BUY, 1, 100), '0);
+      @(negedge clk);
+      lane_risk_action = acts;
+      for (int c = 0; c < 3; c++) begin
+        arb_all_verdict = (c == stage) ? '{good: 4'b0100, bad: 4'b0010} : '0;
+        if (c == 2) begin
+          if (risk_lane_result[0].valid != (stage == 2) || risk_ord_push[0].valid != (stage == 2)) begin
+            fail($sformatf("action of a bad frame answered after a verdict in its cycle %0d", 21 + stage));
+          end
+          if (!risk_lane_result[1].valid || !risk_lane_result[1].pass || !risk_ord_push[2].valid) begin
+            fail($sformatf("action of the good frame lost, verdict in cycle %0d", 21 + stage));
+          end else if (risk_lane_result[1].dep != ((stage == 2) ? 4'b0100 : 4'b0000)) begin
+            fail($sformatf("good id kept in the mask, verdict in cycle %0d", 21 + stage));
+          end
+        end
+        @(negedge clk);
+        lane_risk_action = '0;
+      end
+      arb_all_verdict = '0;
+      idle(4);
+      while (order_queue.size() != 0) finish_head(1);
+    end
+
+    // A push dropped in its own cycle costs the next cycle's action nothing
+    fill_buckets(2, 10);
+    for (int bad = 0; bad < 2; bad++) begin
+      acts = '0;
+      acts[0] = make_action(0, 9, 2'd1, make_leg(153, ORDER_BUY, 1, 100), make_leg(154, ORDER_BUY, 1, 100));
+      @(negedge clk);
+      lane_risk_action = acts;
+      acts = '0;
+      acts[1] = make_action(1, 9, 2'd2, make_leg(155, ORDER_BUY, 1, 100), '0);
+      @(negedge clk);
+      lane_risk_action = acts;
+      @(negedge clk);
+      lane_risk_action = '0;
+      arb_all_verdict = bad ? '{good: '0, bad: 4'b0010} : '0;
+      @(negedge clk);
+      arb_all_verdict = '0;
+      if (!risk_lane_result[1].valid || risk_lane_result[1].pass != bad
+          || risk_lane_result[1].reason.global_tokens == bad) begin
+        fail($sformatf("action behind a push %s: result %h", bad ? "dropped" : "kept", risk_lane_result[1]));
+      end
+      idle(4);
+      while (order_queue.size() != 0) finish_head(1);
+    end
     idle(4);
+  endtask
+
+  // Two verdicts in one cycle: a good id and a bad one, then two bad ones, shown
+  // in either of the gate's cycles, on actions that depend on one, both or none
+  task automatic test_two_verdicts();
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    tbt_verdict_t verdicts[2];
+    verdicts[0] = '{good: 4'b0010, bad: 4'b0100};
+    verdicts[1] = '{good: 4'b0000, bad: 4'b0110};
+    fill_buckets(1000, 10);
+    foreach (verdicts[v]) begin
+      for (int stage = 0; stage < 2; stage++) begin
+        acts = '0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          acts[lane] = make_action(lane, 12 + stage, 2'd1, make_leg(156 + lane, ORDER_BUY, 1, 100), '0);
+        end
+        acts[0].dep = 4'b0010;
+        acts[1].dep = 4'b0100;
+        acts[2].dep = 4'b0110;
+        acts[3].dep = 4'b1000;
+        @(negedge clk);
+        lane_risk_action = acts;
+        if (stage == 0) arb_all_verdict = verdicts[v];
+        @(negedge clk);
+        lane_risk_action = '0;
+        arb_all_verdict = (stage == 1) ? verdicts[v] : '0;
+        @(negedge clk);
+        arb_all_verdict = '0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          bit         kept;
+          tbt_emask_t dep;
+          dep = acts[lane].dep & ~verdicts[v].good;
+          kept = (acts[lane].dep & verdicts[v].bad) == '0;
+          if (risk_lane_result[lane].valid != kept || (kept && risk_lane_result[lane].dep != dep)) begin
+            fail($sformatf("two verdicts %0d in cycle %0d: lane %0d result %h", v, 21 + stage, lane,
+                           risk_lane_result[lane]));
+          end
+        end
+        idle(4);
+      end
+    end
+  endtask
+
+  // Early actions beside nominal ones in consecutive cycles, from either line,
+  // on a few instruments so that the cross-cycle checks bind
+  task automatic test_early();
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    int early_pushes;
+    // Fail events flood their queues here, as in random traffic
+    events_lossy = 1;
+    queue_on = 1;
+    queue_drain = 1;
+    early_pushes = 0;
+    fill_buckets(1000, 20);
+    for (int round = 0; round < 400; round++) begin
+      acts = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if ($urandom_range(0, 2) == 0) begin
+          acts[lane] = make_action(lane, $urandom_range(0, 3), 2'($urandom_range(0, 2)),
+                                   make_leg(160 + $urandom_range(0, 1), tbt_order_side_e'($urandom),
+                                            $urandom_range(1, 20), $urandom_range(0, 60)),
+                                   make_leg(162, ORDER_SELL, 1, 100));
+          if ($urandom_range(0, 1) == 0) acts[lane].leg[1].valid = 1'b0;
+        end
+      end
+      // Line A's early action, then line B's action of the same landing
+      if (round % 2 == 0) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) acts[lane].early = 1'b1;
+      end
+      @(negedge clk);
+      lane_risk_action = acts;
+      arb_all_verdict = ($urandom_range(0, 15) == 0) ? random_verdict() : '0;
+      foreach (risk_ord_push[slot]) early_pushes += risk_ord_push[slot].valid && risk_ord_push[slot].early;
+      if ($urandom_range(0, 3) == 0) begin
+        @(negedge clk);
+        lane_risk_action = '0;
+        arb_all_verdict = '0;
+      end
+    end
+    @(negedge clk);
+    lane_risk_action = '0;
+    arb_all_verdict = '0;
+    idle(40);
+    if (early_pushes == 0) fail("no early order pushed");
   endtask
 
   // Adjust expecting an error answer
@@ -1181,6 +1352,16 @@ module tb_risk;
     end
   endtask
 
+  // One to four ids of the pool, each with a good or a bad verdict
+  function automatic tbt_verdict_t random_verdict();
+    tbt_emask_t ids;
+    tbt_emask_t good;
+    ids = tbt_emask_t'($urandom_range(1, (1 << NUM_EPOCHS) - 1));
+    if ($urandom_range(0, 2) != 0) ids = tbt_emask_t'(1) << $urandom_range(0, NUM_EPOCHS - 1);
+    good = tbt_emask_t'($urandom);
+    return '{good: ids & good, bad: ids & ~good};
+  endfunction
+
   // Random traffic from the model's point of view
   task automatic test_random();
     int rounds;
@@ -1212,6 +1393,9 @@ module tb_risk;
           if ($urandom_range(0, 9) == 0) acts[lane].leg[0].precheck_fail = tbt_risk_reason_t'($urandom);
           if ($urandom_range(0, 19) == 0) acts[lane].action = ACT_NONE;
           if ($urandom_range(0, 19) == 0) acts[lane].shadow = 1'b1;
+          acts[lane].early = 1'($urandom);
+          if ($urandom_range(0, 3) == 0) acts[lane].dep = '0;
+          else if ($urandom_range(0, 2) == 0) acts[lane].dep[$urandom_range(0, NUM_EPOCHS - 1)] = 1'b1;
         end
       end
       @(negedge clk);
@@ -1220,7 +1404,7 @@ module tb_risk;
       if ($urandom_range(0, 15) == 0) arb_all_chan_status = tbt_chan_status_t'($urandom);
       arb_all_verdict = '0;
       if ($urandom_range(0, 9) == 0) begin
-        arb_all_verdict = '{valid: 1'b1, good: 1'($urandom), epoch: 8'($urandom_range(0, 3))};
+        arb_all_verdict = random_verdict();
       end
       if ($urandom_range(0, 2) == 0) begin
         @(negedge clk);
@@ -1287,6 +1471,9 @@ module tb_risk;
       "pair_buckets": test_pair_buckets();
       "no_credit": test_no_credit();
       "two_lines": test_two_lines();
+      "squash_stages": test_squash_stages();
+      "two_verdicts": test_two_verdicts();
+      "early": test_early();
       "parity": test_parity();
       "stop_bound": test_stop_bound();
       default: fail($sformatf("unknown test %s", test_name));

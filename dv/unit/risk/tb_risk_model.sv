@@ -36,14 +36,15 @@ package tb_risk_model_pkg;
     int  pair_count[NUM_PAIRS];
     int  pair_tick_count;
 
-    // Message in cycle 20 and what it sampled then
+    // Actions in cycle 21 and what they sampled then
     tbt_lane_action_t [NUM_LANES-1:0] stage_a;
     bit [NUM_LANES-1:0]               stage_a_active;
     bit [NUM_LANES-1:0]               stage_a_inhibit;
     int                               stage_a_pair_free[NUM_LANES];
     int                               stage_a_global_free;
     int                               stage_a_queue_free;
-    // Pushes shown on risk_ord_push, by cycle
+    longint                           stage_a_unseen[NUM_LANES][2];
+    // Pushes shown on risk_ord_push, by cycle, with the verdicts since applied
     tbt_order_entry_t [2*NUM_LANES-1:0] pushes[longint];
 
     // Positions: per instrument, and the slots of each instrument
@@ -77,6 +78,16 @@ package tb_risk_model_pkg;
       stage_a = '0;
       stage_a_active = '0;
       stage_a_inhibit = '0;
+    endfunction
+
+    // Every pushed leg kept for the checks loses good ids and drops on a bad one
+    function void apply_verdict(tbt_verdict_t verdict);
+      foreach (pushes[cy]) begin
+        for (int slot = 0; slot < 2 * NUM_LANES; slot++) begin
+          if ((pushes[cy][slot].dep & verdict.bad) != '0) pushes[cy][slot].valid = 1'b0;
+          pushes[cy][slot].dep &= ~verdict.good;
+        end
+      end
     endfunction
 
     function automatic longint signed_qty(tbt_leg_order_t leg);
@@ -161,17 +172,19 @@ package tb_risk_model_pkg;
 
       out = '{default: '0};
       used_legs = 0;
-      // Legs pushed by the message just ahead, shown now
+      apply_verdict(verdict);
+      // Legs pushed by the actions just ahead, shown now and not dropped
       ahead_legs = push_count(c);
 
-      // Message of cycle c-1, resolved in lane order
+      // Actions of cycle c-1, resolved in lane order
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         tbt_lane_action_t act;
         tbt_risk_reason_t reason;
         bit               live;
         int               legs;
         act = stage_a[lane];
-        live = stage_a_active[lane] && !(verdict.valid && !verdict.good && verdict.epoch == act.epoch);
+        live = stage_a_active[lane] && (act.dep & verdict.bad) == '0;
+        act.dep &= ~verdict.good;
         if (!live) continue;
         reason = '0;
         legs = 0;
@@ -179,11 +192,8 @@ package tb_risk_model_pkg;
           if (act.leg[leg].valid) begin
             longint unseen;
             legs++;
-            // Same-side legs shown in cycles 18 to 21 of the message, and passing lower lanes
-            unseen = 0;
-            for (longint age = c - 3; age <= c; age++) begin
-              unseen += same_side(age, act.leg[leg]);
-            end
+            // Same-side legs shown in cycles 19 to 22 of the action, and passing lower lanes
+            unseen = stage_a_unseen[lane][leg] + same_side(c, act.leg[leg]);
             for (int lower = 0; lower < lane; lower++) begin
               if (out.result[lower].valid && out.result[lower].pass) begin
                 for (int other = 0; other < 2; other++) begin
@@ -210,6 +220,7 @@ package tb_risk_model_pkg;
 
         out.result[lane].valid = 1;
         out.result[lane].row = act.pair[PAIR_W-1:LANE_W];
+        out.result[lane].dep = act.dep;
         out.result[lane].pass = reason == '0;
         out.result[lane].reason = reason;
         if (reason == '0) begin
@@ -220,12 +231,16 @@ package tb_risk_model_pkg;
               entry = '0;
               entry.valid = 1;
               entry.verify = status[act.channel].verify_mode;
+              entry.early = act.early;
+              entry.last_leg = leg == 1 || !act.leg[1].valid;
+              entry.dep = act.dep;
+              entry.epoch = act.epoch;
+              entry.channel = act.channel;
               entry.instrument = act.leg[leg].instrument;
               entry.qty = QTY_W'(signed_qty(act.leg[leg]));
               entry.price = act.leg[leg].price;
               entry.pair = act.pair;
               entry.session = act.leg[leg].session;
-              entry.epoch = act.epoch;
               entry.stamp = act.stamp;
               out.push[2*lane+leg] = entry;
             end
@@ -235,7 +250,8 @@ package tb_risk_model_pkg;
       pushes[c+1] = out.push;
       if (pushes.exists(c - 8)) pushes.delete(c - 8);
 
-      // Message of cycle c enters: buckets, queue and faults are sampled now
+      // Actions of cycle c enter: buckets, queue, faults and the pushes of cycles 19 to 21
+      // are sampled now
       begin
         int queued;
         queued = 0;
@@ -247,14 +263,20 @@ package tb_risk_model_pkg;
         int pair;
         int queued;
         stage_a[lane] = actions[lane];
+        stage_a[lane].dep = actions[lane].dep & ~verdict.good;
         stage_a_active[lane] = actions[lane].valid && actions[lane].action != ACT_NONE
-            && !actions[lane].shadow
-            && !(verdict.valid && !verdict.good && verdict.epoch == actions[lane].epoch);
+            && !actions[lane].shadow && (actions[lane].dep & verdict.bad) == '0;
         pair = actions[lane].pair;
         queued = push_count(c, pair);
         foreach (queue[entry]) queued += queue[entry].valid && queue[entry].pair == pair;
         stage_a_pair_free[lane] = pair_level[pair] - queued;
         stage_a_inhibit[lane] = pair_fault[pair] || pair_row_bad[pair] || global_bad || slot_fault;
+        for (int leg = 0; leg < 2; leg++) begin
+          stage_a_unseen[lane][leg] = 0;
+          for (longint age = c - 2; age <= c; age++) begin
+            stage_a_unseen[lane][leg] += same_side(age, actions[lane].leg[leg]);
+          end
+        end
       end
 
       // Heartbeat: lapsed once more than the window has passed without a write
