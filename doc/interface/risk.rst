@@ -200,10 +200,11 @@ Line A's action is early and comes a cycle ahead of line B's, so line B's buy fi
 ``U`` and fails. If the two actions came in one cycle, lane 1 would find lane 0's buy among the
 lower lanes. Either way only one buy of 10 passes.
 
-A pushed order leaves ``U`` when a bad verdict for its mask is shown in or before the cycle of the
-check, because it then never reaches the queue. An order that was counted in ``U`` and is dropped
-or aborted later (by a bad verdict or a kill) stays counted for that check, so the gate can fail an
-action that would have passed, never the other way round.
+A pushed order leaves ``U`` when a bad verdict for its mask is shown no later than the cycle in
+which the gate adds it in: cycle 21 for the orders shown in cycles 19 to 21, and cycle 22 for those
+shown in cycle 22. An order that was counted in ``U`` and is dropped or aborted later (by a bad
+verdict or a kill) stays counted for that check, so the gate can fail an action that would have
+passed, never the other way round.
 
 Token buckets
 ^^^^^^^^^^^^^
