@@ -63,9 +63,9 @@ Combining the lanes
 
 The lanes show their actions on ``lane_risk_action`` in cycle 21 of their message. An early action
 (line A's, when both lines landed a price in one cycle) comes in cycle 20 and everything below
-happens one cycle earlier for it, so the gate only sees actions that arrive in consecutive cycles.
-The actions of one cycle usually belong to one message, but nothing in the gate relies on that: two
-messages of the two lines whose actions meet in one cycle are resolved together in lane order.
+happens one cycle earlier for it, so the actions of two messages that land together arrive in
+consecutive cycles. The actions of one cycle usually belong to one message. The gate does not rely
+on that, and actions of the two lines that meet in one cycle are resolved together in lane order.
 
 An action takes part when it is valid, is not ACT_NONE, is not a shadow action and has not been
 squashed by a bad verdict (see Verdicts). The gate then resolves lane 0, lane 1, lane 2 and lane 3
@@ -158,7 +158,8 @@ cycle in which a bad id of its mask is shown:
    * - cycle 23
      - The result and the pushes are shown with the bad id still in ``dep``. The lane and the
        order builder apply the verdict to them in that cycle, so the entries never reach the
-       queue. The actions checked in cycle 23 do not count those legs.
+       queue. The actions of the next cycle, whose checks run in this cycle, do not count those
+       legs.
    * - cycle 24 or later
      - Left to the order builder, which drops or aborts the queued entries.
 
