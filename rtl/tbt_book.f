@@ -2,5 +2,6 @@
 -f rtl/tbt_common.f
 rtl/tbt_book_pkg.sv
 rtl/tbt_book_rows.sv
+rtl/tbt_book_array.sv
 rtl/tbt_book_host.sv
 rtl/tbt_book.sv

@@ -1,10 +1,10 @@
-// Speculative top of book. A token reads its instrument row and book row in
-// its first cycle, merges into the newest view of the row in the second, and
-// shows the result to every lane while the merged row is placed for the write,
-// which reaches the RAM one cycle later. Each book row keeps a committed and a
-// speculative slot; the per-row pointer and flag live in flops so a verdict
-// swaps or drops every flagged row at once. A leg remap sends its refresh down
-// the same pipeline as a token that merges nothing and writes nothing.
+// Speculative top of book. A price token reads its instrument entry and its
+// price row in its first cycle, merges into the newest view of the row in the
+// second, and shows the result to every lane in the third while the row write
+// is decided against that cycle's verdict. Sizes come on their own port and go
+// through a second array of the same shape, which only the host reads. A leg
+// remap sends its refresh down the price pipeline as a read that merges
+// nothing and writes nothing.
 module tbt_book
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -12,114 +12,106 @@ module tbt_book
     parameter int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
     parameter int unsigned NUM_LANES       = tbt_pkg::NUM_LANES
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  tbt_host_req_t                  host_req,
-    output tbt_host_rsp_t                  host_rsp,
-    output tbt_event_t                     evt,
-    output logic                           evt_valid,
-    input  logic                           evt_ready,
-    output logic                           evt_drop,
-    input  tbt_msg_token_t                 ext_book_token,
-    input  tbt_verdict_t                   arb_all_verdict,
-    output tbt_book_lane_t [NUM_LANES-1:0] book_lane_msg,
-    output tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit,
-    output tbt_remap_t     [NUM_LANES-1:0] book_lane_remap,
-    output tbt_slot_upd_t                  book_risk_slot_upd,
-    input  logic                           risk_book_slot_done,
-    output tbt_book_stat_t                 book_time_stat
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  tbt_host_req_t                   host_req,
+    output tbt_host_rsp_t                   host_rsp,
+    output tbt_event_t                      evt,
+    output logic                            evt_valid,
+    input  logic                            evt_ready,
+    output logic                            evt_drop,
+    input  tbt_msg_token_t                  ext_book_token,
+    input  tbt_size_token_t                 ext_book_size,
+    input  tbt_verdict_t                    arb_all_verdict,
+    output tbt_book_lane_t  [NUM_LANES-1:0] book_lane_msg,
+    output tbt_limit_upd_t  [NUM_LANES-1:0] book_lane_limit,
+    output tbt_remap_t      [NUM_LANES-1:0] book_lane_remap,
+    output tbt_slot_upd_t                   book_risk_slot_upd,
+    input  logic                            risk_book_slot_done,
+    output tbt_book_stat_t                  book_time_stat
 );
 
   localparam int unsigned ADDR_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
-
-  // One forwarded row write, as the row looks after it and its verdict
-  typedef struct packed {
-    logic              valid;
-    logic [ADDR_W-1:0] addr;
-    logic              flagged;
-    tbt_top_t          view;
-    tbt_top_t          committed;
-  } book_fwd_t;
-
-  // A forwarded write the RAM has taken, matched by a flag set a cycle early
-  typedef struct packed {
-    logic     valid;
-    logic     flagged;
-    tbt_top_t view;
-    tbt_top_t committed;
-  } book_row_t;
+  localparam int unsigned BACKLOG_W = 8;
 
   // Host side of the window, defined in tbt_book_host
-  logic                                    host_inst_re;
-  logic              [         ADDR_W-1:0] host_inst_raddr;
-  logic                                    host_book_re;
-  logic              [         ADDR_W-1:0] host_book_raddr;
-  logic                                    host_book_clear;
-  logic              [         ADDR_W-1:0] host_book_clear_addr;
-  logic                                    host_inst_we;
-  logic              [         ADDR_W-1:0] host_inst_waddr;
-  tbt_book_inst_t                          host_inst_wdata;
-  logic                                    host_refresh;
-  logic              [      NUM_LANES-1:0] host_refresh_lanes;
-  logic                                    inject_book_parity;
-  logic                                    inject_limit_parity;
-  logic                                    inject_route_parity;
+  logic                                                host_inst_re;
+  logic           [         ADDR_W-1:0]                host_inst_raddr;
+  logic                                                host_book_re;
+  logic           [         ADDR_W-1:0]                host_book_raddr;
+  logic                                                host_book_clear;
+  logic           [         ADDR_W-1:0]                host_book_clear_addr;
+  logic                                                host_inst_we;
+  logic           [         ADDR_W-1:0]                host_inst_waddr;
+  tbt_book_inst_t                                      host_inst_wdata;
+  logic                                                host_refresh;
+  logic           [      NUM_LANES-1:0]                host_refresh_lanes;
+  logic                                                inject_price_parity;
+  logic                                                inject_size_parity;
+  logic                                                inject_limit_parity;
+  logic                                                inject_route_parity;
 
-  // Per-row state
-  logic              [NUM_INSTRUMENTS-1:0] row_valid;
-  logic              [NUM_INSTRUMENTS-1:0] row_pointer;
-  logic              [NUM_INSTRUMENTS-1:0] row_flag;
-  logic              [NUM_INSTRUMENTS-1:0] row_parity_inhibit;
-  logic              [NUM_INSTRUMENTS-1:0] inst_valid;
+  // Per-row state of both arrays
+  logic           [NUM_INSTRUMENTS-1:0]                price_valid;
+  logic           [NUM_INSTRUMENTS-1:0]                price_pointer;
+  logic           [NUM_INSTRUMENTS-1:0]                price_flag;
+  logic           [NUM_INSTRUMENTS-1:0][  EPOCH_W-1:0] price_epoch;
+  logic           [NUM_INSTRUMENTS-1:0]                price_parity_inhibit;
+  logic           [NUM_INSTRUMENTS-1:0]                size_valid;
+  logic           [NUM_INSTRUMENTS-1:0]                size_pointer;
+  logic           [NUM_INSTRUMENTS-1:0]                size_flag;
+  logic           [NUM_INSTRUMENTS-1:0][  EPOCH_W-1:0] size_epoch;
+  logic           [NUM_INSTRUMENTS-1:0]                size_parity_inhibit;
 
-  tbt_book_verdict_t [                1:0] verdict_history;
+  // Entry valid bits and a flop copy of each entry's channel for the size path
+  logic           [NUM_INSTRUMENTS-1:0]                inst_valid;
+  logic           [NUM_INSTRUMENTS-1:0][CHANNEL_W-1:0] inst_channel;
 
-  // Last two verdicts, to class late tokens
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_history <= '0;
-    end else if (arb_all_verdict.valid) begin
-      verdict_history[1] <= verdict_history[0];
-      verdict_history[0] <= '{
-          valid: 1'b1,
-          good: arb_all_verdict.good,
-          epoch: arb_all_verdict.epoch
-      };
+      inst_valid   <= '0;
+      inst_channel <= '0;
+    end else if (host_inst_we) begin
+      inst_valid[host_inst_waddr]   <= 1'b1;
+      inst_channel[host_inst_waddr] <= host_inst_wdata.channel;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 5: table reads
+  // Cycle 6: table reads of a price token
 
   logic                             token_in_range;
+  logic                             token_squash;
   logic                             token_take;
+  logic                             token_open;
   logic                             inst_re;
   logic                [ADDR_W-1:0] inst_raddr;
-  logic                             book_re;
-  logic                [ADDR_W-1:0] book_raddr;
   tbt_book_inst_word_t              inst_rdata;
-  tbt_book_word_t                   book_rdata;
 
   assign token_in_range = {1'b0, ext_book_token.instrument} < (INST_W + 1)'(NUM_INSTRUMENTS);
-  assign token_take     = ext_book_token.valid && token_in_range;
+  assign token_squash = ext_book_token.open && arb_all_verdict.bad[ext_book_token.epoch];
+  assign token_open = ext_book_token.open && !arb_all_verdict.good[ext_book_token.epoch];
+  assign token_take = ext_book_token.valid && token_in_range && !token_squash;
 
-  assign inst_re        = token_take || host_inst_re;
-  assign inst_raddr     = token_take ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
-  assign book_re        = token_take || host_book_re || host_refresh;
-  assign book_raddr     = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
+  assign inst_re = token_take || host_inst_re;
+  assign inst_raddr = token_take ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
 
-  // A refresh enters as a size-only token with no sizes, so the merge leaves
-  // the row as it is and the band check passes
-  logic           read_take;
-  tbt_msg_token_t read_token;
+  // A refresh enters as a token that carries no price, so the merge leaves
+  // the row as it is
+  logic                        read_take;
+  logic                        price_re;
+  logic           [ADDR_W-1:0] price_raddr;
+  tbt_msg_token_t              read_token;
 
-  assign read_take = token_take || host_refresh;
+  assign read_take   = token_take || host_refresh;
+  assign price_re    = read_take || host_book_re;
+  assign price_raddr = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
 
   always_comb begin
-    read_token = ext_book_token;
+    read_token      = ext_book_token;
+    read_token.open = token_open;
     if (!token_take) begin
       read_token            = '0;
-      read_token.kind       = TOK_SIZE_ONLY;
       read_token.instrument = INST_W'(host_book_raddr);
     end
   end
@@ -147,25 +139,8 @@ module tbt_book
       .rdata(inst_rdata)
   );
 
-  logic                        book_we;
-  logic           [ADDR_W-1:0] book_waddr;
-  tbt_book_word_t              book_wdata;
-
-  tbt_ram_1r1w #(
-      .DEPTH(NUM_INSTRUMENTS),
-      .WIDTH($bits(tbt_book_word_t))
-  ) u_book_ram (
-      .clk  (clk),
-      .we   (book_we),
-      .waddr(book_waddr),
-      .wdata(book_wdata),
-      .re   (book_re),
-      .raddr(book_raddr),
-      .rdata(book_rdata)
-  );
-
   // ---------------------------------------------------------------------------
-  // Cycle 6: merge
+  // Cycle 7: merge of a price token
 
   tbt_msg_token_t s1_token;
   tbt_msg_token_t s1_token_body;
@@ -196,8 +171,7 @@ module tbt_book
   logic [ADDR_W-1:0] s1_addr;
   assign s1_addr = ADDR_W'(s1_token.instrument);
 
-  // Instrument entry, with the host write of the read cycle forwarded. A
-  // refresh does not read the table, so its checks are off.
+  // Instrument entry, with the host write of the read cycle forwarded
   logic                        inst_fwd_valid;
   logic           [ADDR_W-1:0] inst_fwd_addr;
   tbt_book_inst_t              inst_fwd_entry;
@@ -219,9 +193,10 @@ module tbt_book
 
   logic           s1_inst_forwarded;
   tbt_book_inst_t s1_inst;
-  logic           s1_inst_parity_error;
   logic           s1_route_error;
+  logic           s1_limit_parity;
   logic           s1_limit_error;
+  logic           s1_foreign;
   logic           s1_inst_ok;
 
   assign s1_inst_forwarded = inst_fwd_valid && (inst_fwd_addr == s1_addr);
@@ -229,180 +204,111 @@ module tbt_book
   assign s1_route_error = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
       512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
   ) != inst_rdata.route_parity);
-  assign s1_limit_error = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
+  assign s1_limit_parity = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
       512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
   ) != inst_rdata.limit_parity);
-  assign s1_inst_parity_error = s1_route_error || s1_limit_error;
-  assign s1_inst_ok = inst_valid[s1_addr] && !s1_inst_parity_error;
 
-  // Newest view of the book row: the write decided in cycle 7, then the one
-  // waiting for the RAM, then the one the RAM took last cycle, then the RAM
-  book_fwd_t               s2_fwd;
-  book_fwd_t               last_fwd;
-  book_row_t               older_fwd;
-  logic      [ ADDR_W-1:0] s2_addr;
-  logic      [EPOCH_W-1:0] s2_epoch;
-  logic                    good_now;
-  logic                    bad_now;
+  // A token of another channel is dropped before the row is looked at. Only
+  // the parity over the channel itself goes ahead of it.
+  assign s1_foreign = s1_token.valid && inst_valid[s1_addr] && !s1_route_error
+      && (s1_inst.channel != s1_token.channel);
+  assign s1_limit_error = s1_limit_parity && !s1_foreign;
+  assign s1_inst_ok = inst_valid[s1_addr] && !s1_route_error && !s1_limit_error && !s1_foreign;
 
-  assign good_now = arb_all_verdict.valid && arb_all_verdict.good;
-  assign bad_now  = arb_all_verdict.valid && !arb_all_verdict.good;
+  // Epoch of the token after this cycle's verdict
+  logic s1_squash;
+  logic s1_open;
+  logic s1_live;
 
-  logic     s1_book_parity_error;
-  tbt_top_t ram_committed;
-  tbt_top_t ram_view;
-  tbt_top_t base_view;
-  tbt_top_t base_committed;
+  assign s1_squash = s1_token.open && arb_all_verdict.bad[s1_token.epoch];
+  assign s1_open   = s1_token.open && !arb_all_verdict.good[s1_token.epoch];
+  assign s1_live   = s1_token.valid && !s1_squash;
 
-  logic     s1_book_forwarded;
+  // Fields the token carries, and the band check
+  logic s1_bid_priced;
+  logic s1_ask_priced;
+  logic s1_band_fail;
 
-  // Row matches against the writes in flight, compared a cycle early
-  logic     s1_match_write;
-  logic     s1_match_last;
-  logic     s1_match_older;
-  logic     s1_hit_write;
-  logic     s1_hit_last;
-  logic     s1_hit_older;
-
-  always_ff @(posedge clk) begin
-    if (read_take) begin
-      s1_match_write <= ADDR_W'(read_token.instrument) == s1_addr;
-      s1_match_last  <= ADDR_W'(read_token.instrument) == s2_addr;
-      s1_match_older <= ADDR_W'(read_token.instrument) == last_fwd.addr;
-    end
-  end
-
-  assign s1_hit_write = s2_fwd.valid && s1_match_write;
-  assign s1_hit_last = last_fwd.valid && s1_match_last;
-  assign s1_hit_older = older_fwd.valid && s1_match_older;
-  assign s1_book_forwarded = s1_hit_write || s1_hit_last || s1_hit_older;
-
-  // Whether the row is still speculative after this cycle's verdict, and the
-  // epoch that wrote it. Every verdict clears every flag, so all flagged rows
-  // share one writer epoch, kept in one register.
-  logic               s1_flagged;
-  logic [EPOCH_W-1:0] spec_epoch;
-  logic [EPOCH_W-1:0] s1_spec_epoch;
-
-  assign s1_flagged = s1_hit_write ? s2_fwd.flagged
-      : (row_flag[s1_addr] && !arb_all_verdict.valid && !s1_book_parity_error);
-  assign s1_spec_epoch = (s1_hit_write && s2_fwd.flagged) ? s2_epoch : spec_epoch;
-  assign s1_book_parity_error = !s1_book_forwarded && row_valid[s1_addr] && (parity_of(
-      512'({book_rdata.slot1, book_rdata.slot0})
-  ) != book_rdata.parity);
-
-  always_comb begin
-    ram_committed = row_pointer[s1_addr] ? book_rdata.slot1 : book_rdata.slot0;
-    ram_view      = row_flag[s1_addr] ? (row_pointer[s1_addr] ? book_rdata.slot0 : book_rdata.slot1)
-                                      : ram_committed;
-    if (row_flag[s1_addr] && good_now) begin
-      ram_committed = ram_view;
-    end
-    if (row_flag[s1_addr] && bad_now) begin
-      ram_view = ram_committed;
-    end
-    if (!row_valid[s1_addr] || s1_book_parity_error) begin
-      ram_view      = '0;
-      ram_committed = '0;
-    end
-
-    base_view      = ram_view;
-    base_committed = ram_committed;
-    if (s1_hit_older) begin
-      base_view      = (older_fwd.flagged && bad_now) ? older_fwd.committed : older_fwd.view;
-      base_committed = (older_fwd.flagged && good_now) ? older_fwd.view : older_fwd.committed;
-    end
-    if (s1_hit_last) begin
-      base_view      = (last_fwd.flagged && bad_now) ? last_fwd.committed : last_fwd.view;
-      base_committed = (last_fwd.flagged && good_now) ? last_fwd.view : last_fwd.committed;
-    end
-    if (s1_hit_write) begin
-      base_view      = s2_fwd.view;
-      base_committed = s2_fwd.committed;
-    end
-  end
-
-  // Merge the token into the row
-  tbt_top_t s1_new;
-  logic     s1_band_fail;
-  logic     s1_size_only;
-  logic     s1_bid_priced;
-  logic     s1_ask_priced;
-
-  assign s1_size_only = s1_token.kind == TOK_SIZE_ONLY;
   assign s1_bid_priced = (s1_token.kind == TOK_TWO_SIDED)
       || (s1_token.kind == TOK_ONE_SIDED && s1_token.side == SIDE_BID);
   assign s1_ask_priced = (s1_token.kind == TOK_TWO_SIDED)
       || (s1_token.kind == TOK_ONE_SIDED && s1_token.side == SIDE_ASK);
-
-  always_comb begin
-    s1_new = base_view;
-    if (s1_bid_priced) begin
-      s1_new.bid_price = s1_token.bid_price;
-    end
-    if (s1_ask_priced) begin
-      s1_new.ask_price = s1_token.ask_price;
-    end
-    if (s1_token.bid_size_valid) begin
-      s1_new.bid_size = s1_token.bid_size;
-    end
-    if (s1_token.ask_size_valid) begin
-      s1_new.ask_size = s1_token.ask_size;
-    end
-  end
-
   assign s1_band_fail =
       (s1_bid_priced && (s1_token.bid_price < s1_inst.band_low || s1_token.bid_price > s1_inst.band_high))
       || (s1_ask_priced && (s1_token.ask_price < s1_inst.band_low || s1_token.ask_price > s1_inst.band_high));
 
-  // Outcome of the token
-  logic s1_squash;
-  logic s1_closed;
-  logic s1_apply;
-  logic s1_crossed;
-  logic s1_newly_crossed;
+  logic                              s1_price_check;
+  logic                              s1_price_take;
+  logic            [BOOK_HALF_W-1:0] s1_price_mask;
+  tbt_quote_t                        s1_price_data;
+  tbt_book_state_t                   s1_price_base;
+  tbt_quote_t                        s1_new_view;
+  tbt_quote_t                        s1_new_committed;
+  logic                              s1_price_parity_error;
+  logic                              s1_parity_inhibit;
+  logic                              price_we;
+  logic                              price_busy;
+  tbt_book_word_t                    price_rdata;
 
-  assign s1_squash = epoch_bad(s1_token.epoch, arb_all_verdict, verdict_history);
-  assign s1_closed = !s1_refresh && (epoch_closed_good(
-      s1_token.epoch, verdict_history
-  ) || (good_now && arb_all_verdict.epoch == s1_token.epoch));
-  assign s1_apply = s1_token.valid && !s1_squash && s1_inst_ok && !s1_band_fail;
+  assign s1_price_check = (s1_live && !s1_foreign) || s1_refresh;
+  assign s1_price_take = s1_live && s1_inst_ok && !s1_band_fail;
+  assign s1_price_mask = {
+    {PRICE_W{s1_bid_priced && !s1_refresh}}, {PRICE_W{s1_ask_priced && !s1_refresh}}
+  };
+  assign s1_price_data = '{bid_price: s1_token.bid_price, ask_price: s1_token.ask_price};
+
+  tbt_book_array #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_price (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .verdict           (arb_all_verdict),
+      .ram_re            (price_re),
+      .ram_raddr         (price_raddr),
+      .read_valid        (read_take),
+      .ram_rdata         (price_rdata),
+      .s1_check          (s1_price_check),
+      .s1_take           (s1_price_take),
+      .s1_open           (s1_open && !s1_refresh),
+      .s1_epoch          (s1_token.epoch),
+      .s1_mask           (s1_price_mask),
+      .s1_data           (s1_price_data),
+      .s1_base           (s1_price_base),
+      .s1_new_top        ({s1_new_view, s1_new_committed}),
+      .s1_parity_error   (s1_price_parity_error),
+      .s1_parity_inhibit (s1_parity_inhibit),
+      .inject_parity     (inject_price_parity),
+      .ram_we            (price_we),
+      .host_clear        (host_book_clear),
+      .host_clear_addr   (host_book_clear_addr),
+      .row_valid         (price_valid),
+      .row_pointer       (price_pointer),
+      .row_flag          (price_flag),
+      .row_epoch         (price_epoch),
+      .row_parity_inhibit(price_parity_inhibit),
+      .busy              (price_busy)
+  );
 
   // A token whose entry fails only in the band or limits is not merged, but
   // its slots are good, so it still tells the lanes to inhibit the leg
-  logic s1_inhibit_only;
+  logic       s1_inhibit_only;
+  tbt_quote_t s1_top;
+  tbt_quote_t s1_committed;
+  tbt_quote_t s1_base_top;
+  logic       s1_crossed;
+  logic       s1_newly_crossed;
 
-  assign s1_inhibit_only = s1_token.valid && !s1_squash && inst_valid[s1_addr] && !s1_route_error
-      && s1_limit_error;
-  assign s1_crossed = top_crossed(s1_new.bid_price, s1_new.ask_price);
-  assign s1_newly_crossed = s1_crossed && !top_crossed(base_view.bid_price, base_view.ask_price);
+  assign s1_inhibit_only = s1_live && inst_valid[s1_addr] && !s1_route_error && s1_limit_error;
+  assign s1_base_top = s1_price_base.view;
+  assign s1_top = s1_limit_error ? s1_price_base.view : s1_new_view;
+  assign s1_committed = s1_limit_error ? s1_price_base.committed : s1_new_committed;
+  assign s1_crossed = top_crossed(s1_top.bid_price, s1_top.ask_price);
+  assign s1_newly_crossed = s1_crossed && !top_crossed(
+      s1_base_top.bid_price, s1_base_top.ask_price
+  );
 
   // ---------------------------------------------------------------------------
-  // Cycle 7: lane messages and the row write
-
-  logic     s2_valid;
-  tbt_top_t s2_view;
-  tbt_top_t s2_committed;
-  logic     s2_parity_error;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid        <= 1'b0;
-      s2_parity_error <= 1'b0;
-    end else begin
-      s2_valid        <= s1_apply;
-      s2_parity_error <= (s1_token.valid || s1_refresh) && s1_book_parity_error;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_token.valid || s1_refresh) begin
-      s2_addr      <= s1_addr;
-      s2_epoch     <= s1_token.epoch;
-      s2_view      <= s1_new;
-      s2_committed <= base_committed;
-    end
-  end
+  // Cycle 8: lane messages
 
   logic                           msg_valid;
   logic           [NUM_LANES-1:0] refresh_valid;
@@ -416,7 +322,7 @@ module tbt_book
       msg_valid     <= 1'b0;
       refresh_valid <= '0;
     end else begin
-      msg_valid     <= s1_apply || s1_inhibit_only;
+      msg_valid     <= s1_price_take || s1_inhibit_only;
       refresh_valid <= s1_refresh ? host_refresh_lanes : '0;
     end
   end
@@ -426,20 +332,13 @@ module tbt_book
   assign s1_msg_session = s1_refresh ? host_inst_wdata.session : s1_inst.session;
   assign s1_msg_slot    = s1_refresh ? host_inst_wdata.slot : s1_inst.slot;
 
-  // The row's parity inhibit, with the one the read ahead of us sets in this
-  // cycle forwarded, so a token right behind the one that finds the error is
-  // inhibited too
-  logic s1_parity_inhibit;
-
-  assign s1_parity_inhibit = row_parity_inhibit[s1_addr] || (s2_parity_error && s1_match_write)
-      || s1_book_parity_error;
-
   always_ff @(posedge clk) begin
     if (s1_token.valid || s1_refresh) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         msg_body[lane].valid <= 1'b1;
-        msg_body[lane].size_only <= s1_size_only && !s1_refresh;
-        msg_body[lane].epoch <= s1_refresh ? s1_spec_epoch : s1_token.epoch;
+        msg_body[lane].early <= s1_token.early;
+        msg_body[lane].epoch <= s1_refresh ? s1_price_base.epoch : s1_token.epoch;
+        msg_body[lane].open <= s1_refresh ? s1_price_base.flagged : s1_open;
         msg_body[lane].channel <= s1_msg_channel;
         msg_body[lane].replay <= s1_token.replay;
         msg_body[lane].stamp <= s1_token.stamp;
@@ -448,9 +347,9 @@ module tbt_book
         msg_body[lane].slot <= s1_msg_slot[lane];
         msg_body[lane].inhibit <= s1_crossed || s1_parity_inhibit || s1_limit_error;
         msg_body[lane].refresh <= s1_refresh;
-        msg_body[lane].speculative <= s1_refresh && s1_flagged;
-        msg_body[lane].top <= s1_limit_error ? base_view : s1_new;
-        msg_body[lane].committed <= (s1_closed && !s1_limit_error) ? s1_new : base_committed;
+        msg_body[lane].speculative <= s1_refresh && s1_price_base.flagged;
+        msg_body[lane].top <= s1_top;
+        msg_body[lane].committed <= s1_committed;
       end
     end
   end
@@ -462,163 +361,127 @@ module tbt_book
     end
   end
 
-  // Where the write lands: a closed epoch writes the committed slot, an open
-  // one the other slot. A verdict for its own epoch in this cycle is applied
-  // to the write directly.
-  logic s2_squash;
-  logic s2_closed_before;
-  logic s2_closing_now;
-  logic s2_write;
-  logic s2_target;
+  // ---------------------------------------------------------------------------
+  // Size path, cycles 6 to 9 like a price token
 
-  assign s2_squash        = epoch_bad(s2_epoch, arb_all_verdict, verdict_history);
-  assign s2_closed_before = epoch_closed_good(s2_epoch, verdict_history);
-  assign s2_closing_now   = good_now && arb_all_verdict.epoch == s2_epoch && !s2_closed_before;
-  assign s2_write         = s2_valid && !s2_squash;
-  assign s2_target        = s2_closed_before ? row_pointer[s2_addr] : !row_pointer[s2_addr];
+  logic size_in_range;
+  logic size_open;
+  logic size_take;
 
-  // The slot order does not change the parity, so the XOR tree runs beside
-  // the slot select and both end in the write register.
-  tbt_book_word_t s2_wdata;
+  assign size_in_range = {1'b0, ext_book_size.instrument} < (INST_W + 1)'(NUM_INSTRUMENTS);
+  assign size_open = ext_book_size.open && !arb_all_verdict.good[ext_book_size.epoch];
+  assign size_take = ext_book_size.valid && size_in_range
+      && !(ext_book_size.open && arb_all_verdict.bad[ext_book_size.epoch]);
 
-  always_comb begin
-    s2_wdata.slot0  = s2_target ? s2_committed : s2_view;
-    s2_wdata.slot1  = s2_target ? s2_view : s2_committed;
-    s2_wdata.parity = parity_of(512'({s2_view, s2_committed}));
-  end
-
-  // Row write, one cycle after the flags
-  logic                        s3_we;
-  logic           [ADDR_W-1:0] s3_addr;
-  tbt_book_word_t              s3_wdata;
+  tbt_size_token_t                 s1_size;
+  tbt_size_token_t                 s1_size_body;
+  logic                            s1_size_valid;
+  logic                            s1_size_entry_valid;
+  logic            [CHANNEL_W-1:0] s1_size_entry_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_we <= 1'b0;
+      s1_size_valid <= 1'b0;
     end else begin
-      s3_we <= s2_write;
+      s1_size_valid <= size_take;
     end
   end
 
+  // The entry's valid bit and channel are taken at the read, as the price
+  // path takes them with the RAM word
   always_ff @(posedge clk) begin
-    if (s2_write) begin
-      s3_addr  <= s2_addr;
-      s3_wdata <= s2_wdata;
+    if (size_take) begin
+      s1_size_body          <= ext_book_size;
+      s1_size_body.open     <= size_open;
+      s1_size_entry_valid   <= inst_valid[ADDR_W'(ext_book_size.instrument)];
+      s1_size_entry_channel <= inst_channel[ADDR_W'(ext_book_size.instrument)];
     end
   end
 
   always_comb begin
-    book_we           = s3_we;
-    book_waddr        = s3_addr;
-    book_wdata        = s3_wdata;
-    book_wdata.parity = s3_wdata.parity ^ inject_book_parity;
+    s1_size       = s1_size_body;
+    s1_size.valid = s1_size_valid;
   end
 
-  // Writer epoch of the flagged rows
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spec_epoch <= '0;
-    end else if (s2_write && s2_fwd.flagged) begin
-      spec_epoch <= s2_epoch;
-    end
-  end
+  logic s1_size_live;
+  logic s1_size_open;
+  logic s1_size_foreign;
+  logic s1_size_take;
 
-  always_comb begin
-    s2_fwd.valid     = s2_write;
-    s2_fwd.addr      = s2_addr;
-    s2_fwd.flagged   = !s2_closed_before && !s2_closing_now;
-    s2_fwd.view      = s2_view;
-    s2_fwd.committed = s2_fwd.flagged ? s2_committed : s2_view;
-  end
+  assign s1_size_live = s1_size.valid && !(s1_size.open && arb_all_verdict.bad[s1_size.epoch]);
+  assign s1_size_open = s1_size.open && !arb_all_verdict.good[s1_size.epoch];
+  assign s1_size_foreign = s1_size_live && s1_size_entry_valid
+      && (s1_size_entry_channel != s1_size.channel);
+  assign s1_size_take = s1_size_live && s1_size_entry_valid && !s1_size_foreign;
 
-  logic      last_fwd_valid;
-  book_fwd_t last_fwd_body;
+  logic                              size_re;
+  logic            [     ADDR_W-1:0] size_raddr;
+  logic            [BOOK_HALF_W-1:0] s1_size_mask;
+  tbt_book_sizes_t                   s1_size_data;
+  logic                              s1_size_parity_error;
+  logic                              size_we;
+  logic                              size_busy;
+  tbt_book_word_t                    size_rdata;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_fwd_valid <= 1'b0;
-    end else begin
-      last_fwd_valid <= s2_fwd.valid;
-    end
-  end
+  assign size_re      = size_take || host_book_re;
+  assign size_raddr   = size_take ? ADDR_W'(ext_book_size.instrument) : host_book_raddr;
+  assign s1_size_mask = {{SIZE_W{s1_size.bid_valid}}, {SIZE_W{s1_size.ask_valid}}};
+  assign s1_size_data = '{bid_size: s1_size.bid_size, ask_size: s1_size.ask_size};
 
-  always_ff @(posedge clk) begin
-    if (s2_fwd.valid) begin
-      last_fwd_body <= s2_fwd;
-    end
-  end
-
-  always_comb begin
-    last_fwd       = last_fwd_body;
-    last_fwd.valid = last_fwd_valid;
-  end
-
-  // The write the RAM took last cycle is not in a read of that cycle. It
-  // gets the verdict of that cycle here, as the row's flops did.
-  logic      older_fwd_valid;
-  book_row_t older_fwd_body;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      older_fwd_valid <= 1'b0;
-    end else begin
-      older_fwd_valid <= last_fwd.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (last_fwd.valid) begin
-      older_fwd_body.valid <= 1'b1;
-      older_fwd_body.flagged <= last_fwd.flagged && !arb_all_verdict.valid;
-      older_fwd_body.view <= (last_fwd.flagged && bad_now) ? last_fwd.committed : last_fwd.view;
-      older_fwd_body.committed <= (last_fwd.flagged && good_now) ? last_fwd.view : last_fwd.committed;
-    end
-  end
-
-  always_comb begin
-    older_fwd       = older_fwd_body;
-    older_fwd.valid = older_fwd_valid;
-  end
-
-  // Row flags
-  tbt_book_rows #(
+  // The size array's merge results are not needed: only the host reads sizes
+  /* verilator lint_off PINCONNECTEMPTY */
+  tbt_book_array #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
-  ) u_rows (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s2_write            (s2_write),
-      .s2_addr             (s2_addr),
-      .s2_closing_now      (s2_closing_now),
-      .s2_closed_before    (s2_closed_before),
-      .s2_target           (s2_target),
-      .s2_parity_error     (s2_parity_error),
-      .host_book_clear     (host_book_clear),
-      .host_book_clear_addr(host_book_clear_addr),
-      .good_now            (good_now),
-      .bad_now             (bad_now),
-      .row_valid           (row_valid),
-      .row_pointer         (row_pointer),
-      .row_flag            (row_flag),
-      .row_parity_inhibit  (row_parity_inhibit)
+  ) u_size (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .verdict           (arb_all_verdict),
+      .ram_re            (size_re),
+      .ram_raddr         (size_raddr),
+      .read_valid        (size_take),
+      .ram_rdata         (size_rdata),
+      .s1_check          (s1_size_live && !s1_size_foreign),
+      .s1_take           (s1_size_take),
+      .s1_open           (s1_size_open),
+      .s1_epoch          (s1_size.epoch),
+      .s1_mask           (s1_size_mask),
+      .s1_data           (s1_size_data),
+      .s1_base           (),
+      .s1_new_top        (),
+      .s1_parity_error   (s1_size_parity_error),
+      .s1_parity_inhibit (),
+      .inject_parity     (inject_size_parity),
+      .ram_we            (size_we),
+      .host_clear        (host_book_clear),
+      .host_clear_addr   (host_book_clear_addr),
+      .row_valid         (size_valid),
+      .row_pointer       (size_pointer),
+      .row_flag          (size_flag),
+      .row_epoch         (size_epoch),
+      .row_parity_inhibit(size_parity_inhibit),
+      .busy              (size_busy)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Events
+  // Events, one queue per path
 
   tbt_event_t       s2_event;
   logic             s2_event_valid;
   logic       [3:0] s1_event_flags;
+  logic       [7:0] s1_event_epoch;
 
-  assign s1_event_flags = {1'b0, s1_route_error, s1_limit_error, s1_book_parity_error};
+  assign s1_event_flags = {1'b0, s1_route_error, s1_limit_error, s1_price_parity_error};
+  assign s1_event_epoch = {4'd0, s1_token.early, s1_open, s1_token.epoch};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_event_valid <= 1'b0;
     end else begin
-      s2_event_valid <= (s1_token.valid && !s1_squash
-          && (s1_inst_parity_error || s1_book_parity_error
-              || (s1_inst_ok && (s1_band_fail || s1_newly_crossed))))
-          || (s1_refresh && s1_book_parity_error);
+      s2_event_valid <= (s1_live && (s1_route_error || s1_foreign || s1_limit_error
+                                     || s1_price_parity_error
+                                     || (s1_inst_ok && (s1_band_fail || s1_newly_crossed))))
+          || (s1_refresh && s1_price_parity_error);
     end
   end
 
@@ -628,9 +491,18 @@ module tbt_book
       s2_event.flags <= s1_event_flags;
       s2_event.id <= 16'(s1_token.instrument);
       s2_event.aux <= {
-        s1_token.stamp, 2'd0, s1_token.template_id, s1_token.channel, s1_token.epoch
+        s1_token.stamp, s1_token.ctx, s1_token.template_id, s1_token.channel, s1_event_epoch
       };
-      if (s1_event_flags != '0) begin
+      if (s1_route_error) begin
+        s2_event.code  <= EVT_PARITY;
+        s2_event.data0 <= '0;
+        s2_event.data1 <= '0;
+      end else if (s1_foreign) begin
+        s2_event.code  <= EVT_CHANNEL_MISMATCH;
+        s2_event.flags <= '0;
+        s2_event.data0 <= {30'd0, s1_token.channel, 30'd0, s1_inst.channel};
+        s2_event.data1 <= {s1_token.bid_price, s1_token.ask_price};
+      end else if (s1_event_flags != '0) begin
         s2_event.code  <= EVT_PARITY;
         s2_event.data0 <= '0;
         s2_event.data1 <= '0;
@@ -640,14 +512,51 @@ module tbt_book
         s2_event.data1 <= {s1_inst.band_low, s1_inst.band_high};
       end else begin
         s2_event.code  <= EVT_CROSSED;
-        s2_event.data0 <= {s1_new.bid_price, s1_new.ask_price};
-        s2_event.data1 <= {s1_new.bid_size, s1_new.ask_size};
+        s2_event.data0 <= {s1_top.bid_price, s1_top.ask_price};
+        s2_event.data1 <= {s1_base_top.bid_price, s1_base_top.ask_price};
       end
     end
   end
 
-  logic       event_push_ready;
-  logic [2:0] event_count;
+  tbt_event_t s2_size_event;
+  logic       s2_size_event_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_size_event_valid <= 1'b0;
+    end else begin
+      s2_size_event_valid <= s1_size_foreign || s1_size_parity_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_size.valid) begin
+      s2_size_event.unit  <= UNIT_BOOK;
+      s2_size_event.flags <= 4'b1000;
+      s2_size_event.id    <= 16'(s1_size.instrument);
+      s2_size_event.aux   <= {22'd0, s1_size.channel, 5'd0, s1_size_open, s1_size.epoch};
+      s2_size_event.data1 <= {s1_size.bid_size, s1_size.ask_size};
+      if (s1_size_foreign) begin
+        s2_size_event.code  <= EVT_CHANNEL_MISMATCH;
+        s2_size_event.data0 <= {30'd0, s1_size.channel, 30'd0, s1_size_entry_channel};
+      end else begin
+        s2_size_event.code  <= EVT_PARITY;
+        s2_size_event.data0 <= '0;
+        s2_size_event.data1 <= '0;
+      end
+    end
+  end
+
+  logic             price_push_ready;
+  logic             price_evt_valid;
+  logic             price_evt_ready;
+  tbt_event_t       price_evt;
+  logic       [2:0] event_count;
+  logic             size_push_ready;
+  logic             size_evt_valid;
+  logic             size_evt_ready;
+  tbt_event_t       size_evt;
+  logic       [1:0] size_event_count;
 
   tbt_fifo #(
       .DEPTH(4),
@@ -656,34 +565,98 @@ module tbt_book
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(s2_event_valid),
-      .push_ready(event_push_ready),
+      .push_ready(price_push_ready),
       .push_data (s2_event),
-      .pop_valid (evt_valid),
-      .pop_ready (evt_ready),
-      .pop_data  (evt),
+      .pop_valid (price_evt_valid),
+      .pop_ready (price_evt_ready),
+      .pop_data  (price_evt),
       .count     (event_count)
   );
 
+  tbt_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(tbt_event_t))
+  ) u_size_event_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(s2_size_event_valid),
+      .push_ready(size_push_ready),
+      .push_data (s2_size_event),
+      .pop_valid (size_evt_valid),
+      .pop_ready (size_evt_ready),
+      .pop_data  (size_evt),
+      .count     (size_event_count)
+  );
+
+  // The price queue goes first, but a size event once shown stays until it
+  // is taken
+  logic size_shown;
+  logic show_size;
+
+  assign show_size = size_shown || !price_evt_valid;
+  assign evt_valid = price_evt_valid || size_evt_valid;
+  assign evt = show_size ? size_evt : price_evt;
+  assign price_evt_ready = evt_ready && !show_size;
+  assign size_evt_ready = evt_ready && show_size;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_drop <= 1'b0;
+      size_shown <= 1'b0;
     end else begin
-      evt_drop <= s2_event_valid && !event_push_ready;
+      size_shown <= show_size && size_evt_valid && !evt_ready;
     end
   end
 
-  // Error counts to the statistics unit, one cycle after the counters
-  tbt_book_stat_t stat_next;
+  // ---------------------------------------------------------------------------
+  // Error counts to the statistics unit. Both paths can count in one cycle,
+  // so the second pulse waits in a backlog that drains one a cycle.
 
-  assign stat_next.band    = s2_event_valid && s2_event.code == EVT_BAND;
+  function automatic logic [BACKLOG_W-1:0] backlog_next(input logic [BACKLOG_W-1:0] backlog,
+                                                        input logic first, input logic second);
+    logic [BACKLOG_W:0] total;
+    total = {1'b0, backlog} + (BACKLOG_W + 1)'(first) + (BACKLOG_W + 1)'(second);
+    if (total != '0) begin
+      total = total - 1'b1;
+    end
+    return (total > (BACKLOG_W + 1)'({BACKLOG_W{1'b1}})) ? {BACKLOG_W{1'b1}} : total[BACKLOG_W-1:0];
+  endfunction
+
+  logic                           price_parity;
+  logic                           size_parity;
+  logic                           price_foreign;
+  logic                           size_foreign;
+  logic                           price_drop;
+  logic                           size_drop;
+  logic           [BACKLOG_W-1:0] parity_backlog;
+  logic           [BACKLOG_W-1:0] foreign_backlog;
+  logic           [BACKLOG_W-1:0] drop_backlog;
+  tbt_book_stat_t                 stat_next;
+
+  assign price_parity = s2_event_valid && s2_event.code == EVT_PARITY;
+  assign size_parity = s2_size_event_valid && s2_size_event.code == EVT_PARITY;
+  assign price_foreign = s2_event_valid && s2_event.code == EVT_CHANNEL_MISMATCH;
+  assign size_foreign = s2_size_event_valid && s2_size_event.code == EVT_CHANNEL_MISMATCH;
+  assign price_drop = s2_event_valid && !price_push_ready;
+  assign size_drop = s2_size_event_valid && !size_push_ready;
+
+  assign stat_next.band = s2_event_valid && s2_event.code == EVT_BAND;
   assign stat_next.crossed = s2_event_valid && s2_event.code == EVT_CROSSED;
-  assign stat_next.parity  = s2_event_valid && s2_event.code == EVT_PARITY;
+  assign stat_next.parity = price_parity || size_parity || (parity_backlog != '0);
+  assign stat_next.foreign = price_foreign || size_foreign || (foreign_backlog != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      book_time_stat <= '0;
+      parity_backlog  <= '0;
+      foreign_backlog <= '0;
+      drop_backlog    <= '0;
+      evt_drop        <= 1'b0;
+      book_time_stat  <= '0;
     end else begin
-      book_time_stat <= stat_next;
+      parity_backlog  <= backlog_next(parity_backlog, price_parity, size_parity);
+      foreign_backlog <= backlog_next(foreign_backlog, price_foreign, size_foreign);
+      drop_backlog    <= backlog_next(drop_backlog, price_drop, size_drop);
+      evt_drop        <= price_drop || size_drop || (drop_backlog != '0);
+      book_time_stat  <= stat_next;
     end
   end
 
@@ -699,18 +672,26 @@ module tbt_book
       .host_req            (host_req),
       .host_rsp            (host_rsp),
       .token_busy          (ext_book_token.valid),
-      .pipe_busy           (s1_token.valid || s2_valid || s3_we),
+      .size_busy           (ext_book_size.valid),
+      .pipe_busy           (s1_token.valid || price_busy || size_busy),
       .host_inst_re        (host_inst_re),
       .host_inst_raddr     (host_inst_raddr),
       .host_book_re        (host_book_re),
       .host_book_raddr     (host_book_raddr),
       .inst_rdata          (inst_rdata),
       .inst_valid          (inst_valid),
-      .book_rdata          (book_rdata),
-      .row_valid           (row_valid),
-      .row_pointer         (row_pointer),
-      .row_flag            (row_flag),
-      .row_parity_inhibit  (row_parity_inhibit),
+      .price_rdata         (price_rdata),
+      .price_valid         (price_valid),
+      .price_pointer       (price_pointer),
+      .price_flag          (price_flag),
+      .price_epoch         (price_epoch),
+      .price_parity_inhibit(price_parity_inhibit),
+      .size_rdata          (size_rdata),
+      .size_valid          (size_valid),
+      .size_pointer        (size_pointer),
+      .size_flag           (size_flag),
+      .size_epoch          (size_epoch),
+      .size_parity_inhibit (size_parity_inhibit),
       .host_book_clear     (host_book_clear),
       .host_book_clear_addr(host_book_clear_addr),
       .host_inst_we        (host_inst_we),
@@ -722,22 +703,15 @@ module tbt_book
       .book_lane_remap     (book_lane_remap),
       .book_risk_slot_upd  (book_risk_slot_upd),
       .risk_book_slot_done (risk_book_slot_done),
-      .book_we             (book_we),
-      .inject_book_parity  (inject_book_parity),
+      .price_we            (price_we),
+      .size_we             (size_we),
+      .inject_price_parity (inject_price_parity),
+      .inject_size_parity  (inject_size_parity),
       .inject_limit_parity (inject_limit_parity),
       .inject_route_parity (inject_route_parity),
       .count_band          (stat_next.band),
       .count_crossed       (stat_next.crossed),
       .count_parity        (stat_next.parity)
   );
-
-  // Instrument valid bits: a commit makes the entry whole
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inst_valid <= '0;
-    end else if (host_inst_we) begin
-      inst_valid[host_inst_waddr] <= 1'b1;
-    end
-  end
 
 endmodule

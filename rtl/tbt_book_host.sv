@@ -1,5 +1,5 @@
 // Host window of the book: instrument staging and commit, row read-back and
-// clear, counters. Table reads take the RAM read port only in a cycle with no
+// clear of both arrays, counters. Table reads take the RAM read port only in a cycle with no
 // token, and row reads and clears also wait for an empty pipeline, so the
 // datapath always goes first. A commit that selects the slots also runs the
 // leg remap: marks to the lanes, the slot copy to the risk gate, the limit
@@ -12,41 +12,51 @@ module tbt_book_host
     parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
     localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  tbt_host_req_t                             host_req,
-    output tbt_host_rsp_t                             host_rsp,
-    input  logic                                      token_busy,
-    input  logic                                      pipe_busy,
-    output logic                                      host_inst_re,
-    output logic                [         ADDR_W-1:0] host_inst_raddr,
-    output logic                                      host_book_re,
-    output logic                [         ADDR_W-1:0] host_book_raddr,
-    input  tbt_book_inst_word_t                       inst_rdata,
-    input  logic                [NUM_INSTRUMENTS-1:0] inst_valid,
-    input  tbt_book_word_t                            book_rdata,
-    input  logic                [NUM_INSTRUMENTS-1:0] row_valid,
-    input  logic                [NUM_INSTRUMENTS-1:0] row_pointer,
-    input  logic                [NUM_INSTRUMENTS-1:0] row_flag,
-    input  logic                [NUM_INSTRUMENTS-1:0] row_parity_inhibit,
-    output logic                                      host_book_clear,
-    output logic                [         ADDR_W-1:0] host_book_clear_addr,
-    output logic                                      host_inst_we,
-    output logic                [         ADDR_W-1:0] host_inst_waddr,
-    output tbt_book_inst_t                            host_inst_wdata,
-    output logic                                      host_refresh,
-    output logic                [      NUM_LANES-1:0] host_refresh_lanes,
-    output tbt_limit_upd_t      [      NUM_LANES-1:0] book_lane_limit,
-    output tbt_remap_t          [      NUM_LANES-1:0] book_lane_remap,
-    output tbt_slot_upd_t                             book_risk_slot_upd,
-    input  logic                                      risk_book_slot_done,
-    input  logic                                      book_we,
-    output logic                                      inject_book_parity,
-    output logic                                      inject_limit_parity,
-    output logic                                      inject_route_parity,
-    input  logic                                      count_band,
-    input  logic                                      count_crossed,
-    input  logic                                      count_parity
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  tbt_host_req_t                                          host_req,
+    output tbt_host_rsp_t                                          host_rsp,
+    input  logic                                                   token_busy,
+    input  logic                                                   size_busy,
+    input  logic                                                   pipe_busy,
+    output logic                                                   host_inst_re,
+    output logic                [         ADDR_W-1:0]              host_inst_raddr,
+    output logic                                                   host_book_re,
+    output logic                [         ADDR_W-1:0]              host_book_raddr,
+    input  tbt_book_inst_word_t                                    inst_rdata,
+    input  logic                [NUM_INSTRUMENTS-1:0]              inst_valid,
+    input  tbt_book_word_t                                         price_rdata,
+    input  logic                [NUM_INSTRUMENTS-1:0]              price_valid,
+    input  logic                [NUM_INSTRUMENTS-1:0]              price_pointer,
+    input  logic                [NUM_INSTRUMENTS-1:0]              price_flag,
+    input  logic                [NUM_INSTRUMENTS-1:0][EPOCH_W-1:0] price_epoch,
+    input  logic                [NUM_INSTRUMENTS-1:0]              price_parity_inhibit,
+    input  tbt_book_word_t                                         size_rdata,
+    input  logic                [NUM_INSTRUMENTS-1:0]              size_valid,
+    input  logic                [NUM_INSTRUMENTS-1:0]              size_pointer,
+    input  logic                [NUM_INSTRUMENTS-1:0]              size_flag,
+    input  logic                [NUM_INSTRUMENTS-1:0][EPOCH_W-1:0] size_epoch,
+    input  logic                [NUM_INSTRUMENTS-1:0]              size_parity_inhibit,
+    output logic                                                   host_book_clear,
+    output logic                [         ADDR_W-1:0]              host_book_clear_addr,
+    output logic                                                   host_inst_we,
+    output logic                [         ADDR_W-1:0]              host_inst_waddr,
+    output tbt_book_inst_t                                         host_inst_wdata,
+    output logic                                                   host_refresh,
+    output logic                [      NUM_LANES-1:0]              host_refresh_lanes,
+    output tbt_limit_upd_t      [      NUM_LANES-1:0]              book_lane_limit,
+    output tbt_remap_t          [      NUM_LANES-1:0]              book_lane_remap,
+    output tbt_slot_upd_t                                          book_risk_slot_upd,
+    input  logic                                                   risk_book_slot_done,
+    input  logic                                                   price_we,
+    input  logic                                                   size_we,
+    output logic                                                   inject_price_parity,
+    output logic                                                   inject_size_parity,
+    output logic                                                   inject_limit_parity,
+    output logic                                                   inject_route_parity,
+    input  logic                                                   count_band,
+    input  logic                                                   count_crossed,
+    input  logic                                                   count_parity
 );
 
   // Register offsets
@@ -107,21 +117,21 @@ module tbt_book_host
   logic                  [         31:0] answer_data;
   tbt_top_t                              read_committed;
   tbt_top_t                              read_view;
-  logic                  [          3:0] read_flags;
+  logic                  [         11:0] read_flags;
   logic                  [         31:0] band_count;
   logic                  [         31:0] crossed_count;
   logic                  [         31:0] parity_count;
-  logic                  [          2:0] parity_inject;
+  logic                  [          3:0] parity_inject;
   tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
-  assign target_in_range      = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
+  assign target_in_range = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
 
   // Table accesses
-  assign host_inst_re         = (state == HOST_INST_WAIT) && !token_busy;
-  assign host_inst_raddr      = target;
-  assign host_book_re         = (state == HOST_BOOK_WAIT) && !token_busy && !pipe_busy;
-  assign host_book_raddr      = target;
-  assign host_book_clear      = (state == HOST_CLEAR_WAIT) && !token_busy && !pipe_busy;
+  assign host_inst_re = (state == HOST_INST_WAIT) && !token_busy;
+  assign host_inst_raddr = target;
+  assign host_book_re = (state == HOST_BOOK_WAIT) && !token_busy && !size_busy && !pipe_busy;
+  assign host_book_raddr = target;
+  assign host_book_clear = (state == HOST_CLEAR_WAIT) && !token_busy && !size_busy && !pipe_busy;
   assign host_book_clear_addr = target;
 
   // The entry's valid bit is taken with the table read, so the wide select on
@@ -303,44 +313,92 @@ module tbt_book_host
   assign host_refresh = (state == HOST_REFRESH_WAIT) && !token_busy;
 
   // Error injection
-  assign inject_book_parity = parity_inject[0];
+  assign inject_price_parity = parity_inject[0];
   assign inject_limit_parity = parity_inject[1];
   assign inject_route_parity = parity_inject[2];
+  assign inject_size_parity = parity_inject[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_inject <= '0;
     end else if (state == HOST_IDLE && host_req.valid && host_req.write
                  && host_req.addr == PARITY_INJECT) begin
-      parity_inject <= host_req.wdata[2:0];
+      parity_inject <= host_req.wdata[3:0];
     end else begin
-      if (book_we) begin
+      if (price_we) begin
         parity_inject[0] <= 1'b0;
       end
       if (host_inst_we) begin
         parity_inject[2:1] <= 2'b00;
       end
+      if (size_we) begin
+        parity_inject[3] <= 1'b0;
+      end
     end
   end
 
-  // Row read-back: the word and the row's flags are held for a cycle before
+  // Row read-back: the words and the rows' flags are held for a cycle before
   // the slot select and the parity check
-  tbt_book_word_t       book_word;
-  logic           [3:0] book_word_flags;
-  logic                 book_bad;
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic               parity_inhibit;
+    logic               pointer;
+    logic               flag;
+    logic               valid;
+  } row_flags_t;
+
+  tbt_book_word_t price_word;
+  tbt_book_word_t size_word;
+  row_flags_t     price_word_flags;
+  row_flags_t     size_word_flags;
+  logic           price_bad;
+  logic           size_bad;
 
   always_ff @(posedge clk) begin
     if (state == HOST_BOOK_DATA) begin
-      book_word <= book_rdata;
-      book_word_flags <= {
-        row_parity_inhibit[target], row_pointer[target], row_flag[target], row_valid[target]
+      price_word <= price_rdata;
+      size_word <= size_rdata;
+      price_word_flags <= '{
+          epoch: price_epoch[target],
+          parity_inhibit: price_parity_inhibit[target],
+          pointer: price_pointer[target],
+          flag: price_flag[target],
+          valid: price_valid[target]
+      };
+      size_word_flags <= '{
+          epoch: size_epoch[target],
+          parity_inhibit: size_parity_inhibit[target],
+          pointer: size_pointer[target],
+          flag: size_flag[target],
+          valid: size_valid[target]
       };
     end
   end
 
-  assign book_bad = book_word_flags[0] && (parity_of(
-      512'({book_word.slot1, book_word.slot0})
-  ) != book_word.parity);
+  assign price_bad = price_word_flags.valid && (parity_of(
+      512'({price_word.slot1, price_word.slot0})
+  ) != price_word.parity);
+  assign size_bad = size_word_flags.valid && (parity_of(
+      512'({size_word.slot1, size_word.slot0})
+  ) != size_word.parity);
+
+  // Committed copy and newest view of a row, zero when unwritten or bad
+  function automatic logic [2*BOOK_HALF_W-1:0] row_copies(input logic [2*BOOK_HALF_W-1:0] slots,
+                                                          input logic pointer, input logic flag,
+                                                          input logic usable);
+    logic [BOOK_HALF_W-1:0] committed;
+    logic [BOOK_HALF_W-1:0] view;
+    committed = pointer ? slots[2*BOOK_HALF_W-1:BOOK_HALF_W] : slots[BOOK_HALF_W-1:0];
+    view = pointer ? slots[BOOK_HALF_W-1:0] : slots[2*BOOK_HALF_W-1:BOOK_HALF_W];
+    if (!flag) begin
+      view = committed;
+    end
+    if (!usable) begin
+      committed = '0;
+      view = '0;
+    end
+    return {committed, view};
+  endfunction
 
   // Register reads
   function automatic logic [31:0] slot_bits(input tbt_pair_slot_t [NUM_LANES-1:0] slots);
@@ -482,7 +540,7 @@ module tbt_book_host
           state <= HOST_BOOK_SELECT;
         end
         HOST_BOOK_SELECT: begin
-          answer_error <= book_bad;
+          answer_error <= price_bad || size_bad;
           state        <= HOST_ANSWER;
         end
         HOST_CLEAR_WAIT: begin
@@ -532,24 +590,58 @@ module tbt_book_host
   end
 
   // Row read-back registers
+  tbt_quote_t      price_committed;
+  tbt_quote_t      price_view;
+  tbt_book_sizes_t size_committed;
+  tbt_book_sizes_t size_view;
+
+  assign {price_committed, price_view} = row_copies(
+      {
+        price_word.slot1, price_word.slot0
+      },
+      price_word_flags.pointer,
+      price_word_flags.flag,
+      price_word_flags.valid && !price_bad
+  );
+  assign {size_committed, size_view} = row_copies(
+      {
+        size_word.slot1, size_word.slot0
+      },
+      size_word_flags.pointer,
+      size_word_flags.flag,
+      size_word_flags.valid && !size_bad
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_committed <= '0;
       read_view      <= '0;
       read_flags     <= '0;
     end else if (state == HOST_BOOK_SELECT) begin
-      read_flags <= book_word_flags;
-      if (!book_word_flags[0] || book_bad) begin
-        read_committed <= '0;
-        read_view      <= '0;
-      end else begin
-        read_committed <= book_word_flags[2] ? book_word.slot1 : book_word.slot0;
-        if (book_word_flags[1]) begin
-          read_view <= book_word_flags[2] ? book_word.slot0 : book_word.slot1;
-        end else begin
-          read_view <= book_word_flags[2] ? book_word.slot1 : book_word.slot0;
-        end
-      end
+      read_flags <= {
+        size_word_flags.epoch,
+        price_word_flags.epoch,
+        size_word_flags.parity_inhibit,
+        size_word_flags.pointer,
+        size_word_flags.flag,
+        size_word_flags.valid,
+        price_word_flags.parity_inhibit,
+        price_word_flags.pointer,
+        price_word_flags.flag,
+        price_word_flags.valid
+      };
+      read_committed <= '{
+          bid_price: price_committed.bid_price,
+          ask_price: price_committed.ask_price,
+          bid_size: size_committed.bid_size,
+          ask_size: size_committed.ask_size
+      };
+      read_view <= '{
+          bid_price: price_view.bid_price,
+          ask_price: price_view.ask_price,
+          bid_size: size_view.bid_size,
+          ask_size: size_view.ask_size
+      };
     end
   end
 

@@ -22,11 +22,20 @@ package tbt_book_pkg;
     tbt_book_inst_t entry;
   } tbt_book_inst_word_t;
 
-  // Book row: two slots, the pointer and flag are flops
+  // Sizes of one top of book
   typedef struct packed {
-    logic     parity;
-    tbt_top_t slot1;
-    tbt_top_t slot0;
+    logic [SIZE_W-1:0] bid_size;
+    logic [SIZE_W-1:0] ask_size;
+  } tbt_book_sizes_t;
+
+  localparam int unsigned BOOK_HALF_W = $bits(tbt_quote_t);
+
+  // Price and size rows have the same shape: two slots and a parity bit.
+  // Slot 0 holds the committed copy whenever the row pointer is clear.
+  typedef struct packed {
+    logic                   parity;
+    logic [BOOK_HALF_W-1:0] slot1;
+    logic [BOOK_HALF_W-1:0] slot0;
   } tbt_book_word_t;
 
   // Commit field mask, bits [22:16] of INST_COMMIT
@@ -40,32 +49,28 @@ package tbt_book_pkg;
     logic channel;
   } tbt_book_commit_mask_t;
 
-  // A verdict kept to class late tokens
+  // Row state read or forwarded for one token: both copies, and the open
+  // epoch that wrote the speculative one while flagged is set
   typedef struct packed {
-    logic               valid;
-    logic               good;
-    logic [EPOCH_W-1:0] epoch;
-  } tbt_book_verdict_t;
+    logic                   flagged;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [BOOK_HALF_W-1:0] view;
+    logic [BOOK_HALF_W-1:0] committed;
+  } tbt_book_state_t;
 
-  // Epoch state of a token from the verdict of this cycle and the last two
-  function automatic logic epoch_bad(input logic [EPOCH_W-1:0] epoch, input tbt_verdict_t now,
-                                     input tbt_book_verdict_t [1:0] history);
-    logic bad;
-    bad = now.valid && !now.good && (now.epoch == epoch);
-    for (int i = 0; i < 2; i++) begin
-      bad |= history[i].valid && !history[i].good && (history[i].epoch == epoch);
+  // A verdict on the writer makes the speculative copy committed or drops it
+  function automatic tbt_book_state_t apply_verdict(input tbt_book_state_t state,
+                                                    input tbt_verdict_t verdict);
+    tbt_book_state_t next;
+    next = state;
+    if (state.flagged && verdict.good[state.epoch]) begin
+      next.committed = state.view;
+      next.flagged   = 1'b0;
+    end else if (state.flagged && verdict.bad[state.epoch]) begin
+      next.view    = state.committed;
+      next.flagged = 1'b0;
     end
-    return bad;
-  endfunction
-
-  function automatic logic epoch_closed_good(input logic [EPOCH_W-1:0] epoch,
-                                             input tbt_book_verdict_t [1:0] history);
-    logic good;
-    good = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      good |= history[i].valid && history[i].good && (history[i].epoch == epoch);
-    end
-    return good;
+    return next;
   endfunction
 
   function automatic logic top_crossed(input logic [PRICE_W-1:0] bid,

@@ -1,51 +1,52 @@
-// Per-row valid bit, committed pointer, speculative flag and parity inhibit of
-// the book, in flops so that a verdict reaches every row in one cycle
-module tbt_book_rows #(
+// Per-row valid bit, committed pointer, speculative flag, writer epoch and
+// parity inhibit of one book array, in flops so that a verdict reaches every
+// row in one cycle
+module tbt_book_rows
+  import tbt_pkg::*;
+#(
     parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
     localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       s2_write,
-    input  logic [         ADDR_W-1:0] s2_addr,
-    input  logic                       s2_closing_now,
-    input  logic                       s2_closed_before,
-    input  logic                       s2_target,
-    input  logic                       s2_parity_error,
-    input  logic                       host_book_clear,
-    input  logic [         ADDR_W-1:0] host_book_clear_addr,
-    input  logic                       good_now,
-    input  logic                       bad_now,
-    output logic [NUM_INSTRUMENTS-1:0] row_valid,
-    output logic [NUM_INSTRUMENTS-1:0] row_pointer,
-    output logic [NUM_INSTRUMENTS-1:0] row_flag,
-    output logic [NUM_INSTRUMENTS-1:0] row_parity_inhibit
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            s2_write,
+    input  logic         [         ADDR_W-1:0]              s2_addr,
+    input  logic                                            s2_flag,
+    input  logic         [        EPOCH_W-1:0]              s2_epoch,
+    input  logic                                            s2_parity_error,
+    input  logic                                            host_book_clear,
+    input  logic         [         ADDR_W-1:0]              host_book_clear_addr,
+    input  tbt_verdict_t                                    verdict,
+    output logic         [NUM_INSTRUMENTS-1:0]              row_valid,
+    output logic         [NUM_INSTRUMENTS-1:0]              row_pointer,
+    output logic         [NUM_INSTRUMENTS-1:0]              row_flag,
+    output logic         [NUM_INSTRUMENTS-1:0][EPOCH_W-1:0] row_epoch,
+    output logic         [NUM_INSTRUMENTS-1:0]              row_parity_inhibit
 );
 
-  // The write first, then the verdict on every other flagged row
+  // A write stores both copies with the committed one in slot 0, and it has
+  // already taken this cycle's verdict, so it goes first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_valid          <= '0;
       row_pointer        <= '0;
       row_flag           <= '0;
+      row_epoch          <= '0;
       row_parity_inhibit <= '0;
     end else begin
       for (int row = 0; row < NUM_INSTRUMENTS; row++) begin
         if (s2_write && s2_addr == ADDR_W'(row)) begin
-          row_valid[row] <= 1'b1;
-          if (s2_closing_now) begin
-            row_pointer[row] <= s2_target;
-            row_flag[row]    <= 1'b0;
-          end else if (!s2_closed_before) begin
-            row_flag[row] <= 1'b1;
-          end
+          row_valid[row]   <= 1'b1;
+          row_pointer[row] <= 1'b0;
+          row_flag[row]    <= s2_flag;
+          row_epoch[row]   <= s2_epoch;
         end else if (host_book_clear && host_book_clear_addr == ADDR_W'(row)) begin
           row_valid[row] <= 1'b0;
           row_flag[row]  <= 1'b0;
-        end else if (good_now && row_flag[row]) begin
+        end else if (row_flag[row] && verdict.good[row_epoch[row]]) begin
           row_pointer[row] <= !row_pointer[row];
           row_flag[row]    <= 1'b0;
-        end else if (bad_now) begin
+        end else if (verdict.bad[row_epoch[row]]) begin
           row_flag[row] <= 1'b0;
         end
 
