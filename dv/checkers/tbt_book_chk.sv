@@ -1,35 +1,38 @@
-// Bound checks of tbt_book: budget, lane fan-out, flags at verdicts, remaps, handshakes
+// Bound checks of tbt_book and of its two row arrays: budget, lane fan-out,
+// epochs of messages, flags at verdicts, remaps, handshakes
 module tbt_book_chk
   import tbt_pkg::*;
 #(
-    parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
-    parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
-    localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
+    parameter int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter int unsigned NUM_LANES       = tbt_pkg::NUM_LANES
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input tbt_host_req_t                        host_req,
-    input tbt_host_rsp_t                        host_rsp,
-    input tbt_event_t                           evt,
-    input logic                                 evt_valid,
-    input logic                                 evt_ready,
-    input tbt_msg_token_t                       ext_book_token,
-    input tbt_verdict_t                         arb_all_verdict,
-    input tbt_book_lane_t [      NUM_LANES-1:0] book_lane_msg,
-    input tbt_limit_upd_t [      NUM_LANES-1:0] book_lane_limit,
-    input tbt_remap_t     [      NUM_LANES-1:0] book_lane_remap,
-    input tbt_slot_upd_t                        book_risk_slot_upd,
-    input logic                                 risk_book_slot_done,
-    input logic           [NUM_INSTRUMENTS-1:0] row_valid,
-    input logic           [NUM_INSTRUMENTS-1:0] row_flag,
-    input logic                                 s2_write,
-    input logic                                 s2_closed_before,
-    input logic                                 s2_closing_now,
-    input logic                                 book_we,
-    input logic                                 host_book_re,
-    input logic                                 host_book_clear,
-    input logic                                 host_inst_we
+    input logic                            clk,
+    input logic                            rst_n,
+    input tbt_host_req_t                   host_req,
+    input tbt_host_rsp_t                   host_rsp,
+    input tbt_event_t                      evt,
+    input logic                            evt_valid,
+    input logic                            evt_ready,
+    input tbt_msg_token_t                  ext_book_token,
+    input tbt_size_token_t                 ext_book_size,
+    input tbt_verdict_t                    arb_all_verdict,
+    input tbt_book_lane_t  [NUM_LANES-1:0] book_lane_msg,
+    input tbt_limit_upd_t  [NUM_LANES-1:0] book_lane_limit,
+    input tbt_remap_t      [NUM_LANES-1:0] book_lane_remap,
+    input tbt_slot_upd_t                   book_risk_slot_upd,
+    input logic                            risk_book_slot_done,
+    input tbt_book_stat_t                  book_time_stat,
+    input logic                            host_book_re,
+    input logic                            host_book_clear,
+    input logic                            host_inst_we,
+    input logic                            price_busy,
+    input logic                            size_busy
 );
+
+  // The verdict masks never share a bit
+  verdict_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arb_all_verdict.good & arb_all_verdict.bad) == '0);
 
   // Budget: a lane message shows the token read exactly LAT_BOOK cycles before
   message_budget :
@@ -40,7 +43,32 @@ module tbt_book_chk
       ext_book_token.instrument, LAT_BOOK
   ) && book_lane_msg[0].epoch == $past(
       ext_book_token.epoch, LAT_BOOK
+  ) && book_lane_msg[0].early == $past(
+      ext_book_token.early, LAT_BOOK
   ));
+
+  // A message carries its token's open bit after the two verdicts it met in
+  // the book, and no message is left of a token whose epoch went bad
+  logic [EPOCH_W-1:0] token_epoch_1;
+  logic [EPOCH_W-1:0] token_epoch_2;
+  logic               token_open_1;
+  logic               token_open_2;
+  logic               token_bad_1;
+  logic               token_bad_2;
+
+  always_ff @(posedge clk) begin
+    token_epoch_1 <= ext_book_token.epoch;
+    token_epoch_2 <= token_epoch_1;
+    token_open_1 <= ext_book_token.open && !arb_all_verdict.good[ext_book_token.epoch];
+    token_open_2 <= token_open_1 && !arb_all_verdict.good[token_epoch_1];
+    token_bad_1 <= ext_book_token.open && arb_all_verdict.bad[ext_book_token.epoch];
+    token_bad_2 <= token_bad_1 || (token_open_1 && arb_all_verdict.bad[token_epoch_1]);
+  end
+
+  message_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_lane_msg[0].valid && !book_lane_msg[0].refresh |-> !token_bad_2
+      && book_lane_msg[0].open == token_open_2);
 
   // Every lane gets the same message, and a refresh only takes a cycle the
   // token stream left free
@@ -50,40 +78,28 @@ module tbt_book_chk
         (book_lane_msg[lane].valid && !book_lane_msg[lane].refresh)
         == (book_lane_msg[0].valid && !book_lane_msg[0].refresh)
         && (!book_lane_msg[lane].valid || (book_lane_msg[lane].top == book_lane_msg[0].top
-                                           && book_lane_msg[lane].committed == book_lane_msg[0].committed)));
+                                           && book_lane_msg[lane].committed == book_lane_msg[0].committed
+                                           && book_lane_msg[lane].open == book_lane_msg[0].open)));
 
     refresh_in_free_cycle :
     assert property (@(posedge clk) disable iff (!rst_n)
         book_lane_msg[lane].valid && book_lane_msg[lane].refresh |-> !$past(
         ext_book_token.valid, LAT_BOOK
-    ) && book_lane_msg[lane].slot.valid && !book_lane_msg[lane].size_only);
-  end
+    ) && book_lane_msg[lane].slot.valid && !book_lane_msg[lane].early
+        && book_lane_msg[lane].open == book_lane_msg[lane].speculative);
 
-  // A flag lives only on a written row, and a verdict clears every flag but
-  // the one an open write sets in the same cycle
-  flag_on_valid_row :
-  assert property (@(posedge clk) disable iff (!rst_n) (row_flag & ~row_valid) == '0);
-
-  verdict_clears_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arb_all_verdict.valid && !(s2_write && !s2_closed_before && !s2_closing_now) |=> row_flag == '0);
-
-  // The RAM takes each row write one cycle after its flags, and host row
-  // accesses never meet a write in flight
-  row_write_delayed :
-  assert property (@(posedge clk) disable iff (!rst_n) book_we == $past(s2_write));
-
-  host_row_access_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_book_re || host_book_clear |-> !book_we && !s2_write);
-
-  // Limit updates only follow a commit or the gate's answer to a slot copy
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_limit
+    // Limit updates only follow a commit or the gate's answer to a slot copy
     limit_after_commit :
     assert property (@(posedge clk) disable iff (!rst_n) book_lane_limit[lane].valid |-> $past(
         host_inst_we || risk_book_slot_done
     ));
   end
+
+  // Host row accesses never meet a read or write in flight in either array
+  host_row_access_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_book_re || host_book_clear |-> !price_busy && !size_busy && !ext_book_token.valid
+      && !ext_book_size.valid);
 
   // One slot copy open at a time, and the gate answers only an open one
   logic slot_open;
@@ -121,17 +137,88 @@ module tbt_book_chk
   host_answer_held :
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |-> host_req.valid);
 
-  // An event stays until it is taken
+  // An event stays until it is taken, and every channel mismatch is counted
   event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && !evt_ready |=> evt_valid && $stable(
       evt
   ));
 
+  event_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> evt.unit == UNIT_BOOK);
+
   control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {evt_valid, host_rsp.ready, book_lane_msg[0].valid, row_flag}
+      {evt_valid, host_rsp.ready, book_lane_msg[0].valid, book_time_stat}
   ));
+
+endmodule
+
+// Row flops of one array against the verdicts and the writes
+module tbt_book_array_chk
+  import tbt_pkg::*;
+#(
+    parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input tbt_verdict_t                             verdict,
+    input logic         [      NUM_INSTRUMENTS-1:0] row_valid,
+    input logic         [      NUM_INSTRUMENTS-1:0] row_pointer,
+    input logic         [      NUM_INSTRUMENTS-1:0] row_flag,
+    input logic         [NUM_INSTRUMENTS-1:0][EPOCH_W-1:0] row_epoch,
+    input logic                                     s2_write,
+    input logic         [               ADDR_W-1:0] s2_addr,
+    input logic                                     s2_open,
+    input logic         [              EPOCH_W-1:0] s2_open_epoch,
+    input logic                                     s2_flag,
+    input logic         [              EPOCH_W-1:0] s2_epoch,
+    input logic                                     host_clear,
+    input logic         [               ADDR_W-1:0] host_clear_addr,
+    input logic                                     ram_we
+);
+
+  // Rows that this cycle's verdict reaches, other than the one being written
+  logic [NUM_INSTRUMENTS-1:0] verdict_rows;
+  logic [NUM_INSTRUMENTS-1:0] good_rows;
+
+  always_comb begin
+    for (int row = 0; row < NUM_INSTRUMENTS; row++) begin
+      verdict_rows[row] = row_flag[row] && (verdict.good[row_epoch[row]] || verdict.bad[row_epoch[row]])
+          && !(s2_write && s2_addr == ADDR_W'(row))
+          && !(host_clear && host_clear_addr == ADDR_W'(row));
+      good_rows[row] = verdict_rows[row] && verdict.good[row_epoch[row]];
+    end
+  end
+
+  flag_on_valid_row :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_flag & ~row_valid) == '0);
+
+  verdict_clears_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_rows != '0 |=> (row_flag & $past(verdict_rows)) == '0);
+
+  good_swaps_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      good_rows != '0 |=> ((row_pointer ^ $past(row_pointer)) & $past(verdict_rows)) == $past(good_rows));
+
+  // A write that keeps its row flagged holds an epoch with no verdict this
+  // cycle, and an open write of a bad epoch never happens
+  write_flag_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_write && s2_flag |-> !verdict.good[s2_epoch] && !verdict.bad[s2_epoch]);
+
+  write_not_bad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_write && s2_open |-> !verdict.bad[s2_open_epoch] && (s2_flag || verdict.good[s2_open_epoch]));
+
+  // The RAM takes each row write one cycle after its flags
+  row_write_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we == $past(s2_write));
+
+  control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({row_flag, row_valid, s2_write}));
 
 endmodule
 
@@ -147,19 +234,38 @@ bind tbt_book tbt_book_chk #(
     .evt_valid          (evt_valid),
     .evt_ready          (evt_ready),
     .ext_book_token     (ext_book_token),
+    .ext_book_size      (ext_book_size),
     .arb_all_verdict    (arb_all_verdict),
     .book_lane_msg      (book_lane_msg),
     .book_lane_limit    (book_lane_limit),
     .book_lane_remap    (book_lane_remap),
     .book_risk_slot_upd (book_risk_slot_upd),
     .risk_book_slot_done(risk_book_slot_done),
-    .row_valid          (row_valid),
-    .row_flag           (row_flag),
-    .s2_write           (s2_write),
-    .s2_closed_before   (s2_closed_before),
-    .s2_closing_now     (s2_closing_now),
-    .book_we            (book_we),
+    .book_time_stat     (book_time_stat),
     .host_book_re       (host_book_re),
     .host_book_clear    (host_book_clear),
-    .host_inst_we       (host_inst_we)
+    .host_inst_we       (host_inst_we),
+    .price_busy         (price_busy),
+    .size_busy          (size_busy)
+);
+
+bind tbt_book_array tbt_book_array_chk #(
+    .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+) u_tbt_book_array_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .verdict        (verdict),
+    .row_valid      (row_valid),
+    .row_pointer    (row_pointer),
+    .row_flag       (row_flag),
+    .row_epoch      (row_epoch),
+    .s2_write       (s2_write),
+    .s2_addr        (s2_addr),
+    .s2_open        (s2_open),
+    .s2_open_epoch  (s2_open_epoch),
+    .s2_flag        (s2_after.flagged),
+    .s2_epoch       (s2_after.epoch),
+    .host_clear     (host_clear),
+    .host_clear_addr(host_clear_addr),
+    .ram_we         (ram_we)
 );

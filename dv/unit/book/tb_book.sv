@@ -38,6 +38,7 @@ module tb_book;
   logic                           evt_ready;
   logic                           evt_drop;
   tbt_msg_token_t                 ext_book_token;
+  tbt_size_token_t                ext_book_size;
   tbt_verdict_t                   arb_all_verdict;
   tbt_book_lane_t [NUM_LANES-1:0] book_lane_msg;
   tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit;
@@ -69,6 +70,7 @@ module tb_book;
       .evt_ready      (evt_ready),
       .evt_drop       (evt_drop),
       .ext_book_token (ext_book_token),
+      .ext_book_size  (ext_book_size),
       .arb_all_verdict(arb_all_verdict),
       .book_lane_msg      (book_lane_msg),
       .book_lane_limit    (book_lane_limit),
@@ -89,6 +91,7 @@ module tb_book;
   // Monitor: messages, limits and events against the model
 
   tbt_msg_token_t      pending_token;
+  tbt_size_token_t     pending_size;
   tbt_limit_upd_t      expected_limit[$];
   int                  limit_seen;
 
@@ -120,9 +123,8 @@ module tb_book;
   int            gate_delay;
   longint        gate_done_cycle;
 
-  // Error counts, from the statistics output and from the model's events
-  int            stat_count[3];
-  int            model_event_count[3];
+  // Error counts from the statistics output: parity, crossed, band, foreign
+  model_counts_t stat_count;
 
   function automatic void seq_reset();
     seq_queue = {};
@@ -270,17 +272,16 @@ module tb_book;
         void'(model.msgs.pop_front());
       end
 
-      // Events
+      // Events: the price path's and the size path's each keep their order
       if (evt_valid && evt_ready) begin
         expected_evt_t e;
-        if (model.evts.size() == 0) begin
-          fail($sformatf("unexpected event %s", evt.code.name()));
+        bit            size_path;
+        size_path = evt.flags[3];
+        if ((size_path ? model.size_evts.size() : model.evts.size()) == 0) begin
+          fail($sformatf("unexpected event %s id %0d flags %b", evt.code.name(), evt.id, evt.flags));
         end else begin
-          e = model.evts.pop_front();
+          e = size_path ? model.size_evts.pop_front() : model.evts.pop_front();
           checks++;
-          if (e.code == EVT_PARITY) model_event_count[0]++;
-          if (e.code == EVT_CROSSED) model_event_count[1]++;
-          if (e.code == EVT_BAND) model_event_count[2]++;
           if (evt.code !== e.code || evt.unit !== UNIT_BOOK || evt.id !== e.id || evt.flags !== e.flags
               || evt.data0 !== e.data0 || evt.data1 !== e.data1) begin
             fail($sformatf("event %s id %0d flags %b data %h %h, expected %s id %0d flags %b data %h %h",
@@ -296,6 +297,7 @@ module tb_book;
       if (book_time_stat.parity) stat_count[0]++;
       if (book_time_stat.crossed) stat_count[1]++;
       if (book_time_stat.band) stat_count[2]++;
+      if (book_time_stat.foreign) stat_count[3]++;
 
       // Limit fan-out, in the cycle after the gate's answer for a slot commit
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -319,9 +321,10 @@ module tb_book;
         end
       end
 
-      // Model steps: this cycle's verdict, then last cycle's token
-      model.verdict(arb_all_verdict);
-      model.token(pending_token, cycle);
+      // Model steps: this cycle's verdict and writes, then last cycle's tokens
+      model.step(arb_all_verdict);
+      model.token(pending_token, arb_all_verdict, cycle);
+      model.size(pending_size, arb_all_verdict);
 
       // A refresh read last cycle sees what a token read then would see
       if (seq_refresh_read == cycle - 1) begin
@@ -337,6 +340,8 @@ module tb_book;
         seq_refresh_read = cycle;
       end
       pending_token = ext_book_token;
+      pending_size = ext_book_size;
+      model.finish_cycle(arb_all_verdict);
     end
   end
 
@@ -451,34 +456,74 @@ module tb_book;
     ext_book_token = '0;
   endtask
 
-  function automatic tbt_msg_token_t make_token(int instrument, logic [EPOCH_W-1:0] epoch,
-                                                tbt_token_kind_e kind, tbt_side_e side,
-                                                int bid, int ask, bit bid_size_valid = 0,
-                                                int bid_size = 0, bit ask_size_valid = 0,
-                                                int ask_size = 0);
+  task automatic send_size(input tbt_size_token_t tok);
+    @(negedge clk);
+    ext_book_size = tok;
+    @(negedge clk);
+    ext_book_size = '0;
+  endtask
+
+  // Tokens carry their instrument's channel unless a test says otherwise
+  function automatic logic [CHANNEL_W-1:0] channel_of(input int instrument);
+    return model.inst.exists(instrument) ? model.inst[instrument].channel : '0;
+  endfunction
+
+  function automatic tbt_msg_token_t make_token(int instrument, logic [EPOCH_W-1:0] epoch, bit open,
+                                                tbt_token_kind_e kind, tbt_side_e side, int bid,
+                                                int ask);
     tbt_msg_token_t tok;
     tok = '0;
     tok.valid = 1'b1;
     tok.kind = kind;
     tok.side = side;
     tok.epoch = epoch;
-    tok.channel = CHANNEL_W'($urandom);
+    tok.open = open;
+    tok.channel = channel_of(instrument);
+    tok.ctx = CTX_W'($urandom_range(0, 2));
     tok.replay = 1'($urandom);
     tok.template_id = TEMPLATE_W'($urandom);
     tok.stamp = STAMP_W'($urandom);
     tok.instrument = INST_W'(instrument);
     tok.bid_price = bid;
     tok.ask_price = ask;
-    tok.bid_size_valid = bid_size_valid;
+    return tok;
+  endfunction
+
+  function automatic tbt_size_token_t make_size(int instrument, logic [EPOCH_W-1:0] epoch, bit open,
+                                                bit bid_valid, int bid_size, bit ask_valid,
+                                                int ask_size);
+    tbt_size_token_t tok;
+    tok = '0;
+    tok.valid = 1'b1;
+    tok.bid_valid = bid_valid;
+    tok.ask_valid = ask_valid;
+    tok.epoch = epoch;
+    tok.open = open;
+    tok.channel = channel_of(instrument);
+    tok.instrument = INST_W'(instrument);
     tok.bid_size = bid_size;
-    tok.ask_size_valid = ask_size_valid;
     tok.ask_size = ask_size;
     return tok;
   endfunction
 
+  function automatic tbt_verdict_t one_verdict(input logic [EPOCH_W-1:0] epoch, input bit good);
+    tbt_verdict_t v;
+    v = '0;
+    if (good) v.good[epoch] = 1'b1;
+    else v.bad[epoch] = 1'b1;
+    return v;
+  endfunction
+
   task automatic verdict(input logic [EPOCH_W-1:0] epoch, input bit good);
     @(negedge clk);
-    arb_all_verdict = '{valid: 1'b1, good: good, epoch: epoch};
+    arb_all_verdict = one_verdict(epoch, good);
+    @(negedge clk);
+    arb_all_verdict = '0;
+  endtask
+
+  task automatic verdict_masks(input tbt_emask_t good, input tbt_emask_t bad);
+    @(negedge clk);
+    arb_all_verdict = '{good: good, bad: bad};
     @(negedge clk);
     arb_all_verdict = '0;
   endtask
@@ -488,16 +533,20 @@ module tb_book;
   endtask
 
   // Host read of a row, against the model
-  task automatic check_row(input int instrument);
-    host_write(BOOK_READ, 32'(instrument));
+  task automatic check_row(input int instrument, input bit expect_error = 0);
+    host_write(BOOK_READ, 32'(instrument), expect_error);
     check_row_words(instrument);
   endtask
 
-  // Row words loaded by the last BOOK_READ, against the model
+  // Row words and flags loaded by the last BOOK_READ, against the model. The
+  // committed slot and the size array's parity inhibit are not modelled.
   task automatic check_row_words(input int instrument);
     logic [31:0] data;
+    logic [31:0] want_flags;
     tbt_top_t    want_committed;
     tbt_top_t    want_view;
+    model_row_t  price_row;
+    model_row_t  size_row;
     want_committed = model.get_committed(instrument);
     want_view = model.get_view(instrument);
     for (int word = 0; word < 4; word++) begin
@@ -514,6 +563,22 @@ module tb_book;
                        want_view[127-32*word-:32]));
       end
     end
+    price_row = model.prices.get(instrument);
+    size_row = model.sizes.get(instrument);
+    want_flags = '0;
+    want_flags[0] = model.prices.rows.exists(instrument);
+    want_flags[1] = price_row.flagged;
+    want_flags[3] = model.parity_inhibit.exists(instrument);
+    want_flags[4] = model.sizes.rows.exists(instrument);
+    want_flags[5] = size_row.flagged;
+    if (price_row.flagged) want_flags[9:8] = price_row.epoch;
+    if (size_row.flagged) want_flags[11:10] = size_row.epoch;
+    host_read(BOOK_FLAGS, data);
+    checks++;
+    if ((data & 32'h0000_0F3B & ~{20'd0, !price_row.flagged, !price_row.flagged, 8'd0}
+         & ~{20'd0, !size_row.flagged, !size_row.flagged, 10'd0}) !== want_flags) begin
+      fail($sformatf("row %0d flags %h, expected %h", instrument, data, want_flags));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -521,32 +586,45 @@ module tb_book;
 
   logic [EPOCH_W-1:0] epoch;
 
-  task automatic setup_instruments(input int count);
+  // Instruments 0 to count-1, on channel instrument % 4 unless random
+  task automatic setup_instruments(input int count, input bit channel_by_number = 1);
     for (int i = 0; i < count; i++) begin
-      commit_instrument(i, random_entry());
+      model_inst_t entry;
+      entry = random_entry();
+      if (channel_by_number) entry.channel = CHANNEL_W'(i % NUM_CHANNELS);
+      commit_instrument(i, entry);
     end
   endtask
 
-  // Tokens on one instrument in consecutive cycles, every kind
+  // Tokens on one instrument in consecutive cycles, every kind, with size
+  // tokens beside them
   task automatic test_forward_back_to_back();
-    tbt_msg_token_t tokens[$];
+    tbt_msg_token_t  tokens[$];
+    tbt_size_token_t sizes[$];
     setup_instruments(4);
-    epoch = 8'd10;
+    epoch = 2;
     for (int round = 0; round < 20; round++) begin
       tokens = {};
-      tokens.push_back(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2000 + round, 0));
-      tokens.push_back(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 3000 + round));
-      tokens.push_back(make_token(1, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 1, 10 + round, 0, 0));
-      tokens.push_back(make_token(1, epoch, TOK_SIZE_ONLY, SIDE_ASK, 0, 0, 0, 0, 1, 20 + round));
-      tokens.push_back(make_token(2, epoch, TOK_TWO_SIDED, SIDE_BID, 1500, 1600, 1, 5, 1, 6));
-      tokens.push_back(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2100 + round, 2200 + round));
-      tokens.push_back(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2050 + round, 0, 1, 7, 0, 0));
+      sizes = {};
+      tokens.push_back(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2000 + round, 0));
+      tokens.push_back(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 3000 + round));
+      tokens.push_back(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2100 + round, 2200 + round));
+      tokens.push_back(make_token(2, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 1500, 1600));
+      tokens.push_back(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2050 + round, 0));
+      tokens.push_back(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2900 + round));
+      sizes.push_back(make_size(1, epoch, 1, 1, 10 + round, 0, 0));
+      sizes.push_back(make_size(1, epoch, 1, 0, 0, 1, 20 + round));
+      sizes.push_back(make_size(2, epoch, 1, 1, 5, 1, 6));
+      sizes.push_back(make_size(1, epoch, 1, 1, 7, 1, 8 + round));
+      sizes.push_back(make_size(1, epoch, 1, 0, 0, 1, 9));
       @(negedge clk);
       foreach (tokens[t]) begin
         ext_book_token = tokens[t];
+        ext_book_size = (t < sizes.size()) ? sizes[t] : '0;
         @(negedge clk);
       end
       ext_book_token = '0;
+      ext_book_size = '0;
       idle(round % 3);
       verdict(epoch, (round % 4) != 3);
       epoch++;
@@ -559,22 +637,27 @@ module tb_book;
   // Open epoch writes the speculative slot; verdicts in every cycle after the last token
   task automatic test_speculative_verdicts();
     setup_instruments(4);
-    epoch = 8'd40;
+    epoch = 1;
     for (int gap = 0; gap < 6; gap++) begin
       for (int good = 0; good < 2; good++) begin
-        send(make_token(0, epoch, TOK_TWO_SIDED, SIDE_BID, 3000 + gap, 3500 + good, 1, gap, 1, good));
+        send(make_token(0, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 3000 + gap, 3500 + good));
+        send_size(make_size(0, epoch, 1, 1, gap, 1, good));
         @(negedge clk);
-        ext_book_token = make_token(0, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 3600 + gap);
+        ext_book_token = make_token(0, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 3600 + gap);
+        ext_book_size = make_size(0, epoch, 1, 0, 0, 1, 50 + gap);
         @(negedge clk);
         ext_book_token = '0;
+        ext_book_size = '0;
         idle(gap);
-        arb_all_verdict = '{valid: 1'b1, good: 1'(good), epoch: epoch};
+        arb_all_verdict = one_verdict(epoch, good);
         @(negedge clk);
         arb_all_verdict = '0;
-        // A token of the next epoch reads in F+2 and must see the committed row
-        ext_book_token = make_token(0, epoch + 1, TOK_ONE_SIDED, SIDE_BID, 3100 + gap, 0);
+        // A token of the next frame reads in F+2 and must see the committed row
+        ext_book_token = make_token(0, epoch + 1, 1, TOK_ONE_SIDED, SIDE_BID, 3100 + gap, 0);
+        ext_book_size = make_size(0, epoch + 1, 1, 1, 70 + gap, 0, 0);
         @(negedge clk);
         ext_book_token = '0;
+        ext_book_size = '0;
         epoch++;
         verdict(epoch, 1'b1);
         epoch++;
@@ -582,8 +665,9 @@ module tb_book;
         check_row(0);
       end
     end
-    // Rows read by the host while an epoch is open show both slots
-    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 4000, 4100));
+    // Rows read by the host while an epoch is open show both copies
+    send(make_token(3, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 4000, 4100));
+    send_size(make_size(3, epoch, 1, 1, 40, 1, 41));
     idle(3);
     check_row(3);
     verdict(epoch, 1'b0);
@@ -593,154 +677,123 @@ module tb_book;
 
   // A second token on the row 1 to 5 cycles behind the first, with the first
   // one's verdict in each cycle around it, so every write in flight meets a
-  // verdict. The second token is of the next epoch from the verdict's own
-  // cycle on (one cycle earlier than the arbiter allows) and of the same epoch
-  // before.
+  // verdict. A second token after the verdict is a new frame's, or a late one
+  // of the first frame with open clear.
   task automatic test_forward_verdict_window();
-    logic [EPOCH_W-1:0] previous;
     logic [EPOCH_W-1:0] second_epoch;
+    bit                 second_open;
     setup_instruments(2);
-    epoch = 8'd70;
+    epoch = 0;
     for (int distance = 1; distance <= 5; distance++) begin
       for (int offset = 0; offset <= distance + 2; offset++) begin
         for (int good = 0; good < 2; good++) begin
-          previous = epoch;
-          model.epoch_status.delete(previous);
-          model.epoch_status.delete(previous + 1);
-          model.epoch_status.delete(previous + 2);
-          verdict(previous, 1'b1);
-          epoch = previous + 1;
-          if (offset <= distance) second_epoch = epoch + 1;
-          else second_epoch = epoch;
-
-          for (int step = 0; step <= distance + 2; step++) begin
+          for (int late = 0; late < 2; late++) begin
+            second_epoch = epoch;
+            second_open = 1;
+            if (distance > offset) begin
+              if (good && late) second_open = 0;
+              else second_epoch = epoch + 1;
+            end
+            for (int step = 0; step <= distance + 2; step++) begin
+              ext_book_token  = '0;
+              ext_book_size   = '0;
+              arb_all_verdict = '0;
+              if (step == 0) begin
+                ext_book_token = make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000 + distance,
+                                            2500 + offset);
+                ext_book_size = make_size(1, epoch, 1, 1, 1 + good, 1, 1);
+              end
+              if (step == distance) begin
+                ext_book_token = make_token(1, second_epoch, second_open, TOK_ONE_SIDED, SIDE_BID,
+                                            2100 + offset, 0);
+                ext_book_size = make_size(1, second_epoch, second_open, 1, 10 + distance, 0, 0);
+                // The row read waits behind the writes in flight
+                fork
+                  host_write(BOOK_READ, 32'd1);
+                join_none
+              end
+              if (step == offset) begin
+                arb_all_verdict = one_verdict(epoch, good);
+              end
+              @(negedge clk);
+            end
             ext_book_token  = '0;
+            ext_book_size   = '0;
             arb_all_verdict = '0;
-            if (step == 0) begin
-              ext_book_token = make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000 + distance,
-                                          2500 + offset, 1, 1 + good, 1, 1);
-            end
-            if (step == distance) begin
-              ext_book_token = make_token(1, second_epoch, TOK_ONE_SIDED, SIDE_BID, 2100 + offset,
-                                          0, 1, 10 + distance, 0, 0);
-              // The row read waits behind the writes in flight
-              fork
-                host_write(BOOK_READ, 32'd1);
-              join_none
-            end
-            if (step == offset) begin
-              arb_all_verdict = '{valid: 1'b1, good: 1'(good), epoch: epoch};
-            end
-            @(negedge clk);
-          end
-          ext_book_token  = '0;
-          arb_all_verdict = '0;
 
-          wait fork;
-          check_row_words(1);
-          verdict(epoch + 1, 1'b1);
-          epoch = epoch + 2;
+            wait fork;
+            check_row_words(1);
+            if (second_epoch != epoch || offset > distance + 2) verdict(second_epoch, 1'b1);
+            epoch = epoch + 2;
+          end
         end
       end
     end
   endtask
 
-  // Size tokens of an epoch that has already closed good go to the committed slot
+  // Sizes of a frame that has closed good, and of a replay, go to the committed copy
   task automatic test_late_size();
     setup_instruments(4);
-    epoch = 8'd70;
+    epoch = 3;
     for (int round = 0; round < 8; round++) begin
-      send(make_token(2, epoch, TOK_TWO_SIDED, SIDE_BID, 5000, 5100 + round));
+      send(make_token(2, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 5000, 5100 + round));
       fork
         verdict(epoch, 1'b1);
         begin
           idle(round % 3);
           @(negedge clk);
-          ext_book_token = make_token(2, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 1, 100 + round, 1, 200);
+          ext_book_size = make_size(2, epoch, 1, 1, 100 + round, 1, 200);
           @(negedge clk);
-          ext_book_token = make_token(2, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 0, 0, 1, 300 + round);
+          ext_book_size = make_size(2, epoch, 0, 0, 0, 1, 300 + round);
           @(negedge clk);
-          ext_book_token = '0;
+          ext_book_size = '0;
         end
       join
       epoch++;
       idle(3);
       check_row(2);
-      // Replayed frame: verdict first, every token late
-      verdict(epoch, 1'b1);
-      send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 5200 + round, 0, 0, 1, 7));
-      epoch++;
+      // Replayed frame: no epoch, every token closed
+      send(make_token(2, 0, 0, TOK_ONE_SIDED, SIDE_ASK, 0, 5200 + round));
+      send_size(make_size(2, 0, 0, 0, 0, 1, 7 + round));
       idle(3);
       check_row(2);
     end
   endtask
 
-  // Late size of a closed frame K lands behind the first token of frame K+1 on the same row, then
-  // K+1 turns out bad. K's size must survive the rollback, because the late write goes to the
-  // committed slot even though the row already holds K+1's speculative copy.
-  task automatic test_late_size_rollback();
-    logic [31:0] data;
-    logic [31:0] want[4];
+  // Late tokens of frame K, closed good, land behind the first tokens of frame
+  // K+1 on the same rows. They update both copies, so they survive K+1's
+  // rollback, and K+1's good verdict keeps them on top of its own.
+  task automatic test_late_rollback();
     setup_instruments(4);
-    epoch = 8'd90;
+    epoch = 0;
     for (int gap = 0; gap < 4; gap++) begin
       for (int delay = 0; delay < 3; delay++) begin
-        for (int order = 0; order < 3; order++) begin
-          int bid;
-          int ask;
-          int late_bid_size;
-          int late_ask_size;
-          bid = 6000 + 10 * gap + delay;
-          ask = 6500 + order;
-          late_bid_size = 400 + 10 * gap + delay;
-          late_ask_size = 500 + order;
-
-          // Frame K: its price, then its size. Order 0 is a replay whose verdict came first,
-          // order 1 closes K in the cycle of the size token, order 2 between the two tokens.
-          if (order == 0) verdict(epoch, 1'b1);
+        for (int good = 0; good < 2; good++) begin
+          // Frame K
           @(negedge clk);
-          ext_book_token = make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, bid, ask, 1, 11, 1, 12);
+          ext_book_token = make_token(3, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 6000 + gap, 6500 + delay);
+          ext_book_size = make_size(3, epoch, 1, 1, 11, 1, 12);
           @(negedge clk);
           ext_book_token = '0;
-          if (order == 2) begin
-            arb_all_verdict = '{valid: 1'b1, good: 1'b1, epoch: epoch};
-            @(negedge clk);
-            arb_all_verdict = '0;
-          end
-          ext_book_token = make_token(3, epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0, 1, late_bid_size, 1,
-                                      late_ask_size);
-          if (order == 1) arb_all_verdict = '{valid: 1'b1, good: 1'b1, epoch: epoch};
+          ext_book_size = '0;
+          arb_all_verdict = one_verdict(epoch, 1'b1);
           @(negedge clk);
-          ext_book_token  = '0;
           arb_all_verdict = '0;
           idle(gap);
-
-          // Frame K+1 on the same row, with new prices and sizes, then bad
-          ext_book_token = make_token(3, epoch + 1, TOK_TWO_SIDED, SIDE_BID, bid + 1, ask + 1, 1, 77, 1,
-                                      78);
+          // Frame K+1 on the same rows, then K's late tokens
+          @(negedge clk);
+          ext_book_token = make_token(3, epoch + 1, 1, TOK_TWO_SIDED, SIDE_BID, 6001 + gap, 6501);
+          ext_book_size = make_size(3, epoch + 1, 1, 1, 77, 1, 78);
+          @(negedge clk);
+          ext_book_token = make_token(3, epoch, 0, TOK_ONE_SIDED, SIDE_ASK, 0, 6600 + gap);
+          ext_book_size = make_size(3, epoch, 0, 0, 0, 1, 400 + 10 * gap + delay);
           @(negedge clk);
           ext_book_token = '0;
+          ext_book_size = '0;
           idle(delay);
-          verdict(epoch + 1, 1'b0);
+          verdict(epoch + 1, good);
           epoch += 2;
           idle(3);
-
-          want = '{bid, ask, late_bid_size, late_ask_size};
-          host_write(BOOK_READ, 32'd3);
-          for (int word = 0; word < 4; word++) begin
-            host_read(BOOK_BID_PRICE + 16'(4 * word), data);
-            checks++;
-            if (data !== want[word]) begin
-              fail($sformatf("gap %0d delay %0d order %0d: committed word %0d = %0d, expected %0d",
-                             gap, delay, order, word, data, want[word]));
-            end
-            host_read(SPEC_BID_PRICE + 16'(4 * word), data);
-            checks++;
-            if (data !== want[word]) begin
-              fail($sformatf("gap %0d delay %0d order %0d: view word %0d = %0d, expected %0d", gap,
-                             delay, order, word, data, want[word]));
-            end
-          end
           check_row(3);
         end
       end
@@ -750,15 +803,16 @@ module tb_book;
   task automatic test_band();
     logic [31:0] count;
     setup_instruments(4);
-    epoch = 8'd90;
-    send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 999, 0));
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 9001));
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 1000, 0));
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 9000));
-    send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 90000));
-    // A side the token does not carry is not checked
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 1500, 1));
+    epoch = 1;
+    send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 999, 0));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 9001));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 1000, 0));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 9000));
+    send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 90000));
+    // A side the token does not carry is not checked, and sizes never are
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 1500, 1));
+    send_size(make_size(1, epoch, 1, 1, 1, 1, 99999));
     verdict(epoch, 1'b1);
     idle(4);
     check_row(1);
@@ -769,12 +823,12 @@ module tb_book;
   task automatic test_crossed();
     logic [31:0] count;
     setup_instruments(4);
-    epoch = 8'd100;
-    send(make_token(0, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
-    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2100, 0));
-    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2150, 0));
-    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
-    send(make_token(0, epoch, TOK_TWO_SIDED, SIDE_BID, 3000, 2000));
+    epoch = 2;
+    send(make_token(0, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send(make_token(0, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2100, 0));
+    send(make_token(0, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2150, 0));
+    send(make_token(0, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
+    send(make_token(0, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 3000, 2000));
     verdict(epoch, 1'b1);
     idle(4);
     host_read(CROSSED_COUNT, count);
@@ -786,41 +840,55 @@ module tb_book;
     logic [31:0] data;
     model_inst_t entry;
     setup_instruments(4);
-    epoch = 8'd120;
-    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    epoch = 0;
+    send(make_token(3, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send_size(make_size(3, epoch, 1, 1, 30, 1, 31));
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
-    dut.u_book_ram.g_flops.mem[3][17] = !dut.u_book_ram.g_flops.mem[3][17];
-    model.book_corrupt[3] = 1;
-    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2050, 0));
-    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2070));
+    dut.u_price.u_ram.g_flops.mem[3][17] = !dut.u_price.u_ram.g_flops.mem[3][17];
+    model.prices.corrupt[3] = 1;
+    send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2050, 0));
+    send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2070));
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
-    host_read(BOOK_FLAGS, data);
     check_row(3);
     host_write(BOOK_READ, 32'd3);
     host_read(BOOK_FLAGS, data);
     if (data[3] !== 1'b1) fail("parity inhibit not set");
     host_write(BOOK_CLEAR, 32'd3);
     model.clear_row(3);
-    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2080));
+    send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2080));
     idle(3);
+
+    // Size row: the host read answers an error and the sizes read as zero,
+    // then a size token finds the error, merges into zeros and repairs it
+    send_size(make_size(2, epoch, 1, 1, 20, 1, 21));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    dut.u_size.u_ram.g_flops.mem[2][40] = !dut.u_size.u_ram.g_flops.mem[2][40];
+    model.sizes.corrupt[2] = 1;
+    check_row(2, 1'b1);
+    send_size(make_size(2, epoch, 1, 0, 0, 1, 22));
+    idle(3);
+    check_row(2);
 
     // Instrument table
     dut.u_inst_ram.g_flops.mem[2][5] = !dut.u_inst_ram.g_flops.mem[2][5];
     model.inst_corrupt[2] = 1;
-    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_BID, 2000, 0));
+    send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2000, 0));
     idle(3);
     host_write(INST_READ, 32'd2, 1'b1);
     entry = random_entry();
+    entry.channel = 2'd2;
     commit_instrument(2, entry, 1'b1);
-    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_BID, 2000, 0));
+    send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2000, 0));
     verdict(epoch, 1'b1);
     idle(3);
     host_read(PARITY_COUNT, data);
-    if (data != 2) fail($sformatf("parity count %0d", data));
+    if (data != 3) fail($sformatf("parity count %0d", data));
   endtask
 
   // Field-by-field commits, read-back and the fan-out to the lanes
@@ -867,36 +935,42 @@ module tb_book;
     if (data != slot_bits(update)) fail($sformatf("slots read back %h", data));
     // Unknown offset and out-of-range instrument
     host_write(16'h0100, 32'd0, 1'b1);
-    send(make_token(5, 8'd1, TOK_TWO_SIDED, SIDE_BID, 20, 30));
-    verdict(8'd1, 1'b1);
+    send(make_token(5, 1, 1, TOK_TWO_SIDED, SIDE_BID, 20, 30));
+    verdict(1, 1'b1);
     idle(4);
+  endtask
+
+  task automatic reset_testbench();
+    model = new();
+    expected_limit = {};
+    seq_reset();
+    stat_count = '{0, 0, 0, 0};
+    pending_token = '0;
+    pending_size = '0;
   endtask
 
   // Reset with tokens in flight, then an access in the first cycle after it
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
     setup_instruments(4);
-    epoch = 8'd30;
+    epoch = 1;
     for (int round = 0; round < 3; round++) begin
       @(negedge clk);
       for (int t = 0; t < 5 + round; t++) begin
-        ext_book_token = make_token(t % 4, epoch, TOK_TWO_SIDED, SIDE_BID, 2000 + t, 2100 + t, 1, t, 1, t);
+        ext_book_token = make_token(t % 4, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000 + t, 2100 + t);
+        ext_book_size = make_size((t + 1) % 4, epoch, 1, 1, t, 1, t);
         @(negedge clk);
       end
-      // Reset lands with the last tokens in cycles 6 and 7, in an open or a closing epoch
+      // Reset lands with the last tokens in cycles 7 and 8, in an open or a closing epoch
       if (round == 1) begin
-        arb_all_verdict = '{valid: 1'b1, good: 1'b1, epoch: epoch};
+        arb_all_verdict = one_verdict(epoch, 1'b1);
         @(negedge clk);
       end
       rst_n = 1'b0;
       ext_book_token = '0;
+      ext_book_size = '0;
       arb_all_verdict = '0;
-      model = new();
-      expected_limit = {};
-      seq_reset();
-      stat_count = '{0, 0, 0};
-      model_event_count = '{0, 0, 0};
-      pending_token = '0;
+      reset_testbench();
       idle(3);
       // First cycle out of reset: a register read
       rst_n = 1'b1;
@@ -910,11 +984,13 @@ module tb_book;
       checks++;
       if (data !== 0 || host_rsp.error) fail($sformatf("band count %0d after reset", data));
       // Entries are gone: tokens are dropped until the host commits again
-      send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+      send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+      send_size(make_size(1, epoch, 1, 1, 3, 1, 4));
       idle(3);
       setup_instruments(4);
       for (int i = 0; i < 4; i++) check_row(i);
-      send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 3000));
+      send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 3000));
+      send_size(make_size(2, epoch, 1, 1, 5, 0, 0));
       verdict(epoch, 1'b1);
       epoch++;
       idle(3);
@@ -922,58 +998,317 @@ module tb_book;
     end
   endtask
 
-  // Random traffic on few instruments with good and bad verdicts and late tokens
+  // ---------------------------------------------------------------------------
+  // Frames of several channels at once, as the merged stream makes them: at
+  // most one open frame per channel and three open in all, the lowest free id
+  // first, an id free again in the cycle after its verdict, late tokens of a
+  // frame that closed good with open clear, and replays with no id.
+
+  typedef struct {
+    bit                 active;
+    bit                 open;
+    logic [EPOCH_W-1:0] epoch;
+    int                 late_left;
+  } frame_t;
+
+  frame_t     frames[NUM_CHANNELS];
+  tbt_emask_t ids_in_use;
+  int         random_instruments;
+
+  function automatic int pick_instrument(int channel);
+    return channel + NUM_CHANNELS * $urandom_range(0, random_instruments / NUM_CHANNELS - 1);
+  endfunction
+
+  // One cycle of frame traffic; verdicts end frames with the given odds
+  task automatic frame_cycle(input int token_odds, input int verdict_odds, input int bad_odds,
+                             input bit early_tokens);
+    tbt_verdict_t v;
+    int           open_count;
+    int           channel;
+    int           instrument;
+    v = '0;
+    ext_book_token = '0;
+    ext_book_size = '0;
+
+    // Tokens of the active frames
+    channel = $urandom_range(0, NUM_CHANNELS - 1);
+    if (frames[channel].active && $urandom_range(0, 99) < token_odds) begin
+      instrument = pick_instrument(channel);
+      ext_book_token = make_token(instrument, frames[channel].epoch, frames[channel].open,
+                                  tbt_token_kind_e'($urandom_range(0, 1)), tbt_side_e'($urandom),
+                                  $urandom_range(900, 9100), $urandom_range(900, 9100));
+      ext_book_token.early = early_tokens && 1'($urandom);
+    end
+    channel = $urandom_range(0, NUM_CHANNELS - 1);
+    if (frames[channel].active && $urandom_range(0, 99) < token_odds) begin
+      instrument = pick_instrument(channel);
+      ext_book_size = make_size(instrument, frames[channel].epoch, frames[channel].open,
+                                1'($urandom), $urandom_range(1, 99), 1'($urandom),
+                                $urandom_range(1, 99));
+    end
+
+    // Verdicts, several in one cycle at times
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (frames[c].active && frames[c].open && $urandom_range(0, 99) < verdict_odds) begin
+        if ($urandom_range(0, 99) < bad_odds) begin
+          v.bad[frames[c].epoch] = 1'b1;
+          frames[c].active = 0;
+        end else begin
+          v.good[frames[c].epoch] = 1'b1;
+          frames[c].open = 0;
+          frames[c].late_left = $urandom_range(0, 4);
+        end
+      end else if (frames[c].active && !frames[c].open) begin
+        if (frames[c].late_left == 0) frames[c].active = 0;
+        else frames[c].late_left--;
+      end
+    end
+    arb_all_verdict = v;
+
+    // New frames take the lowest free id from the next cycle on. A frame of
+    // a channel whose last frame still sends late tokens replaces it, so
+    // those late tokens stop.
+    open_count = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (frames[c].active && frames[c].open) open_count++;
+    end
+    ids_in_use = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (frames[c].active && frames[c].open) ids_in_use[frames[c].epoch] = 1'b1;
+    end
+    ids_in_use |= v.good | v.bad;
+    @(negedge clk);
+    channel = $urandom_range(0, NUM_CHANNELS - 1);
+    if (!(frames[channel].active && frames[channel].open) && $urandom_range(0, 3) == 0) begin
+      if ($urandom_range(0, 5) == 0) begin
+        frames[channel] = '{active: 1, open: 0, epoch: '0, late_left: $urandom_range(2, 10)};
+      end else if (open_count < 3 && ids_in_use != '1) begin
+        for (int id = NUM_EPOCHS - 1; id >= 0; id--) begin
+          if (!ids_in_use[id]) frames[channel].epoch = EPOCH_W'(id);
+        end
+        frames[channel].active = 1;
+        frames[channel].open = 1;
+      end
+    end
+  endtask
+
+  // Ends every open frame good, then lets the pipelines drain
+  task automatic frames_close();
+    tbt_verdict_t v;
+    v = '0;
+    ext_book_token = '0;
+    ext_book_size = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (frames[c].active && frames[c].open) v.good[frames[c].epoch] = 1'b1;
+      frames[c].active = 0;
+    end
+    arb_all_verdict = v;
+    @(negedge clk);
+    arb_all_verdict = '0;
+    idle(4);
+  endtask
+
   task automatic test_random();
     int rounds;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 300;
-    setup_instruments(6);
-    epoch = 8'($urandom);
+    random_instruments = 8;
+    setup_instruments(random_instruments);
+    foreach (frames[c]) frames[c] = '{active: 0, open: 0, epoch: '0, late_left: 0};
     for (int round = 0; round < rounds; round++) begin
-      int tokens;
-      bit good;
-      tokens = 1 + $urandom_range(0, 12);
-      good = $urandom_range(0, 4) != 0;
-      model.epoch_status.delete(epoch);
-      @(negedge clk);
-      for (int t = 0; t < tokens; t++) begin
-        int kind;
-        int instrument;
-        kind = $urandom_range(0, 2);
-        instrument = $urandom_range(0, 5);
-        ext_book_token = make_token(instrument, epoch, tbt_token_kind_e'(kind), tbt_side_e'($urandom),
-                                    $urandom_range(900, 9100), $urandom_range(900, 9100),
-                                    1'($urandom), $urandom_range(1, 99), 1'($urandom),
-                                    $urandom_range(1, 99));
-        if ($urandom_range(0, 3) == 0) begin
-          @(negedge clk);
-          ext_book_token = '0;
-        end
-        @(negedge clk);
+      repeat ($urandom_range(5, 30)) frame_cycle(70, 8, 30, 1);
+      if (round % 10 == 0) begin
+        frames_close();
+        check_row($urandom_range(0, random_instruments - 1));
       end
-      ext_book_token = '0;
-      arb_all_verdict = '{valid: 1'b1, good: good, epoch: epoch};
-      // Tokens of the frame still in flight reach the book after its verdict
-      if ($urandom_range(0, 1) == 1) begin
+    end
+    frames_close();
+    for (int i = 0; i < random_instruments; i++) check_row(i);
+  endtask
+
+  // Two open frames of different channels write rows in interleaved cycles,
+  // and both verdicts come in one cycle, each order of good and bad, 0 to 4
+  // cycles after the last token
+  task automatic test_two_channels();
+    setup_instruments(8);
+    for (int order = 0; order < 2; order++) begin
+      for (int delay = 0; delay < 5; delay++) begin
+        logic [EPOCH_W-1:0] first;
+        logic [EPOCH_W-1:0] second;
+        tbt_emask_t         good;
+        tbt_emask_t         bad;
+        first = EPOCH_W'(delay % 2);
+        second = EPOCH_W'(2 + delay % 2);
         @(negedge clk);
-        arb_all_verdict = '0;
-        for (int t = 0; t < $urandom_range(1, 3); t++) begin
-          ext_book_token = make_token($urandom_range(0, 5), epoch, TOK_SIZE_ONLY, SIDE_BID, 0, 0,
-                                      1'($urandom), $urandom_range(1, 99), 1'($urandom),
-                                      $urandom_range(1, 99));
+        for (int step = 0; step < 8; step++) begin
+          // Channel 0 has instruments 0 and 4, channel 1 has 1 and 5
+          if (step % 2 == 0) begin
+            ext_book_token = make_token(4 * (step / 4), first, 1, TOK_TWO_SIDED, SIDE_BID,
+                                        2000 + 10 * delay + step, 3000 + step);
+            ext_book_size = make_size(1 + 4 * (step / 4), second, 1, 1, 100 + step, 1, 200 + delay);
+          end else begin
+            ext_book_token = make_token(1 + 4 * (step / 4), second, 1, TOK_ONE_SIDED,
+                                        tbt_side_e'(step % 4 == 1), 2500 + step, 2600 + step);
+            ext_book_size = make_size(4 * (step / 4), first, 1, step % 4 == 1, 300 + step, 1,
+                                      400 + delay);
+          end
           @(negedge clk);
         end
         ext_book_token = '0;
-      end
-      @(negedge clk);
-      arb_all_verdict = '0;
-      epoch++;
-      idle($urandom_range(1, 3));
-      if (round % 25 == 0) begin
+        ext_book_size = '0;
+        idle(delay);
+        good = '0;
+        bad = '0;
+        good[order ? second : first] = 1'b1;
+        bad[order ? first : second] = 1'b1;
+        verdict_masks(good, bad);
         idle(3);
-        check_row($urandom_range(0, 5));
+        for (int i = 0; i < 2; i++) begin
+          check_row(i);
+          check_row(i + 4);
+        end
       end
     end
+  endtask
+
+  // A price or size token whose channel is not its instrument's is dropped,
+  // counted and reported, alone or both in one cycle
+  task automatic test_foreign();
+    logic [31:0] data;
+    tbt_msg_token_t  tok;
+    tbt_size_token_t size;
+    setup_instruments(4);
+    epoch = 1;
+    send(make_token(2, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send_size(make_size(2, epoch, 1, 1, 5, 1, 6));
+    for (int round = 0; round < 4; round++) begin
+      tok = make_token(2, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2200 + round, 2300);
+      tok.channel = (round % 2) ? 2'd0 : 2'd3;
+      size = make_size(2, epoch, 1, 1, 50 + round, 1, 60);
+      size.channel = (round % 2) ? 2'd1 : 2'd3;
+      @(negedge clk);
+      if (round != 1) ext_book_token = tok;
+      if (round != 0) ext_book_size = size;
+      @(negedge clk);
+      ext_book_token = '0;
+      ext_book_size = '0;
+      // The next token of the right channel still merges
+      send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2150 + round));
+    end
+    verdict(epoch, 1'b1);
     idle(4);
+    check_row(2);
+    if (stat_count[3] != model.counts[3] || stat_count[3] != 6) begin
+      fail($sformatf("foreign pulses %0d, model %0d", stat_count[3], model.counts[3]));
+    end
+  endtask
+
+  // Sizes land before and after their message's price, the frame goes good
+  // or bad, and the host reads the row back
+  task automatic test_sizes();
+    setup_instruments(4);
+    epoch = 0;
+    for (int round = 0; round < 12; round++) begin
+      int lead;
+      bit good;
+      lead = round % 3;
+      good = round % 2;
+      send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 4000 + round, 4100));
+      @(negedge clk);
+      // lead 0: sizes first, 1: same cycle, 2: after the price
+      if (lead == 0) begin
+        ext_book_size = make_size(1, epoch, 1, 1, 10 + round, 1, 20 + round);
+        @(negedge clk);
+        ext_book_size = '0;
+      end
+      ext_book_token = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 4050 + round, 0);
+      if (lead == 1) ext_book_size = make_size(1, epoch, 1, 1, 10 + round, 1, 20 + round);
+      @(negedge clk);
+      ext_book_token = '0;
+      ext_book_size = '0;
+      if (lead == 2) begin
+        idle(round % 4);
+        ext_book_size = make_size(1, epoch, 1, 1, 10 + round, 0, 0);
+        @(negedge clk);
+        ext_book_size = make_size(1, epoch, 1, 0, 0, 1, 20 + round);
+        @(negedge clk);
+        ext_book_size = '0;
+      end
+      idle(2);
+      check_row(1);
+      verdict(epoch, good);
+      idle(2);
+      check_row(1);
+      epoch++;
+    end
+  endtask
+
+  // Early tokens are shown one cycle ahead and keep the two-cycle budget.
+  // Line B's token of the same cycle follows through the merge register, or
+  // the same frame's next token on the same row.
+  task automatic test_early();
+    tbt_msg_token_t tok;
+    bit             same_row;
+    setup_instruments(4);
+    epoch = 0;
+    for (int round = 0; round < 8; round++) begin
+      same_row = round < 4 && round % 2 == 1;
+      @(negedge clk);
+      tok = make_token(0, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000 + round, 2500);
+      tok.early = 1'b1;
+      ext_book_token = tok;
+      if (round >= 4) arb_all_verdict = one_verdict(epoch, round % 2);
+      @(negedge clk);
+      arb_all_verdict = '0;
+      if (same_row) begin
+        ext_book_token = make_token(0, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2600 + round);
+      end else begin
+        ext_book_token = make_token(1, epoch + 1, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2600 + round);
+      end
+      @(negedge clk);
+      ext_book_token = '0;
+      if (round < 4) verdict(epoch, 1'b1);
+      if (!same_row) verdict(epoch + 1, 1'b1);
+      idle(3);
+      check_row(0);
+      check_row(1);
+      epoch += 2;
+    end
+  endtask
+
+  // The verdict of a token's own epoch while the token is in the book: in
+  // its input cycle (cycle 6), in the merge cycle (7), in the message cycle
+  // (8) and one cycle later, good and bad, with a size token beside it
+  task automatic test_verdict_pipeline();
+    setup_instruments(4);
+    epoch = 0;
+    for (int offset = 0; offset < 4; offset++) begin
+      for (int good = 0; good < 2; good++) begin
+        for (int flagged = 0; flagged < 2; flagged++) begin
+          // Half the cases start from a row the frame already flagged
+          if (flagged) begin
+            send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 3900 + offset));
+            send_size(make_size(3, epoch, 1, 0, 0, 1, 90 + offset));
+          end
+          @(negedge clk);
+          for (int step = 0; step < 5; step++) begin
+            ext_book_token = '0;
+            ext_book_size = '0;
+            arb_all_verdict = '0;
+            if (step == 0) begin
+              ext_book_token = make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 3000 + 10 * offset + good,
+                                          0);
+              ext_book_size = make_size(3, epoch, 1, 1, 40 + offset, 0, 0);
+            end
+            if (step == offset) arb_all_verdict = one_verdict(epoch, good);
+            @(negedge clk);
+          end
+          arb_all_verdict = '0;
+          idle(3);
+          check_row(3);
+          epoch++;
+        end
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1004,7 +1339,7 @@ module tb_book;
     int rounds;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 60;
     setup_instruments(6);
-    epoch = 8'($urandom);
+    epoch = EPOCH_W'($urandom);
     for (int round = 0; round < rounds; round++) begin
       int          instrument;
       int          verdict_step;
@@ -1019,8 +1354,6 @@ module tb_book;
       verdict_step = $urandom_range(0, 50);
       burst_start = $urandom_range(0, 30);
       burst_length = $urandom_range(0, 12);
-      model.epoch_status.delete(epoch);
-      model.epoch_status.delete(epoch + 1);
       fork
         begin
           idle($urandom_range(0, 6));
@@ -1032,18 +1365,21 @@ module tb_book;
             int                 target;
             token_epoch = (step > verdict_step) ? epoch + 1 : epoch;
             target = $urandom_range(0, 1) ? instrument : $urandom_range(0, 5);
-            arb_all_verdict = (step == verdict_step) ? '{valid: 1'b1, good: good, epoch: epoch} : '0;
+            arb_all_verdict = (step == verdict_step) ? one_verdict(epoch, good) : '0;
             if ($urandom_range(0, 2) != 0 || (step >= burst_start && step < burst_start + burst_length)) begin
-              ext_book_token = make_token(target, token_epoch, tbt_token_kind_e'($urandom_range(0, 2)),
+              ext_book_token = make_token(target, token_epoch, 1, tbt_token_kind_e'($urandom_range(0, 1)),
                                           tbt_side_e'($urandom), $urandom_range(900, 9100),
-                                          $urandom_range(900, 9100), 1'($urandom),
-                                          $urandom_range(1, 99), 1'($urandom), $urandom_range(1, 99));
+                                          $urandom_range(900, 9100));
             end else begin
               ext_book_token = '0;
             end
+            ext_book_size = $urandom_range(0, 1) ? make_size(target, token_epoch, 1, 1'($urandom),
+                                                              $urandom_range(1, 99), 1'($urandom),
+                                                              $urandom_range(1, 99)) : '0;
             @(negedge clk);
           end
           ext_book_token  = '0;
+          ext_book_size   = '0;
           arb_all_verdict = '0;
         end
       join
@@ -1061,8 +1397,9 @@ module tb_book;
     model_inst_t entry;
     model_inst_t other;
     setup_instruments(4);
-    epoch = 8'd20;
-    send(make_token(1, epoch, TOK_TWO_SIDED, SIDE_BID, 2000, 2100, 1, 5, 1, 6));
+    epoch = 2;
+    send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send_size(make_size(1, epoch, 1, 1, 5, 1, 6));
     verdict(epoch, 1'b1);
     epoch++;
 
@@ -1086,7 +1423,7 @@ module tb_book;
       begin
         idle(6);
         for (int step = 0; step < 30; step++) begin
-          ext_book_token = make_token(step % 3, epoch, TOK_ONE_SIDED, SIDE_BID, 2000 + step, 0);
+          ext_book_token = make_token(step % 3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2000 + step, 0);
           @(negedge clk);
         end
         ext_book_token = '0;
@@ -1100,7 +1437,8 @@ module tb_book;
     other = model.inst[2];
     other.slot[0] = '{valid: 1'b1, row: 6'd40, leg: LEG_A};
     commit_instrument(2, other);
-    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 3000, 3100, 1, 7, 1, 8));
+    send(make_token(3, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 3000, 3100));
+    send_size(make_size(3, epoch, 1, 1, 7, 1, 8));
     other.slot[0].valid = 1'b0;
     commit_slots(2, other);
     entry = model.inst[3];
@@ -1139,19 +1477,14 @@ module tb_book;
       end else begin
         do @(negedge clk); while (seq_done_cycle < 0);
         for (int step = 0; step < 4; step++) begin
-          ext_book_token = make_token(step % 2, 8'd5, TOK_ONE_SIDED, SIDE_ASK, 0, 3000 + step);
+          ext_book_token = make_token(step % 2, 1, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 3000 + step);
           @(negedge clk);
         end
       end
       rst_n = 1'b0;
       host_req = '0;
       ext_book_token = '0;
-      model = new();
-      expected_limit = {};
-      seq_reset();
-      stat_count = '{0, 0, 0};
-      model_event_count = '{0, 0, 0};
-      pending_token = '0;
+      reset_testbench();
       idle(3);
       rst_n = 1'b1;
       host_req = '{valid: 1'b1, write: 1'b0, addr: PARITY_INJECT, wdata: '0};
@@ -1164,7 +1497,7 @@ module tb_book;
       checks++;
       if (data !== 0 || host_rsp.error) fail($sformatf("parity inject %0d after reset", data));
       // Nothing of the sequence comes out after reset
-      send(make_token(2, 8'd6, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+      send(make_token(2, 2, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
       idle(40);
     end
     setup_instruments(4);
@@ -1177,8 +1510,11 @@ module tb_book;
     logic [31:0] data;
     model_inst_t entry;
     setup_instruments(4);
-    epoch = 8'd50;
-    for (int i = 0; i < 4; i++) send(make_token(i, epoch, TOK_TWO_SIDED, SIDE_BID, 2000 + i, 2100, 1, 3, 1, 4));
+    epoch = 3;
+    for (int i = 0; i < 4; i++) begin
+      send(make_token(i, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000 + i, 2100));
+      send_size(make_size(i, epoch, 1, 1, 3, 1, 4));
+    end
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
@@ -1187,24 +1523,24 @@ module tb_book;
     host_write(PARITY_INJECT, 32'd1);
     host_read(PARITY_INJECT, data);
     if (data !== 32'd1) fail($sformatf("parity inject reads %0d before the write", data));
-    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2030, 0));
+    send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2030, 0));
     idle(3);
-    model.book_corrupt[3] = 1;
+    model.prices.corrupt[3] = 1;
     host_read(PARITY_INJECT, data);
     if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the write", data));
     // Only instrument 3 is inhibited, from its next read until BOOK_CLEAR
-    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
+    send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2200));
     idle(3);
     // The token right behind the one that finds the error is inhibited too
     @(negedge clk);
-    ext_book_token = make_token(3, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2200);
+    ext_book_token = make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2200);
     @(negedge clk);
-    ext_book_token = make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2005, 0);
+    ext_book_token = make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2005, 0);
     @(negedge clk);
     ext_book_token = '0;
     idle(3);
-    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
+    send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2010, 0));
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
@@ -1213,23 +1549,23 @@ module tb_book;
     if (data[3] !== 1'b1) fail("parity inhibit not set");
     host_write(BOOK_CLEAR, 32'd3);
     model.clear_row(3);
-    send(make_token(3, epoch, TOK_TWO_SIDED, SIDE_BID, 2040, 2140));
+    send(make_token(3, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2040, 2140));
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
 
     // A refresh that reads a corrupted row finds the error itself
     host_write(PARITY_INJECT, 32'd1);
-    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2050, 0));
+    send(make_token(0, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2050, 0));
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
-    model.book_corrupt[0] = 1;
+    model.prices.corrupt[0] = 1;
     entry = model.inst[0];
     entry.slot[2] = '{valid: 1'b1, row: 6'd21, leg: LEG_B};
     entry.slot[1].valid = 1'b0;
     commit_slots(0, entry);
-    send(make_token(0, epoch, TOK_ONE_SIDED, SIDE_BID, 2060, 0));
+    send(make_token(0, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2060, 0));
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
@@ -1242,13 +1578,13 @@ module tb_book;
     commit_instrument(1, entry, 1'b0, 1);
     host_read(PARITY_INJECT, data);
     if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the commit", data));
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
-    send(make_token(2, epoch, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
+    send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
     idle(3);
     @(negedge clk);
-    ext_book_token = make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2170);
+    ext_book_token = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2170);
     @(negedge clk);
-    ext_book_token = make_token(1, epoch, TOK_SIZE_ONLY, SIDE_ASK, 0, 0, 1, 9, 0, 0);
+    ext_book_token = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2090, 0);
     @(negedge clk);
     ext_book_token = '0;
     idle(3);
@@ -1256,7 +1592,7 @@ module tb_book;
     // The slots are still good, so the commit marks the old slot it moves
     entry.slot[3] = '{valid: 1'b1, row: 6'd53, leg: LEG_B};
     commit_instrument(1, entry, 1'b1);
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_ASK, 0, 2180));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2180));
     idle(3);
 
     // Channel, session and slots: tokens are dropped, because the lanes
@@ -1264,18 +1600,34 @@ module tb_book;
     host_write(PARITY_INJECT, 32'd4);
     entry.slot[0] = '{valid: 1'b1, row: 6'd51, leg: LEG_B};
     commit_instrument(1, entry, 1'b0, 2);
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
-    send(make_token(3, epoch, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
+    send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
     idle(3);
     // The host's next commit finds the slots bad and marks no old slot
     entry.slot[0] = '{valid: 1'b1, row: 6'd52, leg: LEG_B};
     commit_instrument(1, entry, 1'b1);
-    send(make_token(1, epoch, TOK_ONE_SIDED, SIDE_BID, 2085, 0));
+    send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2085, 0));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+
+    // Size row 2: the next size write stores bad parity, the host read finds
+    // it, and the next size token merges into zeros and writes good parity
+    host_write(PARITY_INJECT, 32'd8);
+    send_size(make_size(2, epoch, 1, 1, 70, 0, 0));
+    idle(3);
+    model.sizes.corrupt[2] = 1;
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the size write", data));
+    check_row(2, 1'b1);
+    send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2090, 0));
+    send_size(make_size(2, epoch, 1, 0, 0, 1, 71));
     verdict(epoch, 1'b1);
     idle(3);
+    check_row(2);
     host_read(PARITY_COUNT, data);
-    if (data != model_event_count[0]) begin
-      fail($sformatf("parity count %0d, model %0d", data, model_event_count[0]));
+    if (data != model.counts[0]) begin
+      fail($sformatf("parity count %0d, model %0d", data, model.counts[0]));
     end
   endtask
 
@@ -1292,12 +1644,13 @@ module tb_book;
     remap_seen = 0;
     gate_delay = 1;
     seq_reset();
-    stat_count = '{0, 0, 0};
-    model_event_count = '{0, 0, 0};
+    stat_count = '{0, 0, 0, 0};
     cycle = 0;
     pending_token = '0;
+    pending_size = '0;
     host_req = '0;
     ext_book_token = '0;
+    ext_book_size = '0;
     arb_all_verdict = '0;
     evt_ready = 1'b1;
     rst_n = 1'b0;
@@ -1311,7 +1664,12 @@ module tb_book;
       "speculative_verdicts": test_speculative_verdicts();
       "forward_verdict_window": test_forward_verdict_window();
       "late_size": test_late_size();
-      "late_size_rollback": test_late_size_rollback();
+      "late_rollback": test_late_rollback();
+      "two_channels": test_two_channels();
+      "foreign": test_foreign();
+      "sizes": test_sizes();
+      "early": test_early();
+      "verdict_pipeline": test_verdict_pipeline();
       "band": test_band();
       "crossed": test_crossed();
       "parity": test_parity();
@@ -1330,10 +1688,13 @@ module tb_book;
     if (model.evts.size() != 0) fail($sformatf("%0d events never came", model.evts.size()));
     if (expected_limit.size() != 0) fail($sformatf("%0d limit updates never came", expected_limit.size()));
     if (seq_queue.size() != 0 || seq_active) fail("slot commit never finished");
-    if (stat_count != model_event_count) begin
-      fail($sformatf("statistics parity %0d crossed %0d band %0d, events %0d %0d %0d", stat_count[0],
-                     stat_count[1], stat_count[2], model_event_count[0], model_event_count[1],
-                     model_event_count[2]));
+    if (model.size_evts.size() != 0) begin
+      fail($sformatf("%0d size events never came", model.size_evts.size()));
+    end
+    if (stat_count != model.counts) begin
+      fail($sformatf("statistics parity %0d crossed %0d band %0d foreign %0d, events %0d %0d %0d %0d",
+                     stat_count[0], stat_count[1], stat_count[2], stat_count[3], model.counts[0],
+                     model.counts[1], model.counts[2], model.counts[3]));
     end
     if (errors != 0) begin
       $display("FAIL %s: %0d errors, %0d checks", test_name, errors, checks);

@@ -26,26 +26,112 @@ package tb_book_model_pkg;
     logic [63:0]   data1;
   } expected_evt_t;
 
+  // One row of an array: the newest view, the committed copy, and the open
+  // epoch that wrote the view while flagged
+  typedef struct packed {
+    logic               flagged;
+    logic [EPOCH_W-1:0] epoch;
+    logic [63:0]        view;
+    logic [63:0]        committed;
+  } model_row_t;
+
+  // A row write decided in the cycle after the read, applied one cycle later
+  typedef struct {
+    bit                 valid;
+    int                 addr;
+    bit                 open;
+    logic [EPOCH_W-1:0] open_epoch;
+    model_row_t         row;
+  } model_write_t;
+
+  // Counts of book_time_stat: parity, crossed, band, foreign
+  typedef int model_counts_t[4];
+
+  class book_array;
+    model_row_t   rows[int];
+    bit           corrupt[int];
+    model_write_t pending;
+
+    function model_row_t get(int i);
+      return rows.exists(i) ? rows[i] : '0;
+    endfunction
+
+    function automatic model_row_t apply(model_row_t row, tbt_verdict_t v);
+      if (row.flagged && v.good[row.epoch]) begin
+        row.committed = row.view;
+        row.flagged = 0;
+      end else if (row.flagged && v.bad[row.epoch]) begin
+        row.view = row.committed;
+        row.flagged = 0;
+      end
+      return row;
+    endfunction
+
+    // The verdict reaches every row, then the write decided in this cycle
+    function void step(tbt_verdict_t v);
+      foreach (rows[i]) rows[i] = apply(rows[i], v);
+      if (pending.valid && !(pending.open && v.bad[pending.open_epoch])) begin
+        rows[pending.addr] = apply(pending.row, v);
+        corrupt.delete(pending.addr);
+      end
+      pending.valid = 0;
+    endfunction
+
+    // A read that finds bad parity sees an empty row
+    function bit parity_hit(int i);
+      return corrupt.exists(i) && rows.exists(i);
+    endfunction
+
+    function void clear(int i);
+      rows.delete(i);
+      corrupt.delete(i);
+    endfunction
+
+    function automatic logic [63:0] merge(logic [63:0] old, logic [63:0] mask, logic [63:0] data);
+      return (old & ~mask) | (data & mask);
+    endfunction
+
+    // Merge of one token into base, written in the next cycle
+    function model_row_t write(int i, model_row_t base, bit open, logic [EPOCH_W-1:0] epoch,
+                               logic [63:0] mask, logic [63:0] data);
+      model_row_t next;
+      next = base;
+      next.view = merge(base.view, mask, data);
+      if (open) begin
+        next.flagged = 1;
+        next.epoch = epoch;
+      end else begin
+        next.committed = merge(base.committed, mask, data);
+      end
+      pending = '{valid: 1, addr: i, open: open, open_epoch: epoch, row: next};
+      return next;
+    endfunction
+  endclass
+
   class book_model;
 
     model_inst_t inst[int];
-    tbt_top_t    view[int];
-    tbt_top_t    committed[int];
-    bit          flagged[int];
-    bit          parity_inhibit[int];
-    bit          book_corrupt[int];
     // 1 = band or limits fail parity, 2 = channel, session or slots fail
     int          inst_corrupt[int];
-    // 1 = closed good, 0 = closed bad
-    bit          epoch_status[int];
-    // Epoch of the last write to a speculative slot
-    logic [EPOCH_W-1:0] spec_epoch;
+    bit          parity_inhibit[int];
+    book_array   prices;
+    book_array   sizes;
+    tbt_verdict_t last_verdict;
 
     expected_msg_t msgs[$];
     expected_evt_t evts[$];
+    expected_evt_t size_evts[$];
+    model_counts_t counts;
 
-    function automatic bit crossed(tbt_top_t top);
-      return top.bid_price != 0 && top.ask_price != 0 && top.bid_price >= top.ask_price;
+    function new();
+      prices = new();
+      sizes = new();
+      last_verdict = '0;
+      counts = '{0, 0, 0, 0};
+    endfunction
+
+    function automatic bit crossed(logic [63:0] quote);
+      return quote[63:32] != 0 && quote[31:0] != 0 && quote[63:32] >= quote[31:0];
     endfunction
 
     function void commit(int instrument, model_inst_t entry);
@@ -54,140 +140,165 @@ package tb_book_model_pkg;
     endfunction
 
     function void clear_row(int instrument);
-      view.delete(instrument);
-      committed.delete(instrument);
-      flagged.delete(instrument);
+      prices.clear(instrument);
+      sizes.clear(instrument);
       parity_inhibit.delete(instrument);
-      book_corrupt.delete(instrument);
     endfunction
 
-    function tbt_top_t get_view(int instrument);
-      return view.exists(instrument) ? view[instrument] : '0;
+    function tbt_top_t get_view(int i);
+      model_row_t p;
+      model_row_t s;
+      p = prices.parity_hit(i) ? '0 : prices.get(i);
+      s = sizes.parity_hit(i) ? '0 : sizes.get(i);
+      return {p.view, s.view};
     endfunction
 
-    function tbt_top_t get_committed(int instrument);
-      return committed.exists(instrument) ? committed[instrument] : '0;
+    function tbt_top_t get_committed(int i);
+      model_row_t p;
+      model_row_t s;
+      p = prices.parity_hit(i) ? '0 : prices.get(i);
+      s = sizes.parity_hit(i) ? '0 : sizes.get(i);
+      return {p.committed, s.committed};
     endfunction
 
-    function void verdict(tbt_verdict_t v);
-      if (!v.valid) return;
-      epoch_status[v.epoch] = v.good;
-      foreach (flagged[i]) begin
-        if (flagged[i]) begin
-          if (v.good) committed[i] = view[i];
-          else view[i] = committed[i];
-          flagged[i] = 0;
-        end
-      end
+    // Start of a cycle: its verdict, then the writes decided in it
+    function void step(tbt_verdict_t v);
+      prices.step(v);
+      sizes.step(v);
     endfunction
 
-    // A token read in cycle t takes effect in cycle t+1, after that cycle's verdict
-    function void token(tbt_msg_token_t tok, longint cycle);
-      int       i;
-      tbt_top_t base;
-      tbt_top_t next;
-      bit       bid_priced;
-      bit       ask_priced;
-      bit       band_fail;
-      bit       closed;
-      bit       book_parity;
+    function void finish_cycle(tbt_verdict_t v);
+      last_verdict = v;
+    endfunction
+
+    function void event_push(expected_evt_t e, bit size_path);
+      if (e.code == EVT_PARITY) counts[0]++;
+      if (e.code == EVT_CROSSED) counts[1]++;
+      if (e.code == EVT_BAND) counts[2]++;
+      if (e.code == EVT_CHANNEL_MISMATCH) counts[3]++;
+      if (size_path) size_evts.push_back(e);
+      else evts.push_back(e);
+    endfunction
+
+    // A token read in cycle t-1 is merged in cycle t, after that cycle's
+    // verdict and the write decided in it; v is the verdict of cycle t
+    function void token(tbt_msg_token_t tok, tbt_verdict_t v, longint cycle);
+      int            i;
+      bit            open;
+      bit            book_parity;
+      bit            bid_priced;
+      bit            ask_priced;
+      bit            band_fail;
+      model_row_t    base;
+      model_row_t    next;
+      logic [63:0]   mask;
       expected_msg_t m;
       expected_evt_t e;
 
       if (!tok.valid) return;
+      if (tok.open && (last_verdict.bad[tok.epoch] || v.bad[tok.epoch])) return;
+      open = tok.open && !last_verdict.good[tok.epoch] && !v.good[tok.epoch];
       i = tok.instrument;
-      if (epoch_status.exists(tok.epoch) && !epoch_status[tok.epoch]) return;
       if (!inst.exists(i)) return;
       if (inst_corrupt.exists(i) && inst_corrupt[i] == 2) begin
         e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0100, data0: 0, data1: 0};
-        evts.push_back(e);
+        event_push(e, 0);
+        return;
+      end
+      if (inst[i].channel != tok.channel) begin
+        e = '{code: EVT_CHANNEL_MISMATCH, id: 16'(i), flags: 4'b0000,
+              data0: {30'd0, tok.channel, 30'd0, inst[i].channel},
+              data1: {tok.bid_price, tok.ask_price}};
+        event_push(e, 0);
         return;
       end
 
-      book_parity = book_corrupt.exists(i) && view.exists(i);
-      if (book_parity) begin
-        view[i] = '0;
-        committed[i] = '0;
-      end
-      base = get_view(i);
+      book_parity = prices.parity_hit(i);
+      base = book_parity ? '0 : prices.get(i);
+
+      m.cycle = cycle + 1;
+      m.msg = '0;
+      m.msg.valid = 1;
+      m.msg.early = tok.early;
+      m.msg.epoch = tok.epoch;
+      m.msg.open = open;
+      m.msg.channel = inst[i].channel;
+      m.msg.replay = tok.replay;
+      m.msg.stamp = tok.stamp;
+      m.msg.instrument = tok.instrument;
+      m.msg.session = inst[i].session;
+      m.slots = inst[i].slot;
 
       // Band or limits lost: no merge and no write, but the lanes are told
       if (inst_corrupt.exists(i)) begin
         e = '{code: EVT_PARITY, id: 16'(i), flags: book_parity ? 4'b0011 : 4'b0010, data0: 0,
               data1: 0};
-        evts.push_back(e);
+        event_push(e, 0);
         if (book_parity) parity_inhibit[i] = 1;
-        m.cycle = cycle + 1;
-        m.msg = '0;
-        m.msg.valid = 1;
-        m.msg.size_only = tok.kind == TOK_SIZE_ONLY;
-        m.msg.epoch = tok.epoch;
-        m.msg.channel = inst[i].channel;
-        m.msg.replay = tok.replay;
-        m.msg.stamp = tok.stamp;
-        m.msg.instrument = tok.instrument;
-        m.msg.session = inst[i].session;
         m.msg.inhibit = 1;
-        m.slots = inst[i].slot;
-        m.msg.top = base;
-        m.msg.committed = get_committed(i);
+        m.msg.top = base.view;
+        m.msg.committed = base.committed;
         msgs.push_back(m);
         return;
       end
 
       bid_priced = tok.kind == TOK_TWO_SIDED || (tok.kind == TOK_ONE_SIDED && tok.side == SIDE_BID);
       ask_priced = tok.kind == TOK_TWO_SIDED || (tok.kind == TOK_ONE_SIDED && tok.side == SIDE_ASK);
-      next = base;
-      if (bid_priced) next.bid_price = tok.bid_price;
-      if (ask_priced) next.ask_price = tok.ask_price;
-      if (tok.bid_size_valid) next.bid_size = tok.bid_size;
-      if (tok.ask_size_valid) next.ask_size = tok.ask_size;
+      mask = {{32{bid_priced}}, {32{ask_priced}}};
       band_fail = (bid_priced && (tok.bid_price < inst[i].band_low || tok.bid_price > inst[i].band_high))
           || (ask_priced && (tok.ask_price < inst[i].band_low || tok.ask_price > inst[i].band_high));
+      next = base;
+      next.view = prices.merge(base.view, mask, {tok.bid_price, tok.ask_price});
 
       if (book_parity) begin
         e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0001, data0: 0, data1: 0};
-        evts.push_back(e);
+        event_push(e, 0);
+        parity_inhibit[i] = 1;
       end else if (band_fail) begin
         e = '{code: EVT_BAND, id: 16'(i), flags: 4'b0000,
               data0: {tok.bid_price, tok.ask_price}, data1: {inst[i].band_low, inst[i].band_high}};
-        evts.push_back(e);
-      end else if (crossed(next) && !crossed(base)) begin
-        e = '{code: EVT_CROSSED, id: 16'(i), flags: 4'b0000,
-              data0: {next.bid_price, next.ask_price}, data1: {next.bid_size, next.ask_size}};
-        evts.push_back(e);
+        event_push(e, 0);
+      end else if (crossed(next.view) && !crossed(base.view)) begin
+        e = '{code: EVT_CROSSED, id: 16'(i), flags: 4'b0000, data0: next.view, data1: base.view};
+        event_push(e, 0);
       end
-      if (book_parity) parity_inhibit[i] = 1;
       if (band_fail) return;
-      // The write stores good parity again
-      book_corrupt.delete(i);
 
-      closed = epoch_status.exists(tok.epoch) && epoch_status[tok.epoch];
-      m.cycle = cycle + 1;
-      m.msg = '0;
-      m.msg.valid = 1;
-      m.msg.size_only = tok.kind == TOK_SIZE_ONLY;
-      m.msg.epoch = tok.epoch;
-      m.msg.channel = inst[i].channel;
-      m.msg.replay = tok.replay;
-      m.msg.stamp = tok.stamp;
-      m.msg.instrument = tok.instrument;
-      m.msg.session = inst[i].session;
-      m.msg.inhibit = crossed(next) || parity_inhibit.exists(i);
-      m.slots = inst[i].slot;
-      m.msg.top = next;
-      m.msg.committed = closed ? next : get_committed(i);
+      next = prices.write(i, base, open, tok.epoch, mask, {tok.bid_price, tok.ask_price});
+      m.msg.inhibit = crossed(next.view) || parity_inhibit.exists(i);
+      m.msg.top = next.view;
+      m.msg.committed = next.committed;
       msgs.push_back(m);
+    endfunction
 
-      if (!committed.exists(i)) committed[i] = '0;
-      view[i] = next;
-      if (closed) begin
-        committed[i] = next;
-        flagged[i] = 0;
-      end else begin
-        flagged[i] = 1;
-        spec_epoch = tok.epoch;
+    // A size token goes the same way through the size rows, with no message
+    function void size(tbt_size_token_t tok, tbt_verdict_t v);
+      int            i;
+      bit            open;
+      model_row_t    base;
+      model_row_t    next;
+      expected_evt_t e;
+
+      if (!tok.valid) return;
+      if (tok.open && (last_verdict.bad[tok.epoch] || v.bad[tok.epoch])) return;
+      open = tok.open && !last_verdict.good[tok.epoch] && !v.good[tok.epoch];
+      i = tok.instrument;
+      if (!inst.exists(i)) return;
+      if (inst[i].channel != tok.channel) begin
+        e = '{code: EVT_CHANNEL_MISMATCH, id: 16'(i), flags: 4'b1000,
+              data0: {30'd0, tok.channel, 30'd0, inst[i].channel},
+              data1: {tok.bid_size, tok.ask_size}};
+        event_push(e, 1);
+        return;
       end
+      base = sizes.get(i);
+      if (sizes.parity_hit(i)) begin
+        base = '0;
+        e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b1000, data0: 0, data1: 0};
+        event_push(e, 1);
+      end
+      next = sizes.write(i, base, open, tok.epoch, {{32{tok.bid_valid}}, {32{tok.ask_valid}}},
+                         {tok.bid_size, tok.ask_size});
     endfunction
 
     // A slot moves when its valid bit changes, or a valid slot changes row or leg
@@ -202,25 +313,26 @@ package tb_book_model_pkg;
     function tbt_book_lane_t refresh(int i, model_inst_t entry);
       tbt_book_lane_t r;
       expected_evt_t  e;
-      if (book_corrupt.exists(i) && view.exists(i)) begin
-        view[i] = '0;
-        committed[i] = '0;
-        flagged[i] = 0;
+      model_row_t     row;
+      row = prices.get(i);
+      if (prices.parity_hit(i)) begin
+        row = '0;
         parity_inhibit[i] = 1;
         e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0001, data0: 0, data1: 0};
-        evts.push_back(e);
+        event_push(e, 0);
       end
       r = '0;
       r.valid = 1;
-      r.epoch = spec_epoch;
+      r.epoch = row.epoch;
+      r.open = row.flagged;
       r.channel = entry.channel;
       r.session = entry.session;
       r.instrument = INST_W'(i);
-      r.inhibit = crossed(get_view(i)) || parity_inhibit.exists(i);
+      r.inhibit = crossed(row.view) || parity_inhibit.exists(i);
       r.refresh = 1;
-      r.speculative = flagged.exists(i) && flagged[i];
-      r.top = get_view(i);
-      r.committed = get_committed(i);
+      r.speculative = row.flagged;
+      r.top = row.view;
+      r.committed = row.committed;
       return r;
     endfunction
 
