@@ -1,14 +1,22 @@
 Speculative top of book
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The book keeps the best bid, best ask and their sizes for each of the 1,024 instruments, and it
+The book keeps the best bid and ask prices and their sizes for each of the 1,024 instruments, and it
 owns the instrument table (channel, session, the four pair slots, the price band and the limits).
-Every message token from the extractor is merged into its instrument's row, and the result goes to
-all four pair lanes two cycles later. Each book row holds two copies of the top of book. One is the
-committed copy and the other is written by the epoch that is still open, so a bad frame is undone
-by dropping a flag rather than by rewriting rows. The book is also the one place the host writes an
-instrument's pair slots. When a commit moves a slot, the book brings the lanes and the risk gate
-over to the new mapping in hardware (see Slot commits and leg remaps).
+Every price token from the extractor is merged into its instrument's price row, and the result goes
+to all four pair lanes two cycles later. Sizes arrive on a port of their own and are kept in a
+separate size array that only the host reads, because the lanes never use them.
+
+Each row of either array holds two copies: the committed one and one written by the open frame of
+the instrument's channel. Beside every row we keep a few flops: a valid bit, the committed pointer,
+the speculative flag and the 2-bit epoch id of the frame that wrote the speculative copy. A verdict
+then reaches every row in the cycle it is shown, so a bad frame is undone by dropping flags rather
+than by rewriting rows. Because a channel has at most one open frame and every instrument belongs
+to one channel, a row never has two open writers, even with three frames open at once.
+
+The book is also the one place the host writes an instrument's pair slots. When a commit moves a
+slot, the book brings the lanes and the risk gate over to the new mapping in hardware (see Slot
+commits and leg remaps).
 
 Ports
 ^^^^^
@@ -31,13 +39,17 @@ Ports
      - Events (see Events).
    * - ``ext_book_token``
      - in
-     - One token a cycle at most, in cycle 5. There is no ready.
+     - One price token a cycle at most, in cycle 6 (cycle 5 when ``early`` is set). There is no
+       ready.
+   * - ``ext_book_size``
+     - in
+     - One size token a cycle at most, at any time. There is no ready.
    * - ``arb_all_verdict``
      - in
-     - Verdict of an epoch, applied in the cycle it is shown.
+     - Good and bad masks over the epoch pool, applied in the cycle they are shown.
    * - ``book_lane_msg[4]``
      - out
-     - Message or refresh record to each lane, in cycle 7 of its token or refresh.
+     - Message or refresh record to each lane, two cycles after its token or refresh read.
    * - ``book_lane_limit[4]``
      - out
      - Limits of an instrument for one row and leg of a lane.
@@ -52,65 +64,89 @@ Ports
      - One-cycle answer of the risk gate to ``book_risk_slot_upd``.
    * - ``book_time_stat``
      - out
-     - One pulse per parity error, crossed book and band drop (see Events).
+     - One pulse per parity error, crossed book, band drop and channel mismatch (see Events).
 
 The module is ``tbt_book #(NUM_INSTRUMENTS, NUM_LANES)``.
 
-Operation
-^^^^^^^^^
+Price path
+^^^^^^^^^^
 
-A token shown on ``ext_book_token`` in cycle 5 reads its instrument entry and its book row. In
-cycle 6 the token is merged into the newest view of the row, and in cycle 7 ``book_lane_msg`` shows
-the result to every lane. The row's pointer and flag are updated at the end of cycle 7, and the
-merged row is written to the RAM in cycle 8. The merge takes these fields of the token:
+A token shown on ``ext_book_token`` in cycle 6 reads its instrument entry and its price row. In cycle
+7 it is merged into the newest view of the row, and in cycle 8 ``book_lane_msg`` shows the result to
+every lane while the row write is decided. The row flops change at the end of cycle 8 and the RAM
+takes the word in cycle 9. The book keeps no timing of its own beyond one token a cycle, so an
+early token (cycle 5) simply comes out in cycle 7 with ``early`` still set, and line B's token
+behind it follows in cycle 8.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
+A one-sided token takes the price of its side, and a two-sided token takes both. A row that was
+never written, or was cleared by the host, reads as all zeros, and a side with a zero price is
+absent. Writes still in flight (the one decided in this cycle, the one waiting for the RAM and the
+one the RAM took last cycle) are forwarded newest first, so a token right behind another on the
+same instrument sees its update.
 
-   * - Token kind
-     - Fields taken
-   * - one-sided, bid
-     - ``bid_price``, and each size whose valid bit is set
-   * - one-sided, ask
-     - ``ask_price``, and each size whose valid bit is set
-   * - two-sided
-     - ``bid_price``, ``ask_price``, and each size whose valid bit is set
-   * - size only
-     - each size whose valid bit is set
-
-A row that was never written, or was cleared by the host, reads as all zeros. A side with a zero
-price is absent. The view a token merges into is the speculative copy when the row's flag is set
-and the committed copy otherwise. Every write still in flight is forwarded, newest first, so a
-token one cycle behind another on the same instrument sees its update (a late size token
-included).
-
-Where the merged row is written depends on the token's epoch:
+Every write stores both copies, with the committed one in slot 0, and clears the row's pointer. The
+token decides what the copies hold:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Epoch of the token
-     - Effect
-   * - open (no verdict yet)
-     - The speculative copy is written and the row's flag is set.
-   * - closed good
-     - The committed copy is written, and the flag is left clear.
-   * - closed bad
-     - The token is squashed. It writes nothing and sends no message.
+   * - Token
+     - Effect on the row
+   * - ``open`` set
+     - The newest view is merged and becomes the speculative copy. The committed copy is kept. The
+       flag is set and the row takes the token's epoch.
+   * - ``open`` clear
+     - Both copies are merged. A flag already on the row stays, with its epoch.
 
-The epoch's state is taken from the last two verdicts on ``arb_all_verdict``. A token whose epoch
-is neither of them is treated as open. A verdict applies in the cycle it is shown. A good verdict
-makes every flagged row's speculative copy committed and clears the flag. A bad verdict clears
-every flag, so the rows fall back to their committed copies. A token reading its row in cycle F+2
-or later (F+1 being the verdict cycle) sees the committed state.
+The second case covers a replay of a frame checked good and a late token of a frame whose good
+verdict has already been applied. Such a token can land on a row that the channel's next frame has
+already flagged. Merging it into both copies keeps its update whichever way the next frame ends.
+For example, if frame K (closed good) sends a late ask of 6600 after frame K+1 (open) wrote a bid
+of 6001, the row then holds bid 6001 and ask 6600 in the view and K's bid with ask 6600 in the
+committed copy. A bad verdict on K+1 leaves the latter, a good one the former.
 
-A verdict that arrives in cycle 6 of a token of the same epoch is applied to that token as if it
-had come earlier: a bad one squashes it and a good one makes its write go to the committed copy. A
-verdict that arrives in cycle 7 comes too late for the lane message, which is already shown (the
-lanes squash it themselves), but it still decides the write. A bad one drops the write, and a good
-one commits it.
+A token with ``open`` set whose epoch already has a flag from another epoch on the row is written
+in the same way, and the row takes the newer epoch. The channel check rules this out unless the
+host moves an instrument to another channel while a frame is open.
+
+Verdicts
+^^^^^^^^
+
+The masks on ``arb_all_verdict`` are applied to every row in the cycle they are shown. A flagged row
+whose epoch is in the good mask swaps its pointer and clears its flag, and one whose epoch is in the
+bad mask clears its flag, so it falls back to the committed copy. Two frames ending in one cycle
+are applied together, each to its own rows.
+
+Every stage of a token applies the masks too. In cycles 6 and 7 a token with ``open`` set and its
+epoch in the good mask is treated as closed from then on, and one with its epoch in the bad mask is
+squashed. It writes nothing, sends no message and raises no event. In cycle 8 the message is
+already shown (the lanes apply that cycle's masks to it themselves), but the masks still decide the
+write. A bad verdict drops it, and a good one makes its view the committed copy. The forwarded
+writes take the masks of each cycle in the same way, so a token reading its row in cycle F+2 or later
+(F+1 being the verdict cycle) sees the committed state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Verdict of the token's epoch
+     - Good
+     - Bad
+   * - cycle 6 (input)
+     - Message with ``open`` clear and ``committed`` equal to ``top``. Both copies are written.
+     - No message and no write.
+   * - cycle 7 (merge)
+     - As in cycle 6.
+     - As in cycle 6.
+   * - cycle 8 (message)
+     - Message with ``open`` set. The write stores the view as the committed copy and no flag.
+     - Message with ``open`` set. No write.
+   * - cycle 9 or later
+     - Message with ``open`` set. The row's flag is applied like any other.
+     - Message with ``open`` set. The row falls back to the committed copy.
+
+For an early token every cycle is one earlier.
 
 Lane messages
 ^^^^^^^^^^^^^
@@ -126,10 +162,10 @@ shares a cycle with a message.
 
    * - Field
      - Value
-   * - ``size_only``
-     - The token was a size-only token.
-   * - ``epoch``, ``replay``, ``stamp``, ``instrument``
+   * - ``early``, ``epoch``, ``replay``, ``stamp``, ``instrument``
      - Copied from the token.
+   * - ``open``
+     - The token's ``open`` after the masks of cycles 6 and 7.
    * - ``channel``, ``session``
      - From the instrument entry.
    * - ``slot``
@@ -137,33 +173,60 @@ shares a cycle with a message.
    * - ``inhibit``
      - The new top is crossed, or the row has a parity error (now or since its last clear).
    * - ``top``
-     - The new top of book after the merge.
+     - The newest view of the prices after the merge.
    * - ``committed``
-     - The committed top after the merge. It equals ``top`` when the epoch has closed good, and
-       otherwise it is the committed copy read in cycle 6.
+     - The committed prices after the merge. They equal ``top`` when ``open`` is clear and the row
+       has no flag.
    * - ``refresh``, ``speculative``
      - Zero in a message.
 
-No message is sent for a token whose epoch is bad, whose instrument is past the last one, whose
-instrument entry was never committed or fails parity over its slots, or whose price is outside the
-band. A token whose entry fails parity only over band and limits sends its message unmerged, with
-``inhibit`` set (see Checks).
+No message is sent for a token that is squashed, whose instrument is past the last one, whose
+instrument entry was never committed, fails parity over its slots or names another channel, or whose
+price is outside the band. A token whose entry fails parity only over band and limits sends its
+message unmerged, with ``inhibit`` set (see Checks).
+
+Size path
+^^^^^^^^^
+
+Size tokens on ``ext_book_size`` go through a second array of the same shape, in the same four
+cycles, under the same rules: ``open`` set writes the speculative size copy and flags the size row
+with the token's epoch, ``open`` clear merges both copies, and the verdict masks reach every size
+row and every size token in flight in the cycle they are shown. Each size whose valid bit is set
+is taken. The size rows have their own pointer, flag and epoch, so a frame's sizes can land before or
+after its price token, or without one, and still commit or roll back with the frame. For example, a
+bid size of 77 that lands in cycle 4 of a frame whose price comes in cycle 6 is committed by the
+frame's good verdict together with the price, and dropped together with it by a bad one.
+
+Sizes are not band-checked and send no message. A size token is dropped without an event when its
+instrument is past the last one or its entry was never committed. The channel check compares the
+token with a flop copy of each entry's channel, taken at every commit, because the instrument RAM's
+read port belongs to the price path. A parity fault in the stored entry is therefore not seen by
+size tokens. The host reads the sizes back with BOOK_READ.
+
+Channels
+^^^^^^^^
+
+A price or size token whose ``channel`` differs from its instrument entry's channel is dropped. It
+writes nothing, sends no message, raises EVT_CHANNEL_MISMATCH and pulses ``book_time_stat.foreign``.
+On the price path only a parity error over the entry's channel, session and slots goes ahead of the
+check, because the stored channel cannot be trusted then. A dropped price token does not read its
+row, so it finds no row parity error and raises no other event. A squashed token is not checked.
 
 Checks
 ^^^^^^
 
 Every price that a token carries (the bid of a one-sided bid token, both of a two-sided token) must
 lie within the instrument's band, ``BAND_LOW`` to ``BAND_HIGH`` inclusive. Otherwise the whole token
-is dropped and EVT_BAND is raised. Size-only tokens are not checked.
+is dropped and EVT_BAND is raised.
 
 The book is crossed when both prices are present and the bid is greater than or equal to the ask.
 A crossed update is applied and sent with ``inhibit`` set. EVT_CROSSED is raised only by an update
 that turns an uncrossed view into a crossed one.
 
-A book row carries one parity bit. An instrument entry carries two, one over the channel, session
-and slots and one over the band and limits, so that a fault in the larger part still leaves the
-slots trusted. Parity is generated on write and checked on every read that comes from the RAM. A
-read served by forwarding is not checked. The cases differ in what reaches the lanes:
+A price row and a size row carry one parity bit each. An instrument entry carries two, one over the
+channel, session and slots and one over the band and limits, so that a fault in the larger part
+still leaves the slots trusted. Parity is generated on write and checked on every read that comes
+from the RAM. A read served by forwarding is not checked. The cases differ in what reaches the lanes:
 
 .. list-table::
    :header-rows: 1
@@ -172,13 +235,18 @@ read served by forwarding is not checked. The cases differ in what reaches the l
    * - Table
      - Effect
      - Until
-   * - book row
+   * - price row
      - The row reads as empty. A token is merged into zeros, its write stores good parity again,
        and its message carries ``inhibit``, as does every later message and refresh record on the
        instrument. The lane holds the leg's inhibit bit from the last message, so the instrument's
        pairs are inhibited and no other pair is. EVT_PARITY is raised with flag bit 0.
      - BOOK_CLEAR of the row. The next message on the instrument then clears the lanes' inhibit
        bit, unless the book is crossed.
+   * - size row
+     - The sizes read as zero. The size token is merged into zeros and its write stores good parity
+       again. EVT_PARITY is raised with flag bit 3. Sizes never inhibit a pair, so the lanes are not
+       told.
+     - The next size token on the instrument.
    * - instrument entry, band or limits
      - A token on the instrument is not merged and writes nothing, and EVT_PARITY is raised with
        flag bit 1. Its message is still sent, with the row's view unchanged and ``inhibit`` set, so
@@ -186,28 +254,28 @@ read served by forwarding is not checked. The cases differ in what reaches the l
      - The next commit of the entry. It takes the unselected fields as zero, so it normally selects
        every field. The next message after it clears the lanes' inhibit bit.
    * - instrument entry, channel, session or slots
-     - Every token on the instrument is dropped with EVT_PARITY (flag bit 2) and sends no message.
-       The slots cannot be trusted, so the lanes are not told, and they keep the instrument's last
-       prices.
+     - Every price token on the instrument is dropped with EVT_PARITY (flag bit 2) and sends no
+       message. The slots cannot be trusted, so the lanes are not told, and they keep the
+       instrument's last prices.
      - The next commit of the entry, as above.
 
-A refresh read that finds a book row parity error sets the row's inhibit and raises EVT_PARITY like
+A refresh read that finds a price row parity error sets the row's inhibit and raises EVT_PARITY like
 a token, but it writes nothing, so every later read finds the error again until a token rewrites the
 row.
 
 Error injection
 ^^^^^^^^^^^^^^^
 
-PARITY_INJECT has one bit for the book rows and one for each parity bit of the instrument table.
-While a bit is set, the next write to that table stores that parity inverted, and the bit then
-clears itself in the cycle of that write. For the book rows that is the next row write of any token
-(cycle 8), and for the instrument table the next commit. BOOK_CLEAR writes no RAM word and does not
-take the bit. A host write to PARITY_INJECT replaces every bit.
+PARITY_INJECT has one bit for each array and one for each parity bit of the instrument table. While
+a bit is set, the next write to that table stores that parity inverted, and the bit then clears
+itself in the cycle of that write. For the arrays that is the next row write of any token (cycle 9),
+and for the instrument table the next commit. BOOK_CLEAR writes no RAM word and does not take the
+bit. A host write to PARITY_INJECT replaces every bit.
 
-A top-level test uses the register to make a parity error on a chosen entry. To hit book row ``i``,
+A top-level test uses the register to make a parity error on a chosen entry. To hit price row ``i``,
 it sets bit 0 and then sends a token on ``i`` before any other token writes a row. Reads up to three
 cycles behind a write are forwarded, so the error is found by the first read from the RAM after
-that.
+that. Bit 3 does the same for the size rows with a size token.
 
 Slot commits and leg remaps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -220,7 +288,7 @@ entry was never written or fails parity over its slots. A fault only over band a
 them trusted, so the lanes of the old slots still get their marks.
 
 In the table below, cycle C is the cycle in which the commit reads the old entry (the first cycle
-without a token after the request is taken), D is the cycle of ``risk_book_slot_done``, and R is the
+without a price token after the request is taken), D is the cycle of ``risk_book_slot_done``, and R is the
 refresh read.
 
 .. list-table::
@@ -278,24 +346,23 @@ The refresh record carries what a token read in cycle R would see:
    * - ``instrument``, ``channel``, ``session``
      - From the new entry.
    * - ``top``
-     - The row's newest view, with every write still in flight and the verdict of cycle R+1
+     - The price row's newest view, with every write still in flight and the verdict of cycle R+1
        applied.
    * - ``committed``
      - The committed top, with the same writes and verdict applied.
-   * - ``speculative``, ``epoch``
-     - ``speculative`` is set while the row holds a speculative copy. ``epoch`` is then the epoch
-       that wrote it, and it has no meaning otherwise. The book keeps one writer epoch for all
-       flagged rows, because every verdict clears every flag.
+   * - ``speculative``, ``open``, ``epoch``
+     - ``speculative`` and ``open`` are set while the row holds a speculative copy. ``epoch`` is then
+       the epoch that wrote it, and it has no meaning otherwise.
    * - ``inhibit``
      - The view is crossed, or the row has a parity error.
-   * - ``size_only``, ``replay``, ``stamp``
+   * - ``early``, ``replay``, ``stamp``
      - Zero.
 
 The lane writes both copies of the leg's mirror from the record, makes no decision on it, and clears
 the mark. A verdict shown in R+2 or later is applied by the lane to the refreshed leg as to any
 message of that epoch.
 
-The refresh has no ready from the extractor and waits for a free cycle, as every host table access
+The refresh has no ready from the extractor and waits for a cycle free of price tokens, as every host table access
 does. Its wait is the run of back-to-back tokens in progress at D+1. The extractor does not bound
 such a run, so neither does the book. The host write answers only after the refresh, so a long run
 delays the answer but never the tokens.
@@ -320,7 +387,7 @@ Events
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 10 15 30 30
+   :widths: 19 15 10 28 28
 
    * - Code
      - Flags
@@ -336,33 +403,46 @@ Events
      - 0
      - instrument
      - {bid_price, ask_price} after the update
-     - {bid_size, ask_size} after the update
+     - {bid_price, ask_price} before the update
    * - EVT_PARITY
-     - bit 0 book row, bit 1 band or limits, bit 2 channel, session or slots
+     - bit 0 price row, bit 1 band or limits, bit 2 channel, session or slots, bit 3 size row
      - instrument
      - 0
      - 0
+   * - EVT_CHANNEL_MISMATCH
+     - 0 for a price token, bit 3 for a size token
+     - instrument
+     - token channel in bits [33:32], entry channel in bits [1:0]
+     - {bid_price, ask_price} or {bid_size, ask_size} of the token
 
-For every event ``aux`` holds the token's stamp in bits [31:16], its template in bits [13:10], its
-channel in bits [9:8] and its epoch in bits [7:0]. A refresh raises only EVT_PARITY, with ``aux``
-zero. One event at most is raised per token, with parity first, then band, then crossed. The book
-queues four events. An event that finds the queue full is dropped, and ``evt_drop`` pulses for one
-cycle.
+For every event of the price path ``aux`` holds the token's stamp in bits [31:16], its context in
+bits [15:14], its template in bits [13:10], its channel in bits [9:8], ``early`` in bit 3, ``open``
+after the masks of cycles 6 and 7 in bit 2 and the epoch in bits [1:0]. A refresh raises only
+EVT_PARITY, with ``aux`` zero. Events of
+the size path carry the token's channel in bits [9:8], ``open`` in bit 2 and the epoch in bits
+[1:0]. One event at most is raised per token, with entry channel parity first, then the channel
+check, then the other parity errors, band and crossed.
 
-``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``). The bit pulses in
-cycle 8 of the token or refresh that raised the event, whether or not the queue takes the event, and
-the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. At most one bit is
-set in a cycle.
+Each path queues its own events, four for prices and two for sizes, and the price queue goes first
+on ``evt`` unless a size event is already shown. An event that finds its queue full is dropped, and
+``evt_drop`` pulses for one cycle per dropped event.
+
+``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``, ``foreign``). The
+bit pulses in cycle 9 of the token or refresh that raised the event, whether or not the queue takes
+the event, and the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. Both
+paths can raise a parity error or a channel mismatch in one cycle. The second pulse then waits in a
+backlog that drains one a cycle, so the pulses stay one per event. The backlog holds 255 pulses per
+bit, which sustained faults on both ports in every cycle would be needed to exceed. ``evt_drop``
+uses the same backlog.
 
 Reset
 ^^^^^
 
 Reset drops every token in flight and any slot commit sequence, clears PARITY_INJECT, and marks
-every book row and every instrument entry as not written, so the RAM contents left from before are
-never used. Until the host commits an instrument
-again its tokens are dropped without a message, and its first token afterwards merges into an empty
-row. Counters and staging registers return to zero. The host port answers normally from the first
-cycle after reset.
+every row of both arrays and every instrument entry as not written, so the RAM contents left from
+before are never used. Until the host commits an instrument again its tokens are dropped without a
+message, and its first tokens afterwards merge into empty rows. Counters, backlogs and staging
+registers return to zero. The host port answers normally from the first cycle after reset.
 
 Host window
 ^^^^^^^^^^^
@@ -375,9 +455,8 @@ writes the entry, and answers with an error. INST_READ loads the staging registe
 so a read-modify-write by the host starts with it.
 
 Table accesses, and the refresh of a slot commit, use the RAM read port only in a cycle without a
-token. BOOK_READ and BOOK_CLEAR also
-wait until no token is in cycle 6 or 7 and no row write is in cycle 8, so they never meet a write in
-flight. A token that reads an instrument entry in the cycle of a commit sees the new entry, and a
+price token. BOOK_READ and BOOK_CLEAR act on both arrays. They wait for a cycle with no price or size
+token on the ports and none in either array's pipeline, so they never meet a write in flight. A token that reads an instrument entry in the cycle of a commit sees the new entry, and a
 token that read it earlier uses the old one whole. The commands take the instrument in bits [9:0].
 A number past the last instrument (only possible with fewer than 1,024 instruments) answers with an
 error, as does any offset not listed.
@@ -455,12 +534,14 @@ error, as does any offset not listed.
      - BOOK_READ
      - WO
      - 0x00000000
-     - Loads a book row into BOOK_FLAGS and the BOOK_* and SPEC_* registers (instrument in bits [9:0]).
+     - Loads a price row and a size row into BOOK_FLAGS and the BOOK_* and SPEC_* registers
+       (instrument in bits [9:0]).
    * - 0x0044
      - BOOK_CLEAR
      - WO
      - 0x00000000
-     - Empties a book row, clears its flag and its parity inhibit (instrument in bits [9:0]).
+     - Empties the price row and the size row, and clears their flags and parity inhibits
+       (instrument in bits [9:0]).
    * - 0x0048
      - BOOK_FLAGS
      - RO
@@ -485,12 +566,12 @@ error, as does any offset not listed.
      - BOOK_BID_SIZE
      - RO
      - 0x00000000
-     - Committed bid size.
+     - Committed bid size, from the size row.
    * - 0x005C
      - BOOK_ASK_SIZE
      - RO
      - 0x00000000
-     - Committed ask size.
+     - Committed ask size, from the size row.
    * - 0x0060
      - SPEC_BID_PRICE
      - RO
@@ -578,26 +659,44 @@ error, as does any offset not listed.
 
 .. list-table:: BOOK_FLAGS fields
    :header-rows: 1
-   :widths: 15 20 65
+   :widths: 15 22 63
 
    * - Bits
      - Field
      - Description
    * - 0
      - VALID
-     - The row has been written since reset or its last clear.
+     - The price row has been written since reset or its last clear.
    * - 1
      - SPECULATIVE
-     - The row was written by the open epoch.
+     - The price row holds a speculative copy.
    * - 2
      - COMMITTED_SLOT
-     - Which of the two stored copies is committed.
+     - Which of the two stored price copies is committed.
    * - 3
      - PARITY_INHIBIT
-     - A parity error was found in the row since its last clear.
+     - A parity error was found in the price row since its last clear.
+   * - 4
+     - SIZE_VALID
+     - The size row has been written since reset or its last clear.
+   * - 5
+     - SIZE_SPECULATIVE
+     - The size row holds a speculative copy.
+   * - 6
+     - SIZE_COMMITTED_SLOT
+     - Which of the two stored size copies is committed.
+   * - 7
+     - SIZE_PARITY
+     - A parity error was found in the size row since its last clear.
+   * - 9:8
+     - EPOCH
+     - Epoch that wrote the speculative price copy. It has no meaning while SPECULATIVE is clear.
+   * - 11:10
+     - SIZE_EPOCH
+     - Epoch that wrote the speculative size copy, likewise.
 
-BOOK_READ answers with an error when the row has a parity error, and the BOOK_* and SPEC_*
-registers then read as zero.
+BOOK_READ answers with an error when either row has a parity error. The registers of that row (the
+prices or the sizes) then read as zero.
 
 .. list-table:: PARITY_INJECT fields
    :header-rows: 1
@@ -608,7 +707,7 @@ registers then read as zero.
      - Description
    * - 0
      - BOOK_ROW
-     - The next book row write stores inverted parity. Clears with that write.
+     - The next price row write stores inverted parity. Clears with that write.
    * - 1
      - INST_LIMITS
      - The next instrument entry commit stores inverted parity over band and limits. Clears with
@@ -617,3 +716,6 @@ registers then read as zero.
      - INST_SLOTS
      - The next instrument entry commit stores inverted parity over channel, session and slots.
        Clears with that commit.
+   * - 3
+     - SIZE_ROW
+     - The next size row write stores inverted parity. Clears with that write.
