@@ -1,5 +1,7 @@
 // Unit testbench of tbt_book; +test=NAME picks the sequence
-module tb_book;
+module tb_book #(
+    parameter int unsigned BOOK_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS
+);
 
   import tbt_pkg::*;
   import tb_book_model_pkg::*;
@@ -58,7 +60,7 @@ module tb_book;
   end
 
   tbt_book #(
-      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_INSTRUMENTS(BOOK_INSTRUMENTS),
       .NUM_LANES      (NUM_LANES)
   ) dut (
       .clk            (clk),
@@ -1311,6 +1313,46 @@ module tb_book;
     end
   endtask
 
+
+  // A book smaller than the instrument field: tokens past the last
+  // instrument are dropped, even where their low bits name a real row, and
+  // host commands on them answer an error
+  task automatic test_out_of_range();
+    logic [31:0] data;
+    bit          error;
+    setup_instruments(BOOK_INSTRUMENTS);
+    epoch = 1;
+    for (int i = 0; i < int'(BOOK_INSTRUMENTS); i++) begin
+      send(make_token(i, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000 + i, 2100));
+      send_size(make_size(i, epoch, 1, 1, 10 + i, 1, 20));
+    end
+    for (int round = 0; round < 16; round++) begin
+      int             instrument;
+      tbt_msg_token_t tok;
+      tbt_size_token_t size;
+      instrument = (round < 8) ? int'(BOOK_INSTRUMENTS) + round : $urandom_range(BOOK_INSTRUMENTS, 1023);
+      tok = make_token(instrument, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 3000 + round, 3100);
+      tok.channel = channel_of(instrument % BOOK_INSTRUMENTS);
+      size = make_size(instrument, epoch, 1, 1, 50 + round, 1, 60);
+      size.channel = tok.channel;
+      @(negedge clk);
+      ext_book_token = tok;
+      ext_book_size = size;
+      @(negedge clk);
+      ext_book_token = '0;
+      ext_book_size = '0;
+    end
+    verdict(epoch, 1'b1);
+    idle(4);
+    for (int i = 0; i < int'(BOOK_INSTRUMENTS); i++) check_row(i);
+    host_write(BOOK_READ, 32'(BOOK_INSTRUMENTS), 1'b1);
+    host_write(BOOK_CLEAR, 32'(BOOK_INSTRUMENTS), 1'b1);
+    host_write(INST_READ, 32'(BOOK_INSTRUMENTS), 1'b1);
+    host_write(INST_COMMIT, 32'h007F_0000 | 32'(BOOK_INSTRUMENTS), 1'b1);
+    host_access(1'b0, BAND_COUNT, '0, data, error);
+    if (error || data != 0) fail($sformatf("band count %0d error %0d", data, error));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Leg remaps
 
@@ -1670,6 +1712,7 @@ module tb_book;
       "sizes": test_sizes();
       "early": test_early();
       "verdict_pipeline": test_verdict_pipeline();
+      "out_of_range": test_out_of_range();
       "band": test_band();
       "crossed": test_crossed();
       "parity": test_parity();
