@@ -387,14 +387,10 @@ module tbt_book
     end
   end
 
-  // The entry's valid bit and channel are taken at the read, as the price
-  // path takes them with the RAM word
   always_ff @(posedge clk) begin
     if (size_take) begin
-      s1_size_body          <= ext_book_size;
-      s1_size_body.open     <= size_open;
-      s1_size_entry_valid   <= inst_valid[ADDR_W'(ext_book_size.instrument)];
-      s1_size_entry_channel <= inst_channel[ADDR_W'(ext_book_size.instrument)];
+      s1_size_body      <= ext_book_size;
+      s1_size_body.open <= size_open;
     end
   end
 
@@ -408,6 +404,9 @@ module tbt_book
   logic s1_size_foreign;
   logic s1_size_take;
 
+  // The entry is looked up from the registered token, as on the price path
+  assign s1_size_entry_valid = inst_valid[ADDR_W'(s1_size.instrument)];
+  assign s1_size_entry_channel = inst_channel[ADDR_W'(s1_size.instrument)];
   assign s1_size_live = s1_size.valid && !(s1_size.open && arb_all_verdict.bad[s1_size.epoch]);
   assign s1_size_open = s1_size.open && !arb_all_verdict.good[s1_size.epoch];
   assign s1_size_foreign = s1_size_live && s1_size_entry_valid

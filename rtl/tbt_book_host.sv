@@ -94,6 +94,7 @@ module tbt_book_host
     HOST_INST_DATA,
     HOST_BOOK_WAIT,
     HOST_BOOK_DATA,
+    HOST_BOOK_GROUP,
     HOST_BOOK_SELECT,
     HOST_CLEAR_WAIT,
     HOST_INST_WRITE,
@@ -337,8 +338,14 @@ module tbt_book_host
     end
   end
 
-  // Row read-back: the words and the rows' flags are held for a cycle before
-  // the slot select and the parity check
+  // Row read-back. The words are held for a cycle before the slot select and
+  // the parity check. The rows' flags are selected in two steps, first within
+  // groups of 32 rows and then among the groups, because a single select over
+  // every row from the target register did not meet the clock.
+  localparam int unsigned GROUP_ROWS = 32;
+  localparam int unsigned NUM_GROUPS = (NUM_INSTRUMENTS + GROUP_ROWS - 1) / GROUP_ROWS;
+  localparam int unsigned LOW_W = (NUM_INSTRUMENTS > GROUP_ROWS) ? $clog2(GROUP_ROWS) : ADDR_W;
+
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
     logic               parity_inhibit;
@@ -347,31 +354,53 @@ module tbt_book_host
     logic               valid;
   } row_flags_t;
 
-  tbt_book_word_t price_word;
-  tbt_book_word_t size_word;
-  row_flags_t     price_word_flags;
-  row_flags_t     size_word_flags;
-  logic           price_bad;
-  logic           size_bad;
+  tbt_book_word_t                  price_word;
+  tbt_book_word_t                  size_word;
+  row_flags_t                      price_word_flags;
+  row_flags_t                      size_word_flags;
+  row_flags_t     [NUM_GROUPS-1:0] price_group_flags;
+  row_flags_t     [NUM_GROUPS-1:0] size_group_flags;
+  logic           [    ADDR_W-1:0] select_row;
+  logic                            price_bad;
+  logic                            size_bad;
+
+  // A copy of the target that only the flag select loads
+  always_ff @(posedge clk) begin
+    if (state == HOST_IDLE && host_req.valid) begin
+      select_row <= ADDR_W'(host_req.wdata[INST_W-1:0]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state == HOST_BOOK_DATA) begin
       price_word <= price_rdata;
-      size_word <= size_rdata;
-      price_word_flags <= '{
-          epoch: price_epoch[target],
-          parity_inhibit: price_parity_inhibit[target],
-          pointer: price_pointer[target],
-          flag: price_flag[target],
-          valid: price_valid[target]
-      };
-      size_word_flags <= '{
-          epoch: size_epoch[target],
-          parity_inhibit: size_parity_inhibit[target],
-          pointer: size_pointer[target],
-          flag: size_flag[target],
-          valid: size_valid[target]
-      };
+      size_word  <= size_rdata;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        int row;
+        row = group * GROUP_ROWS + int'(select_row[LOW_W-1:0]);
+        price_group_flags[group] <= '0;
+        size_group_flags[group]  <= '0;
+        if (row < NUM_INSTRUMENTS) begin
+          price_group_flags[group] <= '{
+              epoch: price_epoch[row],
+              parity_inhibit: price_parity_inhibit[row],
+              pointer: price_pointer[row],
+              flag: price_flag[row],
+              valid: price_valid[row]
+          };
+          size_group_flags[group] <= '{
+              epoch: size_epoch[row],
+              parity_inhibit: size_parity_inhibit[row],
+              pointer: size_pointer[row],
+              flag: size_flag[row],
+              valid: size_valid[row]
+          };
+        end
+      end
+    end
+    if (state == HOST_BOOK_GROUP) begin
+      price_word_flags <= price_group_flags[{1'b0, select_row}>>LOW_W];
+      size_word_flags  <= size_group_flags[{1'b0, select_row}>>LOW_W];
     end
   end
 
@@ -537,6 +566,9 @@ module tbt_book_host
           end
         end
         HOST_BOOK_DATA: begin
+          state <= HOST_BOOK_GROUP;
+        end
+        HOST_BOOK_GROUP: begin
           state <= HOST_BOOK_SELECT;
         end
         HOST_BOOK_SELECT: begin
