@@ -106,8 +106,8 @@ For example, if frame K (closed good) sends a late ask of 6600 after frame K+1 (
 of 6001, the row then holds bid 6001 and ask 6600 in the view and K's bid with ask 6600 in the
 committed copy. A bad verdict on K+1 leaves the latter, a good one the former.
 
-A token with ``open`` set whose epoch already has a flag from another epoch on the row is written
-in the same way, and the row takes the newer epoch. The channel check rules this out unless the
+A token with ``open`` set on a row that another epoch has flagged is written in the same way, and
+the row takes the token's epoch. The channel check rules this out unless the
 host moves an instrument to another channel while a frame is open.
 
 Verdicts
