@@ -137,7 +137,7 @@ module tbt_book_chk
   host_answer_held :
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |-> host_req.valid);
 
-  // An event stays until it is taken, and every channel mismatch is counted
+  // An event stays until it is taken
   event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && !evt_ready |=> evt_valid && $stable(
