@@ -6,4 +6,6 @@ rtl/tbt_replay_buf.sv
 rtl/tbt_line_arb_regs.sv
 rtl/tbt_line_arb_gap.sv
 rtl/tbt_line_arb_table.sv
+rtl/tbt_line_arb_live.sv
+rtl/tbt_line_arb_buffer.sv
 rtl/tbt_line_arb.sv

@@ -1,9 +1,10 @@
 // Line arbiter and sequence tracker.
-// Each channel keeps its next expected sequence number and at most one frame in flight. When a
-// frame's sequence field lands we decide at once: behind is dropped, the expected number goes
-// live (or into the buffer while the merged stream is busy), and standby and ahead copies are
-// held in the line's replay buffer. Every frame on the merged stream opens an epoch, and its
-// verdict closes it.
+// Each channel keeps its next expected sequence number and at most one frame in flight. A frame
+// whose channel is idle starts in its line's live context at its first word, and the landing of its
+// sequence field confirms it or withdraws it. Standby, held and late winners wait in the line's
+// replay buffer and leave on the buffer context, one frame at a time, in the room the live
+// contexts leave. Every frame shown before its verdict is known holds an epoch id of the pool
+// until its verdict has been broadcast.
 module tbt_line_arb
   import tbt_pkg::*;
   import tbt_line_arb_pkg::*;
@@ -42,8 +43,6 @@ module tbt_line_arb
   localparam int unsigned SLOT_W = (REPLAY_FRAMES > 1) ? $clog2(REPLAY_FRAMES) : 1;
   localparam int unsigned NUM_PAGES = REPLAY_BYTES / 256;
   localparam int unsigned PAGE_COUNT_W = $clog2(NUM_PAGES + 1);
-  localparam int unsigned SKID_WORDS = 4;
-  localparam int unsigned SKID_COUNT_W = 3;
   localparam int unsigned NUM_EVT_KINDS = EVT_STALE_SRC + NUM_CHANNELS;
   localparam int unsigned NUM_DESC = NUM_LINES * REPLAY_FRAMES;
 
@@ -51,6 +50,7 @@ module tbt_line_arb
     logic                 active;
     logic                 landed;
     route_e               route;
+    logic                 live;
     logic                 has_slot;
     logic [SLOT_W-1:0]    slot;
     logic [CHANNEL_W-1:0] channel;
@@ -58,7 +58,6 @@ module tbt_line_arb
     logic                 eof_seen;
     logic                 verdict_seen;
     logic                 good;
-    logic                 live_ok;
   } line_rec_t;
 
   typedef struct packed {
@@ -89,48 +88,66 @@ module tbt_line_arb
   // State
   line_rec_t line_q[NUM_LINES];
   line_rec_t line_d[NUM_LINES];
-  word_t skid_q[NUM_LINES][SKID_WORDS+1];
-  word_t skid_d[NUM_LINES][SKID_WORDS+1];
-  logic [SKID_COUNT_W-1:0] skid_count_q[NUM_LINES];
-  logic [SKID_COUNT_W-1:0] skid_count_d[NUM_LINES];
   desc_t desc_q[NUM_LINES][REPLAY_FRAMES];
   desc_t desc_d[NUM_LINES][REPLAY_FRAMES];
   chan_t chan_q[NUM_CHANNELS];
   chan_t chan_d[NUM_CHANNELS];
+  logic [NUM_LINES-1:0] withdraw_q;
+  logic [NUM_LINES-1:0] withdraw_d;
 
-  tbt_mrg_beat_t out_q;
-  tbt_mrg_beat_t out_d;
-  owner_e owner_q;
-  owner_e owner_d;
-  logic own_line_q;
-  logic own_line_d;
-  logic [SLOT_W-1:0] own_slot_q;
-  logic [SLOT_W-1:0] own_slot_d;
-  logic [CHANNEL_W-1:0] own_chan_q;
-  logic [CHANNEL_W-1:0] own_chan_d;
-  logic live_bad_q;
-  logic live_bad_d;
-  logic abort_q;
-  logic abort_d;
-  logic own_open_q;
-  logic own_open_d;
-
-  logic epoch_open_q;
-  logic epoch_open_d;
-  logic [EPOCH_W-1:0] epoch_q;
-  logic [EPOCH_W-1:0] epoch_d;
-  logic epoch_live_q;
-  logic epoch_live_d;
-  logic epoch_line_q;
-  logic epoch_line_d;
-  logic [SLOT_W-1:0] epoch_slot_q;
-  logic [SLOT_W-1:0] epoch_slot_d;
-  logic [CHANNEL_W-1:0] epoch_chan_q;
-  logic [CHANNEL_W-1:0] epoch_chan_d;
+  // Buffer context: the frame it replays, its id and how far it got
+  logic rep_active_q;
+  logic rep_active_d;
+  logic rep_line_q;
+  logic rep_line_d;
+  logic [SLOT_W-1:0] rep_slot_q;
+  logic [SLOT_W-1:0] rep_slot_d;
+  logic [CHANNEL_W-1:0] rep_chan_q;
+  logic [CHANNEL_W-1:0] rep_chan_d;
+  logic rep_shown_q;
+  logic rep_shown_a;
+  logic rep_shown_d;
+  logic rep_done_q;
+  logic rep_done_d;
+  logic rep_open_q;
+  logic rep_open_a;
+  logic rep_open_d;
+  logic [EPOCH_W-1:0] rep_epoch_q;
+  logic [EPOCH_W-1:0] rep_epoch_a;
+  logic [EPOCH_W-1:0] rep_epoch_d;
+  logic rep_abort_q;
+  logic rep_abort_d;
   logic close_q;
   logic close_d;
-  logic close_wait_q;
-  logic close_wait_d;
+
+  // Live contexts
+  logic [NUM_LINES-1:0] live_start;
+  logic [EPOCH_W-1:0] live_start_epoch[NUM_LINES];
+  logic [NUM_LINES-1:0] live_release;
+  logic [NUM_LINES-1:0] live_blank;
+  logic [NUM_LINES-1:0] live_hold_next;
+  logic [NUM_LINES-1:0] live_in_frame;
+  logic [NUM_LINES-1:0] live_has_id;
+  logic [EPOCH_W-1:0] live_epoch[NUM_LINES];
+  logic [CHANNEL_W-1:0] live_channel[NUM_LINES];
+  tbt_mrg_part_t live_part[NUM_LINES];
+
+  // Buffer context stage
+  logic [1:0] buf_space;
+  logic buf_flush;
+  logic buf_closing;
+  logic buf_rd_valid;
+  logic buf_rd_ready;
+  logic buf_pending;
+  logic buf_first_load;
+  logic buf_load_ok;
+  logic buf_open_offer;
+  logic [EPOCH_W-1:0] buf_epoch_offer;
+  logic [EPOCH_W-1:0] buf_part_epoch;
+  logic buf_part_open;
+  logic [NUM_EVT_KINDS-1:0] event_replay;
+  logic buf_last_taken;
+  tbt_mrg_part_t buf_part;
 
   // Replay buffer ports
   logic [NUM_LINES-1:0] wr_start;
@@ -170,6 +187,7 @@ module tbt_line_arb
   logic [NUM_LINES-1:0] count_overflow;
   logic [NUM_LINES-1:0] count_line_duplicate;
   logic [NUM_EVT_KINDS-1:0] event_valid;
+  logic [EPOCH_W-1:0] replay_epoch;
 
   tbt_verdict_t verdict_out;
   logic [NUM_LINES-1:0] early_request;
@@ -198,11 +216,30 @@ module tbt_line_arb
   logic move_taken;
   logic [NUM_CHANNELS-1:0] silence_expired;
 
-  // Channel fields for the table searches and the gap windows
+  // Channels that a context carries, and ids held, as registered
+  logic [NUM_CTX-1:0] ctx_busy;
+  logic [CHANNEL_W-1:0] ctx_channel[NUM_CTX];
+  logic [NUM_CHANNELS-1:0] chan_occupied;
+  tbt_emask_t id_held;
+
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
       start_channel[l] = beat[l].channel;
+      ctx_busy[l] = live_in_frame[l] || live_has_id[l];
+      ctx_channel[l] = live_channel[l];
     end
+    // A closing part still waiting for the extractor keeps its channel
+    ctx_busy[CTX_BUF] = rep_active_q || buf_part.valid;
+    ctx_channel[CTX_BUF] = rep_active_q ? rep_chan_q : buf_part.channel;
+    chan_occupied = '0;
+    for (int x = 0; x < NUM_CTX; x++) begin
+      if (ctx_busy[x]) chan_occupied[ctx_channel[x]] = 1'b1;
+    end
+    id_held = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (live_has_id[l]) id_held[live_epoch[l]] = 1'b1;
+    end
+    if (rep_open_q) id_held[rep_epoch_q] = 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       chan_expected[c] = chan_q[c].expected;
       chan_busy_q[c] = chan_q[c].busy;
@@ -243,6 +280,7 @@ module tbt_line_arb
       .chan_resort_q  (chan_resort_q),
       .chan_line_q    (chan_line_q),
       .chan_slot_q    (chan_slot_q),
+      .chan_occupied_q(chan_occupied),
       .seq_in         (seq_in),
       .resort_found   (resort_found),
       .resort_chan    (resort_chan),
@@ -267,7 +305,6 @@ module tbt_line_arb
 
   // Next state of the whole arbiter. The steps below see each other's results in this order.
   always_comb begin
-    logic can_load;
     logic first_flight;
     logic first_store;
     logic [CHANNEL_W-1:0] first_channel;
@@ -280,18 +317,17 @@ module tbt_line_arb
     logic [SLOT_W-1:0] apply_slot;
     slot_state_e entry_state;
     logic entry_started;
-    logic entry_ended;
-    logic tail_waiting;
     logic [CHANNEL_W-1:0] channel;
     logic [SEQ_W-1:0] seq_value;
     logic other_copy;
-    logic stream_free;
     logic busy;
+    logic live_now;
     route_e route;
     logic make_flight;
-    word_t incoming;
-    logic [1:0] take;
-    word_t first_word;
+    logic [NUM_LINES-1:0] start_offer;
+    logic [NUM_LINES-1:0] landed_now;
+    tbt_emask_t id_free;
+    logic close_now;
 
     first_flight = 1'b0;
     first_store = 1'b0;
@@ -305,40 +341,43 @@ module tbt_line_arb
     apply_slot = '0;
     entry_state = SLOT_FREE;
     entry_started = 1'b0;
-    entry_ended = 1'b0;
-    tail_waiting = 1'b0;
     channel = '0;
     seq_value = '0;
     other_copy = 1'b0;
-    stream_free = 1'b0;
     busy = 1'b0;
+    live_now = 1'b0;
     route = ROUTE_WAIT;
     make_flight = 1'b0;
-    incoming = '0;
-    take = '0;
-    first_word = '0;
+    start_offer = '0;
+    landed_now = '0;
+    id_free = '0;
+    close_now = close_q;
 
     line_d = line_q;
-    skid_d = skid_q;
-    skid_count_d = skid_count_q;
     desc_d = desc_q;
     chan_d = chan_q;
-    out_d = out_q;
-    owner_d = owner_q;
-    own_line_d = own_line_q;
-    own_slot_d = own_slot_q;
-    own_chan_d = own_chan_q;
-    live_bad_d = live_bad_q;
-    abort_d = abort_q;
-    own_open_d = own_open_q;
-    epoch_open_d = epoch_open_q;
-    epoch_d = epoch_q;
-    epoch_live_d = epoch_live_q;
-    epoch_line_d = epoch_line_q;
-    epoch_slot_d = epoch_slot_q;
-    epoch_chan_d = epoch_chan_q;
+    withdraw_d = '0;
+    rep_active_d = rep_active_q;
+    rep_line_d = rep_line_q;
+    rep_slot_d = rep_slot_q;
+    rep_chan_d = rep_chan_q;
+    rep_shown_a = rep_shown_q;
+    rep_done_d = rep_done_q;
+    rep_open_a = rep_open_q;
+    rep_epoch_a = rep_epoch_q;
+    rep_abort_d = rep_abort_q;
     close_d = 1'b0;
-    close_wait_d = close_wait_q;
+
+    live_start = '0;
+    live_release = withdraw_q;
+    live_blank = '0;
+    for (int l = 0; l < NUM_LINES; l++) live_start_epoch[l] = '0;
+    buf_flush = 1'b0;
+    buf_closing = 1'b0;
+    buf_rd_valid = 1'b0;
+    buf_load_ok = 1'b0;
+    buf_open_offer = 1'b0;
+    buf_epoch_offer = '0;
 
     wr_start = '0;
     wr_valid = '0;
@@ -347,38 +386,22 @@ module tbt_line_arb
     rd_ready = '0;
     for (int l = 0; l < NUM_LINES; l++) begin
       wr_slot[l]   = line_q[l].slot;
-      rd_slot[l]   = own_slot_q;
+      rd_slot[l]   = rep_slot_q;
       free_mask[l] = '0;
     end
     verdict_out = '0;
     count_bad = '0;
     count_overflow = '0;
     count_gap = '0;
-    count_replay = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) count_duplicate[c] = '0;
     count_line_duplicate = '0;
     event_valid = '0;
     early_request = '0;
     move_taken = 1'b0;
 
-    can_load = !out_q.valid || ext_arb_ready;
-    if (out_q.valid && ext_arb_ready) out_d.valid = 1'b0;
-
-    // Replay that ended with its verdict known closes its epoch now
-    if (close_q) begin
-      verdict_out  = '{valid: 1'b1, good: 1'b1, epoch: epoch_q};
-      epoch_open_d = 1'b0;
-      if (chan_q[epoch_chan_q].busy && chan_q[epoch_chan_q].buffered
-          && (chan_q[epoch_chan_q].line == epoch_line_q)
-          && (chan_q[epoch_chan_q].slot == epoch_slot_q)) begin
-        chan_d[epoch_chan_q].busy   = 1'b0;
-        chan_d[epoch_chan_q].resort = 1'b1;
-        if (chan_q[epoch_chan_q].expected == chan_q[epoch_chan_q].flight_seq) begin
-          chan_d[epoch_chan_q].expected = chan_q[epoch_chan_q].expected + 1'b1;
-        end
-      end
-      desc_d[epoch_line_q][epoch_slot_q].state = SLOT_FREE;
-      free_mask[epoch_line_q][epoch_slot_q] = 1'b1;
+    // Withdrawn live frames give their ids back
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (withdraw_q[l]) verdict_out.bad[live_epoch[l]] = 1'b1;
     end
 
     // The re-sort candidate comes from the table; its request is taken now
@@ -400,11 +423,18 @@ module tbt_line_arb
           count_bad[l] = 1'b1;
           event_valid[EVT_BAD_A+l] = 1'b1;
         end
-        if (line_d[l].landed && (line_d[l].route == ROUTE_LIVE)) begin
-          if (epoch_open_q && epoch_live_q && (epoch_line_q == 1'(l))) begin
-            verdict_out  = '{valid: 1'b1, good: verdict_good, epoch: epoch_q};
-            epoch_open_d = 1'b0;
+        // A live frame that has not landed yet is withdrawn whatever its verdict
+        if (line_d[l].live && live_has_id[l] && !withdraw_q[l]) begin
+          live_release[l] = 1'b1;
+          if (line_d[l].landed && verdict_good) begin
+            verdict_out.good[live_epoch[l]] = 1'b1;
+          end else begin
+            verdict_out.bad[live_epoch[l]] = 1'b1;
+            live_blank[l] = 1'b1;
           end
+          line_d[l].live = 1'b0;
+        end
+        if (line_d[l].landed && (line_d[l].route == ROUTE_LIVE)) begin
           channel = line_d[l].channel;
           if (chan_q[channel].busy && !chan_q[channel].buffered
               && (chan_q[channel].line == 1'(l))) begin
@@ -414,7 +444,6 @@ module tbt_line_arb
               chan_d[channel].expected = chan_q[channel].expected + 1'b1;
             end
           end
-          if (!verdict_good && (owner_q == OWN_LIVE) && (own_line_q == 1'(l))) live_bad_d = 1'b1;
         end else if (line_d[l].has_slot) begin
           apply = 1'b1;
         end
@@ -431,7 +460,6 @@ module tbt_line_arb
           && (!desc_q[l][apply_slot].known || !apply_good)) begin
         entry_state = desc_q[l][apply_slot].state;
         entry_started = desc_q[l][apply_slot].started;
-        entry_ended = desc_q[l][apply_slot].ended;
         channel = desc_q[l][apply_slot].channel;
         desc_d[l][apply_slot].known = 1'b1;
         desc_d[l][apply_slot].good = apply_good;
@@ -442,39 +470,52 @@ module tbt_line_arb
           desc_d[l][apply_slot].state = SLOT_FREE;
           free_mask[l][apply_slot] = 1'b1;
         end else if (entry_state == SLOT_FLIGHT) begin
-          // A good verdict that finds the last replay beat still waiting for the extractor is
-          // held until the beat is taken, so the epoch never closes ahead of its own payload
-          tail_waiting = apply_good && out_q.valid && out_q.replay && out_q.eof && !epoch_live_q
-              && (epoch_line_q == 1'(l)) && (epoch_slot_q == apply_slot);
-          if (entry_started && entry_ended && tail_waiting) begin
-            if (ext_arb_ready) close_d = 1'b1;
-            else close_wait_d = 1'b1;
-          end else if (entry_started && entry_ended) begin
-            // Replay already sent; its epoch waits for this verdict
-            verdict_out = '{valid: 1'b1, good: apply_good, epoch: epoch_q};
-            epoch_open_d = 1'b0;
+          if (entry_started && apply_good && rep_done_q) begin
+            // Replay already taken whole; its id waits for this verdict
+            close_now = 1'b1;
+          end else if (entry_started && !apply_good && !rep_shown_q) begin
+            // Nothing of the frame was shown, so it leaves no trace on the stream
+            rd_abort[l] = 1'b1;
+            buf_flush = 1'b1;
+            rep_active_d = 1'b0;
             desc_d[l][apply_slot].state = SLOT_FREE;
             free_mask[l][apply_slot] = 1'b1;
           end else if (entry_started && !apply_good) begin
-            abort_d = 1'b1;
+            rep_abort_d = 1'b1;
           end else if (!entry_started && !apply_good) begin
             desc_d[l][apply_slot].state = SLOT_FREE;
             free_mask[l][apply_slot] = 1'b1;
           end
-          if (((entry_ended && !tail_waiting) || !apply_good) && chan_q[channel].busy
-              && chan_q[channel].buffered
+          if (!apply_good && chan_q[channel].busy && chan_q[channel].buffered
               && (chan_q[channel].line == 1'(l)) && (chan_q[channel].slot == apply_slot)) begin
             chan_d[channel].busy   = 1'b0;
             chan_d[channel].resort = 1'b1;
-            if (apply_good && (chan_q[channel].expected == chan_q[channel].flight_seq)) begin
-              chan_d[channel].expected = chan_q[channel].expected + 1'b1;
-            end
           end
         end
       end
     end
 
-    // Frame starts: close a record that never got its verdict, open the new one with a spare slot
+    // A replay whose last part has been taken and whose verdict is good closes, and gives back its
+    // id if it has one
+    if (close_now) begin
+      if (rep_open_q) verdict_out.good[rep_epoch_q] = 1'b1;
+      rep_open_a   = 1'b0;
+      rep_active_d = 1'b0;
+      if (chan_q[rep_chan_q].busy && chan_q[rep_chan_q].buffered
+          && (chan_q[rep_chan_q].line == rep_line_q) && (chan_q[rep_chan_q].slot == rep_slot_q))
+      begin
+        chan_d[rep_chan_q].busy   = 1'b0;
+        chan_d[rep_chan_q].resort = 1'b1;
+        if (chan_q[rep_chan_q].expected == chan_q[rep_chan_q].flight_seq) begin
+          chan_d[rep_chan_q].expected = chan_q[rep_chan_q].expected + 1'b1;
+        end
+      end
+      desc_d[rep_line_q][rep_slot_q].state = SLOT_FREE;
+      free_mask[rep_line_q][rep_slot_q] = 1'b1;
+    end
+
+    // Frame starts: close a record that never got its verdict, open the new one with a spare slot.
+    // A frame of an idle channel is offered its live context at once.
     for (int l = 0; l < NUM_LINES; l++) begin
       if (line_d[l].active && line_d[l].verdict_seen
           && (line_d[l].eof_seen || (beat[l].valid && beat[l].sof))) begin
@@ -489,16 +530,17 @@ module tbt_line_arb
             active: 1'b1,
             landed: 1'b0,
             route: ROUTE_WAIT,
+            live: 1'b0,
             has_slot: slot_found[l] && page_avail[l],
             slot: slot_free[l],
             channel: beat[l].channel,
             seq: '0,
             eof_seen: 1'b0,
             verdict_seen: 1'b0,
-            good: 1'b0,
-            live_ok: 1'b1
+            good: 1'b0
         };
-        skid_count_d[l] = '0;
+        start_offer[l] = !chan_occupied[beat[l].channel] && !chan_q[beat[l].channel].busy
+            && !chan_q[beat[l].channel].resort && !ctx_busy[l];
         if (slot_found[l] && page_avail[l]) begin
           desc_d[l][slot_free[l]] = '{
               state: SLOT_PROV,
@@ -507,8 +549,7 @@ module tbt_line_arb
               known: 1'b0,
               good: 1'b0,
               second: 1'b0,
-              started: 1'b0,
-              ended: 1'b0
+              started: 1'b0
           };
           wr_start[l] = 1'b1;
           wr_slot[l] = slot_free[l];
@@ -521,17 +562,19 @@ module tbt_line_arb
       if (seq_in[l].valid && line_d[l].active && !line_d[l].landed) begin
         channel = seq_in[l].channel;
         seq_value = seq_in[l].seq;
+        landed_now[l] = 1'b1;
         line_d[l].landed = 1'b1;
         line_d[l].channel = channel;
         line_d[l].seq = seq_value;
         diff = seq_value - chan_q[channel].expected;
         other_copy = ((l == 1) && first_store && (first_channel == channel)
                       && (first_seq == seq_value)) || other_held[l];
-        // A pending re-sort may take the flight this cycle, and so may line A
+        live_now = line_d[l].live || start_offer[l];
+        // A pending re-sort may take the flight this cycle, and so may line A. A context still
+        // carrying the channel holds the winner back, unless it is this frame's own.
         busy = chan_q[channel].busy || chan_q[channel].resort
-            || ((l == 1) && first_flight && (first_channel == channel));
-        stream_free = (owner_q == OWN_IDLE) && (owner_d == OWN_IDLE) && can_load && !epoch_open_d
-            && !abort_q;
+            || ((l == 1) && first_flight && (first_channel == channel))
+            || (chan_occupied[channel] && !line_d[l].live);
         make_flight = 1'b0;
         if (line_d[l].verdict_seen && !line_d[l].good) begin
           route = ROUTE_DROP;
@@ -541,7 +584,7 @@ module tbt_line_arb
           count_line_duplicate[l] = 1'b1;
         end else if ((diff == '0) && !busy) begin
           make_flight = 1'b1;
-          if (stream_free && line_d[l].live_ok && !line_d[l].verdict_seen) begin
+          if (live_now && !line_d[l].verdict_seen) begin
             route = ROUTE_LIVE;
           end else if (line_d[l].has_slot) begin
             route = ROUTE_STORE;
@@ -565,6 +608,16 @@ module tbt_line_arb
         line_d[l].route = route;
         if ((diff == '0) && (route == ROUTE_STORE) && !make_flight) chan_d[channel].resort = 1'b1;
 
+        // Not the winner after all: the frame leaves its live context
+        if (route != ROUTE_LIVE) begin
+          start_offer[l] = 1'b0;
+          if (line_d[l].live) begin
+            line_d[l].live = 1'b0;
+            withdraw_d[l]  = 1'b1;
+            live_blank[l]  = 1'b1;
+          end
+        end
+
         if ((route != ROUTE_STORE) && line_d[l].has_slot) begin
           desc_d[l][line_d[l].slot].state = SLOT_FREE;
           free_mask[l][line_d[l].slot] = 1'b1;
@@ -583,17 +636,6 @@ module tbt_line_arb
           chan_d[channel].slot = line_d[l].slot;
           chan_d[channel].flight_seq = seq_value;
         end
-        if (route == ROUTE_LIVE) begin
-          owner_d = OWN_LIVE;
-          own_line_d = 1'(l);
-          own_chan_d = channel;
-          live_bad_d = 1'b0;
-          epoch_open_d = 1'b1;
-          epoch_d = epoch_q + 1'b1;
-          epoch_live_d = 1'b1;
-          epoch_line_d = 1'(l);
-          epoch_chan_d = channel;
-        end
         if (l == 0) begin
           first_flight  = make_flight;
           first_store   = route == ROUTE_STORE;
@@ -601,6 +643,32 @@ module tbt_line_arb
           first_seq     = seq_value;
         end
       end
+    end
+
+    // Live starts take the lowest free ids, line A first. An id broadcast now is free again for a
+    // part shown in the next cycle.
+    id_free = ~id_held | verdict_out.good | verdict_out.bad;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      channel = beat[l].channel;
+      if (start_offer[l] && !landed_now[l]) begin
+        // Another landing of this cycle may have taken the channel's flight
+        if (chan_d[channel].busy || chan_d[channel].resort) start_offer[l] = 1'b0;
+      end
+      if ((l == 1) && live_start[0] && (beat[0].channel == channel)) start_offer[l] = 1'b0;
+      if (start_offer[l]) begin
+        live_start[l]  = 1'b1;
+        line_d[l].live = 1'b1;
+        for (int e = NUM_EPOCHS - 1; e >= 0; e--) begin
+          if (id_free[e]) live_start_epoch[l] = EPOCH_W'(e);
+        end
+        id_free[live_start_epoch[l]] = 1'b0;
+      end
+    end
+
+    // A replay's first part takes the next free id unless its frame is known good by then
+    buf_open_offer = !(desc_d[rep_line_q][rep_slot_q].known && desc_d[rep_line_q][rep_slot_q].good);
+    for (int e = NUM_EPOCHS - 1; e >= 0; e--) begin
+      if (id_free[e]) buf_epoch_offer = EPOCH_W'(e);
     end
 
     // Re-sort apply, unless this cycle changed the channel or freed the pick
@@ -627,24 +695,9 @@ module tbt_line_arb
       end
     end
 
-    // Words of open frames: skid before the landing and for a live frame, buffer while kept
+    // Words of open frames go to the buffer until the frame goes live or is dropped
     for (int l = 0; l < NUM_LINES; l++) begin
       if (beat[l].valid && line_d[l].active && !line_d[l].eof_seen) begin
-        incoming = '{
-            data: beat[l].data,
-            keep: beat[l].keep,
-            offset: beat[l].offset,
-            sof: beat[l].sof,
-            eof: beat[l].eof
-        };
-        if ((line_d[l].route == ROUTE_LIVE)
-            || ((line_d[l].route == ROUTE_WAIT) && (skid_count_d[l] < SKID_COUNT_W'(SKID_WORDS))))
-        begin
-          skid_d[l][skid_count_d[l]] = incoming;
-          skid_count_d[l] = skid_count_d[l] + 1'b1;
-        end else if (line_d[l].route == ROUTE_WAIT) begin
-          line_d[l].live_ok = 1'b0;
-        end
         // The route and slot as they stood before this cycle's landing, to keep the buffer off
         // this cycle's decisions; a word written for a frame dropped now is freed with its slot
         if (beat[l].sof) begin
@@ -664,111 +717,51 @@ module tbt_line_arb
       end
     end
 
-    // Merged stream. A landing only takes an idle stream, so a replay owns it now exactly when it
-    // did at the start of the cycle. Its branches come first and test the register, which keeps
-    // the landing decisions off the verdict broadcast.
-    if (owner_q == OWN_REPLAY) begin
-      if (abort_d && !own_open_d) begin
-        // Nothing of the frame was sent, so it leaves no trace on the stream
-        rd_abort[own_line_d] = 1'b1;
-        abort_d = 1'b0;
-        owner_d = OWN_IDLE;
-        desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
-        free_mask[own_line_d][own_slot_d] = 1'b1;
-      end else if (can_load && abort_d) begin
-        // A replay cut short by its verdict ends with an empty closing beat. The bad verdict waits
-        // for this cycle so that no payload beat of the epoch is taken after it.
-        verdict_out = '{valid: 1'b1, good: 1'b0, epoch: epoch_q};
-        epoch_open_d = 1'b0;
-        out_d = '{
-            valid: 1'b1,
-            data: '0,
-            keep: '0,
-            offset: rd_offset[own_line_d],
-            sof: 1'b0,
-            eof: 1'b1,
-            channel: own_chan_d,
-            epoch: epoch_d,
-            replay: 1'b1
-        };
-        rd_abort[own_line_d] = 1'b1;
-        abort_d = 1'b0;
-        owner_d = OWN_IDLE;
-        desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
-        free_mask[own_line_d][own_slot_d] = 1'b1;
-      end else if (can_load && rd_valid[own_line_d]) begin
-        rd_ready[own_line_d] = 1'b1;
-        if (!own_open_d) begin
-          own_open_d = 1'b1;
-          epoch_open_d = 1'b1;
-          epoch_d = epoch_q + 1'b1;
-          epoch_live_d = 1'b0;
-          epoch_line_d = own_line_d;
-          epoch_slot_d = own_slot_d;
-          epoch_chan_d = own_chan_d;
-          count_replay[own_chan_d] = 1'b1;
-          event_valid[EVT_REPLAY_SRC] = 1'b1;
-        end
-        out_d = '{
-            valid: 1'b1,
-            data: rd_data[own_line_d],
-            keep: rd_keep[own_line_d],
-            offset: rd_offset[own_line_d],
-            sof: rd_sof[own_line_d],
-            eof: rd_eof[own_line_d],
-            channel: own_chan_d,
-            epoch: epoch_d,
-            replay: 1'b1
-        };
-        if (rd_eof[own_line_d]) begin
-          owner_d = OWN_IDLE;
-          desc_d[own_line_d][own_slot_d].ended = 1'b1;
-          if (desc_d[own_line_d][own_slot_d].known) close_wait_d = 1'b1;
+    // Buffer context. A replay cut short by its verdict ends with an empty closing part once
+    // nothing of it waits for the extractor; its bad verdict is broadcast in that cycle, so no
+    // payload of the epoch is taken after it.
+    if (rep_active_q && rep_abort_d && !buf_pending) begin
+      if (rep_open_q) verdict_out.bad[rep_epoch_q] = 1'b1;
+      buf_closing = !rep_done_q && !buf_last_taken;
+      buf_flush = 1'b1;
+      rd_abort[rep_line_q] = 1'b1;
+      rep_abort_d = 1'b0;
+      rep_open_a = 1'b0;
+      rep_active_d = 1'b0;
+      desc_d[rep_line_q][rep_slot_q].state = SLOT_FREE;
+      free_mask[rep_line_q][rep_slot_q] = 1'b1;
+    end else if (rep_active_q && rep_active_d && !rep_abort_d && !close_now) begin
+      buf_rd_valid = rd_valid[rep_line_q];
+      rd_ready[rep_line_q] = buf_rd_ready && buf_rd_valid;
+      buf_load_ok = 1'b1;
+      // A closing part of the replay before may still be taken after this one started
+      if (buf_last_taken && rep_shown_q) begin
+        rep_done_d = 1'b1;
+        if (desc_d[rep_line_q][rep_slot_q].known && desc_d[rep_line_q][rep_slot_q].good) begin
+          close_d = 1'b1;
         end
       end
-    end else if ((owner_d == OWN_LIVE) && can_load && (skid_count_d[own_line_d] != '0)) begin
-      first_word = skid_d[own_line_d][0];
-      take = ((skid_count_d[own_line_d] >= SKID_COUNT_W'(2)) && !first_word.eof) ? 2'd2 : 2'd1;
-      out_d = '{
-          valid: 1'b1,
-          data: {skid_d[own_line_d][1].data, first_word.data},
-          keep: {(take == 2'd2) ? skid_d[own_line_d][1].keep : 8'h00, first_word.keep},
-          offset: first_word.offset,
-          sof: first_word.sof,
-          eof: (take == 2'd2) ? skid_d[own_line_d][1].eof : first_word.eof,
-          channel: own_chan_d,
-          epoch: epoch_d,
-          replay: 1'b0
-      };
-      if (live_bad_d) out_d.keep = '0;
-      if (out_d.eof) owner_d = OWN_IDLE;
-      for (int w = 0; w < SKID_WORDS + 1; w++) begin
-        if (w + int'(take) < SKID_WORDS + 1)
-          skid_d[own_line_d][w] = skid_d[own_line_d][w+int'(take)];
-      end
-      skid_count_d[own_line_d] = skid_count_d[own_line_d] - SKID_COUNT_W'(take);
     end
 
-    // A replay known good closes in the cycle after its last beat is taken
-    if (close_wait_q && (!out_q.valid || ext_arb_ready)) begin
-      close_wait_d = 1'b0;
-      close_d = 1'b1;
-    end
-
-    // Start a buffered winner when the stream and the epoch are free. It waits a cycle when a
-    // landing could take the stream, or a verdict or a frame start on its own line could free
-    // it, so that no decision of this cycle feeds the start.
-    if (replay_found && (owner_q == OWN_IDLE) && !epoch_open_q && !close_q && !abort_q
+    // Start a buffered winner when the buffer context is free and nothing carries its channel. It
+    // waits a cycle when a landing, or a verdict or a frame start on its own line, could change
+    // what it relies on, so that no decision of this cycle feeds the start.
+    if (replay_found && !ctx_busy[CTX_BUF] && !close_q
         && !seq_in[0].valid && !seq_in[1].valid && !verdict_in[replay_line].valid
         && !buf_overflow[replay_line] && !(beat[replay_line].valid && beat[replay_line].sof)) begin
       rd_start[replay_line] = 1'b1;
       rd_slot[replay_line] = replay_slot;
       desc_d[replay_line][replay_slot].started = 1'b1;
-      owner_d = OWN_REPLAY;
-      own_line_d = replay_line;
-      own_slot_d = replay_slot;
-      own_chan_d = replay_chan;
-      own_open_d = 1'b0;
+      buf_flush = 1'b1;
+      rep_active_d = 1'b1;
+      rep_line_d = replay_line;
+      rep_slot_d = replay_slot;
+      rep_chan_d = replay_chan;
+      rep_shown_a = 1'b0;
+      rep_done_d = 1'b0;
+      rep_open_a = 1'b0;
+      rep_epoch_a = '0;
+      rep_abort_d = 1'b0;
     end
 
     // A resolved gap moves the expected number to a held frame known good. It stands back for a
@@ -809,65 +802,114 @@ module tbt_line_arb
     end
   end
 
+  // The buffer context's first part takes the offered id. This step follows the part's loading,
+  // so it stands apart from the next-state block that feeds the buffer context.
+  always_comb begin
+    rep_shown_d  = rep_shown_a;
+    rep_open_d   = rep_open_a;
+    rep_epoch_d  = rep_epoch_a;
+    count_replay = '0;
+    event_replay = '0;
+    if (buf_load_ok && buf_first_load && !rep_shown_q) begin
+      rep_shown_d = 1'b1;
+      rep_open_d = buf_open_offer;
+      rep_epoch_d = buf_open_offer ? buf_epoch_offer : '0;
+      count_replay[rep_chan_q] = 1'b1;
+      event_replay[EVT_REPLAY_SRC] = 1'b1;
+    end
+  end
+  assign replay_epoch = rep_epoch_d;
+  assign buf_part_open = rep_shown_q ? rep_open_a : buf_open_offer;
+  assign buf_part_epoch = rep_shown_q ? rep_epoch_q : (buf_open_offer ? buf_epoch_offer : '0);
+
+  // Room for the buffer context next cycle
+  assign buf_space = 2'd2 - 2'(live_hold_next[0]) - 2'(live_hold_next[1]);
+
   // Registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < NUM_LINES; l++) begin
         line_q[l] <= '0;
-        skid_count_q[l] <= '0;
         for (int s = 0; s < REPLAY_FRAMES; s++) begin
           desc_q[l][s] <= '0;
         end
       end
       for (int c = 0; c < NUM_CHANNELS; c++) chan_q[c] <= '0;
-      out_q <= '0;
-      owner_q <= OWN_IDLE;
-      own_line_q <= 1'b0;
-      own_slot_q <= '0;
-      own_chan_q <= '0;
-      live_bad_q <= 1'b0;
-      abort_q <= 1'b0;
-      own_open_q <= 1'b0;
-      epoch_open_q <= 1'b0;
-      epoch_q <= '0;
-      epoch_live_q <= 1'b0;
-      epoch_line_q <= 1'b0;
-      epoch_slot_q <= '0;
-      epoch_chan_q <= '0;
+      withdraw_q <= '0;
+      rep_active_q <= 1'b0;
+      rep_line_q <= 1'b0;
+      rep_slot_q <= '0;
+      rep_chan_q <= '0;
+      rep_shown_q <= 1'b0;
+      rep_done_q <= 1'b0;
+      rep_open_q <= 1'b0;
+      rep_epoch_q <= '0;
+      rep_abort_q <= 1'b0;
       close_q <= 1'b0;
-      close_wait_q <= 1'b0;
     end else begin
       line_q <= line_d;
-      skid_count_q <= skid_count_d;
       desc_q <= desc_d;
       chan_q <= chan_d;
-      out_q <= out_d;
-      owner_q <= owner_d;
-      own_line_q <= own_line_d;
-      own_slot_q <= own_slot_d;
-      own_chan_q <= own_chan_d;
-      live_bad_q <= live_bad_d;
-      abort_q <= abort_d;
-      own_open_q <= own_open_d;
-      epoch_open_q <= epoch_open_d;
-      epoch_q <= epoch_d;
-      epoch_live_q <= epoch_live_d;
-      epoch_line_q <= epoch_line_d;
-      epoch_slot_q <= epoch_slot_d;
-      epoch_chan_q <= epoch_chan_d;
+      withdraw_q <= withdraw_d;
+      rep_active_q <= rep_active_d;
+      rep_line_q <= rep_line_d;
+      rep_slot_q <= rep_slot_d;
+      rep_chan_q <= rep_chan_d;
+      rep_shown_q <= rep_shown_d;
+      rep_done_q <= rep_done_d;
+      rep_open_q <= rep_open_d;
+      rep_epoch_q <= rep_epoch_d;
+      rep_abort_q <= rep_abort_d;
       close_q <= close_d;
-      close_wait_q <= close_wait_d;
     end
   end
 
-  // Skid words carry no control state of their own
-  always_ff @(posedge clk) begin
-    skid_q <= skid_d;
+  // Merged stream
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_live
+    tbt_line_arb_live u_live (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .beat         (beat[l]),
+        .start        (live_start[l]),
+        .start_epoch  (live_start_epoch[l]),
+        .release_id   (live_release[l]),
+        .blank        (live_blank[l]),
+        .part         (live_part[l]),
+        .hold_next    (live_hold_next[l]),
+        .in_frame     (live_in_frame[l]),
+        .has_id       (live_has_id[l]),
+        .epoch        (live_epoch[l]),
+        .frame_channel(live_channel[l])
+    );
   end
 
-  assign arb_ext_beat_c3 = out_q;
-  assign arb_all_verdict = verdict_out;
+  tbt_line_arb_buffer u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (buf_rd_valid),
+      .rd_data      (rd_data[rep_line_q]),
+      .rd_keep      (rd_keep[rep_line_q]),
+      .rd_offset    (rd_offset[rep_line_q]),
+      .rd_sof       (rd_sof[rep_line_q]),
+      .rd_eof       (rd_eof[rep_line_q]),
+      .rd_ready     (buf_rd_ready),
+      .space        (buf_space),
+      .flush        (buf_flush),
+      .closing      (buf_closing),
+      .epoch        (buf_part_epoch),
+      .open         (buf_part_open),
+      .channel      (rep_chan_q),
+      .ext_arb_ready(ext_arb_ready),
+      .part         (buf_part),
+      .pending      (buf_pending),
+      .first_load   (buf_first_load),
+      .last_taken   (buf_last_taken)
+  );
 
+  assign arb_ext_beat_c3[CTX_LIVE_A] = live_part[0];
+  assign arb_ext_beat_c3[CTX_LIVE_B] = live_part[1];
+  assign arb_ext_beat_c3[CTX_BUF] = buf_part;
+  assign arb_all_verdict = verdict_out;
 
   // A channel waiting for its re-sort shows no gap. Between a close and the re-sort it holds the
   // next frame or a standby now behind, and the lanes would otherwise hold back their decisions.
@@ -986,15 +1028,15 @@ module tbt_line_arb
       .count_bad           (count_bad),
       .count_overflow      (count_overflow),
       .count_line_duplicate(count_line_duplicate),
-      .event_valid         (event_valid),
+      .event_valid         (event_valid | event_replay),
       .bad_landed          ({line_q[1].landed, line_q[0].landed}),
       .bad_channel         ({line_q[1].channel, line_q[0].channel}),
       .bad_seq             ({line_q[1].seq, line_q[0].seq}),
       .bad_reason          ({verdict_in[1].reason, verdict_in[0].reason}),
-      .replay_line         (own_line_q),
-      .replay_chan         (own_chan_q),
-      .replay_epoch        (epoch_q + 1'b1),
-      .replay_seq          (desc_q[own_line_q][own_slot_q].seq),
+      .replay_line         (rep_line_q),
+      .replay_chan         (rep_chan_q),
+      .replay_epoch        (replay_epoch),
+      .replay_seq          (desc_q[rep_line_q][rep_slot_q].seq),
       .move_channel        (move_channel),
       .move_from           (move_from),
       .move_to             (move_to),

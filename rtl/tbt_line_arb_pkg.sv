@@ -26,7 +26,6 @@ package tbt_line_arb_pkg;
     logic                 good;
     logic                 second;
     logic                 started;
-    logic                 ended;
   } desc_t;
 
   // Where a landed frame goes
@@ -36,21 +35,5 @@ package tbt_line_arb_pkg;
     ROUTE_STORE = 2'd2,
     ROUTE_DROP  = 2'd3
   } route_e;
-
-  // Owner of the merged stream
-  typedef enum logic [1:0] {
-    OWN_IDLE   = 2'd0,
-    OWN_LIVE   = 2'd1,
-    OWN_REPLAY = 2'd2
-  } owner_e;
-
-  // One receive word in a line's skid
-  typedef struct packed {
-    logic [XGMII_DATA_W-1:0]   data;
-    logic [XGMII_DATA_W/8-1:0] keep;
-    logic [OFFSET_W-1:0]       offset;
-    logic                      sof;
-    logic                      eof;
-  } word_t;
 
 endpackage

@@ -19,6 +19,7 @@ module tbt_line_arb_table
     input logic        [NUM_CHANNELS-1:0] chan_resort_q,
     input logic        [NUM_CHANNELS-1:0] chan_line_q,
     input logic        [      SLOT_W-1:0] chan_slot_q    [NUM_CHANNELS],
+    input logic        [NUM_CHANNELS-1:0] chan_occupied_q,
     input tbt_rx_seq_t                    seq_in         [   NUM_LINES],
 
     // Re-sort of the lowest channel that asks for one
@@ -92,14 +93,14 @@ module tbt_line_arb_table
     resort_take = resort_found && pick_found && !chan_busy_q[resort_chan];
   end
 
-  // Lowest channel whose frame in flight waits in a buffer
+  // Lowest channel whose frame in flight waits in a buffer and that no context carries
   always_comb begin
     replay_found = 1'b0;
     replay_chan  = '0;
     replay_line  = 1'b0;
     replay_slot  = '0;
     for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
-      if (chan_busy_q[c] && chan_buffered_q[c]
+      if (chan_busy_q[c] && chan_buffered_q[c] && !chan_occupied_q[c]
           && (desc_q[chan_line_q[c]][chan_slot_q[c]].state == SLOT_FLIGHT)
           && !desc_q[chan_line_q[c]][chan_slot_q[c]].started) begin
         replay_found = 1'b1;

@@ -6,79 +6,113 @@ module tbt_line_arb_chk
     input logic                          rst_n,
     input tbt_rx_beat_t                  mac_arb_beat_a_c2,
     input tbt_rx_beat_t                  mac_arb_beat_b_c2,
-    input tbt_rx_verdict_t               mac_arb_verdict_a,
-    input tbt_rx_verdict_t               mac_arb_verdict_b,
     input logic                          ext_arb_ready,
     input tbt_mrg_beat_t                 arb_ext_beat_c3,
     input tbt_verdict_t                  arb_all_verdict,
-    input logic            [        1:0] owner_q,
-    input logic                          own_line_q,
-    input logic            [        2:0] skid_count_q     [2],
-    input logic                          epoch_open_q,
-    input logic                          epoch_live_q,
-    input logic                          epoch_line_q,
-    input logic            [EPOCH_W-1:0] epoch_q,
-    input logic                          live_bad_q
+    input tbt_emask_t                    id_held,
+    input logic            [NUM_CTX-1:0] ctx_busy,
+    input logic          [CHANNEL_W-1:0] ctx_channel     [NUM_CTX]
 );
 
-  localparam logic [1:0] OWNER_LIVE = 2'd1;
+  tbt_mrg_part_t live_a;
+  tbt_mrg_part_t live_b;
+  tbt_mrg_part_t buffered;
+  tbt_emask_t shown;
+  assign live_a = arb_ext_beat_c3[CTX_LIVE_A];
+  assign live_b = arb_ext_beat_c3[CTX_LIVE_B];
+  assign buffered = arb_ext_beat_c3[CTX_BUF];
+  assign shown = arb_all_verdict.good | arb_all_verdict.bad;
 
-  tbt_rx_beat_t own_beat;
-  tbt_rx_verdict_t own_verdict;
-  assign own_beat = own_line_q ? mac_arb_beat_b_c2 : mac_arb_beat_a_c2;
-  assign own_verdict = epoch_line_q ? mac_arb_verdict_b : mac_arb_verdict_a;
+  // Ids held and broadcast in the cycle before
+  tbt_emask_t held_before;
+  tbt_emask_t shown_before;
+  logic buffer_waited;
+  always_ff @(posedge clk) begin
+    held_before   <= id_held;
+    shown_before  <= shown;
+    buffer_waited <= buffered.valid && !ext_arb_ready;
+  end
 
-  // The extractor never holds back a live frame
-  live_ready :
+  // A live part is the word its line showed one cycle earlier, in lanes 0 to 7
+  live_a_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (arb_ext_beat_c3.valid && !arb_ext_beat_c3.replay) |-> ext_arb_ready);
+      live_a.valid |-> ($past(mac_arb_beat_a_c2.valid) && !live_a.replay
+                        && (live_a.offset == $past(mac_arb_beat_a_c2.offset))
+                        && (live_a.data[63:0] == $past(mac_arb_beat_a_c2.data))
+                        && (live_a.keep[15:8] == '0)
+                        && ((live_a.keep & ~{8'h00, $past(mac_arb_beat_a_c2.keep)}) == '0)));
 
-  // Budget: a live word leaves in the next cycle once the skid holds at most one word
-  live_one_cycle :
+  live_b_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((owner_q == OWNER_LIVE) && own_beat.valid && !own_beat.sof
-       && (skid_count_q[own_line_q] <= 3'd1))
-      |=> (arb_ext_beat_c3.valid
-           && ((arb_ext_beat_c3.data[63:0] == $past(
-      own_beat.data
-  )) || (arb_ext_beat_c3.data[127:64] == $past(
-      own_beat.data
-  )))));
+      live_b.valid |-> ($past(mac_arb_beat_b_c2.valid) && !live_b.replay
+                        && (live_b.offset == $past(mac_arb_beat_b_c2.offset))
+                        && (live_b.data[63:0] == $past(mac_arb_beat_b_c2.data))
+                        && (live_b.keep[15:8] == '0)
+                        && ((live_b.keep & ~{8'h00, $past(mac_arb_beat_b_c2.keep)}) == '0)));
 
-  // The live frame's verdict is broadcast in the cycle it arrives (F+1)
-  live_verdict_same_cycle :
+  // Byte budget of the buffer part
+  buffer_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (epoch_open_q && epoch_live_q && own_verdict.valid)
-      |-> (arb_all_verdict.valid && (arb_all_verdict.good == own_verdict.good)
-           && (arb_all_verdict.epoch == epoch_q)));
+      buffered.valid |-> (((live_a.valid || live_b.valid) ? (buffered.keep[15:8] == '0) : 1'b1)
+                          && ((live_a.valid && live_b.valid) ? (buffered.keep == '0) : 1'b1)));
 
-  // One epoch at a time, each closed once
-  verdict_closes_open_epoch :
+  // A buffer part waits for the extractor with its first word unchanged
+  buffer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arb_all_verdict.valid |-> (epoch_open_q && (arb_all_verdict.epoch == epoch_q)));
+      (buffered.valid && !ext_arb_ready)
+      |=> (buffered.valid && (buffered.offset == $past(buffered.offset))
+           && (buffered.sof == $past(buffered.sof)) && (buffered.data[63:0] == $past(
+      buffered.data[63:0]
+  ))));
 
-  epoch_opens_after_close :
+  // Verdict masks never share a bit and name only ids in use
+  masks_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (epoch_open_q && !arb_all_verdict.valid) |=> (epoch_q == $past(
-      epoch_q
-  )));
+      (arb_all_verdict.good & arb_all_verdict.bad) == '0);
 
-  merged_beat_in_open_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (arb_ext_beat_c3.valid && arb_ext_beat_c3.sof) |-> (arb_ext_beat_c3.epoch == epoch_q));
+  masks_name_held_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) (shown & ~id_held) == '0);
 
-  // Nothing of a bad live frame enters the extractor after its verdict
-  squash_after_bad :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (live_bad_q && arb_ext_beat_c3.valid && !arb_ext_beat_c3.replay && !arb_ext_beat_c3.sof)
-      |-> (arb_ext_beat_c3.keep == '0));
+  // One id per context at most, so one id of the pool is always free
+  three_ids_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(id_held) <= NUM_CTX);
 
-  // Stream handshake: a beat holds until taken
-  beat_held :
+  // An open part names a held id. A first part takes an id that was free, or broadcast, in the
+  // cycle before, and a later part never carries open past its verdict.
+  for (genvar x = 0; x < NUM_CTX; x++) begin : g_ctx
+    open_part_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (arb_ext_beat_c3[x].valid && arb_ext_beat_c3[x].open)
+        |-> id_held[arb_ext_beat_c3[x].epoch]);
+
+    no_early_reuse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (arb_ext_beat_c3[x].valid && arb_ext_beat_c3[x].open && arb_ext_beat_c3[x].sof
+         && $past(rst_n) && !((x == CTX_BUF) && buffer_waited))
+        |-> (!held_before[arb_ext_beat_c3[x].epoch] || shown_before[arb_ext_beat_c3[x].epoch]));
+
+    open_cleared_after_verdict :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (arb_ext_beat_c3[x].valid && arb_ext_beat_c3[x].open && !arb_ext_beat_c3[x].sof)
+        |-> !shown_before[arb_ext_beat_c3[x].epoch]);
+
+    // Each channel is carried by one context at a time
+    for (genvar y = x + 1; y < NUM_CTX; y++) begin : g_other
+      one_context_per_channel :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(ctx_busy[x] && ctx_busy[y] && (ctx_channel[x] == ctx_channel[y])));
+    end
+  end
+
+  // Two open parts of one cycle belong to different channels
+  open_parts_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (arb_ext_beat_c3.valid && !ext_arb_ready) |=> (arb_ext_beat_c3 == $past(
-      arb_ext_beat_c3
-  )));
+      !(live_a.valid && live_a.open && live_b.valid && live_b.open
+        && (live_a.channel == live_b.channel))
+      && !(live_a.valid && live_a.open && buffered.valid && buffered.open
+           && (live_a.channel == buffered.channel))
+      && !(live_b.valid && live_b.open && buffered.valid && buffered.open
+           && (live_b.channel == buffered.channel)));
 
 endmodule
 
@@ -87,17 +121,10 @@ bind tbt_line_arb tbt_line_arb_chk u_line_arb_chk (
     .rst_n            (rst_n),
     .mac_arb_beat_a_c2(mac_arb_beat_a_c2),
     .mac_arb_beat_b_c2(mac_arb_beat_b_c2),
-    .mac_arb_verdict_a(mac_arb_verdict_a),
-    .mac_arb_verdict_b(mac_arb_verdict_b),
     .ext_arb_ready    (ext_arb_ready),
     .arb_ext_beat_c3  (arb_ext_beat_c3),
     .arb_all_verdict  (arb_all_verdict),
-    .owner_q          (owner_q),
-    .own_line_q       (own_line_q),
-    .skid_count_q     (skid_count_q),
-    .epoch_open_q     (epoch_open_q),
-    .epoch_live_q     (epoch_live_q),
-    .epoch_line_q     (epoch_line_q),
-    .epoch_q          (epoch_q),
-    .live_bad_q       (live_bad_q)
+    .id_held          (id_held),
+    .ctx_busy         (ctx_busy),
+    .ctx_channel      (ctx_channel)
 );

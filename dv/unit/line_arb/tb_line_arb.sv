@@ -71,10 +71,13 @@ module tb_line_arb;
   logic [31:0] start_seq[NUM_CHANNELS];
   bit lossy;
   bit gap_never;
+  bit hold_tail;
+  int tail_wait;
   int silence_window;
   int reset_cycle;
   logic [31:0] phase_two[$];
   int early_gap_events;
+  int expect_ctx[logic [33:0]];
   int stale_events[NUM_CHANNELS];
   int cycle;
   bit running;
@@ -155,19 +158,22 @@ module tb_line_arb;
     return 24 + int'($urandom % 32'd400);
   endfunction
 
-  // Output monitor
-  logic [7:0] got_byte[MAX_PAYLOAD];
-  bit got_seen[MAX_PAYLOAD];
-  bit frame_open;
-  bit frame_eof;
-  bit frame_verdict;
-  bit frame_good;
-  bit frame_replay;
-  int frame_verdict_cycle;
-  int frame_eof_cycle;
-  logic [EPOCH_W-1:0] frame_epoch;
-  logic [CHANNEL_W-1:0] frame_channel;
+  // Output monitor, one frame record per context
+  logic [7:0] got_byte[NUM_CTX][MAX_PAYLOAD];
+  bit got_seen[NUM_CTX][MAX_PAYLOAD];
+  bit ctx_open[NUM_CTX];
+  bit ctx_eof[NUM_CTX];
+  bit ctx_has_id[NUM_CTX];
+  bit ctx_verdict[NUM_CTX];
+  bit ctx_good[NUM_CTX];
+  bit ctx_first_shown;
+  int ctx_eof_cycle[NUM_CTX];
+  int ctx_start_cycle[NUM_CTX];
+  logic [EPOCH_W-1:0] ctx_epoch[NUM_CTX];
+  logic [CHANNEL_W-1:0] ctx_channel[NUM_CTX];
+  int chan_verdict_cycle[NUM_CHANNELS];
   logic [31:0] delivered[NUM_CHANNELS][$];
+  int delivered_ctx[logic [33:0]];
   int live_frames;
   int replay_frames;
   tbt_rx_beat_t previous_beat[2];
@@ -175,6 +181,11 @@ module tb_line_arb;
   int bad_events;
   int replay_events;
   int dropped_events;
+  int verdict_pairs;
+  int three_ids;
+  int buffer_starved;
+  int buffer_full_width;
+  int pending_open_tail;
 
   function automatic logic [63:0] keep_mask(logic [7:0] keep);
     logic [63:0] mask;
@@ -200,113 +211,181 @@ module tb_line_arb;
     host_req = '0;
   endtask
 
-  task automatic commit_frame();
+  task automatic commit_frame(int x);
     logic [31:0] seq;
     int len;
-    if (!frame_good) return;
+    logic [CHANNEL_W-1:0] channel;
+    ctx_open[x] = 1'b0;
+    if (!ctx_good[x]) return;
+    channel = ctx_channel[x];
     for (int i = 0; i < 4; i++) begin
-      if (!got_seen[i]) begin
+      if (!got_seen[x][i]) begin
         fail("committed frame without its sequence bytes");
         return;
       end
     end
-    seq = {got_byte[0], got_byte[1], got_byte[2], got_byte[3]};
-    if (!frame_len.exists(key(frame_channel, seq))) begin
-      fail($sformatf("committed unknown frame channel %0d seq %08x", frame_channel, seq));
+    seq = {got_byte[x][0], got_byte[x][1], got_byte[x][2], got_byte[x][3]};
+    if (!frame_len.exists(key(channel, seq))) begin
+      fail($sformatf("committed unknown frame channel %0d seq %08x", channel, seq));
       return;
     end
-    len = frame_len[key(frame_channel, seq)];
+    len = frame_len[key(channel, seq)];
     for (int i = 0; i < int'(MAX_PAYLOAD); i++) begin
-      if ((i < len) && (!got_seen[i] || (got_byte[i] != payload_byte(frame_channel, seq, i)))) begin
-        fail($sformatf("payload byte %0d of channel %0d seq %08x", i, frame_channel, seq));
+      if ((i < len) && (!got_seen[x][i] || (got_byte[x][i] != payload_byte(channel, seq, i)))) begin
+        fail($sformatf("payload byte %0d of channel %0d seq %08x", i, channel, seq));
         return;
       end
-      if ((i >= len) && got_seen[i]) begin
-        fail($sformatf("byte %0d past the end of channel %0d seq %08x", i, frame_channel, seq));
+      if ((i >= len) && got_seen[x][i]) begin
+        fail($sformatf("byte %0d past the end of channel %0d seq %08x", i, channel, seq));
         return;
       end
     end
-    delivered[frame_channel].push_back(seq);
-    if (frame_replay) replay_frames++;
+    delivered[channel].push_back(seq);
+    delivered_ctx[key(channel, seq)] = x;
+    if (x == CTX_BUF) replay_frames++;
     else live_frames++;
   endtask
 
   always @(posedge clk) begin
+    tbt_emask_t held;
+    tbt_emask_t taken_ids;
+    tbt_mrg_part_t part;
+    logic [EPOCH_W-1:0] lowest;
+    bit found;
     if (!rst_n) begin
-      frame_open <= 1'b0;
+      for (int x = 0; x < NUM_CTX; x++) ctx_open[x] = 1'b0;
+      ctx_first_shown = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) chan_verdict_cycle[c] = -10;
     end else begin
-      if (merged.valid && ext_ready) begin
-        if (merged.sof) begin
-          if (frame_open && (!frame_eof || !frame_verdict))
-            fail("frame started while another is open");
-          if (frame_open && frame_verdict && (frame_verdict_cycle >= cycle)) begin
-            fail("frame started in the cycle of the previous verdict");
-          end
-          frame_open = 1'b1;
-          frame_eof = 1'b0;
-          frame_verdict = 1'b0;
-          frame_epoch = merged.epoch;
-          frame_channel = merged.channel;
-          frame_replay = merged.replay;
-          for (int i = 0; i < int'(MAX_PAYLOAD); i++) got_seen[i] = 1'b0;
-        end
-        if (!frame_open || (merged.epoch != frame_epoch) || frame_eof) begin
-          fail("beat outside its frame");
-        end
-        if (frame_verdict && !frame_good && (merged.keep != '0)) begin
-          fail("payload of a bad epoch after its verdict");
-        end
-        for (int b = 0; b < MRG_BYTES; b++) begin
-          int offset;
-          offset = int'(16'(merged.offset + 16'(b)));
-          if (merged.keep[b]) begin
-            if (offset >= int'(MAX_PAYLOAD)) fail("offset out of range");
-            else begin
-              got_byte[offset] = merged.data[8*b+:8];
-              got_seen[offset] = 1'b1;
+      // Ids held at the start of the cycle; new frames take the lowest free, line A first
+      held = '0;
+      for (int x = 0; x < NUM_CTX; x++) begin
+        if (ctx_open[x] && ctx_has_id[x] && !ctx_verdict[x]) held[ctx_epoch[x]] = 1'b1;
+      end
+      if ($countones(held) == 3) three_ids++;
+      taken_ids = held;
+      for (int x = 0; x < NUM_CTX; x++) begin
+        part = merged[x];
+        if (part.valid && part.sof && ((x != CTX_BUF) || !ctx_first_shown)) begin
+          if (x == CTX_BUF) ctx_first_shown = 1'b1;
+          if (part.open) begin
+            lowest = '0;
+            found = 1'b0;
+            for (int e = NUM_EPOCHS - 1; e >= 0; e--) begin
+              if (!taken_ids[e]) begin
+                lowest = EPOCH_W'(e);
+                found  = 1'b1;
+              end
             end
-          end
-        end
-        // A live beat's newest word was on a line one cycle earlier
-        if (!merged.replay && (merged.keep != '0)) begin
-          logic [63:0] newest;
-          logic [15:0] newest_offset;
-          bit matched;
-          newest = (merged.keep[15:8] != '0) ? merged.data[127:64] : merged.data[63:0];
-          newest_offset = (merged.keep[15:8] != '0) ? merged.offset + 16'd8 : merged.offset;
-          matched = 1'b0;
-          for (int l = 0; l < 2; l++) begin
-            if (previous_beat[l].valid && (previous_beat[l].offset == newest_offset)
-                && ((previous_beat[l].data & keep_mask(
-                    previous_beat[l].keep
-                )) == (newest & keep_mask(
-                    previous_beat[l].keep
-                )))) begin
-              matched = 1'b1;
+            if (!found || (part.epoch != lowest)) begin
+              fail($sformatf("context %0d took id %0d, lowest free %0d", x, part.epoch, lowest));
             end
+            taken_ids[part.epoch] = 1'b1;
           end
-          if (!matched) fail("live beat not one cycle after its input word");
-        end
-        if (merged.eof) begin
-          frame_eof = 1'b1;
-          frame_eof_cycle = cycle;
-          if (frame_verdict) commit_frame();
         end
       end
-      if (verdict_out.valid) begin
-        if (!frame_open || frame_verdict || (verdict_out.epoch != frame_epoch)) begin
-          fail("verdict for no open epoch");
-        end else begin
-          // Tokens of a replay's last beat are still on their way in the cycle it is taken
-          if (frame_replay && verdict_out.good && (!frame_eof || (frame_eof_cycle >= cycle))) begin
-            fail("good verdict of a replay before the cycle after its last beat");
+
+      // Parts taken by the extractor; the live parts are never held
+      for (int x = 0; x < NUM_CTX; x++) begin
+        part = merged[x];
+        if (part.valid && ((x != CTX_BUF) || ext_ready)) begin
+          if (part.sof) begin
+            if (ctx_open[x]) fail($sformatf("frame started on context %0d while it is open", x));
+            for (int y = 0; y < NUM_CTX; y++) begin
+              if ((y != x) && ctx_open[y] && (ctx_channel[y] == part.channel)) begin
+                fail($sformatf("two frames of channel %0d open", part.channel));
+              end
+            end
+            if (chan_verdict_cycle[part.channel] >= cycle) begin
+              fail("frame started in the cycle of its channel's verdict");
+            end
+            ctx_open[x] = 1'b1;
+            ctx_eof[x] = 1'b0;
+            ctx_has_id[x] = part.open;
+            ctx_verdict[x] = !part.open;
+            ctx_good[x] = !part.open;
+            ctx_epoch[x] = part.epoch;
+            ctx_channel[x] = part.channel;
+            ctx_start_cycle[x] = cycle;
+            for (int i = 0; i < int'(MAX_PAYLOAD); i++) got_seen[x][i] = 1'b0;
           end
-          frame_verdict = 1'b1;
-          frame_good = verdict_out.good;
-          frame_verdict_cycle = cycle;
-          if (frame_eof) commit_frame();
+          if (x == CTX_BUF) ctx_first_shown = 1'b0;
+          if (!ctx_open[x] || ctx_eof[x] || (part.channel != ctx_channel[x])) begin
+            fail($sformatf("part outside its frame on context %0d", x));
+          end
+          if (part.open && (!ctx_has_id[x] || ctx_verdict[x] || (part.epoch != ctx_epoch[x]))) begin
+            fail($sformatf("open part on context %0d without its own open id", x));
+          end
+          if (ctx_verdict[x] && !ctx_good[x] && (part.keep != '0)) begin
+            fail("payload of a bad epoch after its verdict");
+          end
+          if ((part.replay != (x == CTX_BUF))) fail("replay bit does not follow the context");
+          for (int b = 0; b < MRG_BYTES; b++) begin
+            int offset;
+            offset = int'(16'(part.offset + 16'(b)));
+            if (part.keep[b]) begin
+              if (offset >= int'(MAX_PAYLOAD)) fail("offset out of range");
+              else begin
+                got_byte[x][offset] = part.data[8*b+:8];
+                got_seen[x][offset] = 1'b1;
+              end
+            end
+          end
+          // A live part is its line's word of the cycle before
+          if (x != CTX_BUF) begin
+            if (!previous_beat[x].valid || (previous_beat[x].offset != part.offset)
+                || (part.data[63:0] != previous_beat[x].data) || (part.keep[15:8] != '0)) begin
+              fail($sformatf("live part of line %0d not one cycle after its word", x));
+            end
+          end
+          if (part.eof) begin
+            ctx_eof[x] = 1'b1;
+            ctx_eof_cycle[x] = cycle;
+            if (ctx_verdict[x]) commit_frame(x);
+          end
         end
       end
+
+      // Verdict masks
+      if ((verdict_out.good & verdict_out.bad) != '0) fail("verdict masks share a bit");
+      if ((verdict_out.good != '0) && (verdict_out.bad != '0)) verdict_pairs++;
+      for (int e = 0; e < NUM_EPOCHS; e++) begin
+        if (verdict_out.good[e] || verdict_out.bad[e]) begin
+          found = 1'b0;
+          for (int x = 0; x < NUM_CTX; x++) begin
+            if (!found && ctx_open[x] && ctx_has_id[x] && !ctx_verdict[x]
+                && (ctx_epoch[x] == EPOCH_W'(e))) begin
+              found = 1'b1;
+              if ((x == CTX_BUF) && verdict_out.good[e]
+                  && (!ctx_eof[x] || (ctx_eof_cycle[x] >= cycle))) begin
+                fail("good verdict of a replay before the cycle after its last part");
+              end
+              ctx_verdict[x] = 1'b1;
+              ctx_good[x] = verdict_out.good[e];
+              chan_verdict_cycle[ctx_channel[x]] = cycle;
+              if (ctx_eof[x]) commit_frame(x);
+            end
+          end
+          if (!found) fail($sformatf("verdict for id %0d, which no open frame holds", e));
+        end
+      end
+
+      // Coverage of the shared stream
+      if (merged[CTX_LIVE_A].valid && merged[CTX_LIVE_B].valid && u_dut.rep_active_q
+          && !merged[CTX_BUF].valid) begin
+        buffer_starved++;
+      end
+      if (merged[CTX_BUF].valid && ext_ready && (merged[CTX_BUF].keep[15:8] != '0)
+          && (buffer_starved != 0)) begin
+        buffer_full_width++;
+      end
+      if (merged[CTX_BUF].valid && merged[CTX_BUF].eof && merged[CTX_BUF].open && !ext_ready
+          && ((merged[CTX_LIVE_A].valid && merged[CTX_LIVE_A].sof && merged[CTX_LIVE_A].open)
+              || (merged[CTX_LIVE_B].valid && merged[CTX_LIVE_B].sof && merged[CTX_LIVE_B].open)))
+      begin
+        pending_open_tail++;
+      end
+
       // With A always first and nothing lost, a frame is in flight or a re-sort is due whenever
       // the channel holds one, so its gap window never runs
       if (gap_never) begin
@@ -355,9 +434,18 @@ module tb_line_arb;
   // The extractor holds back only replay beats, which come at 16 bytes a cycle
   always_comb begin
     ext_ready = 1'b1;
-    if (replay_backpressure && merged.valid && merged.replay && stall) ext_ready = 1'b0;
+    if (replay_backpressure && merged[CTX_BUF].valid && stall) ext_ready = 1'b0;
+    if (hold_tail && merged[CTX_BUF].valid && merged[CTX_BUF].eof && (tail_wait < 30)) begin
+      ext_ready = 1'b0;
+    end
   end
   always @(negedge clk) stall <= ($urandom % 3) == 0;
+
+  // The last part of a replay waits up to 30 cycles, so that its verdict comes first
+  always @(posedge clk) begin
+    if (merged[CTX_BUF].valid && merged[CTX_BUF].eof && !ext_ready) tail_wait <= tail_wait + 1;
+    else tail_wait <= 0;
+  end
 
   always @(posedge clk) begin
     if (!running) cycle <= -1;
@@ -580,6 +668,145 @@ module tb_line_arb;
           t += (1400 + FRAME_OVERHEAD + 7) / 8;
         end
       end
+      "overlap", "a12": begin
+        // A 1,500-byte frame of one channel on one line, and 10 cycles later the first copy of
+        // another channel's next frame on the other line, which must go live at once. In the a12
+        // variant the later frame starts in lane 4, so its sequence field lands one word late.
+        for (int n = 0; n < 10; n++) begin
+          int first;
+          int second;
+          first = (scenario == "a12") ? 1 : 0;
+          second = (scenario == "a12") ? 0 : 1;
+          published[first].push_back(seq[first]);
+          published[second].push_back(seq[second]);
+          place(0, first, seq[first], 1500, t, 1'b1, 1'b0, 1'b0);
+          place(1, second, seq[second], 200, t + 10, 1'b1, 1'b0, scenario == "a12");
+          place(1, first, seq[first], 1500, t + 260, 1'b1, 1'b0, 1'b0);
+          place(0, second, seq[second], 200, t + 300, 1'b1, 1'b0, 1'b0);
+          expect_ctx[key(first, seq[first])] = CTX_LIVE_A;
+          expect_ctx[key(second, seq[second])] = CTX_LIVE_B;
+          seq[first]++;
+          seq[second]++;
+          t += 600;
+        end
+      end
+      "a12_a13": begin
+        // N-1 live on A, N held on B and known good before N-1 ends, A's copy of N lost. N is
+        // replayed after N-1 closes, and N+1 lands on A during that replay, so it must wait in
+        // the buffer and follow N.
+        for (int n = 0; n < 8; n++) begin
+          published[0].push_back(seq[0]);
+          published[0].push_back(seq[0] + 1);
+          published[0].push_back(seq[0] + 2);
+          place(0, 0, seq[0], 1400, t, 1'b1, 1'b0, 1'b0);
+          place(1, 0, seq[0] + 1, 600, t + 20, 1'b1, 1'b0, n[0]);
+          place(0, 0, seq[0] + 2, 300, t + 190, 1'b1, 1'b0, n[1]);
+          place(1, 0, seq[0] + 2, 300, t + 450, 1'b1, 1'b0, 1'b0);
+          expect_ctx[key(0, seq[0])] = CTX_LIVE_A;
+          expect_ctx[key(0, seq[0]+1)] = CTX_BUF;
+          expect_ctx[key(0, seq[0]+2)] = CTX_BUF;
+          seq[0] += 3;
+          t += 700;
+        end
+      end
+      "a14": begin
+        // A's copy of N fails, so B's copy is replayed while it still arrives. Its last part is
+        // held back until its good verdict has come, while frames of another channel start on A.
+        for (int n = 0; n < 10; n++) begin
+          published[0].push_back(seq[0]);
+          place(0, 0, seq[0], 800, t, 1'b0, 1'b0, 1'b0);
+          place(1, 0, seq[0], 800, t + 40, 1'b1, 1'b0, n[0]);
+          for (int k = 0; k < 8; k++) begin
+            published[1].push_back(seq[1]);
+            place(0, 1, seq[1], 80 + 8 * k, t + 120, 1'b1, 1'b0, k[0]);
+            place(1, 1, seq[1], 80 + 8 * k, t + 320, 1'b1, 1'b0, 1'b0);
+            seq[1]++;
+          end
+          seq[0]++;
+          t += 700;
+        end
+      end
+      "verdict_pair": begin
+        // Frames of two channels end in the same cycle on both lines, one good and one bad, A's
+        // bad in even rounds and B's in odd ones. The bad one's other copy comes later.
+        for (int n = 0; n < 12; n++) begin
+          int len;
+          len = 100 + int'($urandom % 600);
+          published[0].push_back(seq[0]);
+          published[1].push_back(seq[1]);
+          place(0, 0, seq[0], len, t, n[0], 1'b0, 1'b0);
+          place(1, 1, seq[1], len, t, !n[0], 1'b0, 1'b0);
+          place(1, 0, seq[0], len, t + 200, 1'b1, 1'b0, 1'b1);
+          place(0, 1, seq[1], len, t + 200, 1'b1, 1'b0, 1'b1);
+          seq[0]++;
+          seq[1]++;
+          t += 500;
+        end
+      end
+      "replay_both_live": begin
+        // A standby of channel 2 replays while both lines carry long live frames of channels 0 and
+        // 1, so the buffer context first gets no room and then all of it
+        for (int n = 0; n < 5; n++) begin
+          published[2].push_back(seq[2]);
+          published[0].push_back(seq[0]);
+          published[1].push_back(seq[1]);
+          place(0, 2, seq[2], 300, t, 1'b0, 1'b0, 1'b0);
+          place(1, 2, seq[2], 300, t + 20, 1'b1, 1'b0, n[0]);
+          place(0, 0, seq[0], 1500, t + 40, 1'b1, 1'b0, 1'b0);
+          place(1, 1, seq[1], 1500, t + 60, 1'b1, 1'b0, 1'b1);
+          place(1, 0, seq[0], 1500, t + 400, 1'b1, 1'b0, 1'b0);
+          place(0, 1, seq[1], 1500, t + 450, 1'b1, 1'b0, 1'b0);
+          expect_ctx[key(0, seq[0])] = CTX_LIVE_A;
+          expect_ctx[key(1, seq[1])] = CTX_LIVE_B;
+          expect_ctx[key(2, seq[2])] = CTX_BUF;
+          seq[0]++;
+          seq[1]++;
+          seq[2]++;
+          t += 900;
+        end
+      end
+      "ids": begin
+        // Two channels at a time, one first on each line, the other copy later, one first copy in
+        // four bad, so live frames and replays hold ids together
+        for (int n = 0; n < 150; n++) begin
+          int first;
+          int second;
+          int len_a;
+          int len_b;
+          first = int'($urandom % 3);
+          second = (first + 1 + int'($urandom % 2)) % 3;
+          len_a = 64 + int'($urandom % 500);
+          len_b = 64 + int'($urandom % 500);
+          published[first].push_back(seq[first]);
+          published[second].push_back(seq[second]);
+          place(0, first, seq[first], len_a, t, ($urandom % 4) != 0, 1'b0, 1'($urandom));
+          place(1, second, seq[second], len_b, t + int'($urandom % 20), ($urandom % 4) != 0, 1'b0,
+                1'($urandom));
+          place(1, first, seq[first], len_a, t + 30 + int'($urandom % 40), 1'b1, 1'b0,
+                1'($urandom));
+          place(0, second, seq[second], len_b, t + 30 + int'($urandom % 40), 1'b1, 1'b0,
+                1'($urandom));
+          seq[first]++;
+          seq[second]++;
+          t += (len_a + len_b) / 8 + 20;
+        end
+      end
+      "exhaust_both": begin
+        // Channel 0 loses a frame while both lines also carry channel 1, so the buffers fill with
+        // channel 0's held frames beside live traffic and the gap is declared early
+        for (int n = 0; n < 40; n++) begin
+          if (n == 3) begin
+            published[0].push_back(seq[0]);
+            frame_len[key(0, seq[0])] = 100;
+          end else begin
+            publish_both(0, seq[0], 1400, t, t + 8, 1'b1, 1'b1);
+          end
+          seq[0]++;
+          publish_both(1, seq[1], 200, t, t + 8, 1'b1, 1'b1);
+          seq[1]++;
+          t += (1600 + 2 * FRAME_OVERHEAD + 7) / 8;
+        end
+      end
       "silence_together": begin
         // No traffic: the four silence windows run out in one cycle
       end
@@ -705,6 +932,12 @@ module tb_line_arb;
     line_free[1] = 0;
     host_req = '0;
     replay_backpressure = 1'b0;
+    hold_tail = 1'b0;
+    verdict_pairs = 0;
+    three_ids = 0;
+    buffer_starved = 0;
+    buffer_full_width = 0;
+    pending_open_tail = 0;
     for (int l = 0; l < 2; l++) begin
       for (int t = 0; t < int'(MAX_CYCLES); t++) begin
         sched_beat[l][t] = '0;
@@ -721,7 +954,8 @@ module tb_line_arb;
     if ((scenario == "backpressure") || (scenario == "trailing_backpressure")) begin
       replay_backpressure = 1'b1;
     end
-    lossy = scenario == "exhaust";
+    lossy = (scenario == "exhaust") || (scenario == "exhaust_both");
+    hold_tail = scenario == "a14";
     gap_never = (scenario == "trailing_standby") || (scenario == "trailing_backpressure");
     if (lossy) gap_window = 20000;
     silence_window = (scenario == "silence") ? 500 : 0;
@@ -834,8 +1068,28 @@ module tb_line_arb;
           && (stale_events[c] != 0))
         fail("unexpected stale event");
     end
+    // Directed expectations of the shared stream
+    foreach (expect_ctx[k]) begin
+      if (!delivered_ctx.exists(k)) fail($sformatf("frame %09x not delivered", k));
+      else if (delivered_ctx[k] != expect_ctx[k]) begin
+        fail($sformatf("frame %09x on context %0d, expected %0d", k, delivered_ctx[k], expect_ctx[k]));
+      end
+    end
+    if ((scenario == "verdict_pair") && (verdict_pairs < 12)) begin
+      fail($sformatf("%0d cycles with a good and a bad verdict", verdict_pairs));
+    end
+    if ((scenario == "replay_both_live") && ((buffer_starved == 0) || (buffer_full_width == 0))) begin
+      fail($sformatf("buffer context starved %0d cycles, then %0d full parts", buffer_starved,
+                     buffer_full_width));
+    end
+    if ((scenario == "a14") && (pending_open_tail == 0)) fail("no live start beside a held tail");
+    if (((scenario == "ids") || (scenario == "replay_both_live")) && (three_ids == 0)) begin
+      fail("never three ids held");
+    end
     $display("%0d frames live, %0d replayed, %0d replay events, %0d bad copies", live_frames,
              replay_frames, replay_events, bad_copies);
+    $display("%0d verdict pairs, %0d cycles with three ids, %0d starved, %0d held tails",
+             verdict_pairs, three_ids, buffer_starved, pending_open_tail);
     if (failures == 0) begin
       $display("PASS tbt_line_arb %s", scenario);
       $display("TEST PASSED");

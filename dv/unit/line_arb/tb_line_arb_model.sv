@@ -134,14 +134,15 @@ module tb_line_arb_model;
     verdict = t + fcs_word - 1;
   endtask
 
-  // Output monitor
-  logic [7:0] got_byte[MAX_PAYLOAD];
-  bit got_seen[MAX_PAYLOAD];
-  bit frame_open;
-  bit frame_eof;
-  bit frame_verdict;
-  bit frame_good;
-  logic [EPOCH_W-1:0] frame_epoch;
+  // Output monitor, one frame record per context
+  logic [7:0] got_byte[NUM_CTX][MAX_PAYLOAD];
+  bit got_seen[NUM_CTX][MAX_PAYLOAD];
+  bit ctx_open[NUM_CTX];
+  bit ctx_eof[NUM_CTX];
+  bit ctx_has_id[NUM_CTX];
+  bit ctx_verdict[NUM_CTX];
+  bit ctx_good[NUM_CTX];
+  logic [EPOCH_W-1:0] ctx_epoch[NUM_CTX];
   logic [31:0] delivered[$];
   logic [31:0] gap_from[$];
   logic [31:0] gap_to[$];
@@ -151,20 +152,21 @@ module tb_line_arb_model;
   int dropped_events;
   int replay_from_a;
 
-  task automatic commit_frame();
+  task automatic commit_frame(int x);
     logic [31:0] seq;
-    if (!frame_good) return;
-    seq = {got_byte[0], got_byte[1], got_byte[2], got_byte[3]};
+    ctx_open[x] = 1'b0;
+    if (!ctx_good[x]) return;
+    seq = {got_byte[x][0], got_byte[x][1], got_byte[x][2], got_byte[x][3]};
     if (!frame_len.exists(seq)) begin
       fail($sformatf("committed frame %08x that has no good copy", seq));
       return;
     end
     for (int i = 0; i < int'(MAX_PAYLOAD); i++) begin
-      if ((i < frame_len[seq]) && (!got_seen[i] || (got_byte[i] != payload_byte(seq, i)))) begin
+      if ((i < frame_len[seq]) && (!got_seen[x][i] || (got_byte[x][i] != payload_byte(seq, i)))) begin
         fail($sformatf("payload byte %0d of %08x", i, seq));
         return;
       end
-      if ((i >= frame_len[seq]) && got_seen[i]) begin
+      if ((i >= frame_len[seq]) && got_seen[x][i]) begin
         fail($sformatf("byte %0d past the end of %08x", i, seq));
         return;
       end
@@ -173,47 +175,63 @@ module tb_line_arb_model;
   endtask
 
   always @(posedge clk) begin
+    tbt_mrg_part_t part;
+    bit found;
     if (!rst_n) begin
-      frame_open <= 1'b0;
+      for (int x = 0; x < NUM_CTX; x++) ctx_open[x] = 1'b0;
     end else begin
-      if (merged.valid) begin
-        if (merged.sof) begin
-          if (frame_open && (!frame_eof || !frame_verdict))
-            fail("frame started while another is open");
-          frame_open = 1'b1;
-          frame_eof = 1'b0;
-          frame_verdict = 1'b0;
-          frame_epoch = merged.epoch;
-          for (int i = 0; i < int'(MAX_PAYLOAD); i++) got_seen[i] = 1'b0;
-        end
-        if (!frame_open || (merged.epoch != frame_epoch) || frame_eof)
-          fail("beat outside its frame");
-        if (frame_verdict && !frame_good && (merged.keep != '0))
-          fail("payload of a bad epoch after its verdict");
-        for (int b = 0; b < MRG_BYTES; b++) begin
-          int offset;
-          offset = int'(16'(merged.offset + 16'(b)));
-          if (merged.keep[b]) begin
-            if (offset >= int'(MAX_PAYLOAD)) begin
-              fail("offset out of range");
-            end else begin
-              got_byte[offset] = merged.data[8*b+:8];
-              got_seen[offset] = 1'b1;
+      for (int x = 0; x < NUM_CTX; x++) begin
+        part = merged[x];
+        if (part.valid) begin
+          if (part.sof) begin
+            // One channel, so one frame on the stream at a time
+            for (int y = 0; y < NUM_CTX; y++) begin
+              if (ctx_open[y]) fail("frame started while another is open");
+            end
+            ctx_open[x] = 1'b1;
+            ctx_eof[x] = 1'b0;
+            ctx_has_id[x] = part.open;
+            ctx_verdict[x] = !part.open;
+            ctx_good[x] = !part.open;
+            ctx_epoch[x] = part.epoch;
+            for (int i = 0; i < int'(MAX_PAYLOAD); i++) got_seen[x][i] = 1'b0;
+          end
+          if (!ctx_open[x] || ctx_eof[x]) fail("part outside its frame");
+          if (part.open && (ctx_verdict[x] || (part.epoch != ctx_epoch[x])))
+            fail("open part without its own open id");
+          if (ctx_verdict[x] && !ctx_good[x] && (part.keep != '0))
+            fail("payload of a bad epoch after its verdict");
+          for (int b = 0; b < MRG_BYTES; b++) begin
+            int offset;
+            offset = int'(16'(part.offset + 16'(b)));
+            if (part.keep[b]) begin
+              if (offset >= int'(MAX_PAYLOAD)) begin
+                fail("offset out of range");
+              end else begin
+                got_byte[x][offset] = part.data[8*b+:8];
+                got_seen[x][offset] = 1'b1;
+              end
             end
           end
-        end
-        if (merged.eof) begin
-          frame_eof = 1'b1;
-          if (frame_verdict) commit_frame();
+          if (part.eof) begin
+            ctx_eof[x] = 1'b1;
+            if (ctx_verdict[x]) commit_frame(x);
+          end
         end
       end
-      if (verdict_out.valid) begin
-        if (!frame_open || frame_verdict || (verdict_out.epoch != frame_epoch)) begin
-          fail("verdict for no open epoch");
-        end else begin
-          frame_verdict = 1'b1;
-          frame_good = verdict_out.good;
-          if (frame_eof) commit_frame();
+      for (int e = 0; e < NUM_EPOCHS; e++) begin
+        if (verdict_out.good[e] || verdict_out.bad[e]) begin
+          found = 1'b0;
+          for (int x = 0; x < NUM_CTX; x++) begin
+            if (!found && ctx_open[x] && ctx_has_id[x] && !ctx_verdict[x]
+                && (ctx_epoch[x] == EPOCH_W'(e))) begin
+              found = 1'b1;
+              ctx_verdict[x] = 1'b1;
+              ctx_good[x] = verdict_out.good[e];
+              if (ctx_eof[x]) commit_frame(x);
+            end
+          end
+          if (!found) fail("verdict for no open epoch");
         end
       end
       if (evt_drop) dropped_events++;
