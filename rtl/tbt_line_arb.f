@@ -8,4 +8,5 @@ rtl/tbt_line_arb_gap.sv
 rtl/tbt_line_arb_table.sv
 rtl/tbt_line_arb_live.sv
 rtl/tbt_line_arb_buffer.sv
+rtl/tbt_line_arb_route.sv
 rtl/tbt_line_arb.sv

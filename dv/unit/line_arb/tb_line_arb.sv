@@ -371,7 +371,7 @@ module tb_line_arb;
       end
 
       // Coverage of the shared stream
-      if (merged[CTX_LIVE_A].valid && merged[CTX_LIVE_B].valid && u_dut.rep_active_q
+      if (merged[CTX_LIVE_A].valid && merged[CTX_LIVE_B].valid && u_dut.u_buffer.active_q
           && !merged[CTX_BUF].valid) begin
         buffer_starved++;
       end
