@@ -1,15 +1,18 @@
 Line arbiter and sequence tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The line arbiter merges the two feed lines into one stream for the message extractor. Lines A and B
-carry the same sequenced datagrams, and the copy whose sequence field lands first wins. The arbiter
-tracks every channel's next expected sequence number, drops copies it has already delivered, and keeps
-the losing copy and any early frame in a replay buffer of its line (``tbt_replay_buf``, one per line).
-Every frame it puts on the merged stream opens an epoch, and the frame's verdict, broadcast on
-``arb_all_verdict``, closes it. At most one epoch is open at a time.
+The line arbiter merges the two feed lines into the three frame contexts of the merged stream. Lines
+A and B carry the same sequenced datagrams, and the copy whose sequence field lands first wins. The
+arbiter tracks every channel's next expected sequence number, drops copies it has already
+delivered, and keeps the losing copy and any early frame in a replay buffer of its line
+(``tbt_replay_buf``, one per line). A winner travels in its own line's live context while the other
+line's frames travel beside it. Standby copies, held frames and winners that had to wait leave from
+the buffers on the buffer context, one frame at a time.
 
-A live winner passes with one cycle of latency: a beat that the receive MAC shows in cycle 2 is on
-``arb_ext_beat_c3`` in cycle 3. Frames from the replay buffer leave at up to 16 bytes a cycle.
+Every word of a live frame passes with one cycle of latency: a beat that the receive MAC shows on
+``mac_arb_beat`` in cycle 2 is in its line's live part of ``arb_ext_beat_c3`` in cycle 3, wherever
+the frame starts and wherever its sequence field ends. Frames from a replay buffer leave at up to 16
+bytes a cycle, in the room the live contexts leave.
 
 Ports
 ^^^^^
@@ -34,7 +37,8 @@ Ports
    * - ``mac_arb_beat_a_c2``, ``mac_arb_beat_b_c2``
      - in
      - Receive words of lines A and B (``tbt_rx_beat_t``). A frame runs from the beat with ``sof``
-       to the beat with ``eof``. The beat with ``sof`` holds the first payload byte.
+       to the beat with ``eof``, one beat a cycle. The beat with ``sof`` holds the first payload
+       byte and the frame's channel.
    * - ``mac_arb_seq_a``, ``mac_arb_seq_b``
      - in
      - Sequence field of the frame on that line, valid in the cycle of the beat that holds its last
@@ -42,22 +46,22 @@ Ports
    * - ``mac_arb_verdict_a``, ``mac_arb_verdict_b``
      - in
      - Verdict of the frame on that line, valid in cycle F+1, where F is the cycle of the word holding
-       the last FCS byte on the feed port.
+       the last FCS byte on the feed port. It comes after the frame's ``sof`` beat.
    * - ``mac_arb_frame_start_a``, ``mac_arb_frame_start_b``
      - in
      - Pulse with the ``sof`` beat of a matched frame. Restarts the silence window of the beat's
        channel.
    * - ``ext_arb_ready``
      - in
-     - The extractor takes ``arb_ext_beat_c3`` in a cycle where both valid and ready are high. Ready
-       may be low only for replayed frames. A live frame never waits (the bound checker asserts it).
+     - The extractor takes the buffer part of ``arb_ext_beat_c3`` in a cycle where its valid and
+       ready are both high. The live parts are taken whenever they are valid.
    * - ``arb_ext_beat_c3``
      - out
-     - Merged stream (``tbt_mrg_beat_t``), driven from a register.
+     - Merged beat (``tbt_mrg_beat_t``), one registered part per context, see Frame contexts.
    * - ``arb_all_verdict``
      - out
-     - Verdict broadcast (``tbt_verdict_t``): valid for one cycle with the epoch it closes and good or
-       bad.
+     - Verdict broadcast (``tbt_verdict_t``): the ids whose frames ended good and bad in this
+       cycle, see Epoch ids and verdicts.
    * - ``arb_all_chan_status[NUM_CHANNELS]``
      - out
      - Per channel: ``stale``, ``gap`` (gap window running or expired and not yet resolved) and
@@ -69,6 +73,49 @@ Ports
 
 Parameters are ``NUM_CHANNELS`` (at most 4), ``REPLAY_BYTES`` (a multiple of 256, default 16,384) and
 ``REPLAY_FRAMES`` (descriptor slots per line, a power of two, default 16).
+
+The RTL is split into the top (``tbt_line_arb``, id allocation and wiring), the sequence tracker
+(``tbt_line_arb_route``: line records, descriptors and channels), one live context per line
+(``tbt_line_arb_live``), the buffer context (``tbt_line_arb_buffer``), the held-frame searches
+(``tbt_line_arb_table``), the gap and silence windows (``tbt_line_arb_gap``) and the registers
+(``tbt_line_arb_regs``).
+
+Frame contexts
+^^^^^^^^^^^^^^
+
+Each part of ``arb_ext_beat_c3`` carries one context's frame:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Context
+     - Contents
+   * - ``CTX_LIVE_A``, ``CTX_LIVE_B``
+     - The winner of that line, one receive word a cycle. ``data[63:0]``, ``keep[7:0]`` and
+       ``offset`` are the MAC's word of the cycle before, and the upper half has ``keep`` zero.
+       ``replay`` is 0. The part is never held.
+   * - ``CTX_BUF``
+     - Replays of held frames, one frame at a time, two words a cycle at most. ``data[63:0]`` and
+       ``keep[7:0]`` are the first word, ``offset`` is its offset, and the upper half is the next
+       word. ``keep`` is formed from the payload length, so bytes before offset 0 and after the
+       payload are never marked. ``replay`` is 1.
+
+A live part *holds a frame* from the cycle its ``sof`` part is shown up to and including the cycle
+its ``eof`` part is shown. Because the MAC sends a frame's beats back to back, the part is valid in
+every one of those cycles. The buffer part may carry two words in a cycle in which no live part holds
+a frame, one word when one live part does and none when both do. The only exception is the empty
+closing part of a replay cut short (``eof`` set, ``keep`` zero), which carries no byte and is shown
+whatever the live parts hold.
+
+The room is decided in the cycle before the parts are shown, together with the live starts, so the
+buffer part yields within a cycle when a live frame starts. A buffer part that is not taken is formed
+again in the next cycle from the same first word: it keeps ``offset``, ``sof`` and its lower half,
+and its upper word leaves or joins as the room changes.
+
+A context *carries* a channel from the cycle its frame's first part is shown until its last part has
+been shown and the frame's id, if it has one, has been broadcast. A buffer part that is still
+waiting for the extractor also carries its channel. No two contexts carry one channel at a time.
 
 Sequence numbers
 ^^^^^^^^^^^^^^^^
@@ -88,10 +135,10 @@ sequence field of a frame lands on line L, the frame is classified at once:
      - Dropped.
    * - behind
      - Dropped and counted in CHAN_DUPLICATES.
-   * - expected, no frame in flight, no re-sort pending
-     - Winner, now in flight. It goes live if the merged stream is free (see below), otherwise into
-       L's buffer, from which it is replayed.
-   * - expected, a frame in flight or a re-sort pending
+   * - expected, no frame in flight, no re-sort pending, no other context carries the channel
+     - Winner, now in flight. It stays live if it started live (see Live frames), otherwise it
+       goes into L's buffer, from which it is replayed.
+   * - expected, a frame in flight, a re-sort pending or another context carrying the channel
      - Standby copy, held in L's buffer.
    * - ahead
      - Held in L's buffer.
@@ -100,63 +147,92 @@ sequence field of a frame lands on line L, the frame is classified at once:
    * - to be held, but L's buffer has no slot or page
      - Dropped and counted in LINE_OVERFLOW_A or _B, and a gap may be declared early (see Gaps).
 
-The merged stream is free when no frame is on it, its output register can load, and no epoch is open
-after the verdicts of this cycle. A winner also goes live only if the sequence field landed while the
-skid still held every earlier word of the frame (the field ends within the first four payload words).
 When both lines land in the same cycle, line A is classified first, so A wins a tie and B's copy
 becomes the standby.
 
-Live frames and latency
-^^^^^^^^^^^^^^^^^^^^^^^
+Live frames
+^^^^^^^^^^^
 
-Until its sequence field lands, each line keeps the words of its frame in a four-word skid. A live
-winner then leaves the skid two words at a time, as one 16-byte merged beat whose lower half is the
-older word: ``data[63:0]`` and ``keep[7:0]`` are the first word, ``offset`` is its offset, and the upper
-half is the next word. A word that arrives when the skid holds at most one word leaves in the next
-cycle. With the sequence field in the first payload word, every word leaves one cycle after it
-arrived. With the field ending in the second word (a lane-4 start puts only two payload bytes in the
-first word), the first merged beat holds words 0 and 1 and every later word again leaves one cycle
-after it arrived. The main-path budget of one cycle therefore holds when the sequence field ends
-within the first two payload words.
+The arbiter decides at a frame's ``sof`` beat whether it starts in its line's live context, because
+a lane-4 start puts only two payload bytes in the first word and the sequence field then lands one
+word later. The frame starts live when all of these hold in the cycle of its ``sof`` beat:
 
-Beats keep the receive MAC's ``keep`` and ``offset`` and carry the channel, the epoch and
-``replay = 0``. When the verdict of a live frame is bad, every later beat of that frame is sent with
-``keep`` all zero until its ``eof``, so no byte of a bad epoch reaches the extractor after its verdict.
+* its channel has no frame in flight and no re-sort pending,
+* no context carries its channel,
+* its own line's live context holds no frame and no id,
+* line A does not start a frame of the same channel in the same cycle (A goes first),
+* if the sequence field lands in the same cycle, the frame is the winner, and otherwise no landing
+  of that cycle has just made another copy the channel's frame in flight.
 
-Epochs and verdicts
-^^^^^^^^^^^^^^^^^^^
+Its first part, with ``sof``, is shown in the next cycle with a new epoch id, and every later word
+follows one cycle after it arrives. The landing confirms the frame when it is the winner. Any other
+outcome withdraws it. The part loaded in the landing cycle and all later parts up to ``eof`` are sent
+with ``keep`` all zero, and the frame's id is broadcast in the bad mask in the cycle after the
+landing. A frame whose verdict arrives before its landing is withdrawn in the same way, with its id
+in the bad mask of the verdict cycle. The withdrawn frame is classified like any other frame, so it
+may be held and replayed later from the buffer, then with a new id. Only the sequence header can
+have reached the extractor before a withdrawal, because messages follow the sequence field, so the
+bad mask squashes nothing that a message wrote.
 
-The epoch counter is ``EPOCH_W`` bits wide and wraps. A frame opens the next epoch in the cycle its
-first beat is loaded into ``arb_ext_beat_c3``, live or replayed. A replay whose frame turns out bad
-before its first beat is loaded is dropped without a beat, an epoch or a broadcast. The verdict of the
-open epoch is broadcast as follows:
+A frame that does not start live at its ``sof`` beat never goes live. If it wins at its landing, it is
+stored and replayed as soon as nothing carries its channel. For example, line A carries a 1,500-byte
+datagram of channel 0, and line B's first copy of the next frame of channel 1 arrives 10 cycles
+later. Channel 1 is idle, so the frame starts in ``CTX_LIVE_B`` and each of its words is on the
+merged stream one cycle after it arrives, beside channel 0's frame.
 
-.. list-table::
+When the verdict of a live frame is good, it is broadcast in the cycle the MAC shows it, and the
+frame's parts loaded from that cycle on carry ``open`` clear. When it is bad, it is broadcast in the
+same cycle, and the frame's later parts are sent with ``keep`` all zero until its ``eof``, so no byte
+of a bad epoch reaches the extractor after its verdict. A live frame's verdict can arrive one cycle
+before its last beat. That beat still follows, with the id already given back.
+
+Epoch ids and verdicts
+^^^^^^^^^^^^^^^^^^^^^^
+
+Every frame shown before its verdict is known takes an id of the pool (``NUM_EPOCHS`` = 4) when its
+first part is shown: a live frame at its ``sof`` part, and a replay at its first part unless its own
+verdict is already known good by then. A replay known good takes no id, carries ``open`` clear and
+``epoch`` zero on every part, and is not broadcast. Each context holds one id at most, so at most
+three are held and one id is always free.
+
+The id is the lowest-numbered free one. In one cycle line A's start takes its id first, then line
+B's, then the buffer's first part. An id is free again once its verdict has been broadcast, so an id
+broadcast in cycle V can be given to a frame whose first part is shown in cycle V+1 (that is,
+chosen in cycle V). Every part of a frame carries its ``epoch``, and ``open`` is set on the parts
+loaded before the frame's id is broadcast.
+
+.. list-table:: Broadcast of an id
    :header-rows: 1
-   :widths: 34 66
+   :widths: 36 64
 
    * - Frame
      - Broadcast
-   * - live
-     - In the cycle the MAC shows its verdict (F+1), with the same good or bad.
-   * - replayed, verdict known when the replay starts
-     - Good, in the cycle after the cycle in which its last beat is taken.
-   * - replayed, verdict still to come
-     - In the cycle the MAC shows the verdict (F+1 of its line) if the last beat has been taken by
-       then. A good verdict that comes earlier is held until the cycle after the last beat is taken.
-       A bad one stops the replay: the frame ends with one closing beat (``eof``, ``keep`` all zero)
-       instead of its remaining beats, and the verdict is broadcast in the cycle that beat is
-       loaded. That is the cycle the verdict arrives, unless a replay beat is still waiting for
-       ``ext_arb_ready``, in which case it is the cycle that beat is taken.
+   * - live, landed as the winner
+     - In the cycle the MAC shows its verdict (F+1), in the good or the bad mask.
+   * - live, not the winner at its landing
+     - Bad, in the cycle after the landing.
+   * - live, verdict before its landing
+     - Bad, in the verdict cycle.
+   * - replayed with an id, verdict good
+     - Good, in the cycle after the cycle in which its last part is taken, or in the verdict cycle
+       if the verdict comes later.
+   * - replayed with an id, verdict bad
+     - The replay stops. Once no part of it waits for the extractor, the frame ends with one
+       closing part (``eof``, ``keep`` all zero) instead of its remaining words, and the id is
+       broadcast bad in the cycle that part is loaded. If the last part was already taken, the
+       broadcast is in the verdict cycle and no closing part follows.
+   * - replay whose verdict turns bad before its first part is shown
+     - Dropped without a part, an id or a broadcast.
 
-A frame's first beat is never on ``arb_ext_beat_c3`` before the cycle after the previous epoch's
-broadcast, so a read in the first cycle of the next frame sees the committed state. A live frame's verdict can arrive one
-cycle before its last beat. That beat still follows, with the epoch already closed.
+Two frames that end in one cycle are broadcast together, one bit each, and the good and bad masks
+never share a bit. A frame's first part is never shown before the cycle after the broadcast of its
+channel's previous frame, so a read in the first cycle of the next frame sees the committed state.
 
-When the frame in flight closes good, its channel's expected number advances by one (only if it still
-equals the frame's number, so a host write in between wins). When it closes bad, nothing advances.
-In both cases the channel is re-sorted. A landing in the same cycle as the close is classified
-against the number before the close.
+When the frame in flight closes good, its channel's expected number advances by one (only if it
+still equals the frame's number, so a host write in between wins). When it closes bad, nothing
+advances. In both cases the channel is re-sorted. A live frame closes with its verdict, a replay with
+its broadcast, and a replay known good in the cycle after its last part is taken. A landing in the
+same cycle as the close is classified against the number before the close.
 
 Held frames and replay
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -174,15 +250,14 @@ the frame in flight (the copy that arrived first, line A if both arrived togethe
 copy of that number stays held as its standby. One channel is re-sorted a cycle, lowest channel first.
 
 A held frame is freed at its own bad verdict, whatever its role. A standby is freed by the re-sort
-after its winner closes good. The frame in flight is freed when its epoch closes.
+after its winner closes good. The frame in flight is freed when it closes.
 
-When the merged stream is free and no epoch is open, the lowest channel whose frame in flight waits
-in a buffer starts its replay. The start is put off by a cycle while a sequence field lands on either
-line, or a verdict or a frame start arrives on the line of that buffer. A replay may start while its frame is still arriving: it never reads
-a RAM line that is not yet written, and it knows its last beat only once the frame's ``eof`` is
-stored. The first replay beat is on the merged stream four cycles after the start at the earliest. Replay beats carry two
-words (16 bytes), ``replay = 1``, and a ``keep`` formed from the payload length, so bytes before
-offset 0 and after the payload are never marked. A replay beat waits while ``ext_arb_ready`` is low.
+When the buffer context carries nothing, the lowest channel whose frame in flight waits in a buffer
+and that no context carries starts its replay. The start is put off by a cycle while a sequence field
+lands on either line, or a verdict or a frame start arrives on the line of that buffer. A replay may
+start while its frame is still arriving: it never reads a RAM line that is not yet written, and it
+knows its last word only once the frame's ``eof`` is stored. The first replay part is on the merged
+stream four cycles after the start at the earliest.
 
 Gaps and stale channels
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -253,13 +328,16 @@ When requests meet
      - A is classified first.
    * - the in-flight frame closes and the next number lands
      - The landing is classified against the number before the close, so the frame is held and
-       the re-sort in the next cycle sends it from the buffer. After a live frame the stream is
-       still busy with its last beat in that cycle anyway.
+       the re-sort in the next cycle sends it from the buffer.
    * - a landing of the expected number while its channel waits for a re-sort
      - The copy is held, and the re-sort in that or the next cycle sends the first-arrived held
        copy.
-   * - a live landing and a waiting replay
-     - The live winner takes the stream.
+   * - a live start and a replay on the buffer context
+     - The live frame starts, and the buffer part shown in the next cycle has one word less.
+   * - frames of one channel start on both lines
+     - Line A's frame starts live and line B's is stored.
+   * - verdicts of two frames
+     - Both are broadcast in the cycle, one in each mask or both in one.
    * - host write of CHAN_EXPECTED and any change of that channel's number
      - The host value wins. A host write takes effect at the end of the cycle in which its answer
        is given.
@@ -348,7 +426,7 @@ error and changes nothing. Counters wrap, and each changes one cycle after the e
      - CHAN_REPLAYS
      - RO
      - 0x00000000
-     - Frames whose first replay beat was loaded. 4 entries, stride 0x20.
+     - Frames whose first replay part was shown. 4 entries, stride 0x20.
 
 .. list-table:: BUFFER_FREE_PAGES
    :header-rows: 1
@@ -444,7 +522,7 @@ full is dropped and ``evt_drop`` pulses in the next cycle.
    * - EVT_REPLAY
      - bit 0 line of the buffer
      - channel
-     - epoch of the replay (raised with its first beat)
+     - epoch id of the replay, 0 for a replay known good (raised with its first part)
      - sequence number
      - 0
    * - EVT_STALE
@@ -461,23 +539,72 @@ Tests
 ^^^^^
 
 The unit testbench ``dv/unit/line_arb`` drives both lines with datagrams whose payload encodes channel,
-sequence number and byte position, and checks every frame committed by a good verdict against that
-encoding. A frame must be committed once, in sequence order, for every number that had at least one
-good copy, with one EVT_GAP for every run of numbers with none. At the end both buffers must be empty
-and no buffer may have run out. The good verdict of a replayed frame must come no earlier than the
-cycle after its last beat is taken.
+sequence number and byte position. Its monitor keeps one frame record per context and checks every
+frame committed by a good verdict (or shown known good) against that encoding. A frame must be
+committed once, in sequence order, for every number that had at least one good copy, with one EVT_GAP
+for every run of numbers with none. The monitor also checks that
+
+* a context starts a frame only after its previous frame has ended and been broadcast, and no two
+  contexts hold frames of one channel,
+* no frame of a channel starts in the cycle of its channel's previous broadcast,
+* every live part is its line's word of the cycle before,
+* each new id is the lowest free one (held ids counted at the start of the cycle, line A before line
+  B before the buffer), every mask bit names an open frame, and ``open`` is clear after the broadcast,
+* the good verdict of a replay comes no earlier than the cycle after its last part is taken.
+
+At the end both buffers must be empty and no buffer may have run out. The bound checker
+(``tbt_line_arb_chk``) asserts the one-cycle live path, the room of the buffer part, the buffer part
+held with its first word, disjoint masks naming held ids, at most three ids held, no id reused before
+the cycle after its broadcast, and one context per channel.
 
 In ``tbt_line_arb_standby_replay_trailing_its_copy`` both lines carry back-to-back datagrams of 380
 to 619 bytes, B about 40 cycles behind A, and every second copy on A is bad. Each of B's standbys is
 then replayed while its own copy is still arriving, so the replay catches up with the buffer's writer
-and its last beat is read only after the frame's ``eof`` is stored. Since A is always first and no
+and its last part is read only after the frame's ``eof`` is stored. Since A is always first and no
 frame is lost, ``gap`` must stay low for the whole test. The ``_backpressure`` variant also holds
-back replay beats at random.
+back buffer parts at random.
 
 At the end of every test the ``arb_time_stat`` pulses must add up to CHAN_DUPLICATES and CHAN_GAPS
 and to the number of times a channel's stale flag rose. In ``tbt_line_arb_silence_together`` no frame
 arrives and the four silence windows are written so that they run out in the same cycle, so four
 stale markings queue up and leave one a cycle.
+
+The directed tests of both lines live name the context each frame must be delivered from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Expected
+   * - ``tbt_line_arb_both_live_overlap``
+     - Line A carries a 1,500-byte frame of channel 0, and 10 cycles later line B the first copy of
+       channel 1's next frame. Channel 1's frame is delivered from ``CTX_LIVE_B``, channel 0's from
+       ``CTX_LIVE_A``, ten rounds.
+   * - ``tbt_line_arb_a12_other_line_live``
+     - The same with the channels swapped and the later frame starting in lane 4, so that it starts
+       live before its sequence field lands (rule A12).
+   * - ``tbt_line_arb_a12_a13_wait_behind_replay``
+     - N-1 of channel 0 is live on A, B holds N (known good before N-1 ends) and A's N is lost. N
+       is replayed after N-1 closes, and N+1 lands on A during the replay. N+1 must come from the
+       buffer after N (rules A12, A13).
+   * - ``tbt_line_arb_a14_id_after_last_part``
+     - B's standby of channel 0 is replayed while it still arrives, and its last part is held back
+       until its good verdict has come, while frames of channel 1 start on A. The ids must differ
+       and the replay's broadcast must follow its last part (rule A14).
+   * - ``tbt_line_arb_two_verdicts_one_cycle``
+     - Frames of two channels end in one cycle on both lines, one good and one bad, in both orders.
+       Twelve cycles must show both masks, and the bad frame's other copy is delivered.
+   * - ``tbt_line_arb_replay_beside_both_live``
+     - A standby of channel 2 is replayed while both lines carry 1,500-byte frames of channels 0 and
+       1. The buffer part must get no room for a while and full parts after, and three ids must be
+       held at once.
+   * - ``tbt_line_arb_exhaustion_both_lines_busy``
+     - Channel 0 loses a frame while both lines also carry channel 1. The buffers run out and the
+       gap is declared early, with nothing duplicated or reordered.
+   * - ``tbt_line_arb_epoch_ids``
+     - Two channels at a time, one first on each line, a quarter of the first copies bad. The id
+       checks above run on every new frame, and three ids must be held at once.
 
 A second testbench (``tb_line_arb_model``) runs the directed tests of the arbitration rules with two
 descriptor slots and 1,024 bytes per line. The expected frames, gap events and overflow counts of
