@@ -463,6 +463,18 @@ so the buffer context's yield to a live winner appears only as a free order of s
 leave out the host's write of the expected number and the rule that re-sorts one channel a
 cycle.
 
+The line arbiter's RTL follows these rules with three refinements that the model does not show.
+The RTL decides at a frame's first word whether it starts live, because a lane-4 start lands the
+sequence field one word later and a live context carries 8 bytes a cycle, so it cannot catch up.
+A frame whose channel is busy at its first word is stored even when the channel frees before its
+landing, which with the usual header is the same cycle or the next. The model's check that a live
+winner never waits takes the state at the landing, so it allows those frames to go live. A frame
+started live that is not the winner at its landing is withdrawn, and its id is broadcast in the bad
+mask. The model has no step between a frame's start and its landing, so neither the withdrawal nor
+its id is modelled. A replay known good takes no id, as A13 says, but its channel advances after its
+last part rather than at its start, which is the other choice of A6. The model checks only the
+start choice with both lines live. We did not change the model or run it again for these.
+
 Speculation with two open frames
 """"""""""""""""""""""""""""""""
 
@@ -616,7 +628,7 @@ as a choice).
      - A12
      - Line A streams a 1,500-byte datagram of channel Y while the first copy of channel X's next
        frame lands on line B 10 cycles later. X's frame must go live and its order start in cycle
-       26.
+       26. The unit test is ``tbt_line_arb_a12_other_line_live``.
    * - A channel counted as free once its replay's epoch had closed at the start. The next frame
        of the channel went live beside the replay, so two frames of one channel were open and their
        messages interleaved.
@@ -624,14 +636,15 @@ as a choice).
      - With N-1 of channel X live on line A, line B holds N, whose verdict is good before N-1 ends.
        When N-1 closes good, N replays from B's buffer, and N+1 lands on line A during the replay.
        N+1 must be stored and delivered after N's last beat, and every message of N must reach the
-       extractor before any of N+1.
+       extractor before any of N+1. The unit test is ``tbt_line_arb_a12_a13_wait_behind_replay``.
    * - The id of a live frame returned to the pool when the frame ended. The first copy of Y's
        frame then went live before that verdict was broadcast, and took the same id.
      - A14
      - Channel X's frame N is replayed while it still arrives, and its good verdict comes before
        the last replay beat is taken (hold ``ext_arb_ready`` low). In that window the first copy
        of a Y frame lands on the other line. Its epoch id must differ from N's, N's verdict must be
-       broadcast after its last beat, and both frames must be delivered once.
+       broadcast after its last beat, and both frames must be delivered once. The unit test is
+       ``tbt_line_arb_a14_id_after_last_part``.
    * - A good verdict left its id's bit in a mask. The id was reissued to the next frame of X, whose
        bad verdict then dropped state and an action of the closed frame.
      - S14
