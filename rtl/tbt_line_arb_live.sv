@@ -1,8 +1,7 @@
 // Live context of one feed line.
 // A frame started here passes word by word, one cycle after the receive MAC shows it, from its sof
-// to its eof. The arbiter decides the start and hands in the epoch id; after the id is released or
-// the frame is withdrawn the rest of the frame still runs through with open clear, and with keep
-// zero once it is blanked.
+// to its eof. The arbiter decides the start and hands in the epoch id. Once the id is given back
+// the rest of the frame still runs through with open clear, and with keep zero if it is blanked.
 module tbt_line_arb_live
   import tbt_pkg::*;
 (

@@ -117,7 +117,7 @@ module tb_line_arb;
     first_offset = lane4 ? -6 : -2;
     words = (len - 1 - first_offset) / 8 + 1;
     seq_word = (3 - first_offset) / 8;
-    fcs_word = (len + 3 - first_offset) / 8;
+    fcs_word = (len + extra_bytes + 3 - first_offset) / 8;
     wire_seq = corrupt_seq ? seq + 32'h4000_0000 : seq;
     spoiled = good ? -1 : 5 + int'($urandom % 32'(len - 5));
     if (t + fcs_word + 2 >= int'(MAX_CYCLES)) begin
@@ -147,7 +147,7 @@ module tb_line_arb;
     sched_seq[line][t+seq_word] = '{valid: 1'b1, channel: 2'(channel), seq: wire_seq};
     sched_verdict[line][t+fcs_word-1] = '{valid: 1'b1, good: good, reason: good ? 8'h00 : 8'h80};
     sched_start[line][t] = 1'b1;
-    line_free[line] = t + (len + FRAME_OVERHEAD + 7) / 8;
+    line_free[line] = t + (len + extra_bytes + FRAME_OVERHEAD + 7) / 8;
     if (t + words > last_cycle) last_cycle = t + words;
     frame_len[key(channel, seq)] = len;
     if (good) good_copy[key(channel, seq)] = 1'b1;
@@ -186,6 +186,9 @@ module tb_line_arb;
   int buffer_starved;
   int buffer_full_width;
   int pending_open_tail;
+  int buffer_starts;
+  int extra_bytes;
+  int late_good;
 
   function automatic logic [63:0] keep_mask(logic [7:0] keep);
     logic [63:0] mask;
@@ -255,6 +258,8 @@ module tb_line_arb;
     if (!rst_n) begin
       for (int x = 0; x < NUM_CTX; x++) ctx_open[x] = 1'b0;
       ctx_first_shown = 1'b0;
+      buffer_starts = 0;
+      replay_events = 0;
       for (int c = 0; c < NUM_CHANNELS; c++) chan_verdict_cycle[c] = -10;
     end else begin
       // Ids held at the start of the cycle; new frames take the lowest free, line A first
@@ -267,7 +272,10 @@ module tb_line_arb;
       for (int x = 0; x < NUM_CTX; x++) begin
         part = merged[x];
         if (part.valid && part.sof && ((x != CTX_BUF) || !ctx_first_shown)) begin
-          if (x == CTX_BUF) ctx_first_shown = 1'b1;
+          if (x == CTX_BUF) begin
+            ctx_first_shown = 1'b1;
+            buffer_starts++;
+          end
           if (part.open) begin
             lowest = '0;
             found = 1'b0;
@@ -360,6 +368,7 @@ module tb_line_arb;
                   && (!ctx_eof[x] || (ctx_eof_cycle[x] >= cycle))) begin
                 fail("good verdict of a replay before the cycle after its last part");
               end
+              if ((x == CTX_BUF) && verdict_out.good[e] && ctx_eof[x]) late_good++;
               ctx_verdict[x] = 1'b1;
               ctx_good[x] = verdict_out.good[e];
               chan_verdict_cycle[ctx_channel[x]] = cycle;
@@ -807,6 +816,23 @@ module tb_line_arb;
           t += (1600 + 2 * FRAME_OVERHEAD + 7) / 8;
         end
       end
+      "late_verdict": begin
+        // B's copies carry bytes past their UDP length, so their verdict comes 30 cycles after
+        // their last payload word. A's bad copy makes B's the standby, which is replayed while it
+        // arrives and taken whole before its good verdict.
+        for (int n = 0; n < 12; n++) begin
+          int len;
+          len = 100 + int'($urandom % 150);
+          published[0].push_back(seq[0]);
+          place(0, 0, seq[0], 100, t, 1'b0, 1'b0, 1'b0);
+          extra_bytes = 240;
+          place(1, 0, seq[0], len, t + 5, 1'b1, 1'b0, n[0]);
+          extra_bytes = 0;
+          expect_ctx[key(0, seq[0])] = CTX_BUF;
+          seq[0]++;
+          t += 200;
+        end
+      end
       "silence_together": begin
         // No traffic: the four silence windows run out in one cycle
       end
@@ -938,6 +964,9 @@ module tb_line_arb;
     buffer_starved = 0;
     buffer_full_width = 0;
     pending_open_tail = 0;
+    buffer_starts = 0;
+    extra_bytes = 0;
+    late_good = 0;
     for (int l = 0; l < 2; l++) begin
       for (int t = 0; t < int'(MAX_CYCLES); t++) begin
         sched_beat[l][t] = '0;
@@ -1021,6 +1050,7 @@ module tb_line_arb;
     begin
       int duplicates;
       int gaps;
+      int replays;
       duplicates = 0;
       gaps = 0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -1033,6 +1063,18 @@ module tb_line_arb;
         fail($sformatf("%0d duplicate pulses for %0d duplicates", stat_duplicates, duplicates));
       end
       if (stat_gaps != gaps) fail($sformatf("%0d gap pulses for %0d gaps", stat_gaps, gaps));
+      // Every replay shown is counted once and raises one event
+      replays = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        host_access(1'b0, 16'h011C + 16'(c * 32), 32'd0, rdata);
+        replays += rdata;
+      end
+      if (replays != buffer_starts) begin
+        fail($sformatf("%0d replays counted for %0d shown", replays, buffer_starts));
+      end
+      if ((dropped_events == 0) && (replay_events != buffer_starts)) begin
+        fail($sformatf("%0d replay events for %0d replays shown", replay_events, buffer_starts));
+      end
       if (stat_stale != stale_rises) begin
         fail($sformatf("%0d stale pulses for %0d stale markings", stat_stale, stale_rises));
       end
@@ -1083,6 +1125,7 @@ module tb_line_arb;
                      buffer_full_width));
     end
     if ((scenario == "a14") && (pending_open_tail == 0)) fail("no live start beside a held tail");
+    if ((scenario == "late_verdict") && (late_good == 0)) fail("no replay verdict after its last part");
     if (((scenario == "ids") || (scenario == "replay_both_live")) && (three_ids == 0)) begin
       fail("never three ids held");
     end
