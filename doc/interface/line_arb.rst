@@ -552,7 +552,8 @@ for every run of numbers with none. The monitor also checks that
   B before the buffer), every mask bit names an open frame, and ``open`` is clear after the broadcast,
 * the good verdict of a replay comes no earlier than the cycle after its last part is taken.
 
-At the end both buffers must be empty and no buffer may have run out. The bound checker
+At the end both buffers must be empty, no buffer may have run out, and CHAN_REPLAYS and the
+EVT_REPLAY events must add up to the replays the buffer context showed. The bound checker
 (``tbt_line_arb_chk``) asserts the one-cycle live path, the room of the buffer part, the buffer part
 held with its first word, disjoint masks naming held ids, at most three ids held, no id reused before
 the cycle after its broadcast, and one context per channel.
@@ -605,6 +606,10 @@ The directed tests of both lines live name the context each frame must be delive
    * - ``tbt_line_arb_epoch_ids``
      - Two channels at a time, one first on each line, a quarter of the first copies bad. The id
        checks above run on every new frame, and three ids must be held at once.
+   * - ``tbt_line_arb_late_verdict_after_replay``
+     - Line B's copies carry bytes past their UDP length, so their verdict comes 30 cycles after
+       their last payload word. B's standby is replayed while it arrives and is taken whole before
+       its good verdict, which is then broadcast in its own cycle.
 
 A second testbench (``tb_line_arb_model``) runs the directed tests of the arbitration rules with two
 descriptor slots and 1,024 bytes per line. The expected frames, gap events and overflow counts of
