@@ -1,9 +1,10 @@
 // Line arbiter and sequence tracker.
-// Each channel keeps its next expected sequence number and at most one frame in flight. When a
-// frame's sequence field lands we decide at once: behind is dropped, the expected number goes
-// live (or into the buffer while the merged stream is busy), and standby and ahead copies are
-// held in the line's replay buffer. Every frame on the merged stream opens an epoch, and its
-// verdict closes it.
+// Each channel keeps its next expected sequence number and at most one frame in flight. A frame
+// whose channel is idle starts in its line's live context at its first word, and the landing of its
+// sequence field confirms it or withdraws it. Standby, held and late winners wait in the line's
+// replay buffer and leave on the buffer context, one frame at a time, in the room the live
+// contexts leave. Every frame shown before its verdict is known holds an epoch id of the pool
+// until its verdict has been broadcast.
 module tbt_line_arb
   import tbt_pkg::*;
   import tbt_line_arb_pkg::*;
@@ -42,35 +43,8 @@ module tbt_line_arb
   localparam int unsigned SLOT_W = (REPLAY_FRAMES > 1) ? $clog2(REPLAY_FRAMES) : 1;
   localparam int unsigned NUM_PAGES = REPLAY_BYTES / 256;
   localparam int unsigned PAGE_COUNT_W = $clog2(NUM_PAGES + 1);
-  localparam int unsigned SKID_WORDS = 4;
-  localparam int unsigned SKID_COUNT_W = 3;
   localparam int unsigned NUM_EVT_KINDS = EVT_STALE_SRC + NUM_CHANNELS;
   localparam int unsigned NUM_DESC = NUM_LINES * REPLAY_FRAMES;
-
-  typedef struct packed {
-    logic                 active;
-    logic                 landed;
-    route_e               route;
-    logic                 has_slot;
-    logic [SLOT_W-1:0]    slot;
-    logic [CHANNEL_W-1:0] channel;
-    logic [SEQ_W-1:0]     seq;
-    logic                 eof_seen;
-    logic                 verdict_seen;
-    logic                 good;
-    logic                 live_ok;
-  } line_rec_t;
-
-  typedef struct packed {
-    logic [SEQ_W-1:0]  expected;
-    logic              busy;
-    logic              buffered;
-    logic              line;
-    logic [SLOT_W-1:0] slot;
-    logic [SEQ_W-1:0]  flight_seq;
-    logic              resort;
-    logic              stale;
-  } chan_t;
 
   // Inputs by line
   tbt_rx_beat_t beat[NUM_LINES];
@@ -86,51 +60,52 @@ module tbt_line_arb
   assign verdict_in[1] = mac_arb_verdict_b;
   assign frame_start = {mac_arb_frame_start_b, mac_arb_frame_start_a};
 
-  // State
-  line_rec_t line_q[NUM_LINES];
-  line_rec_t line_d[NUM_LINES];
-  word_t skid_q[NUM_LINES][SKID_WORDS+1];
-  word_t skid_d[NUM_LINES][SKID_WORDS+1];
-  logic [SKID_COUNT_W-1:0] skid_count_q[NUM_LINES];
-  logic [SKID_COUNT_W-1:0] skid_count_d[NUM_LINES];
+  // State of the sequence tracker
   desc_t desc_q[NUM_LINES][REPLAY_FRAMES];
-  desc_t desc_d[NUM_LINES][REPLAY_FRAMES];
-  chan_t chan_q[NUM_CHANNELS];
-  chan_t chan_d[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] chan_stale_q;
+  logic [NUM_CHANNELS-1:0] chan_stale_d;
+  logic [NUM_LINES-1:0] line_landed;
+  logic [NUM_LINES-1:0][CHANNEL_W-1:0] line_channel;
+  logic [NUM_LINES-1:0][SEQ_W-1:0] line_seq;
 
-  tbt_mrg_beat_t out_q;
-  tbt_mrg_beat_t out_d;
-  owner_e owner_q;
-  owner_e owner_d;
-  logic own_line_q;
-  logic own_line_d;
-  logic [SLOT_W-1:0] own_slot_q;
-  logic [SLOT_W-1:0] own_slot_d;
-  logic [CHANNEL_W-1:0] own_chan_q;
-  logic [CHANNEL_W-1:0] own_chan_d;
-  logic live_bad_q;
-  logic live_bad_d;
-  logic abort_q;
-  logic abort_d;
-  logic own_open_q;
-  logic own_open_d;
+  // Live contexts
+  logic [NUM_LINES-1:0] live_start;
+  logic [EPOCH_W-1:0] live_start_epoch[NUM_LINES];
+  logic [NUM_LINES-1:0] live_release;
+  logic [NUM_LINES-1:0] live_blank;
+  logic [NUM_LINES-1:0] live_hold_next;
+  logic [NUM_LINES-1:0] live_in_frame;
+  logic [NUM_LINES-1:0] live_has_id;
+  logic [EPOCH_W-1:0] live_epoch[NUM_LINES];
+  logic [CHANNEL_W-1:0] live_channel[NUM_LINES];
+  tbt_mrg_part_t live_part[NUM_LINES];
 
-  logic epoch_open_q;
-  logic epoch_open_d;
-  logic [EPOCH_W-1:0] epoch_q;
-  logic [EPOCH_W-1:0] epoch_d;
-  logic epoch_live_q;
-  logic epoch_live_d;
-  logic epoch_line_q;
-  logic epoch_line_d;
-  logic [SLOT_W-1:0] epoch_slot_q;
-  logic [SLOT_W-1:0] epoch_slot_d;
-  logic [CHANNEL_W-1:0] epoch_chan_q;
-  logic [CHANNEL_W-1:0] epoch_chan_d;
-  logic close_q;
-  logic close_d;
-  logic close_wait_q;
-  logic close_wait_d;
+  // Buffer context
+  logic [1:0] buf_space;
+  logic buf_offer;
+  logic buf_verdict;
+  logic buf_verdict_good;
+  logic buf_known_good;
+  logic [EPOCH_W-1:0] buf_epoch_offer;
+  logic buf_rd_start;
+  logic buf_rd_abort;
+  logic buf_rd_ready;
+  logic buf_busy;
+  logic [CHANNEL_W-1:0] buf_channel;
+  logic buf_line;
+  logic [SLOT_W-1:0] buf_slot;
+  logic buf_has_id;
+  logic [EPOCH_W-1:0] buf_epoch;
+  tbt_verdict_t buf_shown;
+  logic buf_close;
+  logic buf_release;
+  logic buf_first_shown;
+  logic [EPOCH_W-1:0] buf_first_epoch;
+  tbt_mrg_part_t buf_part;
+
+  // Live starts and verdicts of this cycle
+  tbt_verdict_t verdict_live;
+  logic [NUM_LINES-1:0] start_ready;
 
   // Replay buffer ports
   logic [NUM_LINES-1:0] wr_start;
@@ -170,8 +145,8 @@ module tbt_line_arb
   logic [NUM_LINES-1:0] count_overflow;
   logic [NUM_LINES-1:0] count_line_duplicate;
   logic [NUM_EVT_KINDS-1:0] event_valid;
+  logic [NUM_EVT_KINDS-1:0] event_all;
 
-  tbt_verdict_t verdict_out;
   logic [NUM_LINES-1:0] early_request;
 
   // Gap windows
@@ -198,19 +173,30 @@ module tbt_line_arb
   logic move_taken;
   logic [NUM_CHANNELS-1:0] silence_expired;
 
-  // Channel fields for the table searches and the gap windows
+  // Channels that a context carries, and ids held, as registered
+  logic [NUM_CTX-1:0] ctx_busy;
+  logic [CHANNEL_W-1:0] ctx_channel[NUM_CTX];
+  logic [NUM_CHANNELS-1:0] chan_occupied;
+  tbt_emask_t id_held;
+
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
       start_channel[l] = beat[l].channel;
+      ctx_busy[l] = live_in_frame[l] || live_has_id[l];
+      ctx_channel[l] = live_channel[l];
     end
+    ctx_busy[CTX_BUF] = buf_busy;
+    ctx_channel[CTX_BUF] = buf_channel;
+    chan_occupied = '0;
+    for (int x = 0; x < NUM_CTX; x++) begin
+      if (ctx_busy[x]) chan_occupied[ctx_channel[x]] = 1'b1;
+    end
+    id_held = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (live_has_id[l]) id_held[live_epoch[l]] = 1'b1;
+    end
+    if (buf_has_id) id_held[buf_epoch] = 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      chan_expected[c] = chan_q[c].expected;
-      chan_busy_q[c] = chan_q[c].busy;
-      chan_busy_d[c] = chan_d[c].busy;
-      chan_buffered_q[c] = chan_q[c].buffered;
-      chan_resort_q[c] = chan_q[c].resort;
-      chan_line_q[c] = chan_q[c].line;
-      chan_slot_q[c] = chan_q[c].slot;
     end
   end
 
@@ -243,6 +229,7 @@ module tbt_line_arb
       .chan_resort_q  (chan_resort_q),
       .chan_line_q    (chan_line_q),
       .chan_slot_q    (chan_slot_q),
+      .chan_occupied_q(chan_occupied),
       .seq_in         (seq_in),
       .resort_found   (resort_found),
       .resort_chan    (resort_chan),
@@ -265,626 +252,204 @@ module tbt_line_arb
       .desc_seq       (desc_seq)
   );
 
-  // Next state of the whole arbiter. The steps below see each other's results in this order.
+  tbt_line_arb_route #(
+      .NUM_CHANNELS (NUM_CHANNELS),
+      .REPLAY_FRAMES(REPLAY_FRAMES),
+      .SLOT_W       (SLOT_W),
+      .NUM_EVT_KINDS(NUM_EVT_KINDS)
+  ) u_route (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .beat                (beat),
+      .seq_in              (seq_in),
+      .verdict_in          (verdict_in),
+      .resort_found        (resort_found),
+      .resort_chan         (resort_chan),
+      .resort_take         (resort_take),
+      .pick_line           (pick_line),
+      .pick_slot           (pick_slot),
+      .resort_behind       (resort_behind),
+      .replay_found        (replay_found),
+      .replay_line         (replay_line),
+      .replay_slot         (replay_slot),
+      .dup_held            (dup_held),
+      .other_held          (other_held),
+      .slot_found          (slot_found),
+      .slot_free           (slot_free),
+      .page_avail          (page_avail),
+      .buf_overflow        (buf_overflow),
+      .wr_start            (wr_start),
+      .wr_slot             (wr_slot),
+      .wr_valid            (wr_valid),
+      .free_mask           (free_mask),
+      .ctx_busy            (ctx_busy),
+      .chan_occupied       (chan_occupied),
+      .live_has_id         (live_has_id),
+      .live_epoch          (live_epoch),
+      .start_ready         (start_ready),
+      .live_release        (live_release),
+      .live_blank          (live_blank),
+      .verdict_live        (verdict_live),
+      .buf_offer           (buf_offer),
+      .buf_verdict         (buf_verdict),
+      .buf_verdict_good    (buf_verdict_good),
+      .buf_known_good      (buf_known_good),
+      .buf_close           (buf_close),
+      .buf_release         (buf_release),
+      .buf_rd_start        (buf_rd_start),
+      .buf_line            (buf_line),
+      .buf_slot            (buf_slot),
+      .buf_channel         (buf_channel),
+      .move_valid          (move_valid),
+      .move_channel        (move_channel),
+      .move_line           (move_line),
+      .move_slot           (move_slot),
+      .move_from           (move_from),
+      .move_to             (move_to),
+      .move_taken          (move_taken),
+      .silence_expired     (silence_expired),
+      .host_expected_write (host_expected_write),
+      .host_expected_value (host_expected_value),
+      .host_stale_clear    (host_stale_clear),
+      .desc_q              (desc_q),
+      .chan_expected       (chan_expected),
+      .chan_busy_q         (chan_busy_q),
+      .chan_busy_d         (chan_busy_d),
+      .chan_buffered_q     (chan_buffered_q),
+      .chan_resort_q       (chan_resort_q),
+      .chan_line_q         (chan_line_q),
+      .chan_slot_q         (chan_slot_q),
+      .chan_stale_q        (chan_stale_q),
+      .chan_stale_d        (chan_stale_d),
+      .line_landed         (line_landed),
+      .line_channel        (line_channel),
+      .line_seq            (line_seq),
+      .count_duplicate     (count_duplicate),
+      .count_gap           (count_gap),
+      .count_bad           (count_bad),
+      .count_overflow      (count_overflow),
+      .count_line_duplicate(count_line_duplicate),
+      .event_valid         (event_valid),
+      .early_request       (early_request)
+  );
+
+  // Ids of this cycle's live starts and of a first replay part, lowest free first and line A
+  // before line B before the buffer. An id broadcast now is free again for a part shown in the
+  // next cycle.
   always_comb begin
-    logic can_load;
-    logic first_flight;
-    logic first_store;
-    logic [CHANNEL_W-1:0] first_channel;
-    logic [SEQ_W-1:0] first_seq;
-    logic [SEQ_W-1:0] diff;
-    logic verdict_now;
-    logic verdict_good;
-    logic apply;
-    logic apply_good;
-    logic [SLOT_W-1:0] apply_slot;
-    slot_state_e entry_state;
-    logic entry_started;
-    logic entry_ended;
-    logic tail_waiting;
-    logic [CHANNEL_W-1:0] channel;
-    logic [SEQ_W-1:0] seq_value;
-    logic other_copy;
-    logic stream_free;
-    logic busy;
-    route_e route;
-    logic make_flight;
-    word_t incoming;
-    logic [1:0] take;
-    word_t first_word;
-
-    first_flight = 1'b0;
-    first_store = 1'b0;
-    first_channel = '0;
-    first_seq = '0;
-    diff = '0;
-    verdict_now = 1'b0;
-    verdict_good = 1'b0;
-    apply = 1'b0;
-    apply_good = 1'b0;
-    apply_slot = '0;
-    entry_state = SLOT_FREE;
-    entry_started = 1'b0;
-    entry_ended = 1'b0;
-    tail_waiting = 1'b0;
-    channel = '0;
-    seq_value = '0;
-    other_copy = 1'b0;
-    stream_free = 1'b0;
-    busy = 1'b0;
-    route = ROUTE_WAIT;
-    make_flight = 1'b0;
-    incoming = '0;
-    take = '0;
-    first_word = '0;
-
-    line_d = line_q;
-    skid_d = skid_q;
-    skid_count_d = skid_count_q;
-    desc_d = desc_q;
-    chan_d = chan_q;
-    out_d = out_q;
-    owner_d = owner_q;
-    own_line_d = own_line_q;
-    own_slot_d = own_slot_q;
-    own_chan_d = own_chan_q;
-    live_bad_d = live_bad_q;
-    abort_d = abort_q;
-    own_open_d = own_open_q;
-    epoch_open_d = epoch_open_q;
-    epoch_d = epoch_q;
-    epoch_live_d = epoch_live_q;
-    epoch_line_d = epoch_line_q;
-    epoch_slot_d = epoch_slot_q;
-    epoch_chan_d = epoch_chan_q;
-    close_d = 1'b0;
-    close_wait_d = close_wait_q;
-
-    wr_start = '0;
-    wr_valid = '0;
-    rd_start = '0;
-    rd_abort = '0;
-    rd_ready = '0;
+    tbt_emask_t id_free;
+    id_free = ~id_held | verdict_live.good | verdict_live.bad | buf_shown.good | buf_shown.bad;
+    live_start = start_ready;
+    buf_epoch_offer = '0;
     for (int l = 0; l < NUM_LINES; l++) begin
-      wr_slot[l]   = line_q[l].slot;
-      rd_slot[l]   = own_slot_q;
-      free_mask[l] = '0;
+      live_start_epoch[l] = '0;
+      for (int e = NUM_EPOCHS - 1; e >= 0; e--) begin
+        if (id_free[e]) live_start_epoch[l] = EPOCH_W'(e);
+      end
+      if (live_start[l]) id_free[live_start_epoch[l]] = 1'b0;
     end
-    verdict_out = '0;
-    count_bad = '0;
-    count_overflow = '0;
-    count_gap = '0;
+    for (int e = NUM_EPOCHS - 1; e >= 0; e--) begin
+      if (id_free[e]) buf_epoch_offer = EPOCH_W'(e);
+    end
+  end
+
+  assign buf_space = 2'd2 - 2'(live_hold_next[0]) - 2'(live_hold_next[1]);
+
+  tbt_line_arb_buffer #(
+      .SLOT_W(SLOT_W)
+  ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .offer        (buf_offer),
+      .offer_line   (replay_line),
+      .offer_slot   (replay_slot),
+      .offer_channel(replay_chan),
+      .verdict      (buf_verdict),
+      .verdict_good (buf_verdict_good),
+      .known_good   (buf_known_good),
+      .epoch_offer  (buf_epoch_offer),
+      .rd_valid     (rd_valid[buf_line]),
+      .rd_data      (rd_data[buf_line]),
+      .rd_keep      (rd_keep[buf_line]),
+      .rd_offset    (rd_offset[buf_line]),
+      .rd_sof       (rd_sof[buf_line]),
+      .rd_eof       (rd_eof[buf_line]),
+      .rd_start     (buf_rd_start),
+      .rd_abort     (buf_rd_abort),
+      .rd_ready     (buf_rd_ready),
+      .space        (buf_space),
+      .ext_arb_ready(ext_arb_ready),
+      .part         (buf_part),
+      .busy         (buf_busy),
+      .channel      (buf_channel),
+      .line         (buf_line),
+      .slot         (buf_slot),
+      .has_id       (buf_has_id),
+      .epoch        (buf_epoch),
+      .shown        (buf_shown),
+      .close        (buf_close),
+      .release_slot (buf_release),
+      .first_shown  (buf_first_shown),
+      .first_epoch  (buf_first_epoch)
+  );
+
+  // Replay ports, the replay count and event of the buffer context
+  always_comb begin
     count_replay = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) count_duplicate[c] = '0;
-    count_line_duplicate = '0;
-    event_valid = '0;
-    early_request = '0;
-    move_taken = 1'b0;
-
-    can_load = !out_q.valid || ext_arb_ready;
-    if (out_q.valid && ext_arb_ready) out_d.valid = 1'b0;
-
-    // Replay that ended with its verdict known closes its epoch now
-    if (close_q) begin
-      verdict_out  = '{valid: 1'b1, good: 1'b1, epoch: epoch_q};
-      epoch_open_d = 1'b0;
-      if (chan_q[epoch_chan_q].busy && chan_q[epoch_chan_q].buffered
-          && (chan_q[epoch_chan_q].line == epoch_line_q)
-          && (chan_q[epoch_chan_q].slot == epoch_slot_q)) begin
-        chan_d[epoch_chan_q].busy   = 1'b0;
-        chan_d[epoch_chan_q].resort = 1'b1;
-        if (chan_q[epoch_chan_q].expected == chan_q[epoch_chan_q].flight_seq) begin
-          chan_d[epoch_chan_q].expected = chan_q[epoch_chan_q].expected + 1'b1;
-        end
-      end
-      desc_d[epoch_line_q][epoch_slot_q].state = SLOT_FREE;
-      free_mask[epoch_line_q][epoch_slot_q] = 1'b1;
+    event_all = event_valid;
+    if (buf_first_shown) begin
+      count_replay[buf_channel] = 1'b1;
+      event_all[EVT_REPLAY_SRC] = 1'b1;
     end
-
-    // The re-sort candidate comes from the table; its request is taken now
-    if (resort_found) chan_d[resort_chan].resort = 1'b0;
-
-    // Verdicts, and descriptors lost to a full buffer, which count as bad
     for (int l = 0; l < NUM_LINES; l++) begin
-      verdict_now = (verdict_in[l].valid
-                     || (beat[l].valid && beat[l].sof && line_d[l].active))
-                    && line_d[l].active && !line_d[l].verdict_seen;
-      verdict_good = verdict_in[l].valid && verdict_in[l].good;
-      apply = 1'b0;
-      apply_good = verdict_good;
-      apply_slot = line_d[l].slot;
-      if (verdict_now) begin
-        line_d[l].verdict_seen = 1'b1;
-        line_d[l].good = verdict_good;
-        if (!verdict_good) begin
-          count_bad[l] = 1'b1;
-          event_valid[EVT_BAD_A+l] = 1'b1;
-        end
-        if (line_d[l].landed && (line_d[l].route == ROUTE_LIVE)) begin
-          if (epoch_open_q && epoch_live_q && (epoch_line_q == 1'(l))) begin
-            verdict_out  = '{valid: 1'b1, good: verdict_good, epoch: epoch_q};
-            epoch_open_d = 1'b0;
-          end
-          channel = line_d[l].channel;
-          if (chan_q[channel].busy && !chan_q[channel].buffered
-              && (chan_q[channel].line == 1'(l))) begin
-            chan_d[channel].busy   = 1'b0;
-            chan_d[channel].resort = 1'b1;
-            if (verdict_good && (chan_q[channel].expected == chan_q[channel].flight_seq)) begin
-              chan_d[channel].expected = chan_q[channel].expected + 1'b1;
-            end
-          end
-          if (!verdict_good && (owner_q == OWN_LIVE) && (own_line_q == 1'(l))) live_bad_d = 1'b1;
-        end else if (line_d[l].has_slot) begin
-          apply = 1'b1;
-        end
-      end
-      if (buf_overflow[l] && line_d[l].has_slot) begin
-        apply = 1'b1;
-        apply_good = 1'b0;
-        count_overflow[l] = 1'b1;
-        early_request[l] = 1'b1;
-        line_d[l].has_slot = 1'b0;
-      end
-
-      if (apply && (desc_q[l][apply_slot].state != SLOT_FREE)
-          && (!desc_q[l][apply_slot].known || !apply_good)) begin
-        entry_state = desc_q[l][apply_slot].state;
-        entry_started = desc_q[l][apply_slot].started;
-        entry_ended = desc_q[l][apply_slot].ended;
-        channel = desc_q[l][apply_slot].channel;
-        desc_d[l][apply_slot].known = 1'b1;
-        desc_d[l][apply_slot].good = apply_good;
-        if ((entry_state == SLOT_HELD) && !apply_good) begin
-          desc_d[l][apply_slot].state = SLOT_FREE;
-          free_mask[l][apply_slot] = 1'b1;
-        end else if (entry_state == SLOT_PROV && !apply_good && !line_d[l].has_slot) begin
-          desc_d[l][apply_slot].state = SLOT_FREE;
-          free_mask[l][apply_slot] = 1'b1;
-        end else if (entry_state == SLOT_FLIGHT) begin
-          // A good verdict that finds the last replay beat still waiting for the extractor is
-          // held until the beat is taken, so the epoch never closes ahead of its own payload
-          tail_waiting = apply_good && out_q.valid && out_q.replay && out_q.eof && !epoch_live_q
-              && (epoch_line_q == 1'(l)) && (epoch_slot_q == apply_slot);
-          if (entry_started && entry_ended && tail_waiting) begin
-            if (ext_arb_ready) close_d = 1'b1;
-            else close_wait_d = 1'b1;
-          end else if (entry_started && entry_ended) begin
-            // Replay already sent; its epoch waits for this verdict
-            verdict_out = '{valid: 1'b1, good: apply_good, epoch: epoch_q};
-            epoch_open_d = 1'b0;
-            desc_d[l][apply_slot].state = SLOT_FREE;
-            free_mask[l][apply_slot] = 1'b1;
-          end else if (entry_started && !apply_good) begin
-            abort_d = 1'b1;
-          end else if (!entry_started && !apply_good) begin
-            desc_d[l][apply_slot].state = SLOT_FREE;
-            free_mask[l][apply_slot] = 1'b1;
-          end
-          if (((entry_ended && !tail_waiting) || !apply_good) && chan_q[channel].busy
-              && chan_q[channel].buffered
-              && (chan_q[channel].line == 1'(l)) && (chan_q[channel].slot == apply_slot)) begin
-            chan_d[channel].busy   = 1'b0;
-            chan_d[channel].resort = 1'b1;
-            if (apply_good && (chan_q[channel].expected == chan_q[channel].flight_seq)) begin
-              chan_d[channel].expected = chan_q[channel].expected + 1'b1;
-            end
-          end
-        end
-      end
-    end
-
-    // Frame starts: close a record that never got its verdict, open the new one with a spare slot
-    for (int l = 0; l < NUM_LINES; l++) begin
-      if (line_d[l].active && line_d[l].verdict_seen
-          && (line_d[l].eof_seen || (beat[l].valid && beat[l].sof))) begin
-        if (line_d[l].has_slot && (desc_d[l][line_d[l].slot].state == SLOT_PROV)) begin
-          desc_d[l][line_d[l].slot].state = SLOT_FREE;
-          free_mask[l][line_d[l].slot] = 1'b1;
-        end
-        line_d[l].active = 1'b0;
-      end
-      if (beat[l].valid && beat[l].sof) begin
-        line_d[l] = '{
-            active: 1'b1,
-            landed: 1'b0,
-            route: ROUTE_WAIT,
-            has_slot: slot_found[l] && page_avail[l],
-            slot: slot_free[l],
-            channel: beat[l].channel,
-            seq: '0,
-            eof_seen: 1'b0,
-            verdict_seen: 1'b0,
-            good: 1'b0,
-            live_ok: 1'b1
-        };
-        skid_count_d[l] = '0;
-        if (slot_found[l] && page_avail[l]) begin
-          desc_d[l][slot_free[l]] = '{
-              state: SLOT_PROV,
-              channel: beat[l].channel,
-              seq: '0,
-              known: 1'b0,
-              good: 1'b0,
-              second: 1'b0,
-              started: 1'b0,
-              ended: 1'b0
-          };
-          wr_start[l] = 1'b1;
-          wr_slot[l] = slot_free[l];
-        end
-      end
-    end
-
-    // Sequence field landings, line A first so that A wins a tie
-    for (int l = 0; l < NUM_LINES; l++) begin
-      if (seq_in[l].valid && line_d[l].active && !line_d[l].landed) begin
-        channel = seq_in[l].channel;
-        seq_value = seq_in[l].seq;
-        line_d[l].landed = 1'b1;
-        line_d[l].channel = channel;
-        line_d[l].seq = seq_value;
-        diff = seq_value - chan_q[channel].expected;
-        other_copy = ((l == 1) && first_store && (first_channel == channel)
-                      && (first_seq == seq_value)) || other_held[l];
-        // A pending re-sort may take the flight this cycle, and so may line A
-        busy = chan_q[channel].busy || chan_q[channel].resort
-            || ((l == 1) && first_flight && (first_channel == channel));
-        stream_free = (owner_q == OWN_IDLE) && (owner_d == OWN_IDLE) && can_load && !epoch_open_d
-            && !abort_q;
-        make_flight = 1'b0;
-        if (line_d[l].verdict_seen && !line_d[l].good) begin
-          route = ROUTE_DROP;
-        end else if (diff[SEQ_W-1]) begin
-          route = ROUTE_DROP;
-          count_duplicate[channel] = count_duplicate[channel] + 2'd1;
-          count_line_duplicate[l] = 1'b1;
-        end else if ((diff == '0) && !busy) begin
-          make_flight = 1'b1;
-          if (stream_free && line_d[l].live_ok && !line_d[l].verdict_seen) begin
-            route = ROUTE_LIVE;
-          end else if (line_d[l].has_slot) begin
-            route = ROUTE_STORE;
-          end else begin
-            route = ROUTE_DROP;
-            make_flight = 1'b0;
-            count_overflow[l] = 1'b1;
-            early_request[l] = 1'b1;
-          end
-        end else if (dup_held[l]) begin
-          route = ROUTE_DROP;
-          count_duplicate[channel] = count_duplicate[channel] + 2'd1;
-          count_line_duplicate[l] = 1'b1;
-        end else if (line_d[l].has_slot) begin
-          route = ROUTE_STORE;
-        end else begin
-          route = ROUTE_DROP;
-          count_overflow[l] = 1'b1;
-          early_request[l] = 1'b1;
-        end
-        line_d[l].route = route;
-        if ((diff == '0) && (route == ROUTE_STORE) && !make_flight) chan_d[channel].resort = 1'b1;
-
-        if ((route != ROUTE_STORE) && line_d[l].has_slot) begin
-          desc_d[l][line_d[l].slot].state = SLOT_FREE;
-          free_mask[l][line_d[l].slot] = 1'b1;
-          line_d[l].has_slot = 1'b0;
-        end
-        if (route == ROUTE_STORE) begin
-          desc_d[l][line_d[l].slot].state = make_flight ? SLOT_FLIGHT : SLOT_HELD;
-          desc_d[l][line_d[l].slot].channel = channel;
-          desc_d[l][line_d[l].slot].seq = seq_value;
-          desc_d[l][line_d[l].slot].second = other_copy;
-        end
-        if (make_flight) begin
-          chan_d[channel].busy = 1'b1;
-          chan_d[channel].buffered = (route == ROUTE_STORE);
-          chan_d[channel].line = 1'(l);
-          chan_d[channel].slot = line_d[l].slot;
-          chan_d[channel].flight_seq = seq_value;
-        end
-        if (route == ROUTE_LIVE) begin
-          owner_d = OWN_LIVE;
-          own_line_d = 1'(l);
-          own_chan_d = channel;
-          live_bad_d = 1'b0;
-          epoch_open_d = 1'b1;
-          epoch_d = epoch_q + 1'b1;
-          epoch_live_d = 1'b1;
-          epoch_line_d = 1'(l);
-          epoch_chan_d = channel;
-        end
-        if (l == 0) begin
-          first_flight  = make_flight;
-          first_store   = route == ROUTE_STORE;
-          first_channel = channel;
-          first_seq     = seq_value;
-        end
-      end
-    end
-
-    // Re-sort apply, unless this cycle changed the channel or freed the pick
-    for (int l = 0; l < NUM_LINES; l++) begin
-      for (int s = 0; s < REPLAY_FRAMES; s++) begin
-        if (resort_behind[l][s] && (desc_d[l][s].state == SLOT_HELD)) begin
-          desc_d[l][s].state = SLOT_FREE;
-          free_mask[l][s] = 1'b1;
-        end
-      end
-    end
-    // No step before this one can take the flight or move the number of a channel waiting for its
-    // re-sort, so only the pick's own verdict can stop it
-    if (resort_take) begin
-      if (desc_d[pick_line][pick_slot].state == SLOT_HELD) begin
-        desc_d[pick_line][pick_slot].state = SLOT_FLIGHT;
-        chan_d[resort_chan].busy = 1'b1;
-        chan_d[resort_chan].buffered = 1'b1;
-        chan_d[resort_chan].line = pick_line;
-        chan_d[resort_chan].slot = pick_slot;
-        chan_d[resort_chan].flight_seq = chan_q[resort_chan].expected;
-      end else begin
-        chan_d[resort_chan].resort = 1'b1;
-      end
-    end
-
-    // Words of open frames: skid before the landing and for a live frame, buffer while kept
-    for (int l = 0; l < NUM_LINES; l++) begin
-      if (beat[l].valid && line_d[l].active && !line_d[l].eof_seen) begin
-        incoming = '{
-            data: beat[l].data,
-            keep: beat[l].keep,
-            offset: beat[l].offset,
-            sof: beat[l].sof,
-            eof: beat[l].eof
-        };
-        if ((line_d[l].route == ROUTE_LIVE)
-            || ((line_d[l].route == ROUTE_WAIT) && (skid_count_d[l] < SKID_COUNT_W'(SKID_WORDS))))
-        begin
-          skid_d[l][skid_count_d[l]] = incoming;
-          skid_count_d[l] = skid_count_d[l] + 1'b1;
-        end else if (line_d[l].route == ROUTE_WAIT) begin
-          line_d[l].live_ok = 1'b0;
-        end
-        // The route and slot as they stood before this cycle's landing, to keep the buffer off
-        // this cycle's decisions; a word written for a frame dropped now is freed with its slot
-        if (beat[l].sof) begin
-          wr_valid[l] = wr_start[l];
-        end else if (line_q[l].has_slot && (desc_q[l][line_q[l].slot].state != SLOT_FREE)
-                     && ((line_q[l].route == ROUTE_WAIT) || (line_q[l].route == ROUTE_STORE))) begin
-          wr_valid[l] = 1'b1;
-        end
-        if (beat[l].eof) line_d[l].eof_seen = 1'b1;
-      end
-      if (line_d[l].active && line_d[l].eof_seen && line_d[l].verdict_seen) begin
-        if (line_d[l].has_slot && (desc_d[l][line_d[l].slot].state == SLOT_PROV)) begin
-          desc_d[l][line_d[l].slot].state = SLOT_FREE;
-          free_mask[l][line_d[l].slot] = 1'b1;
-        end
-        line_d[l].active = 1'b0;
-      end
-    end
-
-    // Merged stream. A landing only takes an idle stream, so a replay owns it now exactly when it
-    // did at the start of the cycle. Its branches come first and test the register, which keeps
-    // the landing decisions off the verdict broadcast.
-    if (owner_q == OWN_REPLAY) begin
-      if (abort_d && !own_open_d) begin
-        // Nothing of the frame was sent, so it leaves no trace on the stream
-        rd_abort[own_line_d] = 1'b1;
-        abort_d = 1'b0;
-        owner_d = OWN_IDLE;
-        desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
-        free_mask[own_line_d][own_slot_d] = 1'b1;
-      end else if (can_load && abort_d) begin
-        // A replay cut short by its verdict ends with an empty closing beat. The bad verdict waits
-        // for this cycle so that no payload beat of the epoch is taken after it.
-        verdict_out = '{valid: 1'b1, good: 1'b0, epoch: epoch_q};
-        epoch_open_d = 1'b0;
-        out_d = '{
-            valid: 1'b1,
-            data: '0,
-            keep: '0,
-            offset: rd_offset[own_line_d],
-            sof: 1'b0,
-            eof: 1'b1,
-            channel: own_chan_d,
-            epoch: epoch_d,
-            replay: 1'b1
-        };
-        rd_abort[own_line_d] = 1'b1;
-        abort_d = 1'b0;
-        owner_d = OWN_IDLE;
-        desc_d[own_line_d][own_slot_d].state = SLOT_FREE;
-        free_mask[own_line_d][own_slot_d] = 1'b1;
-      end else if (can_load && rd_valid[own_line_d]) begin
-        rd_ready[own_line_d] = 1'b1;
-        if (!own_open_d) begin
-          own_open_d = 1'b1;
-          epoch_open_d = 1'b1;
-          epoch_d = epoch_q + 1'b1;
-          epoch_live_d = 1'b0;
-          epoch_line_d = own_line_d;
-          epoch_slot_d = own_slot_d;
-          epoch_chan_d = own_chan_d;
-          count_replay[own_chan_d] = 1'b1;
-          event_valid[EVT_REPLAY_SRC] = 1'b1;
-        end
-        out_d = '{
-            valid: 1'b1,
-            data: rd_data[own_line_d],
-            keep: rd_keep[own_line_d],
-            offset: rd_offset[own_line_d],
-            sof: rd_sof[own_line_d],
-            eof: rd_eof[own_line_d],
-            channel: own_chan_d,
-            epoch: epoch_d,
-            replay: 1'b1
-        };
-        if (rd_eof[own_line_d]) begin
-          owner_d = OWN_IDLE;
-          desc_d[own_line_d][own_slot_d].ended = 1'b1;
-          if (desc_d[own_line_d][own_slot_d].known) close_wait_d = 1'b1;
-        end
-      end
-    end else if ((owner_d == OWN_LIVE) && can_load && (skid_count_d[own_line_d] != '0)) begin
-      first_word = skid_d[own_line_d][0];
-      take = ((skid_count_d[own_line_d] >= SKID_COUNT_W'(2)) && !first_word.eof) ? 2'd2 : 2'd1;
-      out_d = '{
-          valid: 1'b1,
-          data: {skid_d[own_line_d][1].data, first_word.data},
-          keep: {(take == 2'd2) ? skid_d[own_line_d][1].keep : 8'h00, first_word.keep},
-          offset: first_word.offset,
-          sof: first_word.sof,
-          eof: (take == 2'd2) ? skid_d[own_line_d][1].eof : first_word.eof,
-          channel: own_chan_d,
-          epoch: epoch_d,
-          replay: 1'b0
-      };
-      if (live_bad_d) out_d.keep = '0;
-      if (out_d.eof) owner_d = OWN_IDLE;
-      for (int w = 0; w < SKID_WORDS + 1; w++) begin
-        if (w + int'(take) < SKID_WORDS + 1)
-          skid_d[own_line_d][w] = skid_d[own_line_d][w+int'(take)];
-      end
-      skid_count_d[own_line_d] = skid_count_d[own_line_d] - SKID_COUNT_W'(take);
-    end
-
-    // A replay known good closes in the cycle after its last beat is taken
-    if (close_wait_q && (!out_q.valid || ext_arb_ready)) begin
-      close_wait_d = 1'b0;
-      close_d = 1'b1;
-    end
-
-    // Start a buffered winner when the stream and the epoch are free. It waits a cycle when a
-    // landing could take the stream, or a verdict or a frame start on its own line could free
-    // it, so that no decision of this cycle feeds the start.
-    if (replay_found && (owner_q == OWN_IDLE) && !epoch_open_q && !close_q && !abort_q
-        && !seq_in[0].valid && !seq_in[1].valid && !verdict_in[replay_line].valid
-        && !buf_overflow[replay_line] && !(beat[replay_line].valid && beat[replay_line].sof)) begin
-      rd_start[replay_line] = 1'b1;
-      rd_slot[replay_line] = replay_slot;
-      desc_d[replay_line][replay_slot].started = 1'b1;
-      owner_d = OWN_REPLAY;
-      own_line_d = replay_line;
-      own_slot_d = replay_slot;
-      own_chan_d = replay_chan;
-      own_open_d = 1'b0;
-    end
-
-    // A resolved gap moves the expected number to a held frame known good. It stands back for a
-    // cycle in which a landing on its channel, or a verdict or frame start on the frame's line,
-    // could change what it relies on, and the walk then offers it again.
-    if (move_valid && !chan_q[move_channel].busy && !chan_q[move_channel].resort
-        && (chan_q[move_channel].expected == move_from)
-        && (desc_q[move_line][move_slot].state == SLOT_HELD)
-        && (desc_q[move_line][move_slot].seq == move_to)
-        && desc_q[move_line][move_slot].known && desc_q[move_line][move_slot].good
-        && !(seq_in[0].valid && (seq_in[0].channel == move_channel))
-        && !(seq_in[1].valid && (seq_in[1].channel == move_channel))
-        && !verdict_in[move_line].valid && !buf_overflow[move_line]
-        && !(beat[move_line].valid && beat[move_line].sof)) begin
-      move_taken = 1'b1;
-      event_valid[EVT_GAP_SRC] = 1'b1;
-      count_gap[move_channel] = 1'b1;
-      chan_d[move_channel].expected = move_to;
-      chan_d[move_channel].stale = 1'b1;
-      chan_d[move_channel].resort = 1'b1;
-    end
-
-    // Silence windows
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (silence_expired[c]) begin
-        chan_d[c].stale = 1'b1;
-        event_valid[EVT_STALE_SRC+c] = 1'b1;
-      end
-    end
-
-    // Host writes go last and win over the datapath
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (host_expected_write[c]) begin
-        chan_d[c].expected = host_expected_value;
-        chan_d[c].resort   = 1'b1;
-      end
-      if (host_stale_clear[c]) chan_d[c].stale = 1'b0;
+      rd_start[l] = buf_rd_start && (replay_line == 1'(l));
+      rd_slot[l]  = buf_rd_start ? replay_slot : buf_slot;
+      rd_abort[l] = buf_rd_abort && (buf_line == 1'(l));
+      rd_ready[l] = buf_rd_ready && (buf_line == 1'(l));
     end
   end
 
-  // Registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int l = 0; l < NUM_LINES; l++) begin
-        line_q[l] <= '0;
-        skid_count_q[l] <= '0;
-        for (int s = 0; s < REPLAY_FRAMES; s++) begin
-          desc_q[l][s] <= '0;
-        end
-      end
-      for (int c = 0; c < NUM_CHANNELS; c++) chan_q[c] <= '0;
-      out_q <= '0;
-      owner_q <= OWN_IDLE;
-      own_line_q <= 1'b0;
-      own_slot_q <= '0;
-      own_chan_q <= '0;
-      live_bad_q <= 1'b0;
-      abort_q <= 1'b0;
-      own_open_q <= 1'b0;
-      epoch_open_q <= 1'b0;
-      epoch_q <= '0;
-      epoch_live_q <= 1'b0;
-      epoch_line_q <= 1'b0;
-      epoch_slot_q <= '0;
-      epoch_chan_q <= '0;
-      close_q <= 1'b0;
-      close_wait_q <= 1'b0;
-    end else begin
-      line_q <= line_d;
-      skid_count_q <= skid_count_d;
-      desc_q <= desc_d;
-      chan_q <= chan_d;
-      out_q <= out_d;
-      owner_q <= owner_d;
-      own_line_q <= own_line_d;
-      own_slot_q <= own_slot_d;
-      own_chan_q <= own_chan_d;
-      live_bad_q <= live_bad_d;
-      abort_q <= abort_d;
-      own_open_q <= own_open_d;
-      epoch_open_q <= epoch_open_d;
-      epoch_q <= epoch_d;
-      epoch_live_q <= epoch_live_d;
-      epoch_line_q <= epoch_line_d;
-      epoch_slot_q <= epoch_slot_d;
-      epoch_chan_q <= epoch_chan_d;
-      close_q <= close_d;
-      close_wait_q <= close_wait_d;
-    end
+  // Merged stream
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_live
+    tbt_line_arb_live u_live (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .beat         (beat[l]),
+        .start        (live_start[l]),
+        .start_epoch  (live_start_epoch[l]),
+        .release_id   (live_release[l]),
+        .blank        (live_blank[l]),
+        .part         (live_part[l]),
+        .hold_next    (live_hold_next[l]),
+        .in_frame     (live_in_frame[l]),
+        .has_id       (live_has_id[l]),
+        .epoch        (live_epoch[l]),
+        .frame_channel(live_channel[l])
+    );
   end
 
-  // Skid words carry no control state of their own
-  always_ff @(posedge clk) begin
-    skid_q <= skid_d;
-  end
-
-  assign arb_ext_beat_c3 = out_q;
-  assign arb_all_verdict = verdict_out;
-
+  assign arb_ext_beat_c3[CTX_LIVE_A] = live_part[0];
+  assign arb_ext_beat_c3[CTX_LIVE_B] = live_part[1];
+  assign arb_ext_beat_c3[CTX_BUF] = buf_part;
+  assign arb_all_verdict.good = verdict_live.good | buf_shown.good;
+  assign arb_all_verdict.bad = verdict_live.bad | buf_shown.bad;
 
   // A channel waiting for its re-sort shows no gap. Between a close and the re-sort it holds the
   // next frame or a standby now behind, and the lanes would otherwise hold back their decisions.
   logic [NUM_CHANNELS-1:0] gap_shown;
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      gap_shown[c] = gap_status[c] && !chan_q[c].resort;
+      gap_shown[c] = gap_status[c] && !chan_resort_q[c];
       arb_all_chan_status[c] = '{
-          stale: chan_q[c].stale,
+          stale: chan_stale_q[c],
           gap: gap_shown[c],
           verify_mode: cfg_verify[c]
       };
-      status_expected[c] = chan_q[c].expected;
-      status_stale[c] = chan_q[c].stale;
-      stale_next[c] = chan_d[c].stale;
+      status_expected[c] = chan_expected[c];
+      status_stale[c] = chan_stale_q[c];
+      stale_next[c] = chan_stale_d[c];
       status_gap[c] = gap_shown[c];
-      status_busy[c] = chan_q[c].busy;
+      status_busy[c] = chan_busy_q[c];
     end
   end
 
@@ -986,15 +551,15 @@ module tbt_line_arb
       .count_bad           (count_bad),
       .count_overflow      (count_overflow),
       .count_line_duplicate(count_line_duplicate),
-      .event_valid         (event_valid),
-      .bad_landed          ({line_q[1].landed, line_q[0].landed}),
-      .bad_channel         ({line_q[1].channel, line_q[0].channel}),
-      .bad_seq             ({line_q[1].seq, line_q[0].seq}),
+      .event_valid         (event_all),
+      .bad_landed          (line_landed),
+      .bad_channel         (line_channel),
+      .bad_seq             (line_seq),
       .bad_reason          ({verdict_in[1].reason, verdict_in[0].reason}),
-      .replay_line         (own_line_q),
-      .replay_chan         (own_chan_q),
-      .replay_epoch        (epoch_q + 1'b1),
-      .replay_seq          (desc_q[own_line_q][own_slot_q].seq),
+      .replay_line         (buf_line),
+      .replay_chan         (buf_channel),
+      .replay_epoch        (buf_first_epoch),
+      .replay_seq          (desc_q[buf_line][buf_slot].seq),
       .move_channel        (move_channel),
       .move_from           (move_from),
       .move_to             (move_to),
