@@ -5,6 +5,8 @@ from dataclasses import dataclass, field
 SEQ_MOD = 1 << 32
 HALF = 1 << 31
 MERGED_BYTES = 16
+NUM_EPOCHS = 4
+CTX_LIVE_A, CTX_LIVE_B, CTX_BUF = 0, 1, 2
 # Cycles from a port word to the arbiter's view of it, and margins around the merged stream
 LANDING_DELAY = 2
 LIVE_TAIL = 2
@@ -15,12 +17,40 @@ GAP_WALK = 32
 
 @dataclass
 class Delivery:
+    """One frame on the merged stream. `epoch` is its pool id, None when its verdict was known
+    before its first part; `close_cycle` is the cycle its verdict is shown."""
     frame: object
     source: str
     good: bool
     open_cycle: int
     close_cycle: int
     timed: bool
+    context: int = CTX_BUF
+    epoch: int = None
+    index: int = 0
+    uncertain: bool = False
+
+    @property
+    def open_at_start(self):
+        return self.epoch is not None
+
+
+def assign_epochs(deliveries):
+    """Lowest free id of the pool at each delivery's first part; an id shown in a verdict in
+    cycle V is free again from V+1. A frame whose verdict is known before it opens takes none."""
+    free_from = [0] * NUM_EPOCHS
+    for index, delivery in enumerate(sorted(deliveries, key=lambda d: (d.open_cycle, d.context))):
+        delivery.index = index
+        if delivery.source == "replay" and delivery.frame.verdict_cycle <= delivery.open_cycle \
+                and delivery.good:
+            delivery.epoch = None
+            continue
+        ids = [i for i in range(NUM_EPOCHS) if free_from[i] <= delivery.open_cycle]
+        if not ids:
+            raise RuntimeError(f"no free epoch id in cycle {delivery.open_cycle}")
+        delivery.epoch = ids[0]
+        free_from[ids[0]] = delivery.close_cycle + 1
+    return deliveries
 
 
 @dataclass
@@ -52,21 +82,22 @@ class Arbiter:
         self.busy_until = -1
         self.status_changes = []
 
-    # Merged stream is one frame at a time and loads no first beat before the last broadcast
+    # A winner goes live in its own line's context and never waits; the buffer context carries one
+    # stored frame at a time
     def _deliver(self, frame, cycle, source):
-        if source == "live" and cycle >= self.busy_until:
+        if source == "live":
             open_cycle = cycle
             close = frame.verdict_cycle
             timed = True
-            self.busy_until = frame.verdict_cycle + LIVE_TAIL
+            context = CTX_LIVE_A if frame.line == 0 else CTX_LIVE_B
         else:
-            source = "replay"
             open_cycle = max(cycle, self.busy_until)
             drain = (len(frame.payload) + MERGED_BYTES - 1) // MERGED_BYTES
             close = max(open_cycle + drain + REPLAY_START, frame.verdict_cycle)
             timed = False
+            context = CTX_BUF
             self.busy_until = close + LIVE_TAIL
-        delivery = Delivery(frame, source, frame.good, open_cycle, close, timed)
+        delivery = Delivery(frame, source, frame.good, open_cycle, close, timed, context)
         self.deliveries.append(delivery)
         return delivery
 
@@ -151,7 +182,7 @@ class Arbiter:
             else:
                 self._verdict(frame.channel, state, frame, cycle)
         self._expire_gaps(None)
-        return self.deliveries
+        return assign_epochs(self.deliveries)
 
     def _expire_gaps(self, cycle):
         """Gaps whose window has run out by `cycle` (all of them when None) are resolved."""

@@ -1,6 +1,7 @@
 """Transaction-level model of the whole block: expected orders, events and latencies."""
 
 import copy
+import heapq
 from dataclasses import dataclass, field
 
 from . import arb, extract, order, rx, zmath
@@ -12,7 +13,7 @@ CODE = {"FRAME_BAD": 0x01, "GAP": 0x02, "STALE": 0x03, "REPLAY": 0x04, "MSG_SHOR
         "MSG_OVERRUN": 0x11, "BAND": 0x20, "CROSSED": 0x21, "PARITY": 0x22, "TRIGGER": 0x30,
         "RISK_FAIL": 0x31, "PENDING_TIMEOUT": 0x32, "UNVERIFIED_SEND": 0x33, "SHADOW": 0x34,
         "ORDER_SENT": 0x40, "ORDER_ABORT": 0x41, "HOST_FRAME_DROP": 0x42, "KILL": 0x50,
-        "HEARTBEAT_LAPSE": 0x51}
+        "HEARTBEAT_LAPSE": 0x51, "CHANNEL_MISMATCH": 0x23}
 CODE_NAME = {v: k for k, v in CODE.items()}
 
 FLAT, ENTRY_PENDING, LONG, SHORT, EXIT_PENDING, HALTED = range(6)
@@ -21,18 +22,32 @@ ACT_NONE, ACT_ENTER_LONG, ACT_ENTER_SHORT, ACT_EXIT = range(4)
 MODE_OFF, MODE_SHADOW, MODE_LEAD_LEG, MODE_BOTH_LEGS = range(4)
 BUY, SELL = 0, 1
 NUM_LANES = 4
-# A message takes its parameter bank in cycle 7
-LANE_ENTRY = 7
+# A message takes its parameter bank in cycle 8, when the book shows it to the lanes
+LANE_ENTRY = 8
 RISK_REASON_BITS = {"heartbeat": 1 << 0, "kill": 1 << 1, "queue_full": 1 << 2,
                     "global_tokens": 1 << 3, "pair_tokens": 1 << 4, "position": 1 << 5,
                     "collar": 1 << 6, "notional": 1 << 7, "qty": 1 << 8, "price": 1 << 9,
                     "inhibit": 1 << 10}
 RESET_SYNC_EDGES = 3
 HOST_STORE_CYCLES = 8
-# Order builder timing, from the push in cycle 22
-RISK_PUSH = 22
-ORDER_START = 4
-VERIFY_START = 3
+# Main path, counted from the cycle a token is shown on ext_book_token (cycle 6 of a live token,
+# 5 of an early one): the lanes read the leg mirrors, decide, and the gate pushes
+TOKEN_SHOWN = 6
+DECIDED = 5
+LANE_READ = 2
+TRIGGER_READ = 13
+ACTION = 15
+PUSH = 17
+# A bad verdict up to this cycle after the token is shown squashes the message in its lane
+LANE_SQUASH_LAST = 14
+EARLY_HOLD = 1
+# Order builder: a start decision puts the start word on the port three cycles later
+START_WORD = 3
+RISK_PUSH = TOKEN_SHOWN + PUSH
+ORDER_START = START_WORD
+VERIFY_START = START_WORD
+# A verdict this close to a read of another frame's state leaves the read open
+READ_GUARD = 2
 ORDER_FCS_WORD = 16
 ORDER_SPACING = 18
 ABORT_GAP = 4
@@ -41,6 +56,10 @@ CANCEL_WINDOW = 2
 HOST_MARGIN = 16
 UNKNOWN_START = 60
 IDLE_MARGIN = 100
+
+
+class ModelError(Exception):
+    """The case puts an outcome inside a window the model cannot resolve to the cycle."""
 
 
 @dataclass
@@ -134,26 +153,274 @@ class PairState:
     leg_b: Top = field(default_factory=Top)
 
 
-class Speculative:
-    """Committed state plus the open epoch's copy; a good verdict commits, a bad one drops."""
+TRIGGER_FIELDS_SKIP = ("leg_a", "leg_b")
 
-    def __init__(self, committed):
-        self.committed = committed
+
+def trigger_fields(pstate):
+    return {k: v for k, v in vars(pstate).items() if k not in TRIGGER_FIELDS_SKIP}
+
+
+class Store:
+    """Committed state and the open frames' writes.
+
+    A book row, a crossed flag and a leg mirror have at most one open writer, the open frame of
+    the instrument's channel, kept beside the committed value. A pair's trigger state is the
+    committed version and a chain of speculative versions, each with the set of open frames it
+    depends on. Frames are named by their delivery index; the pool id is only for the records."""
+
+    def __init__(self, instruments, pairs):
+        self.committed = {"book": {i: Top() for i in instruments},
+                          "pairs": {p: PairState() for p in pairs}, "crossed": set()}
+        self.book = {}
+        self.crossed = {}
+        self.mirrors = {}
+        self.versions = {p: [] for p in pairs}
         self.open = None
 
-    def view(self):
-        return self.open if self.open is not None else self.committed
+    # Rows with one writer
+    def book_read(self, instrument):
+        spec = self.book.get(instrument)
+        return spec[1] if spec is not None else self.committed["book"][instrument]
 
-    def begin(self):
-        self.open = copy.deepcopy(self.committed)
+    def book_write(self, instrument, owner):
+        if owner is None:
+            return self.committed["book"][instrument]
+        spec = self.book.get(instrument)
+        if spec is None or spec[0] != owner:
+            spec = (owner, copy.deepcopy(self.committed["book"][instrument]))
+            self.book[instrument] = spec
+        return spec[1]
 
-    def close(self, good):
-        if good and self.open is not None:
-            self.committed = self.open
-        self.open = None
+    def book_owner(self, instrument):
+        spec = self.book.get(instrument)
+        return spec[0] if spec is not None else None
+
+    def is_crossed(self, instrument):
+        spec = self.crossed.get(instrument)
+        return spec[1] if spec is not None else instrument in self.committed["crossed"]
+
+    def set_crossed(self, instrument, value, owner):
+        if owner is None:
+            (self.committed["crossed"].add if value else self.committed["crossed"].discard)(
+                instrument)
+        else:
+            self.crossed[instrument] = (owner, value)
+
+    def mirror_read(self, pair, leg):
+        spec = self.mirrors.get((pair, leg))
+        if spec is not None:
+            return spec
+        return None, getattr(self.committed["pairs"][pair], "leg_" + leg)
+
+    def mirror_write(self, pair, leg, owner, top):
+        if owner is None:
+            setattr(self.committed["pairs"][pair], "leg_" + leg, top)
+            self.mirrors.pop((pair, leg), None)
+        else:
+            self.mirrors[(pair, leg)] = (owner, top)
+
+    # Trigger state versions
+    def trigger_read(self, pair, verdicts, cycle):
+        """The newest version as the lane sees it in `cycle`, and the open frames it depends on.
+        `verdicts` maps a frame to (cycle shown, good)."""
+        mask = set()
+        state = self.committed["pairs"][pair]
+        for version_mask, version in self.versions[pair]:
+            if any(not verdicts[d][1] and verdicts[d][0] <= cycle for d in version_mask):
+                break
+            mask = {d for d in version_mask if verdicts[d][0] > cycle}
+            state = version
+        return state, mask
+
+    def trigger_write(self, pair, state, mask):
+        if not mask:
+            committed = self.committed["pairs"][pair]
+            for name, value in trigger_fields(state).items():
+                setattr(committed, name, value)
+            self.versions[pair] = []
+            return
+        chain = self.versions[pair]
+        version = copy.deepcopy(state)
+        version.leg_a = version.leg_b = None
+        if chain and set(chain[-1][0]) == set(mask):
+            chain[-1] = (frozenset(mask), version)
+        else:
+            chain.append((frozenset(mask), version))
+
+    def trigger_copies(self, pair):
+        return [self.committed["pairs"][pair]] + [v for _, v in self.versions[pair]]
+
+    # Verdicts
+    def apply_verdict(self, frame, good):
+        for table in (self.book, self.crossed):
+            for key, (owner, value) in list(table.items()):
+                if owner != frame:
+                    continue
+                del table[key]
+                if good and table is self.book:
+                    self.committed["book"][key] = value
+                elif good:
+                    self.set_crossed(key, value, None)
+        for (pair, leg), (owner, top) in list(self.mirrors.items()):
+            if owner == frame:
+                del self.mirrors[(pair, leg)]
+                if good:
+                    setattr(self.committed["pairs"][pair], "leg_" + leg, top)
+        for pair, chain in self.versions.items():
+            if not chain:
+                continue
+            kept = []
+            for mask, version in chain:
+                if frame in mask and not good:
+                    break
+                kept.append((mask - {frame}, version))
+            while kept and not kept[0][0]:
+                committed = self.committed["pairs"][pair]
+                for name, value in trigger_fields(kept[0][1]).items():
+                    setattr(committed, name, value)
+                kept.pop(0)
+            self.versions[pair] = kept
+
+
+class View:
+    """An open frame's view for the book stage: reads see its own writes, writes go to it."""
+
+    def __init__(self, store, owner):
+        self.store = store
+        self.owner = owner
+
+    def __getitem__(self, key):
+        if key == "book":
+            return _BookView(self)
+        if key == "crossed":
+            return _CrossedView(self)
+        if key == "pairs":
+            return {p: self.store.trigger_copies(p)[-1] for p in self.store.versions}
+        raise KeyError(key)
+
+
+class _BookView:
+    def __init__(self, view):
+        self.view = view
+
+    def __getitem__(self, instrument):
+        return self.view.store.book_write(instrument, self.view.owner)
+
+    def __setitem__(self, instrument, top):
+        if self.view.owner is None:
+            self.view.store.committed["book"][instrument] = top
+        else:
+            self.view.store.book[instrument] = (self.view.owner, top)
+
+
+class _CrossedView:
+    def __init__(self, view):
+        self.view = view
+
+    def add(self, instrument):
+        self.view.store.set_crossed(instrument, True, self.view.owner)
+
+    def discard(self, instrument):
+        self.view.store.set_crossed(instrument, False, self.view.owner)
+
+    def __contains__(self, instrument):
+        return self.view.store.is_crossed(instrument)
+
+
+@dataclass
+class Token:
+    """One price token on the decision path."""
+    delivery: object
+    message: object
+    decided: int
+    context: int
+    live: bool = False
+    early: bool = False
+    shown: int = None
+    cycle0: int = None
+
+
+def merge_order(tokens):
+    """Shown cycles on ext_book_token as the interface's merge order gives them."""
+    by_cycle = {}
+    for token in tokens:
+        by_cycle.setdefault(token.decided, []).append(token)
+    waiting = {arb.CTX_LIVE_A: [], arb.CTX_LIVE_B: [], arb.CTX_BUF: []}
+    taken = set()
+    cycles = sorted(by_cycle)
+    position = 0
+    cycle = cycles[0] if cycles else 0
+    while position < len(cycles) or any(waiting.values()):
+        if not any(waiting.values()) and cycle < cycles[position]:
+            cycle = cycles[position]
+        empty = {ctx: not queue for ctx, queue in waiting.items()}
+        live = []
+        if position < len(cycles) and cycles[position] == cycle:
+            for token in sorted(by_cycle[cycle], key=lambda t: t.context):
+                if token.context != arb.CTX_BUF and token.message.qualifies and \
+                        empty[token.context] and token.delivery.timed:
+                    live.append(token)
+                else:
+                    waiting[token.context].append(token)
+            position += 1
+        for token in live:
+            token.live = True
+        if len(live) == 2:
+            live[0].early = True
+            live[0].shown = cycle
+            live[1].shown = cycle + 1
+            taken.update((cycle, cycle + 1))
+        elif live:
+            live[0].shown = cycle + 1
+            taken.add(cycle + 1)
+        if cycle not in taken:
+            heads = [queue[0] for queue in waiting.values() if queue and queue[0].decided < cycle]
+            if heads:
+                oldest = min(heads, key=lambda t: (t.decided, t.context))
+                waiting[oldest.context].pop(0)
+                oldest.shown = cycle
+                taken.add(cycle)
+        cycle += 1
+    return tokens
+
+
+@dataclass
+class OrderEntry:
+    """One leg order from the gate's push to its end in the order builder."""
+    instrument: int
+    signed_qty: int
+    pair: int
+    session: int
+    leg: dict
+    label: str
+    push: int
+    hold: int
+    dep: frozenset
+    verify: bool
+    action: int
+    last_leg: bool
+    epoch: int
+    delivery: object
+    cycle0: int = None
+    now: int = None
+    known: bool = True
+    live: bool = True
+    dropped_at: int = None
+    start: int = None
+    ends: int = None
+    outcome: str = None
+    order_id: int = None
 
 
 class Model:
+    """The block at transaction level. Every frame on the merged stream is split into price tokens
+    in the merge order; each token updates the book and the pairs of its instrument at its cycle,
+    beside the other frames that are open, and the verdicts are applied in their own cycles. Orders
+    go through a queue model of the order builder.
+
+    Entry points: run() gives the Expected record. Subclasses hook in through make_arbiter,
+    after_receive, message_hook, decide, risk_ok, push_allowed, start_check and order_done."""
+
     def __init__(self, scenario):
         self.scenario = scenario
         self.config = scenario.config
@@ -164,20 +431,30 @@ class Model:
         self.bodies = {int(k): bytes.fromhex(v) for k, v in self.config.get("bodies", {}).items()}
         self.segment = 0
         self.reset_at = None
+        self.delivery = None
         self.clear()
 
     def clear(self):
         """State after reset and the register script that follows it."""
-        self.market = Speculative({"book": {i: Top() for i in self.instruments},
-                                   "pairs": {p: PairState() for p in self.pairs_cfg},
-                                   "crossed": set()})
+        self.market = Store(self.instruments, self.pairs_cfg)
         self.positions = {i: 0 for i in self.instruments}
+        self.order_log = []
         self.session_state = {s: {"snd_nxt": cfg.get("snd_nxt", 0), "ip_id": cfg.get("ip_id", 0)}
                               for s, cfg in self.sessions.items()}
         self.order_id = self.config.get("order_id", 0)
         self.port_free = 0
         self.port_known = True
         self.queue = []
+        self.entries = []
+        self.order_events = []
+        self.actions = 0
+        self.agenda = []
+        self.agenda_order = 0
+        self.verdicts = {}
+        self.forced = None
+        self.gate_cycle = None
+        self.now = 0
+        self.channel_mismatches = 0
 
     # Instrument slots: pair p lives in lane p mod 4 at row p div 4
     def slots(self, instrument):
@@ -195,10 +472,24 @@ class Model:
         event.optional = optional
         self.expected.events.append(event)
 
+    def order_event(self, cycle, name, ident=None, optional=False, **fields):
+        """Order builder events, put in the unit's sequence by cycle when the segment ends."""
+        event = Event(CODE[name], UNIT["ORDER"], ident, **fields)
+        event.segment = self.segment
+        event.optional = optional
+        self.order_events.append((cycle, len(self.order_events), event))
+
     # Book
     def apply_book(self, message, state):
         cfg = self.instruments.get(message.instrument)
         if cfg is None:
+            return None
+        if cfg.get("channel", 0) != self.delivery.frame.channel:
+            # One open writer per row: the price token and the size token of a message on another
+            # channel's instrument are both dropped, counted and reported
+            for _ in range(2):
+                self.event("CHANNEL_MISMATCH", "BOOK", message.instrument)
+            self.channel_mismatches += 2
             return None
         top = state["book"][message.instrument]
         if message.two_sided:
@@ -284,16 +575,41 @@ class Model:
                            "committed": mirror.committed_bid + mirror.committed_ask})
         return orders
 
+    def queued(self, cycle):
+        """Orders that count as queued for a check in `cycle`: every earlier action that passed
+        the gate, not yet dropped or ended."""
+        self.advance_orders(cycle)
+        found = []
+        for entry in self.entries:
+            if entry.outcome == "refused":
+                continue
+            bad = self.drop_cycle(entry)
+            if bad is not None and bad <= cycle and (entry.start is None or entry.start > bad):
+                continue
+            if entry.ends is not None and entry.ends <= cycle:
+                continue
+            found.append(entry)
+        return found
+
+    def position(self, instrument, cycle):
+        return self.positions[instrument] + sum(qty for when, inst, qty in self.order_log
+                                                if inst == instrument and when < cycle)
+
     def risk_ok(self, orders, pair):
-        """Lane pre-checks and the gate's position check; every reason that holds is reported."""
+        """Lane pre-checks and the gate's position check; every reason that holds is reported.
+        A queued order never gives credit: buys count against the long limit and sells against
+        the short limit."""
         reasons = set()
+        gate = self.gate_cycle
+        queue = self.queued(gate) if gate is not None else [e for e in self.entries if e.live]
         for leg in orders:
             limits = self.instruments[leg["instrument"]].get("limits", {})
-            signed_qty = leg["qty"] if leg["side"] == BUY else -leg["qty"]
-            queued = sum(q["signed_qty"] for q in self.queue
-                         if q["instrument"] == leg["instrument"] and q["live"])
-            position = self.positions[leg["instrument"]] + queued
-            headroom = limits["max_position"] - position if leg["side"] == BUY else (
+            buy = leg["side"] == BUY
+            queued = sum(e.signed_qty for e in queue if e.instrument == leg["instrument"]
+                         and (e.signed_qty > 0) == buy)
+            position = self.position(leg["instrument"], gate if gate is not None else 1 << 62)
+            position += queued
+            headroom = limits["max_position"] - position if buy else (
                 limits["max_position"] + position)
             if not leg["present"] or leg["price"] > 0xFFFFFFFF or leg["price"] < 1:
                 reasons.add("price")
@@ -336,7 +652,12 @@ class Model:
             self.host_pending = [f for f in self.scenario.host_frames
                                  if f.cycle >= begin and (end is None or f.cycle < end)]
             self.run_segment(transfers)
+            self.advance_orders(None)
+            self.drain_timeline(None)
             self.flush_host(None)
+            for _, _, event in sorted(self.order_events, key=lambda item: item[:2]):
+                self.expected.events.append(event)
+            self.order_events = []
         return self.expected
 
     def flush_host(self, before):
@@ -366,20 +687,33 @@ class Model:
                 continue
             self.port_free = start + words
 
+    # Receive and arbitration
+    def make_arbiter(self, channels):
+        return arb.Arbiter(channels)
+
+    def after_receive(self, matched):
+        """Hook for the frames that matched a channel, before arbitration."""
+
     def run_segment(self, transfers):
         cfg_channels = self.config.get("channels", [])
         seq_field = self.config["extract"]["seq"]
         frames = [rx.receive(t, cfg_channels, seq_field, self.config.get("max_frame", 1518))
                   for t in transfers]
         matched = [f for f in frames if not f.ignored]
-        arbiter = arb.Arbiter(cfg_channels)
+        self.after_receive(matched)
+        arbiter = self.make_arbiter(cfg_channels)
         deliveries = arbiter.run(matched)
+        self.arbiter = arbiter
+        self.deliveries = deliveries
         self.stale_from = {}
         for cycle, channel, _ in arbiter.status_changes:
             self.stale_from.setdefault(channel, cycle)
-        for epoch, delivery in enumerate(deliveries):
-            self.run_epoch(epoch, delivery)
+        self.before_traffic()
+        self.run_deliveries(deliveries)
         self.arb_events(arbiter.events)
+
+    def before_traffic(self):
+        """Hook after arbitration, before the first token."""
 
     def arb_events(self, events):
         """The arbiter's events in its own order: cycle, then source priority."""
@@ -399,71 +733,216 @@ class Model:
             else:
                 self.event(name, "ARB", channel)
 
-    def run_epoch(self, epoch, delivery):
+    # Tokens and verdicts in cycle order
+    def tokens_of(self, delivery):
         frame = delivery.frame
+        messages, msg_events = extract.extract(frame.payload, self.config["extract"])
+        delivery.messages = messages
+        delivery.msg_events = msg_events
+        tokens = []
+        for message in messages:
+            if delivery.timed:
+                cycle0 = frame.payload_byte_cycle(message.price_end)
+                decided = cycle0 + DECIDED
+            else:
+                # A buffered frame's beats are not timed by the model; its tokens keep their
+                # order behind the frame's first part
+                cycle0 = None
+                decided = delivery.open_cycle + DECIDED + message.price_end // arb.MERGED_BYTES
+            tokens.append(Token(delivery, message, decided, delivery.context, cycle0=cycle0))
+        return tokens
+
+    def schedule(self, cycle, priority, kind, item):
+        heapq.heappush(self.agenda, (cycle, priority, self.agenda_order, kind, item))
+        self.agenda_order += 1
+
+    def run_deliveries(self, deliveries):
+        tokens = []
+        for delivery in deliveries:
+            tokens += self.tokens_of(delivery)
+            if delivery.epoch is not None:
+                self.verdicts[delivery.index] = (delivery.close_cycle, delivery.good)
+                self.schedule(delivery.close_cycle, 0, "verdict", delivery)
+            self.schedule(delivery.open_cycle, 1, "open", delivery)
+        merge_order(tokens)
+        self.tokens = tokens
+        for token in tokens:
+            self.schedule(token.shown + LANE_READ, 2, "token", token)
+        self.drain_timeline(self.advance_orders)
+
+    def drain_timeline(self, before_step):
+        while self.agenda:
+            cycle, _, _, kind, item = heapq.heappop(self.agenda)
+            self.now = cycle
+            if before_step is not None:
+                before_step(cycle)
+            if kind == "verdict":
+                self.market.apply_verdict(item.index, item.good)
+                self.verdict_hook(item)
+            elif kind == "open":
+                self.open_delivery(item)
+            elif kind == "token":
+                self.run_token(item)
+            elif kind == "call":
+                item()
+
+    def open_delivery(self, delivery):
+        """Extractor events of a frame, in the order its frames open."""
         if not self.port_known and delivery.open_cycle > self.port_free + IDLE_MARGIN:
             self.port_known = True
-        self.market.begin()
-        state = self.market.view()
-        messages, msg_events = extract.extract(frame.payload, self.config["extract"])
-        for name, offset in msg_events:
+        for name, _ in delivery.msg_events:
             if name in ("MSG_SHORT", "MSG_OVERRUN"):
                 self.event(name, "EXTRACT")
         if not delivery.good and delivery.source == "live":
             # Beats after a bad verdict lose their bytes, so the last message may overrun
             self.event("MSG_OVERRUN", "EXTRACT", flags=0, optional=True)
-        epoch_orders = []
-        for message in messages:
-            cycle0 = frame.payload_byte_cycle(message.price_end) if delivery.timed else None
-            now = cycle0 if cycle0 is not None else delivery.open_cycle
-            top = self.apply_book(message, state)
-            if top is None:
+
+    def frame_open(self, delivery, cycle):
+        """Whether the frame's id is still open for a record in `cycle`. A verdict applies to every
+        record in the cycle it is shown."""
+        return delivery.epoch is not None and delivery.close_cycle > cycle
+
+    def bad_cycle(self, frames):
+        """First cycle in which one of `frames` is shown bad, or None."""
+        bad = [self.verdicts[d][0] for d in frames if not self.verdicts[d][1]]
+        return min(bad) if bad else None
+
+    def guard(self, frames, cycle, what):
+        for frame in frames:
+            shown, good = self.verdicts[frame]
+            if not good and abs(shown - cycle) <= READ_GUARD:
+                raise ModelError(f"{what} in cycle {cycle} meets the bad verdict in cycle {shown}")
+
+    def message_hook(self, token):
+        """Hook at the start of each token, before its book write."""
+
+    def verdict_hook(self, delivery):
+        """Hook after a frame's verdict has been applied."""
+
+    def frames_open(self, cycle):
+        """Frames whose ids are open in `cycle`."""
+        return [d for d in self.deliveries if d.epoch is not None and d.open_cycle <= cycle
+                < d.close_cycle]
+
+    def run_token(self, token):
+        delivery = token.delivery
+        message = token.message
+        self.delivery = delivery
+        self.token = token
+        read = token.shown + LANE_READ
+        own_open = self.frame_open(delivery, read)
+        if delivery.epoch is not None and not delivery.good and delivery.close_cycle <= read:
+            # A bad frame's token after its verdict writes nothing
+            return
+        owner = delivery.index if own_open else None
+        self.message_hook(token)
+        cycle0 = token.cycle0 if token.live else None
+        now = token.cycle0 if token.cycle0 is not None else delivery.open_cycle
+        self.market.open = View(self.market, owner) if owner is not None else None
+        state = View(self.market, owner)
+        top = self.apply_book(message, state)
+        self.market.open = None
+        if top is None:
+            return
+        for pair, leg in self.slots(message.instrument):
+            self.run_pair(token, pair, leg, top, owner, now, cycle0)
+
+    def run_pair(self, token, pair, leg, top, owner, now, cycle0):
+        delivery = token.delivery
+        message = token.message
+        cfg = self.params(pair, now + LANE_ENTRY)
+        read = token.shown + LANE_READ
+        decision = token.shown + TRIGGER_READ
+
+        # Own leg mirror takes the row; the other leg's mirror and the trigger state are read
+        mirror = Top(top.bid, top.ask, top.bid_size, top.ask_size, top.bid_valid, top.ask_valid)
+        before = self.market.committed["book"][message.instrument]
+        mirror.committed_bid, mirror.committed_ask = before.bid, before.ask
+        self.market.mirror_write(pair, leg, owner, mirror)
+        other = "b" if leg == "a" else "a"
+        other_owner, other_mirror = self.market.mirror_read(pair, other)
+        dep = set()
+        if owner is not None:
+            dep.add(owner)
+        if other_owner is not None and other_owner != owner:
+            self.guard([other_owner], read, f"pair {pair} mirror read")
+            dep.add(other_owner)
+        frames = set().union(*[mask for mask, _ in self.market.versions[pair]])
+        self.guard(frames - {owner}, decision, f"pair {pair} trigger read")
+        trigger, trigger_mask = self.market.trigger_read(pair, self.verdicts, decision)
+        dep |= trigger_mask
+        pstate = copy.deepcopy(trigger)
+        pstate.leg_a = mirror if leg == "a" else copy.deepcopy(other_mirror)
+        pstate.leg_b = mirror if leg == "b" else copy.deepcopy(other_mirror)
+        before_fields = trigger_fields(pstate)
+
+        # A bad verdict on any frame it depends on, shown before the decision, squashes it
+        bad = self.bad_cycle(dep)
+        if bad is not None and bad <= token.shown + LANE_SQUASH_LAST:
+            return
+        late_squash = bad is not None and bad <= token.shown + PUSH
+        if late_squash and delivery.timed and bad - token.shown - ACTION in (-1, 0):
+            raise ModelError(f"pair {pair}: bad verdict in cycle {bad} meets the action in cycle "
+                             f"{token.shown + ACTION}")
+        inhibited = any(self.market.is_crossed(i) for i in (cfg["leg_a"], cfg["leg_b"])) or any(
+            self.stale_from.get(self.instruments[i]["channel"], 1 << 62) <= now
+            for i in (cfg["leg_a"], cfg["leg_b"]))
+        self.pair_now = (pair, token, dep, late_squash)
+        action, z40 = self.decide(cfg, pstate, now, inhibited)
+        self.expected.decisions.append((pair, message.index, action, z40))
+        if action != ACT_NONE:
+            pstate.armed = False
+            self.act(token, pair, cfg, pstate, action, z40, dep, late_squash, cycle0, now)
+        if trigger_fields(pstate) != before_fields:
+            self.market.trigger_write(pair, pstate, dep)
+
+    def act(self, token, pair, cfg, pstate, action, z40, dep, late_squash, cycle0, now):
+        delivery = token.delivery
+        legs = self.leg_orders(pair, cfg, pstate, action, None)
+        if cfg["mode"] == MODE_SHADOW:
+            new_state = self.next_state(pstate, action, filled=True)
+            report, saturated = zmath.z_reported(z40)
+            self.event("SHADOW", "LANE", pair, flags=int(saturated), aux=(new_state << 4) | action,
+                       data0=report & ((1 << 64) - 1), optional=late_squash)
+            pstate.state = new_state
+            return
+        self.gate_cycle = token.shown + PUSH - 1 if delivery.timed else None
+        ok, reason = self.risk_ok(legs, pair)
+        self.gate_cycle = None
+        if not ok:
+            quantities = [leg_order["qty"] for leg_order in legs] + [0]
+            self.event("RISK_FAIL", "RISK", pair, flags=action,
+                       data0=sum(RISK_REASON_BITS[r] for r in reason),
+                       data1=(quantities[1] << 32) | quantities[0], optional=late_squash)
+            return
+        pstate.state = self.next_state(pstate, action, filled=False)
+        if late_squash:
+            return
+        if not delivery.timed and not delivery.good:
+            return
+        verify = self.config["channels"][delivery.frame.channel].get("verify", False)
+        self.actions += 1
+        for index, leg_order in enumerate(legs):
+            session = self.instruments[leg_order["instrument"]]["session"]
+            entry = OrderEntry(
+                instrument=leg_order["instrument"],
+                signed_qty=leg_order["qty"] if leg_order["side"] == BUY else -leg_order["qty"],
+                pair=pair, session=session, leg=leg_order,
+                label=f"pair {pair} leg {leg_order['leg']} msg {token.message.index} "
+                      f"frame {delivery.index}",
+                push=token.shown + PUSH if delivery.timed else None,
+                hold=EARLY_HOLD if token.early else 0, dep=frozenset(dep), verify=verify,
+                action=self.actions, last_leg=index == len(legs) - 1,
+                epoch=delivery.epoch or 0, delivery=delivery, cycle0=cycle0, now=now,
+                known=delivery.timed)
+            if not entry.known:
+                entry.push = delivery.open_cycle + UNKNOWN_START - START_WORD
+            if not self.push_allowed(entry):
+                entry.outcome = "refused"
+                entry.live = False
                 continue
-            for pair, leg in self.slots(message.instrument):
-                cfg = self.params(pair, now + LANE_ENTRY)
-                pstate = state["pairs"][pair]
-                mirror = pstate.leg_a if leg == "a" else pstate.leg_b
-                mirror.bid, mirror.ask = top.bid, top.ask
-                mirror.bid_valid, mirror.ask_valid = top.bid_valid, top.ask_valid
-                before = self.market.committed["book"][message.instrument]
-                mirror.committed_bid, mirror.committed_ask = before.bid, before.ask
-                inhibited = bool({cfg["leg_a"], cfg["leg_b"]} & state["crossed"]) or any(
-                    self.stale_from.get(self.instruments[i]["channel"], 1 << 62) <= now
-                    for i in (cfg["leg_a"], cfg["leg_b"]))
-                action, z40 = self.decide(cfg, pstate, now, inhibited)
-                self.expected.decisions.append((pair, message.index, action, z40))
-                if action == ACT_NONE:
-                    continue
-                pstate.armed = False
-                legs = self.leg_orders(pair, cfg, pstate, action, state)
-                if cfg["mode"] == MODE_SHADOW:
-                    new_state = self.next_state(pstate, action, filled=True)
-                    report, saturated = zmath.z_reported(z40)
-                    self.event("SHADOW", "LANE", pair, flags=int(saturated),
-                               aux=(new_state << 4) | action,
-                               data0=report & ((1 << 64) - 1))
-                    pstate.state = new_state
-                    continue
-                ok, reason = self.risk_ok(legs, pair)
-                if not ok:
-                    quantities = [leg_order["qty"] for leg_order in legs] + [0]
-                    self.event("RISK_FAIL", "RISK", pair, flags=action,
-                               data0=sum(RISK_REASON_BITS[r] for r in reason),
-                               data1=(quantities[1] << 32) | quantities[0])
-                    continue
-                pstate.state = self.next_state(pstate, action, filled=False)
-                for leg_order in legs:
-                    session = self.instruments[leg_order["instrument"]]["session"]
-                    entry = {"instrument": leg_order["instrument"],
-                             "signed_qty": leg_order["qty"] if leg_order["side"] == BUY
-                             else -leg_order["qty"], "live": True, "pair": pair,
-                             "session": session, "leg": leg_order, "cycle0": cycle0,
-                             "label": f"pair {pair} leg {leg_order['leg']} msg {message.index} "
-                                      f"epoch {epoch}"}
-                    self.queue.append(entry)
-                    epoch_orders.append(entry)
-        self.send(epoch_orders, delivery, epoch)
-        self.market.close(delivery.good)
+            self.entries.append(entry)
+            self.queue.append(entry)
 
     @staticmethod
     def next_state(pstate, action, filled):
@@ -481,112 +960,197 @@ class Model:
         sstate["ip_id"] = (sstate["ip_id"] + 1) & 0xFFFF
 
     def order_aux(self, entry):
-        return entry["pair"] | (entry["session"] << 8) | (entry["instrument"] << 16)
+        if isinstance(entry, dict):
+            return entry["pair"] | (entry["session"] << 8) | (entry["instrument"] << 16)
+        return entry.pair | (entry.session << 8) | (entry.instrument << 16)
 
-    def send(self, entries, delivery, epoch):
-        """Start cycles, aborts at a bad verdict and commits, as the order builder gives them."""
-        verify = self.config["channels"][delivery.frame.channel].get("verify", False)
-        verdict = delivery.close_cycle
-        unverified_events = []
-        self.send_entries(entries, delivery, epoch, verify, verdict, unverified_events)
+    # Order builder hooks
+    def push_allowed(self, entry):
+        """Whether the gate's push of `entry` reaches the queue."""
+        return True
 
-        # The bad verdict comes after every standing order's ORDER_SENT
-        for order_id, aux in unverified_events:
-            self.event("UNVERIFIED_SEND", "ORDER", order_id & 0xFFFF, flags=0, aux=aux,
-                       data1=order_id)
+    def start_check(self, entry, decision):
+        """None to start, "drop" to leave the queue unstarted, or a cancel record
+        (flags, ident) for a frame cancelled at its start check."""
+        return None
 
-    def send_entries(self, entries, delivery, epoch, verify, verdict, unverified_events):
-        for entry in entries:
-            session = entry["session"]
-            self.queue.remove(entry)
-            entry["live"] = False
-            if delivery.source == "replay" and not delivery.good:
+    def order_done(self, entry):
+        """Hook when an entry has its outcome."""
+
+    # Order builder
+    def ready_cycle(self, entry):
+        """First start decision cycle of an entry, or None if a bad verdict drops it first."""
+        ready = entry.push + entry.hold
+        if entry.verify:
+            shown = [self.verdicts[d][0] for d in entry.dep]
+            if shown:
+                ready = max(ready, max(shown))
+        return ready
+
+    def drop_cycle(self, entry):
+        return self.bad_cycle(entry.dep)
+
+    def advance_orders(self, until):
+        """Start decisions before `until` (all when None), oldest ready entry first, the legs of
+        one action back to back."""
+        while self.queue:
+            earliest = min(self.ready_cycle(e) for e in self.queue)
+            decision = max(earliest, self.port_free - START_WORD)
+            if self.forced is not None and self.forced in self.queue:
+                decision = max(self.ready_cycle(self.forced), self.port_free - START_WORD)
+            if until is not None and decision >= until:
+                return
+            dropped = [e for e in self.queue if self.drop_cycle(e) is not None
+                       and self.drop_cycle(e) <= decision]
+            for entry in dropped:
+                self.drop(entry, self.drop_cycle(entry))
+            if dropped:
                 continue
-            if verify and not delivery.good:
-                continue
-
-            # Start cycle: 26 after cycle 0 on an idle port, 18 after the previous order's start
-            known = entry["cycle0"] is not None and self.port_known
-            if known:
-                push = entry["cycle0"] + RISK_PUSH
-                start = max(push + ORDER_START, self.port_free)
-                if verify:
-                    start = max(start, verdict + VERIFY_START)
+            if self.forced is not None and self.forced in self.queue:
+                entry = self.forced
             else:
-                start = max(self.port_free, delivery.open_cycle + UNKNOWN_START)
+                ready = [e for e in self.queue if self.ready_cycle(e) <= decision]
+                entry = ready[0]
+            start = decision + START_WORD
             self.flush_host(start)
-            if known and start < self.port_free:
-                start = self.port_free
-            fcs_cycle = start + ORDER_FCS_WORD
-            expected_start = start if known else None
-            latency_from = entry["cycle0"] if known and not verify and start == (
-                entry["cycle0"] + TICK_TO_TRADE) else None
-            if self.reset_at is not None and start >= self.reset_at:
+            if self.port_free > start:
                 continue
+            self.forced = None
+            if not entry.last_leg:
+                following = [e for e in self.queue if e.action == entry.action and e is not entry]
+                self.forced = following[0] if following else None
+            self.queue.remove(entry)
+            self.start_order(entry, decision)
 
-            # Bad verdict before the last FCS byte: dropped, cancelled or cut with the abort word
-            if not delivery.good and verdict < fcs_cycle:
-                if not known:
-                    self.expected.model_notes.append(
-                        f"{entry['label']}: bad verdict with an unknown start, outcome not checked")
-                    self.port_known = False
-                    continue
-                if verdict <= start - CANCEL_WINDOW - 1:
-                    self.expected.dropped_by_verdict += 1
-                    continue
-                order_id = self.order_id
-                self.order_id += 1
-                frame = self.build(entry["leg"], session, order_id)
-                self.take_ip_id(session)
-                if verdict >= start:
-                    expected = ExpectedOrder(entry["label"], frame, session, aborted=True,
-                                             start_cycle=start, epoch=epoch,
-                                             lane=delivery.frame.transfer.lane,
-                                             tag=delivery.frame.transfer.tag)
-                    expected.abort_data_bytes = 8 * (verdict - start) + 4
-                    self.expected.orders.append(expected)
-                    self.port_free = verdict + ABORT_GAP
-                else:
-                    self.port_free = max(self.port_free, verdict + 1)
-                    self.port_known = False
-                self.expected.counters["ORDERS_ABORTED"] += 1
-                self.event("ORDER_ABORT", "ORDER", order_id & 0xFFFF, flags=1,
-                           aux=self.order_aux(entry), data1=(order_id, 0xFFFFFFFF))
-                continue
+    def drop(self, entry, cycle):
+        self.queue.remove(entry)
+        entry.live = False
+        entry.dropped_at = cycle
+        entry.outcome = "dropped"
+        self.expected.dropped_by_verdict += 1
+        if self.forced is entry:
+            self.forced = None
+        self.order_done(entry)
 
-            order_id = self.order_id
-            self.order_id += 1
-            frame = self.build(entry["leg"], session, order_id)
+    def start_order(self, entry, decision):
+        session = entry.session
+        start = decision + START_WORD
+        known = entry.known and self.port_known
+        if self.reset_at is not None and start >= self.reset_at:
+            entry.live = False
+            entry.outcome = "reset"
+            return
+        check = self.start_check(entry, decision)
+        if check == "drop":
+            entry.live = False
+            entry.dropped_at = decision
+            entry.outcome = "stopped"
+            self.order_done(entry)
+            return
+        order_id = self.order_id
+        self.order_id += 1
+        entry.order_id = order_id
+        entry.start = start
+        aux = self.order_aux(entry)
+        if check is not None:
+            # Cancelled at the start check: the start word never reaches the port
+            flags, ident, parity_flags = check
             self.take_ip_id(session)
-            expected = ExpectedOrder(entry["label"], frame, session, start_cycle=expected_start,
-                                     latency_from=latency_from, epoch=epoch,
-                                     lane=delivery.frame.transfer.lane,
-                                     tag=delivery.frame.transfer.tag)
-            self.expected.orders.append(expected)
+            entry.ends = start
+            entry.outcome = "cancelled"
+            entry.live = False
+            self.expected.counters["ORDERS_ABORTED"] += 1
+            self.order_event(start, "ORDER_ABORT", order_id & 0xFFFF, flags=flags, aux=aux,
+                             data0=0, data1=(order_id, 0xFFFFFFFF))
+            self.order_event(start, "PARITY", ident, flags=parity_flags, aux=aux, data0=0,
+                             data1=0)
+            self.port_free = start + START_WORD
+            self.order_done(entry)
+            return
+        frame = self.build(entry.leg, session, order_id)
+        self.take_ip_id(session)
+        bad = self.drop_cycle(entry)
+        fcs_cycle = start + ORDER_FCS_WORD
+        epoch_field = (order_id | (entry.epoch << 32), 0xFFFFFFFFFF)
+        if not known and bad is not None and bad < fcs_cycle:
+            self.expected.model_notes.append(
+                f"{entry.label}: bad verdict with an unknown start, outcome not checked")
+            self.port_known = False
             self.port_free = start + ORDER_SPACING
-            if self.reset_at is not None and start + ORDER_SPACING > self.reset_at:
-                expected.aborted = True
-                continue
+            entry.live = False
+            entry.outcome = "unknown"
+            return
+        if bad is not None and bad < start:
+            # Started, then cancelled before its start word
+            entry.ends = bad + 1
+            entry.outcome = "cancelled"
+            entry.live = False
+            self.port_free = bad + 1 + START_WORD
+            self.expected.counters["ORDERS_ABORTED"] += 1
+            self.order_event(bad + 1, "ORDER_ABORT", order_id & 0xFFFF, flags=1, aux=aux,
+                             data0=0, data1=epoch_field)
+            self.order_done(entry)
+            return
+        if bad is not None and bad < fcs_cycle:
+            expected = ExpectedOrder(entry.label, frame, session, aborted=True, start_cycle=start,
+                                     epoch=entry.epoch, lane=entry.delivery.frame.transfer.lane,
+                                     tag=entry.delivery.frame.transfer.tag)
+            expected.abort_data_bytes = 8 * (bad - start) + 4
+            self.expected.orders.append(expected)
+            self.port_free = bad + ABORT_GAP
+            entry.ends = bad + 1
+            entry.outcome = "aborted"
+            entry.live = False
+            self.expected.counters["ORDERS_ABORTED"] += 1
+            self.order_event(bad + 1, "ORDER_ABORT", order_id & 0xFFFF, flags=1, aux=aux,
+                             data1=epoch_field)
+            self.order_done(entry)
+            return
 
-            # The last FCS byte left: the order commits
-            self.expected.counters["ORDERS_SENT"] += 1
-            if latency_from is not None:
-                self.expected.counters["FIRST_LATENCY"] = TICK_TO_TRADE
-            sstate = self.session_state[session]
-            sstate["snd_nxt"] = (sstate["snd_nxt"] + order.BODY_BYTES) & 0xFFFFFFFF
-            self.positions[entry["instrument"]] += entry["signed_qty"]
-            unverified = verdict > fcs_cycle
-            flags = int(unverified) if known and abs(verdict - fcs_cycle) > 1 else None
-            stamp_mask = 0xFFFFFFFF | ((0xFFFF << 48) if latency_from is not None else 0)
-            self.event("ORDER_SENT", "ORDER", order_id & 0xFFFF, flags=flags,
-                       aux=self.order_aux(entry),
-                       data1=(order_id | (TICK_TO_TRADE << 48), stamp_mask))
-            if not delivery.good:
-                self.expected.counters["UNVERIFIED_SENDS"] += 1
-                unverified_events.append((order_id, self.order_aux(entry)))
-                self.market.committed["pairs"][entry["pair"]].state = HALTED
-            if not known:
-                self.port_known = False
+        latency_from = entry.cycle0 if known and not entry.verify and start == (
+            entry.cycle0 + TICK_TO_TRADE) else None
+        expected = ExpectedOrder(entry.label, frame, session,
+                                 start_cycle=start if known else None,
+                                 latency_from=latency_from, epoch=entry.epoch,
+                                 lane=entry.delivery.frame.transfer.lane,
+                                 tag=entry.delivery.frame.transfer.tag)
+        entry.expected = expected
+        self.expected.orders.append(expected)
+        self.port_free = start + ORDER_SPACING
+        entry.ends = fcs_cycle
+        entry.live = False
+        if not known:
+            self.port_known = False
+        if self.reset_at is not None and start + ORDER_SPACING > self.reset_at:
+            expected.aborted = True
+            entry.outcome = "reset"
+            return
+
+        # The last FCS byte left: the order commits
+        entry.outcome = "sent"
+        self.expected.counters["ORDERS_SENT"] += 1
+        if latency_from is not None:
+            self.expected.counters["FIRST_LATENCY"] = TICK_TO_TRADE
+        sstate = self.session_state[session]
+        sstate["snd_nxt"] = (sstate["snd_nxt"] + order.BODY_BYTES) & 0xFFFFFFFF
+        self.order_log.append((fcs_cycle, entry.instrument, entry.signed_qty))
+        shown = [self.verdicts[d][0] for d in entry.dep]
+        unverified = any(v > fcs_cycle for v in shown)
+        flags = int(unverified) if known and all(abs(v - fcs_cycle) > 1 for v in shown) else None
+        stamp_mask = 0xFFFFFFFF | ((0xFFFF << 48) if latency_from is not None else 0)
+        self.order_event(fcs_cycle, "ORDER_SENT", order_id & 0xFFFF, flags=flags, aux=aux,
+                         data1=(order_id | (TICK_TO_TRADE << 48), stamp_mask))
+        if bad is not None:
+            entry.outcome = "unverified"
+            self.expected.counters["UNVERIFIED_SENDS"] += 1
+            self.order_event(bad, "UNVERIFIED_SEND", order_id & 0xFFFF, flags=0, aux=aux,
+                             data0=entry.epoch, data1=order_id)
+            self.schedule(bad + 1, 0, "call", lambda pair=entry.pair: self.halt(pair))
+        self.order_done(entry)
+
+    def halt(self, pair):
+        for pstate in self.market.trigger_copies(pair):
+            pstate.state = HALTED
 
 
 def run(scenario):

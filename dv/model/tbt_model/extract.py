@@ -6,6 +6,8 @@ from . import feed
 
 MSG_MIN_BYTES = 16
 NUM_INSTRUMENTS = 1024
+# A template whose deciding price ends before this message offset does not qualify for 26 cycles
+QUALIFY_PRICE_END = 15
 
 
 @dataclass
@@ -24,6 +26,7 @@ class Message:
     ask_size: int = 0
     price_end: int = 0
     size_end: int = 0
+    qualifies: bool = True
 
 
 def _field(spec):
@@ -93,6 +96,10 @@ def extract(payload, config):
                 message.size = tmpl["size"].unpack(payload, offset)
                 message.price_end = offset + tmpl["price"].end
                 message.size_end = offset + tmpl["size"].end
+            fields = [type_field, tmpl["instrument"]] + ([] if two_sided else [tmpl["side"]])
+            price_end = message.price_end - offset
+            message.qualifies = price_end >= QUALIFY_PRICE_END and all(
+                f.end <= price_end for f in fields)
             messages.append(message)
         else:
             events.append(("UNKNOWN_TYPE", offset))
@@ -108,6 +115,7 @@ def default_config():
 
     one = feed.ONE_SIDED
     two = feed.TWO_SIDED
+    short = feed.SHORT_PRICE
     return {
         "header_len": feed.HEADER_BYTES,
         "seq": [feed.SEQ_OFFSET, feed.SEQ_WIDTH, True],
@@ -120,5 +128,8 @@ def default_config():
             {"type": two.msg_type, "instrument": desc(two.instrument),
              "bid_price": desc(two.bid_price), "ask_price": desc(two.ask_price),
              "bid_size": desc(two.bid_size), "ask_size": desc(two.ask_size)},
+            {"type": short.msg_type, "bid_code": 0, "ask_code": 1,
+             "instrument": desc(short.instrument), "side": desc(short.side),
+             "price": desc(short.price), "size": desc(short.size)},
         ],
     }

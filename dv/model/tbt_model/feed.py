@@ -67,9 +67,31 @@ class Template:
         return self.price.end
 
 
-# One-sided quote: price ends at offset 11
+# One-sided quote: price ends at offset 15, so the template qualifies for the 26-cycle figure
 ONE_SIDED = Template(
     msg_type=TYPE_ONE_SIDED,
+    length=MSG_BYTES,
+    instrument=Field(4, 2),
+    side=Field(3, 1),
+    price=Field(12, 4),
+    size=Field(8, 4),
+)
+
+# Two-sided quote: bid price ends at 13, ask price at 17
+TWO_SIDED = Template(
+    msg_type=TYPE_TWO_SIDED,
+    length=MSG_BYTES,
+    instrument=Field(4, 2),
+    bid_size=Field(6, 4),
+    bid_price=Field(10, 4),
+    ask_price=Field(14, 4),
+    ask_size=Field(18, 4),
+)
+
+# A one-sided layout whose price ends at offset 11, which does not qualify
+TYPE_SHORT_PRICE = 0x03
+SHORT_PRICE = Template(
+    msg_type=TYPE_SHORT_PRICE,
     length=MSG_BYTES,
     instrument=Field(4, 2),
     side=Field(3, 1),
@@ -77,18 +99,7 @@ ONE_SIDED = Template(
     size=Field(12, 4),
 )
 
-# Two-sided quote: bid price ends at 9, ask price at 13
-TWO_SIDED = Template(
-    msg_type=TYPE_TWO_SIDED,
-    length=MSG_BYTES,
-    instrument=Field(4, 2),
-    bid_price=Field(6, 4),
-    ask_price=Field(10, 4),
-    bid_size=Field(14, 4),
-    ask_size=Field(18, 4),
-)
-
-TEMPLATES = {ONE_SIDED.msg_type: ONE_SIDED, TWO_SIDED.msg_type: TWO_SIDED}
+TEMPLATES = {t.msg_type: t for t in (ONE_SIDED, TWO_SIDED, SHORT_PRICE)}
 
 
 @dataclass
@@ -105,8 +116,11 @@ class Quote:
     two_sided: bool = False
     msg_type: int = None
     length: int = None
+    layout: object = None
 
     def template(self):
+        if self.layout is not None:
+            return self.layout
         return TWO_SIDED if self.two_sided else ONE_SIDED
 
     def encode(self):
@@ -116,16 +130,14 @@ class Quote:
         body = bytearray(max(length, tmpl.length))
         body[0:2] = LENGTH_FIELD.pack(length)
         body[2:3] = TYPE_FIELD.pack(msg_type)
-        body[4:6] = tmpl.instrument.pack(self.instrument)
+        fields = [(tmpl.instrument, self.instrument)]
         if tmpl.two_sided:
-            body[6:10] = tmpl.bid_price.pack(self.bid_price)
-            body[10:14] = tmpl.ask_price.pack(self.ask_price)
-            body[14:18] = tmpl.bid_size.pack(self.bid_size)
-            body[18:22] = tmpl.ask_size.pack(self.ask_size)
+            fields += [(tmpl.bid_price, self.bid_price), (tmpl.ask_price, self.ask_price),
+                       (tmpl.bid_size, self.bid_size), (tmpl.ask_size, self.ask_size)]
         else:
-            body[3:4] = tmpl.side.pack(self.side)
-            body[8:12] = tmpl.price.pack(self.price)
-            body[12:16] = tmpl.size.pack(self.size)
+            fields += [(tmpl.side, self.side), (tmpl.price, self.price), (tmpl.size, self.size)]
+        for spec, value in fields:
+            body[spec.offset:spec.end + 1] = spec.pack(value)
         return bytes(body[:length])
 
 

@@ -5,12 +5,6 @@ from dataclasses import dataclass, field
 
 from . import arb, engine, rx
 
-# A replay that has caught up with its writer ends some cycles after the frame's verdict, and the
-# specification bounds only its first beat. A live landing this close behind a replay may therefore
-# find the stream busy or free, so the model accepts either for it.
-REPLAY_TAIL = 64
-# A bad verdict up to this cycle after a message's cycle 0 squashes it before its action leaves
-SQUASH_LAST = 19
 REPLAY_FRAMES = 16
 # Replay buffer pages per line, their size, the most one frame may use, and the cycles before a
 # freed frame's pages can be taken again
@@ -19,7 +13,7 @@ PAGE_BYTES = 256
 MAX_FRAME_PAGES = 8
 PAGE_REUSE = 2
 # Pair lanes sample the channel status this many cycles after a message's cycle 0
-STATUS_SAMPLE = 19
+STATUS_SAMPLE = 20
 
 
 @dataclass
@@ -35,7 +29,6 @@ class FlowArbiter(arb.Arbiter):
 
     def __init__(self, channels, slots=REPLAY_FRAMES):
         super().__init__(channels)
-        self.replay_until = -1
         self.maybe_replayed = []
         self.slots = slots
         self.overflow = [0, 0]
@@ -76,7 +69,7 @@ class FlowArbiter(arb.Arbiter):
             else:
                 self._verdict(frame.channel, state, frame, cycle)
         self._expire_gaps(None)
-        return self.deliveries
+        return arb.assign_epochs(self.deliveries)
 
     def schedule(self, cycle, priority, kind, frame):
         heapq.heappush(self.timeline, (cycle, priority, frame.line, self.order, kind, frame))
@@ -179,24 +172,11 @@ class FlowArbiter(arb.Arbiter):
             frame.buffered = True
 
     def _deliver(self, frame, cycle, source):
-        uncertain = source == "live" and self.busy_until <= cycle < self.replay_until
         delivery = super()._deliver(frame, cycle, source)
-        delivery.uncertain = uncertain
-
-        # A winner that finds the stream busy waits in its buffer and is replayed from there
         if delivery.source == "replay":
             frame.buffered = True
             self.slot_until.append((frame.line, delivery.close_cycle))
             self.slot_frames.append((frame, delivery.open_cycle, delivery.close_cycle))
-        if source == "live" and delivery.source == "replay":
-            state = self.channels[frame.channel]
-            state.replays += 1
-            self.events.append(("REPLAY", delivery.open_cycle, frame.channel, frame))
-        if uncertain:
-            delivery.timed = False
-            self.maybe_replayed.append((cycle, frame.channel, frame))
-        if uncertain or delivery.source == "replay":
-            self.replay_until = max(self.replay_until, frame.verdict_cycle + REPLAY_TAIL)
         return delivery
 
 
@@ -211,13 +191,12 @@ class FlowModel(engine.Model):
         self.stale = {}
         self.received = []
 
-    # As the engine's, with the receive results and the arbiter kept
-    def run_segment(self, transfers):
-        cfg_channels = self.config.get("channels", [])
+    # As the engine's, with the receive results, the line counts and the silences kept
+    def make_arbiter(self, channels):
+        return FlowArbiter(channels)
+
+    def after_receive(self, matched):
         seq_field = self.config["extract"]["seq"]
-        frames = [rx.receive(t, cfg_channels, seq_field, self.config.get("max_frame", 1518))
-                  for t in transfers]
-        matched = [f for f in frames if not f.ignored]
         for frame in matched:
             seq_complete(frame, seq_field)
         self.received = matched
@@ -230,26 +209,17 @@ class FlowModel(engine.Model):
                 counts.bad += 1
             for reason in frame.reasons:
                 counts.reasons[reason] = counts.reasons.get(reason, 0) + 1
-        arbiter = FlowArbiter(cfg_channels)
-        deliveries = arbiter.run(matched)
-        self.arbiter = arbiter
-        self.deliveries = deliveries
-        self.silence_events(matched)
+
+    def before_traffic(self):
+        self.silence_events(self.received)
         self.stale_periods()
         self.stale_from = {}
-        for epoch, delivery in enumerate(deliveries):
-            self.uncertain_bad = delivery.uncertain and not delivery.good
-            self.delivery = delivery
-            self.run_epoch(epoch, delivery)
-            self.uncertain_bad = False
-            self.delivery = None
-        self.arb_events(arbiter.events)
-        for frame in arbiter.cut_frames:
+
+    def arb_events(self, events):
+        self.flow_arb_events(events)
+        for frame in self.arbiter.cut_frames:
             self.event("FRAME_BAD", "ARB", frame.channel, optional=True, flags=frame.line | 2,
                        data0=frame.seq, data1=0)
-        for _, channel, frame in arbiter.maybe_replayed:
-            self.event("REPLAY", "ARB", channel, optional=True, flags=frame.line, data0=frame.seq,
-                       data1=0)
 
     def silence_events(self, frames):
         """Silence windows: a channel without a frame start for the window goes stale once."""
@@ -290,7 +260,7 @@ class FlowModel(engine.Model):
             return self.config["channels"][channel].get("expected", 0)
         return (max(closed) + 1) & 0xFFFFFFFF
 
-    def arb_events(self, events):
+    def flow_arb_events(self, events):
         """The arbiter's events in its own order, with the early flag of a gap and the fields of
         a stale channel."""
         priority = {"FRAME_BAD": 0, "GAP": 2, "REPLAY": 3, "STALE": 4}
@@ -311,17 +281,13 @@ class FlowModel(engine.Model):
             elif name == "FRAME_BAD" and getattr(detail, "no_seq", False):
                 self.event(name, "ARB", channel, flags=detail.line, data0=0, data1=0)
             else:
-                super().arb_events([(name, cycle, channel, detail)])
+                engine.Model.arb_events(self, [(name, cycle, channel, detail)])
 
     def decide(self, cfg, pstate, now, inhibited=False):
         sample = now + STATUS_SAMPLE
         if any(self.is_stale(self.instruments[leg]["channel"], sample)
                for leg in (cfg["leg_a"], cfg["leg_b"])):
             inhibited = True
-        delivery = getattr(self, "delivery", None)
-        if (delivery is not None and delivery.timed and not delivery.good
-                and delivery.close_cycle <= now + SQUASH_LAST):
-            return engine.ACT_NONE, None
         return super().decide(cfg, pstate, now, inhibited)
 
     # A bad winner that may have been dropped from the buffer raises its unit events at most once
@@ -331,6 +297,9 @@ class FlowModel(engine.Model):
 
     def committed_book(self):
         return self.market.committed["book"]
+
+    def message_hook(self, token):
+        self.uncertain_bad = token.delivery.uncertain and not token.delivery.good
 
 
 def seq_complete(frame, seq_field):

@@ -5,18 +5,14 @@ from .engine import (ACT_ENTER_LONG, ACT_ENTER_SHORT, BUY, ENTRY_PENDING, EXIT_P
                      HALTED, LONG, SHORT)
 
 # Main path cycles, counted from cycle 0 of the deciding price
-POSITION_READ = 17
-DECISION = 19
-PAIR_BUCKET = 20
-GATE = 21
-PUSH = 22
+POSITION_READ = 18
+DECISION = 20
+PAIR_BUCKET = 21
+GATE = 22
+PUSH = engine.RISK_PUSH
 # From an order's start decision to its start word, and from the start word to its last FCS byte
 START_WORD = 3
 DONE = 16
-
-# A bad verdict shown up to this cycle after a message's cycle 0 leaves no action and no result:
-# the lane squashes the message up to cycle 19 and the gate drops the action in cycles 20 and 21
-SQUASH_LAST = 21
 
 # A body commit sums for 17 cycles and a header commit for 21 before its bank swaps in
 STORE_LANDING = 60
@@ -39,8 +35,7 @@ STATUS_STOPPED = 1 << 0
 STATUS_LAPSED = 1 << 1
 
 
-class ModelError(Exception):
-    """The case puts an outcome inside a window the model cannot resolve to the cycle."""
+ModelError = engine.ModelError
 
 
 def near(cycle, low, high):
@@ -178,10 +173,7 @@ class RiskModel(engine.Model):
                 handler(action)
 
     def pair_copies(self, pair):
-        copies = [self.market.committed["pairs"][pair]]
-        if self.market.open is not None:
-            copies.append(self.market.open["pairs"][pair])
-        return copies
+        return self.market.trigger_copies(pair)
 
     def host_control(self, action):
         was = getattr(self, "control", 0)
@@ -293,7 +285,7 @@ class RiskModel(engine.Model):
             self.event("PENDING_TIMEOUT", "LANE", pair, flags=0, aux=pending)
 
     def host_snapshot(self, action):
-        if self.market.open is None and self.last_close is not None and \
+        if not self.frames_open(action["cycle"]) and self.last_close is not None and \
                 action["cycle"] <= self.last_close + 2:
             raise ModelError(f"snapshot {action['name']} at {action['cycle']} meets the verdict "
                              f"in cycle {self.last_close}")
@@ -316,23 +308,14 @@ class RiskModel(engine.Model):
             return delivery.frame.payload_byte_cycle(message.price_end)
         return delivery.open_cycle
 
-    def size_token(self, message):
-        """A size landing in a later beat than the deciding byte gives a second token."""
-        delivery = self.delivery
-        if not delivery.timed:
-            raise ModelError(f"message on {message.instrument} meets a book parity fault in a "
-                             f"replayed frame, whose tokens the model does not split")
-        frame = delivery.frame
-        return frame.payload_byte_cycle(message.size_end) > \
-            frame.payload_byte_cycle(message.price_end)
-
     def apply_book(self, message, state):
         now = self.message_cycle(message)
         self.message_now = now
         instrument = message.instrument
         self.message_cycles.append((now, instrument))
         entry_fault = self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}")
-        tokens = 1 + int(bool(entry_fault) and self.size_token(message))
+        # The message's size token reads the entry as well as its price token
+        tokens = 2 if entry_fault else 1
         if entry_fault == "slots":
             for _ in range(tokens):
                 self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
@@ -350,10 +333,9 @@ class RiskModel(engine.Model):
             if not (top.bid_valid and top.ask_valid and top.bid >= top.ask):
                 state["crossed"].discard(instrument)
         for inject in [c for c in self.row_injects if c < now]:
-            # A size-only token right behind rewrites the row with good parity
+            # Sizes are written in their own array, so nothing rewrites the price row
             self.row_injects.remove(inject)
-            if not self.size_token(message):
-                self.bad_rows[instrument] = now
+            self.bad_rows[instrument] = now
         if instrument in self.bad_rows and now > self.bad_rows[instrument] + 3:
             del self.bad_rows[instrument]
             self.event("PARITY", "BOOK", instrument, flags=1, data0=0, data1=0)
@@ -376,9 +358,9 @@ class RiskModel(engine.Model):
 
     def host_book_clear(self, action):
         instrument = action["instrument"]
-        for book in [self.market.committed["book"]] + (
-                [self.market.open["book"]] if self.market.open is not None else []):
-            book[instrument] = engine.Top()
+        self.market.committed["book"][instrument] = engine.Top()
+        self.market.book.pop(instrument, None)
+        self.market.crossed.pop(instrument, None)
         self.market.committed["crossed"].discard(instrument)
         if instrument in self.row_inhibit:
             self.row_cleared.add(instrument)
@@ -396,6 +378,8 @@ class RiskModel(engine.Model):
             bits |= 1
             mirror = pstate.leg_a if leg == "a" else pstate.leg_b
             mirror.bid_valid = mirror.ask_valid = False
+            _, stored = self.market.mirror_read(pair, leg)
+            stored.bid_valid = stored.ask_valid = False
         return bits
 
     # Leg remaps: the pair is held from the first commit to the refresh, then trades on the new
@@ -426,12 +410,12 @@ class RiskModel(engine.Model):
     def host_remap(self, action):
         """The refresh writes the new instrument's view and committed top into the leg."""
         instrument = action["instrument"]
-        view = (self.market.open or self.market.committed)["book"][instrument]
+        view = self.market.book_read(instrument)
         committed = self.market.committed["book"][instrument]
-        for pstate in self.pair_copies(action["pair"]):
-            mirror = engine.Top(view.bid, view.ask, view.bid_size, view.ask_size, view.bid_valid,
-                                view.ask_valid, committed.bid, committed.ask)
-            setattr(pstate, "leg_" + action["leg"], mirror)
+        mirror = engine.Top(view.bid, view.ask, view.bid_size, view.ask_size, view.bid_valid,
+                            view.ask_valid, committed.bid, committed.ask)
+        self.market.mirror_write(action["pair"], action["leg"], self.market.book_owner(instrument),
+                                 mirror)
 
     def host_mirror_inject(self, action):
         self.mirror_injects.append(action)
@@ -465,10 +449,6 @@ class RiskModel(engine.Model):
                 raise ModelError(f"decision in cycle {now + DECISION} inside the cooldown end "
                                  f"{window}")
             pstate.cooldown_until = window[1] - DECISION + 1
-        delivery = getattr(self, "delivery", None)
-        if (delivery is not None and delivery.timed and not delivery.good
-                and delivery.close_cycle <= now + SQUASH_LAST):
-            return engine.ACT_NONE, None
         return super().decide(cfg, pstate, now, inhibited)
 
     def next_state(self, pstate, action, filled):
@@ -523,9 +503,10 @@ class RiskModel(engine.Model):
         return True, reasons
 
     # Buckets charged on send: a check sees the committed level less every promised order
-    def bucket_level(self, cycle, pair, what):
+    def bucket_level(self, cycle, pair, what, datapath=False):
         """Committed level at `cycle`: the last fill, less the orders sent since, plus the pair's
-        own refills when its row runs at a rate."""
+        own refills when its row runs at a rate. A gate check (`datapath`) and an order's charge
+        are both exact, so only a host read needs the wide window around a charge."""
         level, since, depth = 1 << 40, -1, None
         for when, kind, who, value in sorted(self.token_log, key=lambda t: t[0]):
             if kind != "set" or when >= cycle:
@@ -551,7 +532,8 @@ class RiskModel(engine.Model):
                 refill += period
         changes.sort()
         for index, (when, step) in enumerate(changes):
-            if near(when, cycle - HOST_LANDING - 2, cycle + HOST_LANDING + 2):
+            margin = 2 if datapath and step < 0 else HOST_LANDING + 2
+            if near(when, cycle - margin, cycle + margin):
                 raise ModelError(f"{what} in cycle {cycle} meets a bucket change at {when}")
             if step > 0 and any(abs(other - when) <= 2 * HOST_LANDING
                                 for other, other_step in changes[:index] + changes[index + 1:]
@@ -564,7 +546,7 @@ class RiskModel(engine.Model):
 
     def free_tokens(self, now, pair):
         check = now + PAIR_BUCKET
-        level = self.bucket_level(check, pair, f"bucket check of pair {pair}")
+        level = self.bucket_level(check, pair, f"bucket check of pair {pair}", datapath=True)
         promised = 0
         for record in self.token_orders.values():
             if pair is not None and record["pair"] != pair:
@@ -593,7 +575,7 @@ class RiskModel(engine.Model):
         self.token_log.append((action["cycle"], "set", pair, action["depth"]))
 
     def token_end(self, entry, end=None, done=None):
-        record = self.token_orders.get((entry["pair"], entry["cycle0"], entry["leg"]["leg"]))
+        record = self.token_orders.get((entry.pair, entry.now, entry.leg["leg"]))
         if record is not None:
             record["end"], record["done"] = end, done
 
@@ -635,33 +617,35 @@ class RiskModel(engine.Model):
         """A queued order never gives credit: a buy adds the queued buys of its instrument to the
         committed position, a sell the queued sells."""
         fails = False
+        queue = self.queued(now + POSITION_READ)
         for leg in orders:
             instrument = leg["instrument"]
             buy = leg["side"] == BUY
             limit = self.instruments[instrument]["limits"]["max_position"]
             queued = 0
-            for entry in self.queue:
-                if entry["instrument"] != instrument or not entry["live"]:
+            for entry in queue:
+                if entry.instrument != instrument:
                     continue
-                if (entry["signed_qty"] > 0) == buy:
-                    queued += entry["signed_qty"]
-                elif now + POSITION_READ >= entry["cycle0"] + PUSH + engine.ORDER_START + DONE:
-                    raise ModelError(f"{entry['label']} may be done before the sample of a "
-                                     f"message in cycle {now}")
+                if (entry.signed_qty > 0) == buy:
+                    queued += entry.signed_qty
             for change, changed, qty in self.position_log:
-                if changed == instrument and (qty > 0) != buy and change >= now + POSITION_READ:
-                    raise ModelError(f"an order on {instrument} done in cycle {change} is still "
-                                     f"queued at the sample of a message in cycle {now}")
-            position = self.positions[instrument] + queued
+                if changed == instrument and (qty > 0) != buy and near(
+                        change, now + POSITION_READ - 2, now + POSITION_READ + 2):
+                    raise ModelError(f"an order on {instrument} done in cycle {change} meets the "
+                                     f"position sample of a message in cycle {now}")
+            position = self.positions[instrument] + sum(
+                qty for change, changed, qty in self.order_log
+                if changed == instrument and change < now + POSITION_READ) + queued
             headroom = limit - position if buy else limit + position
             if headroom < leg["qty"]:
                 fails = True
         return fails
 
-    def run_epoch(self, epoch, delivery):
+    def open_delivery(self, delivery):
         self.advance(delivery.open_cycle)
-        self.delivery = delivery
-        super().run_epoch(epoch, delivery)
+        super().open_delivery(delivery)
+
+    def verdict_hook(self, delivery):
         self.last_close = delivery.close_cycle
 
     def run(self):
@@ -673,54 +657,62 @@ class RiskModel(engine.Model):
                 raise ModelError(f"timeouts at {first} and {second} may fire in either order")
         return expected
 
-    def send_entries(self, entries, delivery, epoch, verify, verdict, unverified_events):
-        """The engine's order timing, with entries dropped while kill or a lapse stops orders."""
-        kept = []
-        for entry in entries:
-            push = entry["cycle0"] + PUSH if entry["cycle0"] is not None else None
-            if push is not None and self.stopped(push, f"{entry['label']} push"):
-                self.queue.remove(entry)
-                entry["live"] = False
-                self.token_end(entry, end=push)
-                continue
-            kept.append(entry)
-        for entry in kept:
-            cancelled = self.parity_cancel(entry, delivery, epoch)
-            if cancelled:
-                continue
-            before = len(self.expected.orders)
-            port_free = self.port_free
-            engine.Model.send_entries(self, [entry], delivery, epoch, verify, verdict,
-                                      unverified_events)
-            if len(self.expected.orders) == before:
-                self.token_end(entry, end=verdict + 1)
-                continue
-            sent = self.expected.orders[-1]
-            if sent.start_cycle is None or sent.tag == "host":
-                continue
-            push = entry["cycle0"] + PUSH
-            decision = sent.start_cycle - START_WORD
-            answers = [stop.holds(decision, f"{entry['label']} start", settle=True)
-                       for stop in self.stops]
-            answers += [stop.holds(push, f"{entry['label']} push") for stop in self.stops]
-            dropped = any(answers)
-            if not dropped and None in answers:
-                # A start that meets the landing of a kill write: the run shows which it was
-                self.uncertain.append((entry["instrument"], sent.start_cycle))
-                dropped = self.observed is None or sent.start_cycle not in self.observed
-            if dropped and sent.aborted:
-                raise ModelError(f"{entry['label']}: kill and a bad verdict on one order")
-            if dropped:
-                self.unsend(entry, sent, port_free)
-                self.token_end(entry, end=decision)
-                continue
-            self.starts.append(sent.start_cycle)
-            if sent.aborted:
-                self.token_end(entry, end=verdict + 1)
-            else:
-                self.token_end(entry, done=sent.start_cycle + DONE)
-                self.position_log.append((sent.start_cycle + DONE, entry["instrument"],
-                                          entry["signed_qty"]))
+    # Order builder: kill and lapse stop pushes and starts, parity cancels a start
+    def push_allowed(self, entry):
+        if entry.known and self.stopped(entry.push, f"{entry.label} push"):
+            self.token_end(entry, end=entry.push)
+            return False
+        return True
+
+    def start_check(self, entry, decision):
+        if not entry.known or not self.port_known:
+            return None
+        start = decision + START_WORD
+        what = entry.label
+        if self.store_bad("body_commit", entry.instrument, start, what):
+            flags, ident = 2, entry.instrument
+        elif self.store_bad("header_commit", entry.session, start, what):
+            flags, ident = 3, entry.session
+        else:
+            flags = None
+        answers = [stop.holds(decision, f"{entry.label} start", settle=True)
+                   for stop in self.stops]
+        dropped = any(answers)
+        if not dropped and None in answers:
+            # A start that meets the landing of a kill write: the run shows which it was
+            self.uncertain.append((entry.instrument, start))
+            dropped = self.observed is None or start not in self.observed
+        if dropped and flags is not None:
+            raise ModelError(f"{entry.label}: kill and a parity cancel on one order")
+        if dropped:
+            self.token_end(entry, end=decision)
+            return "drop"
+        if flags is None:
+            return None
+        self.parity_errors = getattr(self, "parity_errors", 0) + 1
+        for pstate in self.pair_copies(entry.pair):
+            pstate.state = HALTED
+            pstate.deadline = None
+        self.starts.append(start)
+        self.token_end(entry, end=start)
+        return flags, ident, flags
+
+    def order_done(self, entry):
+        if entry.outcome in ("sent", "unverified"):
+            if entry.expected.start_cycle is None:
+                return
+            if self.drop_cycle(entry) is not None and self.stops_any(entry):
+                raise ModelError(f"{entry.label}: kill and a bad verdict on one order")
+            self.starts.append(entry.start)
+            self.token_end(entry, done=entry.start + DONE)
+            self.position_log.append((entry.start + DONE, entry.instrument, entry.signed_qty))
+        elif entry.outcome in ("aborted", "cancelled", "dropped"):
+            if entry.outcome != "dropped" and entry.start is not None:
+                self.starts.append(entry.start)
+            self.token_end(entry, end=entry.ends if entry.ends is not None else entry.dropped_at)
+
+    def stops_any(self, entry):
+        return False
 
     # Parity injected into the order builder's stores
     def store_bad(self, op, key, cycle, what):
@@ -734,56 +726,6 @@ class RiskModel(engine.Model):
             if action["cycle"] < cycle:
                 bad = action["bad"]
         return bad
-
-    def parity_cancel(self, entry, delivery, epoch):
-        """A bad body or header bank cancels the order before its start word and halts its pair.
-        The next order can start three cycles after the cancelled start word."""
-        if entry["cycle0"] is None or not self.port_known:
-            return False
-        start = max(entry["cycle0"] + PUSH + engine.ORDER_START, self.port_free)
-        what = entry["label"]
-        if self.store_bad("body_commit", entry["instrument"], start, what):
-            flags, ident = 2, entry["instrument"]
-        elif self.store_bad("header_commit", entry["session"], start, what):
-            flags, ident = 3, entry["session"]
-        else:
-            return False
-        self.queue.remove(entry)
-        entry["live"] = False
-        order_id = self.order_id
-        self.order_id += 1
-        # A cancelled start has taken its session's IPv4 ID as well as its order ID
-        sstate = self.session_state[entry["session"]]
-        sstate["ip_id"] = (sstate["ip_id"] + 1) & 0xFFFF
-        self.expected.counters["ORDERS_ABORTED"] += 1
-        self.parity_errors = getattr(self, "parity_errors", 0) + 1
-        aux = self.order_aux(entry)
-        self.event("ORDER_ABORT", "ORDER", order_id & 0xFFFF, flags=flags, aux=aux, data0=0,
-                   data1=(order_id, 0xFFFFFFFF))
-        self.event("PARITY", "ORDER", ident, flags=flags, aux=aux, data0=0, data1=0)
-        for pstate in self.pair_copies(entry["pair"]):
-            pstate.state = HALTED
-            pstate.deadline = None
-        self.starts.append(start)
-        self.port_free = start + START_WORD
-        self.token_end(entry, end=start)
-        return True
-
-    def unsend(self, entry, sent, port_free):
-        """Take back an order the engine sent: kill dropped it before its start."""
-        self.expected.orders.pop()
-        self.order_id -= 1
-        session = entry["session"]
-        sstate = self.session_state[session]
-        sstate["ip_id"] = (sstate["ip_id"] - 1) & 0xFFFF
-        if not sent.aborted:
-            sstate["snd_nxt"] = (sstate["snd_nxt"] - 64) & 0xFFFFFFFF
-            self.positions[entry["instrument"]] -= entry["signed_qty"]
-            self.expected.counters["ORDERS_SENT"] -= 1
-        sent_events = [e for e in self.expected.events if e.code == engine.CODE["ORDER_SENT"]]
-        self.expected.events.remove(sent_events[-1])
-        self.port_free = port_free
-        self.dropped_by_kill = getattr(self, "dropped_by_kill", 0) + 1
 
     # Reads the generator puts into the register script
     def position_at(self, instrument, cycle):
