@@ -823,8 +823,8 @@ def case_parity_book():
     datagrams = []
 
     # Row of leg A of pair 0: the next token after the injection writes it, the one after that
-    # finds it empty. The writing quote starts in lane 4, which puts its size in the beat of its
-    # price. A size-only token would write the row again with good parity.
+    # finds it empty. Sizes go to their own array, so the quote's size token leaves the row as
+    # written.
     host.write(t + 200, "PARITY_INJECT", 1, window=WINDOW_BOOK, op="book_inject")
     datagrams.append((t + 300, [quote(leg_a(0), BID_A, size=51)], "row_write", {"lane": 4}))
     datagrams.append((t + 600, [quote(leg_a(0), up), quote(leg_a(1), up)], "row_found"))
