@@ -990,6 +990,15 @@ class Model:
     def drop_cycle(self, entry):
         return self.bad_cycle(entry.dep)
 
+    def bad_epoch(self, entry):
+        """Pool id of the frame whose bad verdict ends the entry. The events of a verdict name the
+        frame that failed, which for a dependent order is not its own."""
+        bad = [(self.verdicts[d][0], d) for d in entry.dep if not self.verdicts[d][1]]
+        if not bad:
+            return entry.epoch
+        frame = min(bad)[1]
+        return next(d.epoch for d in self.deliveries if d.index == frame)
+
     def advance_orders(self, until):
         """Start decisions before `until` (all when None), oldest ready entry first, the legs of
         one action back to back."""
@@ -1071,7 +1080,7 @@ class Model:
         self.take_ip_id(session)
         bad = self.drop_cycle(entry)
         fcs_cycle = start + ORDER_FCS_WORD
-        epoch_field = (order_id | (entry.epoch << 32), 0xFFFFFFFFFF)
+        epoch_field = (order_id | (self.bad_epoch(entry) << 32), 0xFFFFFFFFFF)
         if not known and bad is not None and bad < fcs_cycle:
             self.expected.model_notes.append(
                 f"{entry.label}: bad verdict with an unknown start, outcome not checked")
@@ -1144,7 +1153,7 @@ class Model:
             entry.outcome = "unverified"
             self.expected.counters["UNVERIFIED_SENDS"] += 1
             self.order_event(bad, "UNVERIFIED_SEND", order_id & 0xFFFF, flags=0, aux=aux,
-                             data0=entry.epoch, data1=order_id)
+                             data0=self.bad_epoch(entry), data1=order_id)
             self.schedule(bad + 1, 0, "call", lambda pair=entry.pair: self.halt(pair))
         self.order_done(entry)
 
