@@ -175,7 +175,6 @@ class Store:
         self.crossed = {}
         self.mirrors = {}
         self.versions = {p: [] for p in pairs}
-        self.open = None
 
     # Rows with one writer
     def book_read(self, instrument):
@@ -294,8 +293,6 @@ class View:
             return _BookView(self)
         if key == "crossed":
             return _CrossedView(self)
-        if key == "pairs":
-            return {p: self.store.trigger_copies(p)[-1] for p in self.store.versions}
         raise KeyError(key)
 
 
@@ -418,8 +415,11 @@ class Model:
     beside the other frames that are open, and the verdicts are applied in their own cycles. Orders
     go through a queue model of the order builder.
 
-    Entry points: run() gives the Expected record. Subclasses hook in through make_arbiter,
-    after_receive, message_hook, decide, risk_ok, push_allowed, start_check and order_done."""
+    Entry points: run() gives the Expected record; after it, deliveries, tokens, entries (the
+    order queue's records with their outcomes), market (the committed state), position() and
+    channel_mismatches hold the run. Subclasses hook in through make_arbiter, after_receive,
+    before_traffic, open_delivery, message_hook, verdict_hook, decide, risk_ok, push_allowed,
+    start_check and order_done."""
 
     def __init__(self, scenario):
         self.scenario = scenario
@@ -512,8 +512,14 @@ class Model:
                 top.ask, top.ask_size, top.ask_valid = price, size, price != 0
         crossed = top.bid_valid and top.ask_valid and top.bid >= top.ask
         if crossed and not was_crossed:
+            # A size field ending after the deciding price comes on its own later token, so the
+            # event's copy of that size is not compared
+            late = [side for side, end in message.size_ends if end > message.price_end]
+            mask = sum(0xFFFFFFFF << (32 if side == 0 else 0) for side in (0, 1)
+                       if side not in late)
             self.event("CROSSED", "BOOK", message.instrument, flags=0,
-                       data0=(top.bid << 32) | top.ask, data1=(top.bid_size << 32) | top.ask_size)
+                       data0=(top.bid << 32) | top.ask,
+                       data1=((top.bid_size << 32) | top.ask_size, mask))
         if crossed:
             state["crossed"].add(message.instrument)
         else:
@@ -838,10 +844,8 @@ class Model:
         self.message_hook(token)
         cycle0 = token.cycle0 if token.live else None
         now = token.cycle0 if token.cycle0 is not None else delivery.open_cycle
-        self.market.open = View(self.market, owner) if owner is not None else None
         state = View(self.market, owner)
         top = self.apply_book(message, state)
-        self.market.open = None
         if top is None:
             return
         for pair, leg in self.slots(message.instrument):
@@ -934,8 +938,8 @@ class Model:
                 hold=EARLY_HOLD if token.early else 0, dep=frozenset(dep), verify=verify,
                 action=self.actions, last_leg=index == len(legs) - 1,
                 epoch=delivery.epoch or 0, delivery=delivery, cycle0=cycle0, now=now,
-                known=delivery.timed)
-            if not entry.known:
+                known=token.live)
+            if not delivery.timed:
                 entry.push = delivery.open_cycle + UNKNOWN_START - START_WORD
             if not self.push_allowed(entry):
                 entry.outcome = "refused"
@@ -960,8 +964,6 @@ class Model:
         sstate["ip_id"] = (sstate["ip_id"] + 1) & 0xFFFF
 
     def order_aux(self, entry):
-        if isinstance(entry, dict):
-            return entry["pair"] | (entry["session"] << 8) | (entry["instrument"] << 16)
         return entry.pair | (entry.session << 8) | (entry.instrument << 16)
 
     # Order builder hooks

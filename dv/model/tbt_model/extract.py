@@ -27,6 +27,7 @@ class Message:
     price_end: int = 0
     size_end: int = 0
     qualifies: bool = True
+    size_ends: tuple = ()
 
 
 def _field(spec):
@@ -84,6 +85,8 @@ def extract(payload, config):
                 message.ask_size = tmpl["ask_size"].unpack(payload, offset)
                 message.price_end = offset + max(tmpl["bid_price"].end, tmpl["ask_price"].end)
                 message.size_end = offset + max(tmpl["bid_size"].end, tmpl["ask_size"].end)
+                message.size_ends = ((0, offset + tmpl["bid_size"].end),
+                                     (1, offset + tmpl["ask_size"].end))
             else:
                 side = tmpl["side"].unpack(payload, offset)
                 if side not in (tmpl.get("bid_code", 0), tmpl.get("ask_code", 1)):
@@ -96,6 +99,7 @@ def extract(payload, config):
                 message.size = tmpl["size"].unpack(payload, offset)
                 message.price_end = offset + tmpl["price"].end
                 message.size_end = offset + tmpl["size"].end
+                message.size_ends = ((message.side, message.size_end),)
             fields = [type_field, tmpl["instrument"]] + ([] if two_sided else [tmpl["side"]])
             price_end = message.price_end - offset
             message.qualifies = price_end >= QUALIFY_PRICE_END and all(
