@@ -38,8 +38,9 @@ LANE_READ = 2
 TRIGGER_READ = 13
 ACTION = 15
 PUSH = 17
-# A bad verdict up to this cycle after the token is shown squashes the message in its lane
-LANE_SQUASH_LAST = 14
+# A bad verdict on a message's frames squashes it in the lane up to the cycle before its action,
+# and the lane's event is then not raised. The gate drops the action up to the cycle before the
+# push, with no result, and the order builder drops the push in its own cycle.
 EARLY_HOLD = 1
 # Order builder: a start decision puts the start word on the port three cycles later
 START_WORD = 3
@@ -852,7 +853,6 @@ class Model:
             self.run_pair(token, pair, leg, top, owner, now, cycle0)
 
     def run_pair(self, token, pair, leg, top, owner, now, cycle0):
-        delivery = token.delivery
         message = token.message
         cfg = self.params(pair, now + LANE_ENTRY)
         read = token.shown + LANE_READ
@@ -882,12 +882,9 @@ class Model:
 
         # A bad verdict on any frame it depends on, shown before the decision, squashes it
         bad = self.bad_cycle(dep)
-        if bad is not None and bad <= token.shown + LANE_SQUASH_LAST:
+        if bad is not None and bad < token.shown + ACTION:
             return
         late_squash = bad is not None and bad <= token.shown + PUSH
-        if late_squash and delivery.timed and bad - token.shown - ACTION in (-1, 0):
-            raise ModelError(f"pair {pair}: bad verdict in cycle {bad} meets the action in cycle "
-                             f"{token.shown + ACTION}")
         inhibited = any(self.market.is_crossed(i) for i in (cfg["leg_a"], cfg["leg_b"])) or any(
             self.stale_from.get(self.instruments[i]["channel"], 1 << 62) <= now
             for i in (cfg["leg_a"], cfg["leg_b"]))
@@ -907,8 +904,11 @@ class Model:
             new_state = self.next_state(pstate, action, filled=True)
             report, saturated = zmath.z_reported(z40)
             self.event("SHADOW", "LANE", pair, flags=int(saturated), aux=(new_state << 4) | action,
-                       data0=report & ((1 << 64) - 1), optional=late_squash)
+                       data0=report & ((1 << 64) - 1))
             pstate.state = new_state
+            return
+        bad = self.bad_cycle(dep)
+        if bad is not None and bad < token.shown + PUSH:
             return
         self.gate_cycle = token.shown + PUSH - 1 if delivery.timed else None
         ok, reason = self.risk_ok(legs, pair)
@@ -917,7 +917,7 @@ class Model:
             quantities = [leg_order["qty"] for leg_order in legs] + [0]
             self.event("RISK_FAIL", "RISK", pair, flags=action,
                        data0=sum(RISK_REASON_BITS[r] for r in reason),
-                       data1=(quantities[1] << 32) | quantities[0], optional=late_squash)
+                       data1=(quantities[1] << 32) | quantities[0])
             return
         pstate.state = self.next_state(pstate, action, filled=False)
         if late_squash:
