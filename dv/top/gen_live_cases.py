@@ -21,8 +21,9 @@ TICK_TO_TRADE = engine.TICK_TO_TRADE
 BID_A, ASK_A, BID_B, ASK_B, STEP = base.BID_A, base.ASK_A, base.BID_B, base.ASK_B, base.STEP
 X, Y, Z = 0, 1, 2
 CHANNELS = base.CHANNELS + [feed.Channel("239.1.1.3", 30003)]
-# 60 one-sided messages make a frame of 1,502 bytes on the wire
+# 60 one-sided messages and a 16-byte message of unknown type fill a 1,500-byte IPv4 datagram
 BIG_MESSAGES = 60
+PAD = feed.Quote(0, msg_type=feed.TYPE_UNKNOWN, length=16)
 # Leg B's ask this far down adds 1.5 to z, and leg A's bid up by this much adds 1.0
 LEG_B_DOWN = 12
 LEG_A_UP = 4
@@ -165,7 +166,7 @@ def case_live_winner():
                                                               (1, 1, 1002, 1002))):
         start = cycle + 600 * round_
         other = 1 - big_line
-        big = fillers(BIG_MESSAGES, rng)
+        big = fillers(BIG_MESSAGES, rng) + [PAD]
         x_first = lines.put(big_line, start, X, seq_x, big, tag=f"x{round_}_big")
         trigger = [feed.Quote(base.leg_a(0) if pair == 0 else 12, side=0, price=BID_A + STEP,
                               size=50)] + fillers(3, rng)
@@ -505,6 +506,43 @@ def case_live_buffer_full():
     return case
 
 
+def case_live_wait_queue():
+    """A message of a template whose price ends at offset 11 does not qualify, so its token waits.
+    Line B's qualifying price lands in the same cycle and is shown first, so its orders start in
+    cycle 26 and the waiting token's orders follow them on the port."""
+    config = live_config()
+    add_pair(config, 0, 10, 11, X, X)
+    add_pair(config, 2, 14, 15, Y, Y)
+    case = scenario.Scenario("live_wait_queue", GENERATOR, config)
+    rng = random.Random(107)
+    lines = Lines(case)
+    cycle = load_books(lines, TRAFFIC_START, {X: ([10], [11]), Y: ([14], [15])})
+    waiting = [feed.Quote(10, side=0, price=BID_A + STEP, size=50, layout=feed.SHORT_PRICE)]
+    waiting += fillers(4, rng)
+    live = [feed.Quote(14, side=0, price=BID_A + STEP, size=50)] + fillers(4, rng)
+    on_a = lines.put(0, cycle, X, 1001, waiting, tag="wait")
+    c0_a = price_cycle(on_a, 0, feed.SHORT_PRICE)
+    for start, lane in [(cycle + d, lane) for d in (-1, 0, 1) for lane in (0, 4)]:
+        probe = xgmii.Transfer(1, start, lane, frame_of(Y, 1001, live))
+        if price_cycle(probe, 0) == c0_a:
+            break
+    else:
+        raise CaseError("no start puts both prices in one cycle")
+    on_b = lines.put(1, start, Y, 1001, live, lane=lane, tag="live")
+    lines.put(0, lines.free[0], Y, 1001, live, tag="livecopy")
+    lines.put(1, lines.free[1], X, 1001, waiting, tag="waitcopy")
+    case.config["covers"] = ["wait_queue_behind_live"]
+    case, model, expected = finish(case, cycle + 800)
+    c0_b = price_cycle(on_b, 0)
+    expect_start(expected, "pair 2 leg a", c0_b + TICK_TO_TRADE, "live beside a waiting token")
+    order = [o.label.split(" msg")[0] for o in expected.orders]
+    expect(order == ["pair 2 leg a", "pair 2 leg b", "pair 0 leg a", "pair 0 leg b"],
+           f"port order {order}")
+    token = [t for t in model.tokens if t.delivery.frame.transfer is on_a][0]
+    expect(not token.live and token.shown == token.decided + 2, "the token did not wait")
+    return case
+
+
 CASE_BUILDERS = {
     "live_winner": case_live_winner,
     "live_same_cycle": case_live_same_cycle,
@@ -514,6 +552,7 @@ CASE_BUILDERS = {
     "live_verify_mixed": case_live_verify_mixed,
     "live_channel_mismatch": case_live_channel_mismatch,
     "live_buffer_full": case_live_buffer_full,
+    "live_wait_queue": case_live_wait_queue,
 }
 
 
