@@ -49,6 +49,8 @@ ORDER_START = START_WORD
 VERIFY_START = START_WORD
 # A verdict this close to a read of another frame's state leaves the read open
 READ_GUARD = 2
+# A replay whose frame's verdict is this close to its start may or may not take an id
+REPLAY_EPOCH_MARGIN = 8
 ORDER_FCS_WORD = 16
 ORDER_SPACING = 18
 ABORT_GAP = 4
@@ -734,11 +736,23 @@ class Model:
                 self.event(name, "ARB", channel, flags=detail.line | (1 << 1),
                            aux=reason if exact else None, data0=detail.seq, data1=0)
             elif name == "REPLAY":
-                self.event(name, "ARB", channel, flags=detail.line, data0=detail.seq, data1=0)
+                self.event(name, "ARB", channel, flags=detail.line, aux=self.replay_epoch(detail),
+                           data0=detail.seq, data1=0)
             elif name == "GAP":
                 self.event(name, "ARB", channel, flags=0, data0=detail[0], data1=detail[1])
             else:
                 self.event(name, "ARB", channel)
+
+    def replay_epoch(self, frame):
+        """Pool id of a replay for its event, or None where the model's replay start is too close
+        to the frame's own verdict to say whether the replay takes an id."""
+        replays = [d for d in self.deliveries if d.frame is frame and d.source == "replay"]
+        if len(replays) != 1:
+            return None
+        delivery = replays[0]
+        if abs(frame.verdict_cycle - delivery.open_cycle) < REPLAY_EPOCH_MARGIN:
+            return None
+        return delivery.epoch or 0
 
     # Tokens and verdicts in cycle order
     def tokens_of(self, delivery):
