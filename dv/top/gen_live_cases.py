@@ -4,15 +4,20 @@
 import argparse
 import pathlib
 import random
+import shutil
+import subprocess
 import sys
+import tempfile
+import zlib
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[1] / "dv" / "model"))
 
+import check_run  # noqa: E402
 import gen_cases as base  # noqa: E402
 import gen_flow_cases as flow_cases  # noqa: E402
-from tbt_model import engine, feed, flow, regprog, scenario, xgmii  # noqa: E402
+from tbt_model import engine, feed, flow, pcapio, regprog, scenario, xgmii  # noqa: E402
 
 GENERATOR = "dv/top/gen_live_cases.py"
 CASES = base.CASES
@@ -125,6 +130,33 @@ def expect_start(expected, label_part, cycle, what):
     return found
 
 
+def check_frames(expected, name):
+    """The model's complete order frames through zlib and tshark: FCS, IPv4 and TCP checksums,
+    and TCP sequence numbers that continue in every session."""
+    frames = [o.wire_bytes() for o in expected.orders if not o.aborted]
+    for frame in frames:
+        expect(zlib.crc32(frame[:-4]).to_bytes(4, "little") == frame[-4:], f"{name}: FCS")
+    if shutil.which("tshark") is None:
+        raise CaseError("tshark is not installed")
+    with tempfile.TemporaryDirectory() as folder:
+        path = pathlib.Path(folder) / "orders.pcap"
+        pcapio.write_pcap(path, [(index * 1000, frame) for index, frame in enumerate(frames)])
+        fields = sum((["-e", f] for f in check_run.TSHARK_FIELDS), [])
+        result = subprocess.run(["tshark", "-n", "-r", str(path), *check_run.TSHARK_PREFS,
+                                 "-T", "fields", "-E", "separator=,", *fields],
+                                capture_output=True, text=True, check=False)
+    expect(result.returncode == 0, f"{name}: tshark fails: {result.stderr}")
+    rows = [line.split(",") for line in result.stdout.splitlines() if line]
+    expect(len(rows) == len(frames), f"{name}: tshark sees {len(rows)} of {len(frames)} frames")
+    following = {}
+    for row in rows:
+        expect(row[1:4] == [check_run.STATUS_GOOD] * 3, f"{name}: frame {row[0]} checksums")
+        key = tuple(row[4:8])
+        seq = int(row[8])
+        expect(following.get(key, seq) == seq, f"{name}: TCP sequence breaks at {row[0]}")
+        following[key] = (seq + int(row[9] or 0)) & 0xFFFFFFFF
+
+
 def finish(case, last_cycle, book_rows=(), positions=()):
     """Tables, then the closing counter reads, the committed rows and the positions."""
     case.end_cycle = last_cycle + 600
@@ -144,6 +176,7 @@ def finish(case, last_cycle, book_rows=(), positions=()):
     for instrument in positions:
         prog.write("POS_READ", instrument)
         prog.read("POS_DATA", model.position(instrument, 1 << 62) & 0xFFFFFFFF)
+    check_frames(expected, case.name)
     return case, model, expected
 
 
@@ -492,6 +525,7 @@ def case_live_buffer_full():
     case.end_cycle = max(lines.free) + 600
     regprog.program(case)
     model, expected = flow.run(case)
+    check_frames(expected, case.name)
     flow_cases.closing_reads(case, book_rows=[10, 11, 12, 13, 14, 15], channels=(X, Y))
     expect(sum(model.arbiter.overflow) > 0, "no slot ran out")
     lines_won = set()
