@@ -17,7 +17,8 @@ sys.path.insert(0, str(HERE.parents[1] / "dv" / "model"))
 import check_run  # noqa: E402
 import gen_cases as base  # noqa: E402
 import gen_flow_cases as flow_cases  # noqa: E402
-from tbt_model import engine, feed, flow, pcapio, regprog, scenario, xgmii  # noqa: E402
+import gen_risk_cases as riskgen  # noqa: E402
+from tbt_model import engine, feed, flow, pcapio, regprog, risk, scenario, xgmii  # noqa: E402
 
 GENERATOR = "dv/top/gen_live_cases.py"
 CASES = base.CASES
@@ -276,24 +277,30 @@ def case_live_same_cycle():
 
 def case_live_cross_pair():
     """A pair with leg A on channel X and leg B on channel Y. X's frame moves leg A, then Y's
-    message reads that speculative price and triggers; X's frame then fails. The bad verdict
+    message reads that speculative price and triggers. X's frame then fails, and the bad verdict
     squashes the decision, aborts the order on the wire, or comes after the orders' FCS left, so
-    they stand and the pair halts. Y's own book writes stand. A good copy of X's datagram then
-    trades again where the pair was not halted, on the sequence numbers the aborted order left."""
-    config = live_config()
-    variants = (("squash", 16), ("abort", 32), ("stand", 72))
-    for index, _ in enumerate(variants):
-        add_pair(config, 4 * index, 10 + 10 * index, 11 + 10 * index, X, Y)
+    they stand and the pair halts. Y's own book writes stand, and the pair's state, the buckets,
+    the positions and the session sequence numbers are read back before a good copy of X's
+    datagram trades again where the pair was not halted."""
+    config = riskgen.risk_config()
+    config["channels"] = live_config()["channels"]
+    variants = (("squash", 16, engine.FLAT), ("abort", 32, engine.FLAT),
+                ("stand", 72, engine.HALTED))
+    legs = [(10 + 10 * index, 11 + 10 * index) for index in range(len(variants))]
+    for index, (leg_a, leg_b) in enumerate(legs):
+        add_pair(config, 4 * index, leg_a, leg_b, X, Y)
     case = scenario.Scenario("live_cross_pair", GENERATOR, config)
+    host = riskgen.Host(case)
+    riskgen.freeze_buckets(host, global_depth=20, pair_depth=4)
     rng = random.Random(79)
     lines = Lines(case)
-    legs = [(10 + 10 * i, 11 + 10 * i) for i in range(len(variants))]
-    cycle = load_books(lines, TRAFFIC_START, {X: ([a for a, _ in legs], []),
-                                              Y: ([], [b for _, b in legs])})
+    cycle = load_books(lines, riskgen.TRAFFIC_START, {X: ([a for a, _ in legs], []),
+                                                      Y: ([], [b for _, b in legs])})
     seq_x, seq_y = 1001, 1001
     plans = []
-    for index, (name, verdict_after) in enumerate(variants):
+    for index, (name, verdict_after, state) in enumerate(variants):
         leg_a, leg_b = legs[index]
+        pair = 4 * index
         start = cycle + 1000 * index
         x_quote = feed.Quote(leg_a, side=0, price=BID_A + LEG_A_UP, size=50)
         y_quote = feed.Quote(leg_b, side=1, price=ASK_B - LEG_B_DOWN, size=70)
@@ -312,19 +319,27 @@ def case_live_cross_pair():
         lines.put(0, x_frame.end_cycle() + 2, Y, seq_y, [y_quote] + fillers(2, rng),
                   tag=f"{name}_ycopy")
 
-        # X's datagram again, good on both lines: the pair trades unless halted
-        again = lines.both(start + 400, X, seq_x, [x_quote] + fillers(2, rng),
+        # Read back once the verdict is through, then X's datagram again, good on both lines
+        read = start + 300
+        read = host.status(read, pair, state)
+        read = host.levels(read, pairs=(pair,))
+        for instrument in (leg_a, leg_b):
+            read = host.position(read, instrument)
+        again = lines.both(start + 500, X, seq_x, [x_quote] + fillers(2, rng),
                            tag=f"{name}_xgood")
-        plans.append((index, name, c0_y, verdict_cycle(x_frame), price_cycle(again[0], 0)))
+        plans.append((index, name, c0_y, price_cycle(again[0], 0)))
         seq_x += 1
         seq_y += 1
     case.config["covers"] = ["cross_channel_pair_rollback"]
-    rows = [i for pair_legs in legs for i in pair_legs]
-    case, model, expected = finish(case, cycle + 1000 * len(variants) + 600, book_rows=rows,
-                                   positions=rows)
-    for index, name, c0_y, verdict, c0_again in plans:
+    last = cycle + 1000 * len(variants) + 600
+    host.counts(last - 100)
+    riskgen.finish(case, host, last)
+    model = risk.model(case)
+    expected = model.expected
+    check_frames(expected, case.name)
+    for index, name, c0_y, c0_again in plans:
         pair = 4 * index
-        first = [o for o in orders_of(expected, f"pair {pair} leg")]
+        first = orders_of(expected, f"pair {pair} leg")
         if name == "squash":
             expect(len(first) == 2 and first[0].start_cycle == c0_again + TICK_TO_TRADE,
                    f"squash: orders {[(o.label, o.start_cycle) for o in first]}")
