@@ -491,7 +491,8 @@ class Model:
             # One open writer per row: the price token and the size token of a message on another
             # channel's instrument are both dropped, counted and reported
             for _ in range(2):
-                self.event("CHANNEL_MISMATCH", "BOOK", message.instrument)
+                self.event("CHANNEL_MISMATCH", "BOOK", message.instrument,
+                           aux=self.book_aux(message))
             self.channel_mismatches += 2
             return None
         top = state["book"][message.instrument]
@@ -504,8 +505,8 @@ class Model:
         if any(not low <= price <= high for _, price, _ in updates):
             bid = updates[0][1] if message.two_sided or message.side == 0 else 0
             ask = updates[-1][1] if message.two_sided or message.side == 1 else 0
-            self.event("BAND", "BOOK", message.instrument, flags=0, data0=(bid << 32) | ask,
-                       data1=(low << 32) | high)
+            self.event("BAND", "BOOK", message.instrument, flags=0, aux=self.book_aux(message),
+                       data0=(bid << 32) | ask, data1=(low << 32) | high)
             return None
         was_crossed = top.bid_valid and top.ask_valid and top.bid >= top.ask
         for side, price, size in updates:
@@ -521,13 +522,20 @@ class Model:
             mask = sum(0xFFFFFFFF << (32 if side == 0 else 0) for side in (0, 1)
                        if side not in late)
             self.event("CROSSED", "BOOK", message.instrument, flags=0,
-                       data0=(top.bid << 32) | top.ask,
+                       aux=self.book_aux(message), data0=(top.bid << 32) | top.ask,
                        data1=((top.bid_size << 32) | top.ask_size, mask))
         if crossed:
             state["crossed"].add(message.instrument)
         else:
             state["crossed"].discard(message.instrument)
         return top
+
+    def book_aux(self, message):
+        """Template, channel and pool id of the token, as the book's events carry them; the
+        stamp above them is not compared."""
+        delivery = self.delivery
+        value = (message.template << 10) | (delivery.frame.channel << 8) | (delivery.epoch or 0)
+        return value, 0x3FFF
 
     # Pair lane decision on exact compares
     def decide(self, cfg, pstate, now, inhibited=False):
@@ -811,12 +819,14 @@ class Model:
         """Extractor events of a frame, in the order its frames open."""
         if not self.port_known and delivery.open_cycle > self.port_free + IDLE_MARGIN:
             self.port_known = True
+        ident = (delivery.frame.channel << 8) | (delivery.epoch or 0), 0x3FF
+        replay = int(delivery.source == "replay")
         for name, _ in delivery.msg_events:
             if name in ("MSG_SHORT", "MSG_OVERRUN"):
-                self.event(name, "EXTRACT")
+                self.event(name, "EXTRACT", ident, flags=replay)
         if not delivery.good and delivery.source == "live":
             # Beats after a bad verdict lose their bytes, so the last message may overrun
-            self.event("MSG_OVERRUN", "EXTRACT", flags=0, optional=True)
+            self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, optional=True)
 
     def frame_open(self, delivery, cycle):
         """Whether the frame's id is still open for a record in `cycle`. A verdict applies to every
