@@ -6,6 +6,7 @@ SEQ_MOD = 1 << 32
 HALF = 1 << 31
 MERGED_BYTES = 16
 NUM_EPOCHS = 4
+EPOCH_SLACK = 4
 CTX_LIVE_A, CTX_LIVE_B, CTX_BUF = 0, 1, 2
 # Cycles from a port word to the arbiter's view of it, and margins around the merged stream
 LANDING_DELAY = 2
@@ -29,6 +30,7 @@ class Delivery:
     epoch: int = None
     index: int = 0
     uncertain: bool = False
+    epoch_sure: bool = True
 
     @property
     def open_at_start(self):
@@ -37,9 +39,12 @@ class Delivery:
 
 def assign_epochs(deliveries):
     """Lowest free id of the pool at each delivery's first part; an id shown in a verdict in
-    cycle V is free again from V+1. A frame whose verdict is known before it opens takes none."""
+    cycle V is free again from V+1. A frame whose verdict is known before it opens takes none.
+    The model opens a frame when its sequence field lands, a few cycles after its first part, so
+    an id is marked unsure when another frame opens or an id frees up within EPOCH_SLACK cycles."""
     free_from = [0] * NUM_EPOCHS
-    for index, delivery in enumerate(sorted(deliveries, key=lambda d: (d.open_cycle, d.context))):
+    ordered = sorted(deliveries, key=lambda d: (d.open_cycle, d.context))
+    for index, delivery in enumerate(ordered):
         delivery.index = index
         if delivery.source == "replay" and delivery.frame.verdict_cycle <= delivery.open_cycle \
                 and delivery.good:
@@ -48,6 +53,10 @@ def assign_epochs(deliveries):
         ids = [i for i in range(NUM_EPOCHS) if free_from[i] <= delivery.open_cycle]
         if not ids:
             raise RuntimeError(f"no free epoch id in cycle {delivery.open_cycle}")
+        near = [d for d in ordered if d is not delivery
+                and abs(d.open_cycle - delivery.open_cycle) <= EPOCH_SLACK]
+        delivery.epoch_sure = not near and not any(
+            abs(cycle - delivery.open_cycle) <= EPOCH_SLACK for cycle in free_from if cycle)
         delivery.epoch = ids[0]
         free_from[ids[0]] = delivery.close_cycle + 1
     return deliveries

@@ -535,7 +535,7 @@ class Model:
         stamp above them is not compared."""
         delivery = self.delivery
         value = (message.template << 10) | (delivery.frame.channel << 8) | (delivery.epoch or 0)
-        return value, 0x3FFF
+        return value, 0x3FFF if delivery.epoch_sure else 0x3F00
 
     # Pair lane decision on exact compares
     def decide(self, cfg, pstate, now, inhibited=False):
@@ -758,7 +758,8 @@ class Model:
         if len(replays) != 1:
             return None
         delivery = replays[0]
-        if abs(frame.verdict_cycle - delivery.open_cycle) < REPLAY_EPOCH_MARGIN:
+        if abs(frame.verdict_cycle - delivery.open_cycle) < REPLAY_EPOCH_MARGIN or \
+                not delivery.epoch_sure:
             return None
         return delivery.epoch or 0
 
@@ -819,7 +820,8 @@ class Model:
         """Extractor events of a frame, in the order its frames open."""
         if not self.port_known and delivery.open_cycle > self.port_free + IDLE_MARGIN:
             self.port_known = True
-        ident = (delivery.frame.channel << 8) | (delivery.epoch or 0), 0x3FF
+        ident = ((delivery.frame.channel << 8) | (delivery.epoch or 0),
+                 0x3FF if delivery.epoch_sure else 0x300)
         replay = int(delivery.source == "replay")
         for name, _ in delivery.msg_events:
             if name in ("MSG_SHORT", "MSG_OVERRUN"):
@@ -1017,13 +1019,15 @@ class Model:
         return self.bad_cycle(entry.dep)
 
     def bad_epoch(self, entry):
-        """Pool id of the frame whose bad verdict ends the entry. The events of a verdict name the
-        frame that failed, which for a dependent order is not its own."""
+        """Pool id of the frame whose bad verdict ends the entry, and the mask it is compared
+        under. The events of a verdict name the frame that failed, which for a dependent order is
+        not its own."""
         bad = [(self.verdicts[d][0], d) for d in entry.dep if not self.verdicts[d][1]]
-        if not bad:
-            return entry.epoch
-        frame = min(bad)[1]
-        return next(d.epoch for d in self.deliveries if d.index == frame)
+        delivery = entry.delivery
+        if bad:
+            frame = min(bad)[1]
+            delivery = next(d for d in self.deliveries if d.index == frame)
+        return delivery.epoch or 0, 0xFF if delivery.epoch_sure else 0
 
     def advance_orders(self, until):
         """Start decisions before `until` (all when None), oldest ready entry first, the legs of
@@ -1106,7 +1110,8 @@ class Model:
         self.take_ip_id(session)
         bad = self.drop_cycle(entry)
         fcs_cycle = start + ORDER_FCS_WORD
-        epoch_field = (order_id | (self.bad_epoch(entry) << 32), 0xFFFFFFFFFF)
+        epoch, epoch_mask = self.bad_epoch(entry)
+        epoch_field = (order_id | (epoch << 32), 0xFFFFFFFF | (epoch_mask << 32))
         if not known and bad is not None and bad < fcs_cycle:
             self.expected.model_notes.append(
                 f"{entry.label}: bad verdict with an unknown start, outcome not checked")
