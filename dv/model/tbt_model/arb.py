@@ -147,7 +147,7 @@ class Arbiter:
                     state.in_flight = standby
                     state.replays += 1
                     self.events.append(("REPLAY", cycle, channel, standby))
-                    self._deliver(standby, max(cycle, standby.verdict_cycle), "replay")
+                    self._deliver(standby, cycle, "replay")
                     if standby.verdict_cycle <= cycle:
                         self._verdict(channel, state, standby, cycle)
                 else:
