@@ -430,6 +430,9 @@ def case_live_replay():
     replays = [d for d in model.deliveries if d.source == "replay"]
     expect(replays, "no replay")
     replay = replays[0]
+    # The replay starts before B's copy has ended, so its frame takes an id beside the live ones
+    lives = [d for d in model.deliveries if d.frame.transfer in (y_frame, z_frame)]
+    expect(sorted(d.epoch for d in [replay] + lives) == [0, 1, 2], "three ids are not open")
     for pair, frame, index in ((1, y_frame, 0), (2, z_frame, 14)):
         c0 = price_cycle(frame, index)
         expect(replay.open_cycle <= c0 + 6 and c0 <= replay.close_cycle,
