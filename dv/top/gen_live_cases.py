@@ -58,6 +58,11 @@ def add_pair(config, pair, leg_a, leg_b, channel_a, channel_b, **changes):
     config["instruments"][str(leg_b)]["channel"] = channel_b
 
 
+def add_instrument_x(config, instrument):
+    base.add_instrument(config, instrument, 0)
+    config["instruments"][str(instrument)]["channel"] = X
+
+
 def frame_of(channel, seq, quotes):
     return feed.build_frame(CHANNELS[channel], feed.Datagram(channel, seq, quotes))
 
@@ -214,11 +219,6 @@ def case_live_winner():
         found = expect_start(expected, f"pair {pair} leg a", c0 + TICK_TO_TRADE, "live winner")
         expect(found[0].latency_from == c0, f"pair {pair}: latency not measured")
     return case
-
-
-def add_instrument_x(config, instrument):
-    base.add_instrument(config, instrument, 0)
-    config["instruments"][str(instrument)]["channel"] = X
 
 
 def case_live_same_cycle():
@@ -423,8 +423,8 @@ def case_live_replay():
         feed.Quote(12, side=0, price=BID_A + STEP, size=50)] + fillers(40, rng), tag="ylive")
     z_frame = lines.put(1, standby.end_cycle() + 10, Z, 1001, fillers(14, rng) + [
         feed.Quote(14, side=0, price=BID_A + STEP, size=50)] + fillers(26, rng), tag="zlive")
-    lines.put(1, lines.free[1], Y, 1001, y_frame_quotes(y_frame), tag="ycopy")
-    lines.put(0, lines.free[0], Z, 1001, y_frame_quotes(z_frame), tag="zcopy")
+    lines.put(1, lines.free[1], Y, 1001, quotes_of(y_frame), tag="ycopy")
+    lines.put(0, lines.free[0], Z, 1001, quotes_of(z_frame), tag="zcopy")
     case.config["covers"] = ["replay_beside_live_lines"]
     case, model, expected = finish(case, cycle + 1200, book_rows=[11])
     replays = [d for d in model.deliveries if d.source == "replay"]
@@ -442,7 +442,8 @@ def case_live_replay():
     return case
 
 
-def y_frame_quotes(transfer):
+def quotes_of(transfer):
+    """The one-sided quotes of a frame, to send its datagram again."""
     _, messages = feed.parse_payload(transfer.frame[feed.udp_payload_offset(transfer.frame):])
     quotes = []
     for _, body in messages:
