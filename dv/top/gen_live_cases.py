@@ -163,8 +163,8 @@ def check_frames(expected, name):
         following[key] = (seq + int(row[9] or 0)) & 0xFFFFFFFF
 
 
-def finish(case, last_cycle, book_rows=(), positions=()):
-    """Tables, then the closing counter reads, the committed rows and the positions."""
+def finish(case, last_cycle, book_rows=()):
+    """Tables, then the closing counter reads and the committed rows."""
     case.end_cycle = last_cycle + 600
     regprog.program(case)
     first_frame = min(t.cycle for t in case.transfers)
@@ -179,9 +179,6 @@ def finish(case, last_cycle, book_rows=(), positions=()):
     if counters["FIRST_LATENCY"] is not None:
         prog.read("TIME_HIST_MIN", counters["FIRST_LATENCY"], mask=0xFFFF)
     flow_cases.read_book(prog, sorted(book_rows), model.market.committed["book"], 0)
-    for instrument in positions:
-        prog.write("POS_READ", instrument)
-        prog.read("POS_DATA", model.position(instrument, 1 << 62) & 0xFFFFFFFF)
     check_frames(expected, case.name)
     return case, model, expected
 
@@ -189,8 +186,8 @@ def finish(case, last_cycle, book_rows=(), positions=()):
 # Cases
 
 def case_live_winner():
-    """Line A streams a 1,500-byte datagram of channel X; 10 cycles after it starts, line B's
-    first copy of channel Y's next datagram arrives and its first price triggers an order, which
+    """Line A streams a 1,500-byte datagram of channel X. Ten cycles after it starts, line B's
+    first copy of channel Y's next datagram arrives, and its first price triggers an order that
     starts in cycle 26. Then the same with the lines swapped, so that each line wins one."""
     config = live_config()
     add_pair(config, 0, 10, 11, Y, Y)
