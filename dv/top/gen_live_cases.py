@@ -68,7 +68,7 @@ def frame_of(channel, seq, quotes):
 
 
 class Lines:
-    """Frames placed on the two lines; a frame never starts before its line's last one ended."""
+    """Frames placed on the two lines, each after its line's last frame has ended."""
 
     def __init__(self, case):
         self.case = case
@@ -409,8 +409,8 @@ def case_live_replay():
     lines = Lines(case)
     cycle = load_books(lines, TRAFFIC_START, {X: ([10], [11]), Y: ([12], [13]), Z: ([14], [15])})
 
-    # X's copy on A fails; B's copy, 20 cycles behind, is replayed from B's buffer. Its own
-    # update of leg B of pair 0 leaves z inside the window
+    # X's copy on A fails, and B's copy 20 cycles behind is replayed from B's buffer. Its update
+    # of leg B of pair 0 leaves z inside the window
     quotes = [feed.Quote(11, side=1, price=ASK_B + 2, size=10)] + fillers(BIG_MESSAGES - 1, rng)
     bad = lines.put(0, cycle, X, 1001, quotes, tag="xbad", error="fcs")
     standby = lines.put(1, cycle + 20, X, 1001, quotes, tag="xstandby")
