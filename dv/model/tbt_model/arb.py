@@ -18,8 +18,8 @@ GAP_WALK = 32
 
 @dataclass
 class Delivery:
-    """One frame on the merged stream. `epoch` is its pool id, None when its verdict was known
-    before its first part; `close_cycle` is the cycle its verdict is shown."""
+    """One frame on the merged stream. `epoch` is its pool id, or None when its verdict was
+    known before its first part, and `close_cycle` is the cycle its verdict is shown in."""
     frame: object
     source: str
     good: bool
@@ -38,7 +38,7 @@ class Delivery:
 
 
 def assign_epochs(deliveries):
-    """Lowest free id of the pool at each delivery's first part; an id shown in a verdict in
+    """Lowest free id of the pool at each delivery's first part. An id shown in a verdict in
     cycle V is free again from V+1. A frame whose verdict is known before it opens takes none.
     The model opens a frame when its sequence field lands, a few cycles after its first part, so
     an id is marked unsure when another frame opens or an id frees up within EPOCH_SLACK cycles."""
@@ -91,8 +91,8 @@ class Arbiter:
         self.busy_until = -1
         self.status_changes = []
 
-    # A winner goes live in its own line's context and never waits; the buffer context carries one
-    # stored frame at a time
+    # A winner goes live in its own line's context and never waits. The buffer context carries one
+    # stored frame at a time.
     def _deliver(self, frame, cycle, source):
         if source == "live":
             open_cycle = cycle

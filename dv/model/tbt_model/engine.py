@@ -31,7 +31,7 @@ RISK_REASON_BITS = {"heartbeat": 1 << 0, "kill": 1 << 1, "queue_full": 1 << 2,
 RESET_SYNC_EDGES = 3
 HOST_STORE_CYCLES = 8
 # Main path, counted from the cycle a token is shown on ext_book_token (cycle 6 of a live token,
-# 5 of an early one): the lanes read the leg mirrors, decide, and the gate pushes
+# 5 of an early one). The lanes read the leg mirrors and decide, then the gate pushes.
 TOKEN_SHOWN = 6
 DECIDED = 5
 LANE_READ = 2
@@ -42,7 +42,7 @@ PUSH = 17
 # and the lane's event is then not raised. The gate drops the action up to the cycle before the
 # push, with no result, and the order builder drops the push in its own cycle.
 EARLY_HOLD = 1
-# Order builder: a start decision puts the start word on the port three cycles later
+# A start decision of the order builder puts the start word on the port three cycles later
 START_WORD = 3
 RISK_PUSH = TOKEN_SHOWN + PUSH
 ORDER_START = START_WORD
@@ -169,7 +169,8 @@ class Store:
     A book row, a crossed flag and a leg mirror have at most one open writer, the open frame of
     the instrument's channel, kept beside the committed value. A pair's trigger state is the
     committed version and a chain of speculative versions, each with the set of open frames it
-    depends on. Frames are named by their delivery index; the pool id is only for the records."""
+    depends on. Frames are named by their delivery index, and the pool id is only for the
+    records."""
 
     def __init__(self, instruments, pairs):
         self.committed = {"book": {i: Top() for i in instruments},
@@ -285,7 +286,7 @@ class Store:
 
 
 class View:
-    """An open frame's view for the book stage: reads see its own writes, writes go to it."""
+    """An open frame's view for the book stage, whose reads see its own writes."""
 
     def __init__(self, store, owner):
         self.store = store
@@ -488,8 +489,8 @@ class Model:
         if cfg is None:
             return None
         if cfg.get("channel", 0) != self.delivery.frame.channel:
-            # One open writer per row: the price token and the size token of a message on another
-            # channel's instrument are both dropped, counted and reported
+            # A row has one open writer, so the price token and the size token of a message on
+            # another channel's instrument are both dropped, counted and reported
             for _ in range(2):
                 self.event("CHANNEL_MISMATCH", "BOOK", message.instrument,
                            aux=self.book_aux(message))
@@ -531,7 +532,7 @@ class Model:
         return top
 
     def book_aux(self, message):
-        """Template, channel and pool id of the token, as the book's events carry them; the
+        """Template, channel and pool id of the token, as the book's events carry them. The
         stamp above them is not compared."""
         delivery = self.delivery
         value = (message.template << 10) | (delivery.frame.channel << 8) | (delivery.epoch or 0)
@@ -593,8 +594,8 @@ class Model:
         return orders
 
     def queued(self, cycle):
-        """Orders that count as queued for a check in `cycle`: every earlier action that passed
-        the gate, not yet dropped or ended."""
+        """Orders that count as queued for a check in `cycle`, which are those of every earlier
+        action that passed the gate and have not been dropped or ended."""
         self.advance_orders(cycle)
         found = []
         for entry in self.entries:
@@ -613,9 +614,9 @@ class Model:
                                                 if inst == instrument and when < cycle)
 
     def risk_ok(self, orders, pair):
-        """Lane pre-checks and the gate's position check; every reason that holds is reported.
-        A queued order never gives credit: buys count against the long limit and sells against
-        the short limit."""
+        """Lane pre-checks and the gate's position check, reporting every reason that holds.
+        A queued order never gives credit, so queued buys count against the long limit and
+        queued sells against the short limit."""
         reasons = set()
         gate = self.gate_cycle
         queue = self.queued(gate) if gate is not None else [e for e in self.entries if e.live]
@@ -775,8 +776,8 @@ class Model:
                 cycle0 = frame.payload_byte_cycle(message.price_end)
                 decided = cycle0 + DECIDED
             else:
-                # A buffered frame's beats are not timed by the model; its tokens keep their
-                # order behind the frame's first part
+                # The model does not time a buffered frame's beats, so its tokens only keep
+                # their order behind the frame's first part
                 cycle0 = None
                 decided = delivery.open_cycle + DECIDED + message.price_end // arb.MERGED_BYTES
             tokens.append(Token(delivery, message, decided, delivery.context, cycle0=cycle0))
@@ -884,7 +885,7 @@ class Model:
         read = token.shown + LANE_READ
         decision = token.shown + TRIGGER_READ
 
-        # Own leg mirror takes the row; the other leg's mirror and the trigger state are read
+        # Own leg mirror written, other leg and trigger state read
         mirror = Top(top.bid, top.ask, top.bid_size, top.ask_size, top.bid_valid, top.ask_valid)
         before = self.market.committed["book"][message.instrument]
         mirror.committed_bid, mirror.committed_ask = before.bid, before.ask
@@ -1092,7 +1093,7 @@ class Model:
         entry.start = start
         aux = self.order_aux(entry)
         if check is not None:
-            # Cancelled at the start check: the start word never reaches the port
+            # Cancelled at the start check, before the start word
             flags, ident, parity_flags = check
             self.take_ip_id(session)
             entry.ends = start
@@ -1166,7 +1167,7 @@ class Model:
             entry.outcome = "reset"
             return
 
-        # The last FCS byte left: the order commits
+        # Order committed once its last FCS byte left
         entry.outcome = "sent"
         self.expected.counters["ORDERS_SENT"] += 1
         if latency_from is not None:

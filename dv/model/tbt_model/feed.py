@@ -67,7 +67,7 @@ class Template:
         return self.price.end
 
 
-# One-sided quote: price ends at offset 15, so the template qualifies for the 26-cycle figure
+# One-sided quote whose price ends at offset 15, so that the template qualifies for 26 cycles
 ONE_SIDED = Template(
     msg_type=TYPE_ONE_SIDED,
     length=MSG_BYTES,
@@ -77,7 +77,7 @@ ONE_SIDED = Template(
     size=Field(8, 4),
 )
 
-# Two-sided quote: bid price ends at 13, ask price at 17
+# Two-sided quote with the bid price ending at 13 and the ask price at 17
 TWO_SIDED = Template(
     msg_type=TYPE_TWO_SIDED,
     length=MSG_BYTES,
