@@ -33,6 +33,8 @@ PAD = feed.Quote(0, msg_type=feed.TYPE_UNKNOWN, length=16)
 # Leg B's ask this far down adds 1.5 to z, and leg A's bid up by this much adds 1.0
 LEG_B_DOWN = 12
 LEG_A_UP = 4
+# Traffic start of the case with 24 pairs, once their tables are loaded
+FULL_LOAD_START = 17000
 # Orders of one two-leg action occupy the port this long
 ACTION_SPAN = 2 * engine.ORDER_SPACING
 
@@ -593,6 +595,61 @@ def case_live_wait_queue():
     return case
 
 
+def case_live_full_load():
+    """Both lines at full rate, line A with channel X's datagrams and line B with channel Y's,
+    back to back with B a few bytes behind. One- and two-sided triggers in every other datagram
+    of each line, at random messages, all start in cycle 26, from frames that start in lanes 0
+    and 4."""
+    config = live_config()
+    datagrams = 24
+    triggers = {X: list(range(datagrams // 2)), Y: list(range(datagrams // 2, datagrams))}
+    for channel, pairs in triggers.items():
+        for pair in pairs:
+            add_pair(config, pair, 100 + 2 * pair, 101 + 2 * pair, channel, channel)
+    case = scenario.Scenario("live_full_load", GENERATOR, config)
+    rng = random.Random(109)
+    lines = Lines(case)
+    # The tables of 24 pairs take about 1,900 accesses
+    start = load_books(lines, FULL_LOAD_START, {
+        channel: ([100 + 2 * p for p in pairs], [101 + 2 * p for p in pairs])
+        for channel, pairs in triggers.items()}) + 200
+    checks = []
+    for line, channel in ((0, X), (1, Y)):
+        stream = flow_cases.Stream(case, start, 0)
+        stream.position += 8 * line + 4 * line
+        pairs = iter(triggers[channel])
+        for index in range(datagrams):
+            quotes = fillers(flow_cases.FULL_MESSAGES - 1, rng)
+            spot = None
+            # Line A triggers in odd datagrams and line B in even ones, in the first half, so
+            # that the port is idle for every trigger
+            if index % 2 == 1 - line:
+                pair = next(pairs)
+                spot = rng.randrange(len(quotes) // 2)
+                if rng.randrange(2):
+                    trigger = feed.Quote(100 + 2 * pair, two_sided=True, bid_price=BID_A + STEP,
+                                         ask_price=ASK_A + STEP, bid_size=5, ask_size=5)
+                else:
+                    trigger = feed.Quote(100 + 2 * pair, side=0, price=BID_A + STEP, size=5)
+                quotes.insert(spot, trigger)
+            frame = frame_of(channel, 1001 + index, quotes)
+            cycle, lane = divmod(stream.position, flow_cases.WORD)
+            transfer = xgmii.Transfer(line, cycle, lane, frame, tag=f"full{line}_{index}_")
+            case.transfers.append(transfer)
+            stream.advance(frame)
+            if spot is not None:
+                template = feed.TWO_SIDED if trigger.two_sided else feed.ONE_SIDED
+                checks.append((pair, price_cycle(transfer, spot, template), lane))
+    case.config["covers"] = ["latency_both_lines_full"]
+    last = max(t.end_cycle() for t in case.transfers)
+    case, model, expected = finish(case, last + 200)
+    for pair, c0, _ in checks:
+        found = expect_start(expected, f"pair {pair} leg a", c0 + TICK_TO_TRADE, "full load")
+        expect(found[0].latency_from == c0, f"pair {pair}: latency not measured")
+    expect({lane for _, _, lane in checks} == {0, 4}, "starts in one lane only")
+    return case
+
+
 CASE_BUILDERS = {
     "live_winner": case_live_winner,
     "live_same_cycle": case_live_same_cycle,
@@ -603,6 +660,7 @@ CASE_BUILDERS = {
     "live_channel_mismatch": case_live_channel_mismatch,
     "live_buffer_full": case_live_buffer_full,
     "live_wait_queue": case_live_wait_queue,
+    "live_full_load": case_live_full_load,
 }
 
 
