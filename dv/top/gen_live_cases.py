@@ -650,6 +650,79 @@ def case_live_full_load():
     return case
 
 
+def sized_for_verdict(line, start, channel, seq, first, low, high):
+    """Fillers and 16-byte pads behind `first` that put the frame's verdict in [low, high]."""
+    for count in range(1, 200):
+        for pads in range(3):
+            probe = xgmii.Transfer(line, start, 0, frame_of(channel, seq, [first] + fillers(
+                count, random.Random(count)) + [PAD] * pads))
+            if low <= verdict_cycle(probe) <= high:
+                return count, pads
+    raise CaseError(f"no frame ends between {low} and {high}")
+
+
+def case_live_versions():
+    """Two speculative versions of one pair's trigger state. The pair starts disarmed, with leg A
+    on X three steps of z too high. X's message brings z to 1.0 and arms it, then Y's message
+    moves leg B so that z is 2.5 and the pair enters, depending on both open frames. A bad
+    verdict 22 or 23 cycles after Y's price comes after the entry's trigger-state write and drops
+    its action before the gate's result. With X bad both versions go and the pair stays disarmed,
+    and with Y bad only X's arming stays. With both good the entry stands. A good copy of Y's
+    datagram then trades only where the pair is armed and flat."""
+    config = live_config()
+    variants = (("x_bad", X), ("y_bad", Y), ("both_good", None))
+    legs = [(10 + 10 * index, 11 + 10 * index) for index in range(len(variants))]
+    for index, (leg_a, leg_b) in enumerate(legs):
+        add_pair(config, 4 * index, leg_a, leg_b, X, Y)
+    case = scenario.Scenario("live_versions", GENERATOR, config)
+    rng = random.Random(113)
+    lines = Lines(case)
+    book_x = [feed.Quote(a, two_sided=True, bid_price=BID_A + 3 * LEG_A_UP, ask_price=ASK_A,
+                         bid_size=1, ask_size=1) for a, _ in legs]
+    lines.both(TRAFFIC_START, X, 1000, book_x, tag="bookx_")
+    cycle = load_books(lines, TRAFFIC_START + 300, {Y: ([], [b for _, b in legs])})
+    seq = {X: 1001, Y: 1001}
+    plans = []
+    for index, (name, bad) in enumerate(variants):
+        leg_a, leg_b = legs[index]
+        start = cycle + 800 * index
+        x_quote = feed.Quote(leg_a, side=0, price=BID_A + LEG_A_UP, size=50)
+        y_quote = feed.Quote(leg_b, side=1, price=ASK_B - LEG_B_DOWN, size=70)
+        probe = xgmii.Transfer(1, start + 16, 0, frame_of(Y, seq[Y], [y_quote]))
+        c0_y = price_cycle(probe, 0)
+        ends = {channel: (c0_y + 22, c0_y + 23) if channel == bad else (c0_y + 60, c0_y + 70)
+                for channel in (X, Y)}
+        x_count, x_pads = sized_for_verdict(0, start, X, seq[X], x_quote, *ends[X])
+        y_count, y_pads = sized_for_verdict(1, start + 16, Y, seq[Y], y_quote, *ends[Y])
+        lines.put(0, start, X, seq[X], [x_quote] + fillers(x_count, rng) + [PAD] * x_pads,
+                  tag=f"{name}_x", error="fcs" if bad == X else None)
+        lines.put(1, start + 16, Y, seq[Y], [y_quote] + fillers(y_count, rng) + [PAD] * y_pads,
+                  tag=f"{name}_y", error="fcs" if bad == Y else None)
+        for channel in (X, Y):
+            if channel != bad:
+                seq[channel] += 1
+
+        # Y's datagram once more, good on both lines
+        again = lines.both(start + 400, Y, seq[Y], [y_quote] + fillers(2, rng),
+                           tag=f"{name}_yagain")
+        seq[Y] += 1
+        plans.append((index, name, c0_y, price_cycle(again[0], 0)))
+    case.config["covers"] = ["two_speculative_versions"]
+    case, model, expected = finish(case, cycle + 800 * len(variants) + 400)
+    for index, name, c0_y, c0_again in plans:
+        pair = 4 * index
+        found = orders_of(expected, f"pair {pair} leg a")
+        starts = [o.start_cycle for o in found if not o.aborted]
+        if name == "both_good":
+            expect(starts == [c0_y + TICK_TO_TRADE], f"{name}: orders start in {starts}")
+        elif name == "x_bad":
+            expect(not found, f"{name}: the pair traded in {starts}")
+        else:
+            expect(starts == [c0_again + TICK_TO_TRADE], f"{name}: orders start in {starts}")
+        expect(model.market.most_versions.get(pair) == 2, f"{name}: one version at most")
+    return case
+
+
 CASE_BUILDERS = {
     "live_winner": case_live_winner,
     "live_same_cycle": case_live_same_cycle,
@@ -661,6 +734,7 @@ CASE_BUILDERS = {
     "live_buffer_full": case_live_buffer_full,
     "live_wait_queue": case_live_wait_queue,
     "live_full_load": case_live_full_load,
+    "live_versions": case_live_versions,
 }
 
 

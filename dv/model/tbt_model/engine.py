@@ -179,6 +179,7 @@ class Store:
         self.crossed = {}
         self.mirrors = {}
         self.versions = {p: [] for p in pairs}
+        self.most_versions = {}
 
     # Rows with one writer
     def book_read(self, instrument):
@@ -249,6 +250,7 @@ class Store:
             chain[-1] = (frozenset(mask), version)
         else:
             chain.append((frozenset(mask), version))
+        self.most_versions[pair] = max(self.most_versions.get(pair, 0), len(chain))
 
     def trigger_copies(self, pair):
         return [self.committed["pairs"][pair]] + [v for _, v in self.versions[pair]]
