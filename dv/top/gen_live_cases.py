@@ -597,9 +597,9 @@ def case_live_wait_queue():
 
 def case_live_full_load():
     """Both lines at full rate, line A with channel X's datagrams and line B with channel Y's,
-    back to back with B a few bytes behind. One- and two-sided triggers in every other datagram
-    of each line, at random messages, all start in cycle 26, from frames that start in lanes 0
-    and 4."""
+    back to back with B 28 bytes behind, so that many prices of the two lines land in one cycle.
+    One- and two-sided triggers in every other datagram of each line, at random messages, all
+    start in cycle 26, early ones included, from frames that start in lanes 0 and 4."""
     config = live_config()
     datagrams = 24
     triggers = {X: list(range(datagrams // 2)), Y: list(range(datagrams // 2, datagrams))}
@@ -616,7 +616,7 @@ def case_live_full_load():
     checks = []
     for line, channel in ((0, X), (1, Y)):
         stream = flow_cases.Stream(case, start, 0)
-        stream.position += 8 * line + 4 * line
+        stream.position += 28 * line
         pairs = iter(triggers[channel])
         for index in range(datagrams):
             quotes = fillers(flow_cases.FULL_MESSAGES - 1, rng)
@@ -647,6 +647,8 @@ def case_live_full_load():
         found = expect_start(expected, f"pair {pair} leg a", c0 + TICK_TO_TRADE, "full load")
         expect(found[0].latency_from == c0, f"pair {pair}: latency not measured")
     expect({lane for _, _, lane in checks} == {0, 4}, "starts in one lane only")
+    early = [t for t in model.tokens if t.early and t.cycle0 in {c0 for _, c0, _ in checks}]
+    expect(early, "no trigger of line A is early")
     return case
 
 
