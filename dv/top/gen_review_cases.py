@@ -252,6 +252,7 @@ def merge(tokens):
 
 def new_config(layout=WIDE_LAYOUT):
     config = base.base_config(num_pairs=0)
+    config["model"] = "risk"
     config["extract"] = extract_config(layout)
     config["risk"] = {}
     config["review"] = {"orders": [], "events": [], "notes": [], "loose_codes": []}
@@ -368,8 +369,7 @@ class Review:
         return self.host.read(cycle, "PAIR_STATUS", state, mask=0x7, index=pair)
 
     def adjust(self, cycle, instrument, qty):
-        cycle = self.host.write(cycle, "ADJUST_QTY", qty & 0xFFFFFFFF)
-        return self.host.write(cycle, "ADJUST_COMMIT", instrument)
+        return self.host.adjust(cycle, instrument, qty)
 
     def histogram(self, cycle, latencies):
         """Histogram of the live orders: count, minimum, maximum and the bins they fall in."""
@@ -872,7 +872,16 @@ def case_s12():
     review.send(LINE_B, Y, 1000, load_quotes(config, [0], Y), start + 1, tag="booky")
     leg_x = Msg(WIDE_ONE, 80, side=0, price=base.BID_A + 4, size=5)
     leg_y = Msg(WIDE_ONE, 81, side=0, price=base.BID_B - 12, size=5)
-    quotes = [leg_x] + filler(rng, spare_x, 12)
+    # X's verdict comes after the Y message has read X's mirror and before its decision
+    tail = 1
+    while True:
+        quotes = [leg_x] + filler(random.Random(tail), spare_x, tail)
+        probe = Sent(xgmii.Transfer(LINE_A, 0, 0, feed.build_frame(
+            base.CHANNELS[X], Datagram(X, 0, quotes, WIDE_LAYOUT))),
+            Datagram(X, 0, quotes, WIDE_LAYOUT), True)
+        if probe.verdict() - probe.cycle0(0) > 12:
+            break
+        tail += 1
     sent_x = review.send(LINE_A, X, 1001, quotes, start + 400, error="fcs", tag="badx")
     probe = Sent(xgmii.Transfer(LINE_B, 0, 0, feed.build_frame(
         base.CHANNELS[Y], Datagram(Y, 0, [leg_y], WIDE_LAYOUT))), Datagram(Y, 0, [leg_y],
@@ -880,7 +889,7 @@ def case_s12():
     sent_y = review.send(LINE_B, Y, 1001, [leg_y], sent_x.cycle0(0) + 1 - probe.cycle0(0),
                          tag="goody")
     assert sent_y.cycle0(0) == sent_x.cycle0(0) + 1
-    assert sent_x.verdict() > sent_y.cycle0(0) + 21
+    assert sent_y.cycle0(0) + 10 < sent_x.verdict() < sent_y.cycle0(0) + 21
     review.frame_bad(sent_x, X)
     review.loose("MSG_OVERRUN", "the blanking of a bad frame may cut a message")
     again = review.send(LINE_A, X, 1001, [leg_x], sent_x.end + 300, tag="nextx")
