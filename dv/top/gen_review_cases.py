@@ -970,8 +970,7 @@ def case_a12_a13():
     sent_next = review.send(LINE_A, X, 1003, quotes_next, sent_prev.end + 2, tag="n1")
     review.order("N's trigger, from the buffer", 0, SELL, 15, sell_price(p_n))
     review.order("N+1's trigger, after N", 1, SELL, 16, sell_price(p_next))
-    review.loose("REPLAY", "the arbiter section does not say whether a held frame's delivery "
-                 "raises it")
+    review.event("REPLAY", "ARB", ident=X, flags=[LINE_B, 0x1], data0=1002)
     cycle = sent_next.end + 600
     cycle = review.read_book(cycle, rows)
     cycle = review.pair_state(cycle, 0, engine.ENTRY_PENDING)
@@ -1021,8 +1020,7 @@ def case_a14():
     assert sent_bad.verdict() < sent_bad.cycle0(len(bad_y) - 1) + TICK_TO_TRADE - 3
     review.frame_bad(sent_bad, Y)
     review.loose("MSG_OVERRUN", "the blanking of a bad frame may cut a message")
-    review.loose("REPLAY", "the arbiter section does not say whether a held frame's delivery "
-                 "raises it")
+    review.event("REPLAY", "ARB", ident=X, flags=[LINE_B, 0x1], data0=1002)
     # Replay bandwidth: 8 bytes a cycle while Y1 is live on line A, 16 after it
     replay_start = sent_prev.verdict()
     replay_bytes = len(sent_n.transfer.frame) + 12
@@ -1088,8 +1086,10 @@ def case_s14():
     review.order("P after the host frame", 0, SELL, 21, sell_price(pair))
     cycle = port_until + 300
     cycle = review.pair_state(cycle, 0, engine.ENTRY_PENDING)
+    # The bad frame's row writes leave nothing in the committed row
     cycle = review.host.write(cycle, "BOOK_READ", rows[0])
-    cycle = review.host.read(cycle, "BOOK_FLAGS", 0x0, mask=0x3)
+    for name in ("BOOK_BID_PRICE", "BOOK_ASK_PRICE", "BOOK_BID_SIZE", "BOOK_ASK_SIZE"):
+        cycle = review.host.read(cycle, name, 0)
     cycle = review.host.read(cycle, "HOST_FRAMES_SENT", 1)
     cycle = review.counters(cycle)
     return review.finish(cycle)
