@@ -16,7 +16,7 @@ import gen_cases as base  # noqa: E402
 import gen_risk_cases as riskgen  # noqa: E402
 from scapy.layers.inet import IP, TCP  # noqa: E402
 from scapy.layers.l2 import Ether  # noqa: E402
-from tbt_model import engine, feed, order, regprog, scenario, xgmii  # noqa: E402
+from tbt_model import engine, feed, order, regprog, risk, scenario, xgmii  # noqa: E402
 
 GENERATOR = "dv/top/gen_review_cases.py"
 CASES = base.CASES
@@ -352,6 +352,8 @@ class Review:
     def read_book(self, cycle, instruments):
         for instrument in instruments:
             row = self.book[instrument]
+            self.expect.setdefault("book", {})[str(instrument)] = {
+                str(side): list(value) for side, value in row.items()}
             cycle = self.host.write(cycle, "BOOK_READ", instrument)
             cycle = self.host.read(cycle, "BOOK_FLAGS", 0x1, mask=0x3)
             for side, price_name, size_name in ((0, "BOOK_BID_PRICE", "BOOK_BID_SIZE"),
@@ -477,16 +479,21 @@ def case_dr17():
 
     tokens = []
     starts = []
-    cycle = {LINE_A: start + 300, LINE_B: start + 300 + 1}
+    # The lines start together, so their prices land in the same cycles until the bad frame
+    cycle = {LINE_A: start + 300, LINE_B: start + 300}
     seq = {X: 1001, Y: 1001}
     for index in range(8):
         for line, channel in ((LINE_A, X), (LINE_B, Y)):
             pair = pairs[channel][index]
             params = config["pairs"][str(pair)]
-            quotes = two_sided(spare[channel]) + two_sided(spare[channel][::-1])
-            lane = 4 * ((index + line) % 2)
+            # From the bad frame on, line A leaves half of its rows alone, so they must keep
+            # the values of the frames before it
+            rows = spare[channel][:4] * 2 if line == LINE_A and index >= 4 else spare[channel]
+            quotes = two_sided(rows) + two_sided(rows[::-1])
+            lane = 4 * (index % 2) if index < 4 else 4 * ((index + line) % 2)
             if line == LINE_A and index == 4:
                 # A bad copy without a trigger, then the datagram again, good
+                quotes = two_sided(spare[channel]) + two_sided(spare[channel][::-1])
                 sent = review.send(line, channel, seq[channel], quotes, cycle[line], lane=lane,
                                    error="fcs", tag=f"a{index}bad")
                 review.frame_bad(sent, channel)
@@ -494,7 +501,7 @@ def case_dr17():
                 tokens += [Token(sent.decided(n), line, True, tag=(sent, n, None))
                            for n in range(len(quotes))]
                 cycle[line] = sent.end + 2
-                quotes = two_sided(spare[channel][::-1]) + two_sided(spare[channel])
+                quotes = two_sided(rows[::-1]) + two_sided(rows)
 
             # The trigger takes the first place whose order keeps clear of the others
             probe = Sent(xgmii.Transfer(line, cycle[line], lane, feed.build_frame(
@@ -1284,15 +1291,52 @@ for _seed in LOAD_SEEDS:
     CASE_BUILDERS[f"load_skew_{_seed}"] = (lambda s: lambda: case_load(s))(_seed)
 
 
+def compare_with_model(case):
+    """Differences between the expectations written here and the reference model's, as lines."""
+    import check_review
+    try:
+        model = risk.model(case)
+    except Exception as error:  # noqa: BLE001
+        return [f"the model stops: {type(error).__name__}: {error}"]
+    lines = []
+    sessions = case.config["sessions"]
+    mine = [o for o in case.config["review"]["orders"] if not o.get("cancelled")]
+    theirs = model.expected.orders
+    if len(mine) != len(theirs):
+        lines.append(f"{len(mine)} frames expected here, {len(theirs)} by the model")
+    for want, other in zip(mine, theirs):
+        if want["host"]:
+            continue
+        fields = check_review.order_fields(other.frame + bytes(4), sessions)
+        seen = fields and (fields["session"], fields["side"], fields["qty"], fields["price"])
+        if seen != (want["session"], want["side"], want["qty"], want["price"]):
+            lines.append(f"{want['label']}: model has {other.label} {seen}")
+        elif None not in (want["start"], other.start_cycle) and want["start"] != other.start_cycle:
+            lines.append(f"{want['label']}: starts in {want['start']}, model {other.start_cycle}")
+    book = model.market.committed["book"]
+    for instrument, row in sorted(case.config["review"].get("book", {}).items()):
+        top = book[int(instrument)]
+        got = {"0": [top.bid, top.bid_size], "1": [top.ask, top.ask_size]}
+        for side, value in row.items():
+            if got[side] != value:
+                lines.append(f"book row {instrument} side {side}: {value}, model {got[side]}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("names", nargs="*", help="cases to write (all by default)")
     parser.add_argument("--out", type=pathlib.Path, default=CASES)
+    parser.add_argument("--model", action="store_true",
+                        help="also run the reference model on each case and list differences")
     args = parser.parse_args()
     for name in args.names or CASE_BUILDERS:
         case = CASE_BUILDERS[name]()
         case.save(args.out / name)
         print(f"wrote {args.out / name}")
+        if args.model:
+            for line in compare_with_model(scenario.load(args.out / name)):
+                print(f"  {line}")
 
 
 if __name__ == "__main__":
