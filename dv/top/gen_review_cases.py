@@ -6,7 +6,7 @@ import pathlib
 import random
 import struct
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -872,7 +872,7 @@ def case_s12():
     rng = random.Random(1112)
     add_instrument(config, 80, X)
     add_instrument(config, 81, Y, body=False)
-    pair = add_pair(config, 0, 80, 81, qty_a=12)
+    add_pair(config, 0, 80, 81, qty_a=12)
     spare_x = fillers(config, X, 90)
     start = TRAFFIC_START
     review.send(LINE_A, X, 1000, load_quotes(config, [0], X), start, tag="bookx")
@@ -907,7 +907,6 @@ def case_s12():
     cycle = review.read_book(cycle, [81])
     cycle = review.pair_state(cycle, 0, engine.ENTRY_PENDING)
     cycle = review.counters(cycle)
-    del pair
     return review.finish(cycle)
 
 
@@ -1023,7 +1022,7 @@ def case_a14():
     sent_y1 = review.send(LINE_A, Y, 1001, y1, sent_prev.end + 2, tag="y1")
     bad_y = marks(rows_y, 5) + [trigger_sell(p_bad)]
     sent_bad = review.send(LINE_A, Y, 1002, bad_y, sent_y1.end + 8, error="fcs", tag="y2bad")
-    assert sent_n.verdict() < sent_bad.transfer.cycle, "the second Y frame must land after N's verdict"
+    assert sent_n.verdict() < sent_bad.cycle, "the second Y frame must land after N's verdict"
     assert sent_bad.verdict() < sent_bad.cycle0(len(bad_y) - 1) + TICK_TO_TRADE - 3
     review.frame_bad(sent_bad, Y)
     review.loose("MSG_OVERRUN", "the blanking of a bad frame may cut a message")
@@ -1035,8 +1034,8 @@ def case_a14():
     replay_end = sent_y1.end + max(0, replay_bytes - by_y1) // 16
     review.expect["notes"].append(
         f"N's last replay beat is expected near cycle {replay_end}, its verdict is in cycle "
-        f"{sent_n.verdict()}, the bad Y frame lands in cycle {sent_bad.transfer.cycle}")
-    assert sent_n.verdict() < sent_bad.transfer.cycle < replay_end
+        f"{sent_n.verdict()}, the bad Y frame lands in cycle {sent_bad.cycle}")
+    assert sent_n.verdict() < sent_bad.cycle < replay_end
     good_y = review.send(LINE_A, Y, 1002, bad_y, sent_bad.end + 300, tag="y2good")
     review.order("Y1's trigger, live", 2, SELL, 19, sell_price(p_y1),
                  start=sent_y1.cycle0(0) + TICK_TO_TRADE, cycle0=sent_y1.cycle0(0))
@@ -1216,12 +1215,6 @@ def case_load(seed):
         free[line] = sent.end + 1
 
     # Triggers go into winners whose orders keep clear of every other order on the port
-    tokens = []
-    for key, sent in winner.items():
-        for number in range(len(sent.datagram.messages)):
-            tokens.append(Token(sent.decided(number), sent.transfer.line, True, tag=(key, number)))
-    merge(tokens)
-    del tokens
     starts = []
     plan = []
     for channel in (X, Y):
@@ -1254,11 +1247,17 @@ def case_load(seed):
             assert resent.end == copy.end
             if copy is winner[key]:
                 winner[key] = resent
+    tokens = {}
+    for key, sent in winner.items():
+        for number in range(len(sent.datagram.messages)):
+            tokens[(key, number)] = Token(sent.decided(number), sent.transfer.line, True)
+    merge(list(tokens.values()))
     latencies = []
     for channel, index, number, pair in sorted(plan, key=lambda p: winner[p[:2]].cycle0(p[2])):
         sent = winner[(channel, index)]
         params = config["pairs"][str(pair)]
         cycle0 = sent.cycle0(number)
+        assert tokens[((channel, index), number)].start() == cycle0 + TICK_TO_TRADE
         review.order(f"pair {pair} in {sent.transfer.tag}", pair, SELL, params["qty_a"],
                      sell_price(params), session=config["instruments"][str(params["leg_a"])][
                          "session"], start=cycle0 + TICK_TO_TRADE, cycle0=cycle0)
