@@ -38,8 +38,9 @@ LANE_READ = 2
 TRIGGER_READ = 13
 ACTION = 15
 PUSH = 17
-# A bad verdict up to this cycle after the token is shown squashes the message in its lane
-LANE_SQUASH_LAST = 14
+# A bad verdict on a message's frames squashes it in the lane up to the cycle before its action,
+# and the lane's event is then not raised. The gate drops the action up to the cycle before the
+# push, with no result, and the order builder drops the push in its own cycle.
 EARLY_HOLD = 1
 # Order builder: a start decision puts the start word on the port three cycles later
 START_WORD = 3
@@ -48,6 +49,8 @@ ORDER_START = START_WORD
 VERIFY_START = START_WORD
 # A verdict this close to a read of another frame's state leaves the read open
 READ_GUARD = 2
+# A replay whose frame's verdict is this close to its start may or may not take an id
+REPLAY_EPOCH_MARGIN = 8
 ORDER_FCS_WORD = 16
 ORDER_SPACING = 18
 ABORT_GAP = 4
@@ -175,7 +178,6 @@ class Store:
         self.crossed = {}
         self.mirrors = {}
         self.versions = {p: [] for p in pairs}
-        self.open = None
 
     # Rows with one writer
     def book_read(self, instrument):
@@ -294,8 +296,6 @@ class View:
             return _BookView(self)
         if key == "crossed":
             return _CrossedView(self)
-        if key == "pairs":
-            return {p: self.store.trigger_copies(p)[-1] for p in self.store.versions}
         raise KeyError(key)
 
 
@@ -418,8 +418,11 @@ class Model:
     beside the other frames that are open, and the verdicts are applied in their own cycles. Orders
     go through a queue model of the order builder.
 
-    Entry points: run() gives the Expected record. Subclasses hook in through make_arbiter,
-    after_receive, message_hook, decide, risk_ok, push_allowed, start_check and order_done."""
+    Entry points: run() gives the Expected record; after it, deliveries, tokens, entries (the
+    order queue's records with their outcomes), market (the committed state), position() and
+    channel_mismatches hold the run. Subclasses hook in through make_arbiter, after_receive,
+    before_traffic, open_delivery, message_hook, verdict_hook, decide, risk_ok, push_allowed,
+    start_check and order_done."""
 
     def __init__(self, scenario):
         self.scenario = scenario
@@ -488,7 +491,8 @@ class Model:
             # One open writer per row: the price token and the size token of a message on another
             # channel's instrument are both dropped, counted and reported
             for _ in range(2):
-                self.event("CHANNEL_MISMATCH", "BOOK", message.instrument)
+                self.event("CHANNEL_MISMATCH", "BOOK", message.instrument,
+                           aux=self.book_aux(message))
             self.channel_mismatches += 2
             return None
         top = state["book"][message.instrument]
@@ -501,8 +505,8 @@ class Model:
         if any(not low <= price <= high for _, price, _ in updates):
             bid = updates[0][1] if message.two_sided or message.side == 0 else 0
             ask = updates[-1][1] if message.two_sided or message.side == 1 else 0
-            self.event("BAND", "BOOK", message.instrument, flags=0, data0=(bid << 32) | ask,
-                       data1=(low << 32) | high)
+            self.event("BAND", "BOOK", message.instrument, flags=0, aux=self.book_aux(message),
+                       data0=(bid << 32) | ask, data1=(low << 32) | high)
             return None
         was_crossed = top.bid_valid and top.ask_valid and top.bid >= top.ask
         for side, price, size in updates:
@@ -512,13 +516,26 @@ class Model:
                 top.ask, top.ask_size, top.ask_valid = price, size, price != 0
         crossed = top.bid_valid and top.ask_valid and top.bid >= top.ask
         if crossed and not was_crossed:
+            # A size field ending after the deciding price comes on its own later token, so the
+            # event's copy of that size is not compared
+            late = [side for side, end in message.size_ends if end > message.price_end]
+            mask = sum(0xFFFFFFFF << (32 if side == 0 else 0) for side in (0, 1)
+                       if side not in late)
             self.event("CROSSED", "BOOK", message.instrument, flags=0,
-                       data0=(top.bid << 32) | top.ask, data1=(top.bid_size << 32) | top.ask_size)
+                       aux=self.book_aux(message), data0=(top.bid << 32) | top.ask,
+                       data1=((top.bid_size << 32) | top.ask_size, mask))
         if crossed:
             state["crossed"].add(message.instrument)
         else:
             state["crossed"].discard(message.instrument)
         return top
+
+    def book_aux(self, message):
+        """Template, channel and pool id of the token, as the book's events carry them; the
+        stamp above them is not compared."""
+        delivery = self.delivery
+        value = (message.template << 10) | (delivery.frame.channel << 8) | (delivery.epoch or 0)
+        return value, 0x3FFF if delivery.epoch_sure else 0x3F00
 
     # Pair lane decision on exact compares
     def decide(self, cfg, pstate, now, inhibited=False):
@@ -727,11 +744,24 @@ class Model:
                 self.event(name, "ARB", channel, flags=detail.line | (1 << 1),
                            aux=reason if exact else None, data0=detail.seq, data1=0)
             elif name == "REPLAY":
-                self.event(name, "ARB", channel, flags=detail.line, data0=detail.seq, data1=0)
+                self.event(name, "ARB", channel, flags=detail.line, aux=self.replay_epoch(detail),
+                           data0=detail.seq, data1=0)
             elif name == "GAP":
                 self.event(name, "ARB", channel, flags=0, data0=detail[0], data1=detail[1])
             else:
                 self.event(name, "ARB", channel)
+
+    def replay_epoch(self, frame):
+        """Pool id of a replay for its event, or None where the model's replay start is too close
+        to the frame's own verdict to say whether the replay takes an id."""
+        replays = [d for d in self.deliveries if d.frame is frame and d.source == "replay"]
+        if len(replays) != 1:
+            return None
+        delivery = replays[0]
+        if abs(frame.verdict_cycle - delivery.open_cycle) < REPLAY_EPOCH_MARGIN or \
+                not delivery.epoch_sure:
+            return None
+        return delivery.epoch or 0
 
     # Tokens and verdicts in cycle order
     def tokens_of(self, delivery):
@@ -790,12 +820,15 @@ class Model:
         """Extractor events of a frame, in the order its frames open."""
         if not self.port_known and delivery.open_cycle > self.port_free + IDLE_MARGIN:
             self.port_known = True
+        ident = ((delivery.frame.channel << 8) | (delivery.epoch or 0),
+                 0x3FF if delivery.epoch_sure else 0x300)
+        replay = int(delivery.source == "replay")
         for name, _ in delivery.msg_events:
             if name in ("MSG_SHORT", "MSG_OVERRUN"):
-                self.event(name, "EXTRACT")
+                self.event(name, "EXTRACT", ident, flags=replay)
         if not delivery.good and delivery.source == "live":
             # Beats after a bad verdict lose their bytes, so the last message may overrun
-            self.event("MSG_OVERRUN", "EXTRACT", flags=0, optional=True)
+            self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, optional=True)
 
     def frame_open(self, delivery, cycle):
         """Whether the frame's id is still open for a record in `cycle`. A verdict applies to every
@@ -838,17 +871,14 @@ class Model:
         self.message_hook(token)
         cycle0 = token.cycle0 if token.live else None
         now = token.cycle0 if token.cycle0 is not None else delivery.open_cycle
-        self.market.open = View(self.market, owner) if owner is not None else None
         state = View(self.market, owner)
         top = self.apply_book(message, state)
-        self.market.open = None
         if top is None:
             return
         for pair, leg in self.slots(message.instrument):
             self.run_pair(token, pair, leg, top, owner, now, cycle0)
 
     def run_pair(self, token, pair, leg, top, owner, now, cycle0):
-        delivery = token.delivery
         message = token.message
         cfg = self.params(pair, now + LANE_ENTRY)
         read = token.shown + LANE_READ
@@ -878,12 +908,9 @@ class Model:
 
         # A bad verdict on any frame it depends on, shown before the decision, squashes it
         bad = self.bad_cycle(dep)
-        if bad is not None and bad <= token.shown + LANE_SQUASH_LAST:
+        if bad is not None and bad < token.shown + ACTION:
             return
         late_squash = bad is not None and bad <= token.shown + PUSH
-        if late_squash and delivery.timed and bad - token.shown - ACTION in (-1, 0):
-            raise ModelError(f"pair {pair}: bad verdict in cycle {bad} meets the action in cycle "
-                             f"{token.shown + ACTION}")
         inhibited = any(self.market.is_crossed(i) for i in (cfg["leg_a"], cfg["leg_b"])) or any(
             self.stale_from.get(self.instruments[i]["channel"], 1 << 62) <= now
             for i in (cfg["leg_a"], cfg["leg_b"]))
@@ -903,8 +930,11 @@ class Model:
             new_state = self.next_state(pstate, action, filled=True)
             report, saturated = zmath.z_reported(z40)
             self.event("SHADOW", "LANE", pair, flags=int(saturated), aux=(new_state << 4) | action,
-                       data0=report & ((1 << 64) - 1), optional=late_squash)
+                       data0=report & ((1 << 64) - 1))
             pstate.state = new_state
+            return
+        bad = self.bad_cycle(dep)
+        if bad is not None and bad < token.shown + PUSH:
             return
         self.gate_cycle = token.shown + PUSH - 1 if delivery.timed else None
         ok, reason = self.risk_ok(legs, pair)
@@ -913,7 +943,7 @@ class Model:
             quantities = [leg_order["qty"] for leg_order in legs] + [0]
             self.event("RISK_FAIL", "RISK", pair, flags=action,
                        data0=sum(RISK_REASON_BITS[r] for r in reason),
-                       data1=(quantities[1] << 32) | quantities[0], optional=late_squash)
+                       data1=(quantities[1] << 32) | quantities[0])
             return
         pstate.state = self.next_state(pstate, action, filled=False)
         if late_squash:
@@ -934,8 +964,8 @@ class Model:
                 hold=EARLY_HOLD if token.early else 0, dep=frozenset(dep), verify=verify,
                 action=self.actions, last_leg=index == len(legs) - 1,
                 epoch=delivery.epoch or 0, delivery=delivery, cycle0=cycle0, now=now,
-                known=delivery.timed)
-            if not entry.known:
+                known=token.live)
+            if not delivery.timed:
                 entry.push = delivery.open_cycle + UNKNOWN_START - START_WORD
             if not self.push_allowed(entry):
                 entry.outcome = "refused"
@@ -960,8 +990,6 @@ class Model:
         sstate["ip_id"] = (sstate["ip_id"] + 1) & 0xFFFF
 
     def order_aux(self, entry):
-        if isinstance(entry, dict):
-            return entry["pair"] | (entry["session"] << 8) | (entry["instrument"] << 16)
         return entry.pair | (entry.session << 8) | (entry.instrument << 16)
 
     # Order builder hooks
@@ -989,6 +1017,17 @@ class Model:
 
     def drop_cycle(self, entry):
         return self.bad_cycle(entry.dep)
+
+    def bad_epoch(self, entry):
+        """Pool id of the frame whose bad verdict ends the entry, and the mask it is compared
+        under. The events of a verdict name the frame that failed, which for a dependent order is
+        not its own."""
+        bad = [(self.verdicts[d][0], d) for d in entry.dep if not self.verdicts[d][1]]
+        delivery = entry.delivery
+        if bad:
+            frame = min(bad)[1]
+            delivery = next(d for d in self.deliveries if d.index == frame)
+        return delivery.epoch or 0, 0xFF if delivery.epoch_sure else 0
 
     def advance_orders(self, until):
         """Start decisions before `until` (all when None), oldest ready entry first, the legs of
@@ -1071,7 +1110,8 @@ class Model:
         self.take_ip_id(session)
         bad = self.drop_cycle(entry)
         fcs_cycle = start + ORDER_FCS_WORD
-        epoch_field = (order_id | (entry.epoch << 32), 0xFFFFFFFFFF)
+        epoch, epoch_mask = self.bad_epoch(entry)
+        epoch_field = (order_id | (epoch << 32), 0xFFFFFFFF | (epoch_mask << 32))
         if not known and bad is not None and bad < fcs_cycle:
             self.expected.model_notes.append(
                 f"{entry.label}: bad verdict with an unknown start, outcome not checked")
@@ -1144,7 +1184,7 @@ class Model:
             entry.outcome = "unverified"
             self.expected.counters["UNVERIFIED_SENDS"] += 1
             self.order_event(bad, "UNVERIFIED_SEND", order_id & 0xFFFF, flags=0, aux=aux,
-                             data0=entry.epoch, data1=order_id)
+                             data0=self.bad_epoch(entry), data1=order_id)
             self.schedule(bad + 1, 0, "call", lambda pair=entry.pair: self.halt(pair))
         self.order_done(entry)
 
