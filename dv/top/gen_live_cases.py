@@ -58,12 +58,17 @@ def add_pair(config, pair, leg_a, leg_b, channel_a, channel_b, **changes):
     config["instruments"][str(leg_b)]["channel"] = channel_b
 
 
+def add_instrument_x(config, instrument):
+    base.add_instrument(config, instrument, 0)
+    config["instruments"][str(instrument)]["channel"] = X
+
+
 def frame_of(channel, seq, quotes):
     return feed.build_frame(CHANNELS[channel], feed.Datagram(channel, seq, quotes))
 
 
 class Lines:
-    """Frames placed on the two lines; a frame never starts before its line's last one ended."""
+    """Frames placed on the two lines, each after its line's last frame has ended."""
 
     def __init__(self, case):
         self.case = case
@@ -158,8 +163,8 @@ def check_frames(expected, name):
         following[key] = (seq + int(row[9] or 0)) & 0xFFFFFFFF
 
 
-def finish(case, last_cycle, book_rows=(), positions=()):
-    """Tables, then the closing counter reads, the committed rows and the positions."""
+def finish(case, last_cycle, book_rows=()):
+    """Tables, then the closing counter reads and the committed rows."""
     case.end_cycle = last_cycle + 600
     regprog.program(case)
     first_frame = min(t.cycle for t in case.transfers)
@@ -174,9 +179,6 @@ def finish(case, last_cycle, book_rows=(), positions=()):
     if counters["FIRST_LATENCY"] is not None:
         prog.read("TIME_HIST_MIN", counters["FIRST_LATENCY"], mask=0xFFFF)
     flow_cases.read_book(prog, sorted(book_rows), model.market.committed["book"], 0)
-    for instrument in positions:
-        prog.write("POS_READ", instrument)
-        prog.read("POS_DATA", model.position(instrument, 1 << 62) & 0xFFFFFFFF)
     check_frames(expected, case.name)
     return case, model, expected
 
@@ -184,8 +186,8 @@ def finish(case, last_cycle, book_rows=(), positions=()):
 # Cases
 
 def case_live_winner():
-    """Line A streams a 1,500-byte datagram of channel X; 10 cycles after it starts, line B's
-    first copy of channel Y's next datagram arrives and its first price triggers an order, which
+    """Line A streams a 1,500-byte datagram of channel X. Ten cycles after it starts, line B's
+    first copy of channel Y's next datagram arrives, and its first price triggers an order that
     starts in cycle 26. Then the same with the lines swapped, so that each line wins one."""
     config = live_config()
     add_pair(config, 0, 10, 11, Y, Y)
@@ -214,11 +216,6 @@ def case_live_winner():
         found = expect_start(expected, f"pair {pair} leg a", c0 + TICK_TO_TRADE, "live winner")
         expect(found[0].latency_from == c0, f"pair {pair}: latency not measured")
     return case
-
-
-def add_instrument_x(config, instrument):
-    base.add_instrument(config, instrument, 0)
-    config["instruments"][str(instrument)]["channel"] = X
 
 
 def case_live_same_cycle():
@@ -412,8 +409,8 @@ def case_live_replay():
     lines = Lines(case)
     cycle = load_books(lines, TRAFFIC_START, {X: ([10], [11]), Y: ([12], [13]), Z: ([14], [15])})
 
-    # X's copy on A fails; B's copy, 20 cycles behind, is replayed from B's buffer. Its own
-    # update of leg B of pair 0 leaves z inside the window
+    # X's copy on A fails, and B's copy 20 cycles behind is replayed from B's buffer. Its update
+    # of leg B of pair 0 leaves z inside the window
     quotes = [feed.Quote(11, side=1, price=ASK_B + 2, size=10)] + fillers(BIG_MESSAGES - 1, rng)
     bad = lines.put(0, cycle, X, 1001, quotes, tag="xbad", error="fcs")
     standby = lines.put(1, cycle + 20, X, 1001, quotes, tag="xstandby")
@@ -423,13 +420,16 @@ def case_live_replay():
         feed.Quote(12, side=0, price=BID_A + STEP, size=50)] + fillers(40, rng), tag="ylive")
     z_frame = lines.put(1, standby.end_cycle() + 10, Z, 1001, fillers(14, rng) + [
         feed.Quote(14, side=0, price=BID_A + STEP, size=50)] + fillers(26, rng), tag="zlive")
-    lines.put(1, lines.free[1], Y, 1001, y_frame_quotes(y_frame), tag="ycopy")
-    lines.put(0, lines.free[0], Z, 1001, y_frame_quotes(z_frame), tag="zcopy")
+    lines.put(1, lines.free[1], Y, 1001, quotes_of(y_frame), tag="ycopy")
+    lines.put(0, lines.free[0], Z, 1001, quotes_of(z_frame), tag="zcopy")
     case.config["covers"] = ["replay_beside_live_lines"]
     case, model, expected = finish(case, cycle + 1200, book_rows=[11])
     replays = [d for d in model.deliveries if d.source == "replay"]
     expect(replays, "no replay")
     replay = replays[0]
+    # The replay starts before B's copy has ended, so its frame takes an id beside the live ones
+    lives = [d for d in model.deliveries if d.frame.transfer in (y_frame, z_frame)]
+    expect(sorted(d.epoch for d in [replay] + lives) == [0, 1, 2], "three ids are not open")
     for pair, frame, index in ((1, y_frame, 0), (2, z_frame, 14)):
         c0 = price_cycle(frame, index)
         expect(replay.open_cycle <= c0 + 6 and c0 <= replay.close_cycle,
@@ -439,7 +439,8 @@ def case_live_replay():
     return case
 
 
-def y_frame_quotes(transfer):
+def quotes_of(transfer):
+    """The one-sided quotes of a frame, to send its datagram again."""
     _, messages = feed.parse_payload(transfer.frame[feed.udp_payload_offset(transfer.frame):])
     quotes = []
     for _, body in messages:
