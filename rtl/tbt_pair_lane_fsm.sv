@@ -615,21 +615,23 @@ module tbt_pair_lane_fsm
   end
 
   // Host status, committed version
+  logic [SCAN_W-1:0] status_row;
+
+  assign status_row = SCAN_W'(host_fsm_status_row);
+
   always_comb begin
     fsm_host_status      = '0;
     fsm_host_status_flag = 1'b0;
-    for (int r = 0; r < NUM_ROWS; r++) begin
-      if (host_fsm_status_row == ROW_W'(r)) begin
-        fsm_host_status = {
-          pair_ver[r].value[0].deadline_active,
-          pair_ver[r].value[0].halt,
-          pair_ver[r].value[0].in_flight,
-          pair_ver[r].value[0].armed,
-          pair_ver[r].value[0].short_side,
-          pair_ver[r].value[0].halt ? PAIR_HALTED : pair_ver[r].value[0].state
-        };
-        fsm_host_status_flag = pair_ver[r].count != 2'd0;
-      end
+    if (32'(host_fsm_status_row) < NUM_ROWS) begin
+      fsm_host_status = {
+        pair_ver[status_row].value[0].deadline_active,
+        pair_ver[status_row].value[0].halt,
+        pair_ver[status_row].value[0].in_flight,
+        pair_ver[status_row].value[0].armed,
+        pair_ver[status_row].value[0].short_side,
+        pair_ver[status_row].value[0].halt ? PAIR_HALTED : pair_ver[status_row].value[0].state
+      };
+      fsm_host_status_flag = pair_ver[status_row].count != 2'd0;
     end
   end
 

@@ -5,7 +5,12 @@ module tb_pair_lane;
   import tbt_pkg::*;
 
   localparam int unsigned LANE = 1;
+  // The full row count makes a row number wrap in ROW_W bits
+`ifdef TB_PAIR_LANE_FULL_ROWS
+  localparam int unsigned NUM_ROWS = 64;
+`else
   localparam int unsigned NUM_ROWS = 8;
+`endif
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam logic [15:0] LANE_BLOCK = 16'h4000;
   localparam logic [3:0] REG_CONTROL = 4'd13;
@@ -179,7 +184,7 @@ module tb_pair_lane;
   task automatic expect_state(input int row, input tbt_pair_state_e state, input string where);
     logic [31:0] status;
     read_status(row, status);
-    if (status[2:0] != state) begin
+    if (status[2:0] !== state) begin
       fail($sformatf("%s: pair row %0d state %0d, expected %0d", where, row, status[2:0], state));
     end
   endtask
@@ -434,7 +439,11 @@ module tb_pair_lane;
   endtask
 
   // Trigger state machine scenarios
+`ifdef TB_PAIR_LANE_FULL_ROWS
+  localparam int ROW = 0;
+`else
   localparam int ROW = 2;
+`endif
   localparam logic [PAIR_W-1:0] PAIR = PAIR_W'(ROW * NUM_LANES + LANE);
   localparam logic [31:0] BASE = 32'd1000;
 

@@ -1,0 +1,2 @@
++define+TB_PAIR_LANE_FULL_ROWS
+-f dv/unit/pair_lane/tb.f
