@@ -159,7 +159,6 @@ module tbt_line_arb_route
     logic [SEQ_W-1:0] seq_value;
     logic other_copy;
     logic busy;
-    logic live_now;
     route_e route;
     logic make_flight;
     logic [NUM_LINES-1:0] start_offer;
@@ -175,7 +174,6 @@ module tbt_line_arb_route
     seq_value = '0;
     other_copy = 1'b0;
     busy = 1'b0;
-    live_now = 1'b0;
     route = ROUTE_WAIT;
     make_flight = 1'b0;
     start_offer = '0;
@@ -351,7 +349,6 @@ module tbt_line_arb_route
         diff = seq_value - chan_q[channel].expected;
         other_copy = ((l == 1) && first_store && (first_channel == channel)
                       && (first_seq == seq_value)) || other_held[l];
-        live_now = line_d[l].live || start_offer[l];
         // A pending re-sort may take the flight this cycle, and so may line A. A context still
         // carrying the channel holds the winner back, unless it is this frame's own.
         busy = chan_q[channel].busy || chan_q[channel].resort
@@ -366,7 +363,7 @@ module tbt_line_arb_route
           count_line_duplicate[l] = 1'b1;
         end else if ((diff == '0) && !busy) begin
           make_flight = 1'b1;
-          if (live_now && !line_d[l].verdict_seen) begin
+          if ((line_d[l].live || start_offer[l]) && !line_d[l].verdict_seen) begin
             route = ROUTE_LIVE;
           end else if (line_d[l].has_slot) begin
             route = ROUTE_STORE;
