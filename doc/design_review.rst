@@ -122,11 +122,10 @@ test does not exist yet says so.
      - The lines swap the lead, and the first copy of N+1 arrives on B while A's N is still live on
        the merged stream. N+1 waits, and its orders miss cycle 26.
      - medium
-     - No fix yet. One merged stream carries one frame, which the single open epoch needs. The
-       specification states the delay as a known limit, and R-6 keeps the case open.
-     - ``top_lanes_load`` measures 26 cycles under full load on both lines with a fixed skew of 30
-       cycles, where each winner finds the merged stream free. No test yet shows the waiting case
-       itself, which R-6 keeps open.
+     - Both lines travel side by side on the merged stream in their own live contexts, so a
+       winner of either line goes live at once whatever the other line carries (R-6).
+     - ``tbt_line_arb_both_live_overlap``, ``tbt_line_arb_a12_other_line_live``,
+       ``top_live_winner``, ``top_review_a12``, ``top_load_skew_1`` to ``top_load_skew_4``
    * - DR-16
      - A z of magnitude 128 or more cannot be represented in Q8.16, so the reported value cannot be
        within 2^-17 of it.
@@ -180,43 +179,50 @@ test does not exist yet says so.
        waits for the whole frame, so its order starts about 200 cycles after its price on an idle
        port, against the fixed 26-cycle requirement.
      - high
-     - Still open. The fix carries both lines on the merged stream in three frame contexts with
-       dependency masks and pair versions (rows DR-17 to DR-21). The case is in the known issues.
-     - The arbitration model of both lines live (``make model``) checks that a live winner never
-       waits for the other line's frame. No RTL test yet.
+     - The merged stream has three frame contexts (live A, live B and buffer). Epoch ids come from
+       a pool of four with good and bad verdict masks, decisions carry dependency masks, and each
+       pair keeps a committed and up to two speculative trigger-state versions (rows DR-17 to DR-21).
+     - ``top_live_winner`` (both orders of the copies), ``top_live_same_cycle``,
+       ``top_live_cross_pair``, ``top_live_full_load``, ``top_load_skew_1`` to ``top_load_skew_4``;
+       the arbitration model of both lines live (``make model``)
    * - DR-17
      - 24-byte messages at full rate on both live lines, price at bytes 8 to 15 and sizes at 16 to
        23. Each line makes a price token and a size-only token every 3 cycles, 4 tokens for 3
        decision slots, so sizes are lost or written after their epoch id is reissued.
      - high
-     - Size-only tokens leave the decision path and are written into a size array of their own
-       under the book's slot pointers and flags, through their own port and a small skid. Not built
-       yet, because today one frame is open at a time and the extractor holds the merged stream back.
-     - Not yet covered.
+     - Sizes leave the decision path. Each message gives one size token, which reaches the book's
+       own size array through a 16-entry skid and its own port. The size array keeps its own two
+       slots, pointer, flag and writer id per row under the same rules as the prices, so a size may
+       land before or after its price.
+     - ``tbt_msg_extract_dr17_full_rate_sizes``, ``tbt_book_sizes``, ``top_review_dr17``
    * - DR-18
      - With the price ending at offset 7 or later, one context can put two price ends 8 bytes apart,
        and with the other line's price in the same cycle three live tokens need two slots.
      - high
-     - The fixed latency holds for templates whose price ends at message offset 15 or later. Not
-       yet specified, because it matters only with both lines live.
-     - Not yet covered.
+     - The fixed latency holds for templates whose price ends at message offset 15 or later, and
+       whose instrument, side and type end no later than the price. Tokens of other templates wait
+       in their context's queue and take free cycles in order, with the latency the extractor
+       section states.
+     - ``tbt_msg_extract_dr18_late_second_price``, ``tbt_msg_extract_qualify_after_fields``,
+       ``top_review_dr18``
    * - DR-19
      - Instrument I with limit 100 and position 90 is a leg of pairs in lanes 0 and 1. Messages on
        the two lines land together, both lanes sample 90 and both pass a buy of 10.
      - high
      - The gate subtracts every same-side quantity on the instrument that it passed after a lane's
        sample, from any message.
-     - ``tbt_risk_two_lines``, ``tbt_risk_cross_message_position``. No top-level test of
-       two messages landing in one cycle, because one frame is open at a time.
+     - ``tbt_risk_two_lines`` (the actions in one cycle and in consecutive cycles),
+       ``tbt_risk_cross_message_position``, ``top_review_dr19``
    * - DR-20
      - A verify-mode order at the queue head waits about 190 cycles for its frame while a cut-through
        order of another channel queues behind it and misses cycle 26.
      - high
-     - The oldest ready order starts next, with the IPv4 ID and snd_nxt assigned at start. Not
-       built yet. With one open frame the case cannot arise, because a frame's verdict comes before
-       the next frame's messages.
-     - The speculation model of both lines live checks that a verify-mode order starts only when its
-       mask is empty. No RTL test yet.
+     - The oldest ready order starts next, both legs of an action back to back, with the IPv4 ID
+       and snd_nxt assigned at start. An order is ready when its dependency mask is empty or its
+       channel is in cut-through mode.
+     - ``tbt_order_tx_start_order``, ``tbt_order_tx_legs_back_to_back``,
+       ``tbt_order_tx_verify_two_ids``, ``top_review_dr20``, ``top_live_verify_mixed``; the
+       speculation model of both lines live
    * - DR-21
      - I has limit 100 and position +100. A queued sell of 50 is credited to a later buy of 50, the
        sell is then aborted and I reaches +150.
@@ -224,4 +230,6 @@ test does not exist yet says so.
      - A queued order never gives credit. Queued buys count against the long limit and queued sells
        against the short limit, in the lanes' headroom and in the gate's subtraction.
      - ``tbt_pair_lane_queue_credit``, ``tbt_risk_no_credit``,
-       ``top_risk_dr21`` (the sell on the wire, and the sell cancelled by a parity error)
+       ``top_risk_dr21`` (the sell on the wire, and the sell cancelled by a parity error),
+       ``top_review_dr21`` (the sell and the buy in frames of two channels, with a bad FCS and with
+       a parity abort)

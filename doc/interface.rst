@@ -215,7 +215,12 @@ yields within a cycle when a live winner starts.
 A winner goes live in its own line's context when nothing of its channel is open or waits ahead of
 it in either replay buffer. Otherwise it is stored and delivered from the buffer behind those frames.
 A channel has at most one open frame: a frame is not delivered, live or from a buffer, before the
-verdict of its channel's previous frame has been applied.
+verdict of its channel's previous frame has been applied. The line arbiter decides at a frame's first
+part, before its sequence field has landed, whether it starts live, so a live frame is tentative
+until that landing. Each line may start a tentative frame of one channel, and the landings keep at
+most one of them. The other is withdrawn: its later parts carry no byte and its id is shown in the
+bad mask, although the frame itself is not bad. Only datagram header bytes can reach the extractor
+before the landing, so no message of two frames of one channel is ever open at once.
 
 Every frame delivered on the merged stream before its verdict is known takes an epoch id from a
 pool of NUM_EPOCHS = 4 ids (``EPOCH_W`` = 2 bits), the lowest-numbered free one. At most three are

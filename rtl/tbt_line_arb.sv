@@ -75,6 +75,7 @@ module tbt_line_arb
   logic [NUM_LINES-1:0] live_blank;
   logic [NUM_LINES-1:0] live_hold_next;
   logic [NUM_LINES-1:0] live_in_frame;
+  logic [NUM_LINES-1:0] live_blanked;
   logic [NUM_LINES-1:0] live_has_id;
   logic [EPOCH_W-1:0] live_epoch[NUM_LINES];
   logic [CHANNEL_W-1:0] live_channel[NUM_LINES];
@@ -175,6 +176,7 @@ module tbt_line_arb
 
   // Channels that a context carries, and ids held, as registered
   logic [NUM_CTX-1:0] ctx_busy;
+  logic [NUM_CTX-1:0] ctx_carries;
   logic [CHANNEL_W-1:0] ctx_channel[NUM_CTX];
   logic [NUM_CHANNELS-1:0] chan_occupied;
   tbt_emask_t id_held;
@@ -183,13 +185,19 @@ module tbt_line_arb
     for (int l = 0; l < NUM_LINES; l++) begin
       start_channel[l] = beat[l].channel;
       ctx_busy[l] = live_in_frame[l] || live_has_id[l];
+      ctx_carries[l] = ((live_in_frame[l] && !live_blanked[l]) || live_has_id[l]) && line_landed[l];
       ctx_channel[l] = live_channel[l];
     end
     ctx_busy[CTX_BUF] = buf_busy;
+    ctx_carries[CTX_BUF] = buf_busy;
     ctx_channel[CTX_BUF] = buf_channel;
+
+    // A withdrawn or failed frame's blanked tail does not hold its channel, and neither does a
+    // live frame whose sequence field has not landed: the other line may start one of the same
+    // channel, and the landings keep at most one of them
     chan_occupied = '0;
     for (int x = 0; x < NUM_CTX; x++) begin
-      if (ctx_busy[x]) chan_occupied[ctx_channel[x]] = 1'b1;
+      if (ctx_carries[x]) chan_occupied[ctx_channel[x]] = 1'b1;
     end
     id_held = '0;
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -422,6 +430,7 @@ module tbt_line_arb
         .part         (live_part[l]),
         .hold_next    (live_hold_next[l]),
         .in_frame     (live_in_frame[l]),
+        .blanked      (live_blanked[l]),
         .has_id       (live_has_id[l]),
         .epoch        (live_epoch[l]),
         .frame_channel(live_channel[l])

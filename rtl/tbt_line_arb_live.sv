@@ -2,6 +2,7 @@
 // A frame started here passes word by word, one cycle after the receive MAC shows it, from its sof
 // to its eof. The arbiter decides the start and hands in the epoch id. Once the id is given back
 // the rest of the frame still runs through with open clear, and with keep zero if it is blanked.
+// A blanked frame no longer carries its channel, so the channel's next frame may start elsewhere.
 module tbt_line_arb_live
   import tbt_pkg::*;
 (
@@ -17,6 +18,7 @@ module tbt_line_arb_live
     output tbt_mrg_part_t                 part,
     output logic                          hold_next,
     output logic                          in_frame,
+    output logic                          blanked,
     output logic                          has_id,
     output logic          [  EPOCH_W-1:0] epoch,
     output logic          [CHANNEL_W-1:0] frame_channel
@@ -83,6 +85,7 @@ module tbt_line_arb_live
 
   assign part = part_q;
   assign in_frame = in_frame_q;
+  assign blanked = blank_q;
   assign has_id = has_id_q;
   assign epoch = epoch_q;
   assign frame_channel = channel_q;

@@ -114,8 +114,17 @@ again in the next cycle from the same first word: it keeps ``offset``, ``sof`` a
 and its upper word leaves or joins as the room changes.
 
 A context *carries* a channel from the cycle its frame's first part is shown until its last part has
-been shown and the frame's id, if it has one, has been broadcast. A buffer part that is still
-waiting for the extractor also carries its channel. No two contexts carry one channel at a time.
+been shown and the frame's id, if it has one, has been broadcast. A live frame carries its channel
+only once its sequence field has landed, and stops carrying it once its id has been broadcast and
+its parts are blanked (a withdrawn or bad frame), because its remaining parts hold no byte. Until
+the landing the frame is tentative, and the other line may start a frame of the same channel live
+beside it. The landings keep at most one of the two and withdraw the other, line A first when both
+land in one cycle. A buffer part that is still waiting for the extractor also carries
+its channel. No two contexts carry one channel at a time.
+
+For example, line B's copy of a frame that line A's winner has already closed starts live at its
+``sof`` and is withdrawn at its landing as a duplicate. Line A's next frame of the channel starts
+live at its own ``sof``, even one cycle after that copy's, and stays live at its landing.
 
 Sequence numbers
 ^^^^^^^^^^^^^^^^

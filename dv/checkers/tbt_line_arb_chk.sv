@@ -10,7 +10,8 @@ module tbt_line_arb_chk
     input tbt_mrg_beat_t                 arb_ext_beat_c3,
     input tbt_verdict_t                  arb_all_verdict,
     input tbt_emask_t                    id_held,
-    input logic            [NUM_CTX-1:0] ctx_busy,
+    input logic            [NUM_CTX-1:0] ctx_carries,
+    input logic                  [1:0] live_landed,
     input logic          [CHANNEL_W-1:0] ctx_channel     [NUM_CTX]
 );
 
@@ -100,19 +101,21 @@ module tbt_line_arb_chk
     for (genvar y = x + 1; y < NUM_CTX; y++) begin : g_other
       one_context_per_channel :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(ctx_busy[x] && ctx_busy[y] && (ctx_channel[x] == ctx_channel[y])));
+          !(ctx_carries[x] && ctx_carries[y] && (ctx_channel[x] == ctx_channel[y])));
     end
   end
 
-  // Two open parts of one cycle belong to different channels
+  // Two open parts of one cycle belong to different channels, once their sequence fields landed
+  logic live_a_open;
+  logic live_b_open;
+  assign live_a_open = live_a.valid && live_a.open && live_landed[0];
+  assign live_b_open = live_b.valid && live_b.open && live_landed[1];
+
   open_parts_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(live_a.valid && live_a.open && live_b.valid && live_b.open
-        && (live_a.channel == live_b.channel))
-      && !(live_a.valid && live_a.open && buffered.valid && buffered.open
-           && (live_a.channel == buffered.channel))
-      && !(live_b.valid && live_b.open && buffered.valid && buffered.open
-           && (live_b.channel == buffered.channel)));
+      !(live_a_open && live_b_open && (live_a.channel == live_b.channel))
+      && !(live_a_open && buffered.valid && buffered.open && (live_a.channel == buffered.channel))
+      && !(live_b_open && buffered.valid && buffered.open && (live_b.channel == buffered.channel)));
 
 endmodule
 
@@ -125,6 +128,7 @@ bind tbt_line_arb tbt_line_arb_chk u_line_arb_chk (
     .arb_ext_beat_c3  (arb_ext_beat_c3),
     .arb_all_verdict  (arb_all_verdict),
     .id_held          (id_held),
-    .ctx_busy         (ctx_busy),
+    .ctx_carries      ({buf_busy, ((live_in_frame & ~live_blanked) | live_has_id) & line_landed}),
+    .live_landed      (line_landed),
     .ctx_channel      (ctx_channel)
 );
