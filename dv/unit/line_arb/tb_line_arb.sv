@@ -167,6 +167,10 @@ module tb_line_arb;
   bit ctx_verdict[NUM_CTX];
   bit ctx_good[NUM_CTX];
   bit ctx_first_shown;
+  // Two tentative live frames of one channel: one must be withdrawn within a few cycles
+  bit ctx_rival_pending[NUM_CTX];
+  int ctx_rival[NUM_CTX];
+  int ctx_rival_deadline[NUM_CTX];
   int ctx_eof_cycle[NUM_CTX];
   int ctx_start_cycle[NUM_CTX];
   logic [EPOCH_W-1:0] ctx_epoch[NUM_CTX];
@@ -256,7 +260,10 @@ module tb_line_arb;
     logic [EPOCH_W-1:0] lowest;
     bit found;
     if (!rst_n) begin
-      for (int x = 0; x < NUM_CTX; x++) ctx_open[x] = 1'b0;
+      for (int x = 0; x < NUM_CTX; x++) begin
+        ctx_open[x] = 1'b0;
+        ctx_rival_pending[x] = 1'b0;
+      end
       ctx_first_shown = 1'b0;
       buffer_starts = 0;
       replay_events = 0;
@@ -293,15 +300,35 @@ module tb_line_arb;
         end
       end
 
+      // A pair of tentative live frames resolves by a withdrawal or a bad verdict of either
+      for (int x = 0; x < NUM_CTX; x++) begin
+        if (ctx_rival_pending[x]) begin
+          if ((ctx_verdict[x] && !ctx_good[x])
+              || (ctx_verdict[ctx_rival[x]] && !ctx_good[ctx_rival[x]])) begin
+            ctx_rival_pending[x] = 1'b0;
+          end else if (cycle > ctx_rival_deadline[x]) begin
+            fail($sformatf("two frames of channel %0d open", ctx_channel[x]));
+            ctx_rival_pending[x] = 1'b0;
+          end
+        end
+      end
+
       // Parts taken by the extractor; the live parts are never held
       for (int x = 0; x < NUM_CTX; x++) begin
         part = merged[x];
         if (part.valid && ((x != CTX_BUF) || ext_ready)) begin
           if (part.sof) begin
             if (ctx_open[x]) fail($sformatf("frame started on context %0d while it is open", x));
+            ctx_rival_pending[x] = 1'b0;
             for (int y = 0; y < NUM_CTX; y++) begin
-              if ((y != x) && ctx_open[y] && (ctx_channel[y] == part.channel)) begin
-                fail($sformatf("two frames of channel %0d open", part.channel));
+              if ((y != x) && ctx_open[y] && (ctx_channel[y] == part.channel)
+                  && !(ctx_verdict[y] && !ctx_good[y])) begin
+                if ((x == CTX_BUF) || (y == CTX_BUF)) begin
+                  fail($sformatf("two frames of channel %0d open", part.channel));
+                end
+                ctx_rival_pending[x] = 1'b1;
+                ctx_rival[x] = y;
+                ctx_rival_deadline[x] = cycle + 8;
               end
             end
             if (chan_verdict_cycle[part.channel] >= cycle) begin
