@@ -976,7 +976,9 @@ def case_a12_a13():
     sent_next = review.send(LINE_A, X, 1003, quotes_next, sent_prev.end + 2, tag="n1")
     review.order("N's trigger, from the buffer", 0, SELL, 15, sell_price(p_n))
     review.order("N+1's trigger, after N", 1, SELL, 16, sell_price(p_next))
+    # N+1 lands while N replays, so it is held in line A's buffer and replayed after N
     review.event("REPLAY", "ARB", ident=X, flags=[LINE_B, 0x1], data0=1002)
+    review.event("REPLAY", "ARB", ident=X, flags=[LINE_A, 0x1], data0=1003)
     cycle = sent_next.end + 600
     cycle = review.read_book(cycle, rows)
     cycle = review.pair_state(cycle, 0, engine.ENTRY_PENDING)
