@@ -10,26 +10,24 @@ Features not yet built
 
 - The ``coverage``, ``formal`` and ``pnr`` targets and the equivalence check of a routed netlist do
   not exist yet, because every unit first had to run at the top level.
-- Both feed lines are not yet carried at once. The merged stream holds one open frame, so the three
-  frame contexts, the epoch pool with good and bad verdict masks, the dependency masks and pair
-  versions, the size-only write path into the book (review DR-17), the qualifying rule of a price
-  end at message offset 15 or later (DR-18) and the start of the oldest ready order with the IPv4
-  ID and snd_nxt assigned at start (DR-20) are not built. The Murphi models of that design run
-  under ``make model``.
 
 Targets not yet met or measured
 -------------------------------
 
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figure in the README).
-  After two rounds of fixes in the risk gate, the book's host window, the line arbiter's gap
-  declaration and the lanes' channel status, the worst paths are the book's host read-back of a
-  row's flags (a select of one of 1,024 flop rows, -620 ps), the lanes' same-side queue sums
-  (-575 ps) and, by the layout estimate, the risk gate's pass-to-result path (2,799 ps). The risk
-  gate alone meets 2.56 ns with +213 ps.
-
-- A winner whose first copy arrives while the other line's frame is live on the merged stream waits
-  for that frame, so its orders can start up to one frame time after cycle 26 with the order port
-  idle (review DR-15 and R-6). The fix is the design with both lines live, listed above.
+  With both lines live the worst slack is -834 ps, from the book's host target register through
+  its large fan-out into the size array's forwarding compares, and the layout estimate of the
+  period is 2,727 ps, whose latest path runs from a receive MAC's verdict through the risk gate's
+  squash into its fail register. The verdict masks now reach every stage of the gate in the cycle
+  they are shown, which puts the verdict on the gate's combine path. The lanes' queue sums are no
+  longer among the worst paths. Units synthesized alone meet 2.56 ns (extractor, order builder,
+  lane, book by their own estimates).
+- The design with both lines live is about 1.15 million cells, 9% more than before, mostly the
+  lanes' three trigger-state versions per pair in flops.
+- An order of a cut-through channel whose mask is not empty waits while 15 or more of the
+  16 standing-order entries are taken, so it misses cycle 26. With the longest frame that goes live
+  this cannot happen, but a long frame delivered from a replay buffer while both lines are busy can
+  keep its id long enough.
 - Unit synthesis left the line arbiter about 0.14 ns short, and the pair lane's result varied by up
   to 0.4 ns between runs of nearly the same RTL.
 - The sequence field must end within the first two payload words for the arbiter's one-cycle figure.
@@ -60,11 +58,23 @@ Weaknesses found by reasoning
 - The lane's exact cooldown compare relies on every update that writes a deadline also clearing the
   armed flag. No assertion checks this yet.
 - PAIR_STATUS has no bit that shows a leg's remap mark.
-- A lane keeps one speculative mirror slot per pair row and one speculative trigger state per pair,
-  and applies every verdict to them whatever its epoch. This holds while the merged stream carries
-  one open frame, and it must change with both lines live.
-- A quote dropped by the band check still writes its sizes when the size field lands in a later beat
-  than the price, because size-only tokens are not band-checked.
+- A quote dropped by the band check still writes its sizes, because sizes take their own path and
+  are not band-checked.
+- ``tbt_book_stat_t`` has one bit for a token dropped for an instrument of another channel, and the
+  price and size paths can each drop one in the same cycle. The book keeps a backlog of such pulses
+  (up to 255), so CHANNEL_MISMATCH counts both, one cycle apart.
+- The size path checks a token's channel against a flop copy of each entry's channel, so it does
+  not see a parity error of the stored entry.
+- A leg moved to an instrument of another channel while a frame of its old channel is still open
+  can get a second open writer, and a decision could then need a third id in its mask. The lane
+  then neither acts nor arms for that decision, and the book row takes the newer epoch. The host
+  should move legs between channels only while their channels are quiet.
+- The line arbiter decides at a frame's first word whether it starts live. A frame that did not
+  start then is never live: if it wins at its landing, it is stored and replayed, so its orders miss
+  cycle 26. This happens when the channel's previous frame is still open or being re-sorted at that
+  first word.
+- A withdrawn tentative frame's id is shown in the bad mask though the frame is not bad. No unit
+  counts bad frames from the mask, so no counter sees it.
 - TIME_ERR_STALE can count a marking a few cycles late, because the line arbiter reports
   simultaneous stale markings one a cycle.
 - Lint is run at the default sizes and at the proof sizes named in the requirements (4 instruments,
@@ -78,13 +88,15 @@ Verification gaps
 - The line arbiter was split into three files without a change of behaviour. Its unit and top-level
   tests and its mutants pass, but a bounded equivalence check against the unsplit version ran out of
   memory, and its unit synthesis was not repeated after the split.
-- The base reference model, which the earlier top-level cases use, does not squash the action of a
-  message whose frame turns bad before the gate, raises no EVT_REPLAY for a winner that finds the
-  merged stream busy, and closes a replay of an already good frame at once. The flow and risk
-  models, which derive from it, have the first of these right, and the flow model all of them.
+- The reference model does not check the start cycle of an order whose token waited in the
+  extractor (a template that does not qualify or a buffer token), and leaves an epoch id in an
+  event record uncompared when another frame opened or an id was freed within 4 cycles.
+- The Murphi arbitration model does not cover the line arbiter's start decision at a frame's first
+  word, the withdrawal of a tentative frame or a known-good replay that moves its channel on after
+  its last part.
 - In ``top_risk_dr21`` the variant with the sell cut by a bad FCS carries the buy in the same frame,
   so the buy is squashed with it and that variant does not exercise the queued-sell rule. The other
-  two variants do.
+  two variants do, and ``top_review_dr21`` puts the sell and the buy in frames of two channels.
 - No top-level test races a host adjust against passing orders (review DR-8), and no test checks
   the data words of EVT_PENDING_TIMEOUT.
 - No test covers the EVT_MSG_OVERRUN that a bad live frame raises for the bytes the line arbiter

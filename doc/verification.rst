@@ -44,9 +44,10 @@ random initial state with assertions on.
 
 Cycles are counted at the ports. Cycle 0 of an order is the cycle in which the word holding the last
 byte of its deciding price is on the feed port, and the order's /S/ word must be on ``ord_txd`` in
-cycle 26 whenever the order port is idle and the winner found the merged stream free. The model
-knows both conditions, so every such order is measured. An order queued behind another one must
-start 18 cycles after it, and a verify-mode order 3 cycles after its frame's good verdict.
+cycle 26 whenever the order port is idle and its frame is live, whatever the other line carries. The
+model knows both conditions, so every such order is measured. An order queued behind another one
+must start 18 cycles after it, and a verify-mode order waits for the good verdict of every frame in
+its mask, with the start the order builder section gives.
 
 A test is a case folder in ``dv/tests/cases`` and a line in ``dv/top/tests.txt``. The folders are
 written by ``dv/top/gen_cases.py``. Each holds the two lines' frames as pcap files with a schedule
@@ -350,6 +351,50 @@ Tests
        loaded.
      - The pair holds until the copy is done, then trades on the new instrument's prices, limit
        and position
+   * - live_winner
+     - Line A streams a 1,500-byte datagram of channel X, and 10 cycles after it starts line B's
+       first copy of channel Y's next datagram arrives with a trigger. Then the same with the
+       copies the other way round, so each line wins one.
+     - Both orders at 26 cycles
+   * - live_same_cycle
+     - Prices of both lines landing in one cycle: only line A's triggers, then only line B's, then
+       both, with starts in lanes 0 and 4.
+     - 26 cycles wherever the port is idle, the second order 18 cycles behind the first
+   * - live_cross_pair
+     - A pair with leg A on channel X and leg B on channel Y. Y's message reads X's speculative
+       price and sends an order, then X's FCS fails, before and after the order's FCS has left.
+     - The order dropped, aborted, or standing with HALTED and EVT_UNVERIFIED_SEND, Y's own book
+       writes kept, positions, tokens and snd_nxt restored
+   * - live_two_verdicts, live_versions
+     - Frames of X and Y ending in one cycle, good and bad in both orders, and a pair with two
+       speculative trigger-state versions whose frames fail in turn.
+     - Orders, events and pair states against the model
+   * - live_replay, live_buffer_full
+     - A standby replay while both lines are live, and a lost frame with both lines busy until
+       the buffers run out.
+     - Delivery once and in order, early gap, overflow counts
+   * - live_verify_mixed
+     - One channel in verify mode and the other in cut-through on one pair.
+     - The cut-through order at 26 cycles past a waiting verify-mode order
+   * - live_channel_mismatch
+     - A token for an instrument of another channel.
+     - EVT_CHANNEL_MISMATCH, the row unchanged
+   * - live_wait_queue, live_full_load
+     - A token of a template that does not qualify waiting behind a live one, and both lines at
+       full rate on different channels with line B 28 bytes behind line A.
+     - Merge order, 24 triggers at 26 cycles with early tokens among them
+   * - review_dr17 to review_dr21
+     - The design review's cases DR-17 to DR-21 as the review gives them (``dv/top/gen_review_cases.py``,
+       checked by ``dv/top/check_review.py`` from expectations written from the specification).
+     - DR-17: book rows and sizes read back, every order at 26. DR-18: 27 cycles for the late
+       token, 26 for the rest. DR-19: one buy passes. DR-20: the cut-through order at 26 and TCP
+       continuity. DR-21: the buy fails with the position bit
+   * - review_s12, review_a12, review_a12_a13, review_a14, review_s14, review_s15
+     - The counterexamples of the models of both lines live, each as its directed test.
+     - The outcome each row of the models section names
+   * - load_skew_1 to load_skew_4
+     - Both lines at full load with different channel interleavings and a random skew per seed.
+     - Every order of a live frame at 26 cycles, with the distribution printed
 
 Results
 -------

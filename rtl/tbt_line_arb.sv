@@ -185,7 +185,7 @@ module tbt_line_arb
     for (int l = 0; l < NUM_LINES; l++) begin
       start_channel[l] = beat[l].channel;
       ctx_busy[l] = live_in_frame[l] || live_has_id[l];
-      ctx_carries[l] = ((live_in_frame[l] && !live_blanked[l]) || live_has_id[l]) && line_landed[l];
+      ctx_carries[l] = (live_in_frame[l] || live_has_id[l]) && !live_blanked[l] && line_landed[l];
       ctx_channel[l] = live_channel[l];
     end
     ctx_busy[CTX_BUF] = buf_busy;

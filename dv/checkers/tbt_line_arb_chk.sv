@@ -128,7 +128,7 @@ bind tbt_line_arb tbt_line_arb_chk u_line_arb_chk (
     .arb_ext_beat_c3  (arb_ext_beat_c3),
     .arb_all_verdict  (arb_all_verdict),
     .id_held          (id_held),
-    .ctx_carries      ({buf_busy, ((live_in_frame & ~live_blanked) | live_has_id) & line_landed}),
+    .ctx_carries      ({buf_busy, (live_in_frame | live_has_id) & ~live_blanked & line_landed}),
     .live_landed      (line_landed),
     .ctx_channel      (ctx_channel)
 );
