@@ -38,7 +38,8 @@ module tbt_line_arb_live
   logic [CHANNEL_W-1:0] channel_d;
 
   assign load = beat.valid && (start || (in_frame_q && !beat.sof));
-  assign hold_next = load;
+  // A blanked part carries no byte, so it leaves its room to the buffer context
+  assign hold_next = load && !blank_d;
 
   always_comb begin
     has_id_d  = has_id_q && !release_id;

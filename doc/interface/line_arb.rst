@@ -102,8 +102,9 @@ Each part of ``arb_ext_beat_c3`` carries one context's frame:
        payload are never marked. ``replay`` is 1.
 
 A live part *holds a frame* from the cycle its ``sof`` part is shown up to and including the cycle
-its ``eof`` part is shown. Because the MAC sends a frame's beats back to back, the part is valid in
-every one of those cycles. The buffer part may carry two words in a cycle in which no live part holds
+its ``eof`` part is shown, except for the parts blanked after a withdrawal or a bad verdict, which
+carry no byte and hold no room. Because the MAC sends a frame's beats back to back, the part is
+valid in every one of those cycles. The buffer part may carry two words in a cycle in which no live part holds
 a frame, one word when one live part does and none when both do. The only exception is the empty
 closing part of a replay cut short (``eof`` set, ``keep`` zero), which carries no byte and is shown
 whatever the live parts hold.

@@ -51,11 +51,16 @@ module tbt_line_arb_chk
                         && (live_b.keep[15:8] == '0)
                         && ((live_b.keep & ~{8'h00, $past(mac_arb_beat_b_c2.keep)}) == '0)));
 
-  // Byte budget of the buffer part
+  // Byte budget of the buffer part, against the live parts that carry bytes
+  logic live_a_bytes;
+  logic live_b_bytes;
+  assign live_a_bytes = live_a.valid && (live_a.keep != '0);
+  assign live_b_bytes = live_b.valid && (live_b.keep != '0);
+
   buffer_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffered.valid |-> (((live_a.valid || live_b.valid) ? (buffered.keep[15:8] == '0) : 1'b1)
-                          && ((live_a.valid && live_b.valid) ? (buffered.keep == '0) : 1'b1)));
+      buffered.valid |-> (((live_a_bytes || live_b_bytes) ? (buffered.keep[15:8] == '0) : 1'b1)
+                          && ((live_a_bytes && live_b_bytes) ? (buffered.keep == '0) : 1'b1)));
 
   // A buffer part waits for the extractor with its first word unchanged
   buffer_held :
