@@ -239,7 +239,8 @@ of cycle D, stands. It is kept with its pair, session, instrument, order ID and 
 ``dep`` in a table of 16 standing orders. A good verdict clears its bits, and the entry retires
 when the ``dep`` empties. A bad verdict that meets the remaining ``dep``, in cycle D or later, sets
 the pair HALTED on ``ord_lane_halt`` and raises EVT_UNVERIFIED_SEND, one pair a cycle, and
-UNVERIFIED_SENDS counts it.
+UNVERIFIED_SENDS counts it. When the same verdict also aborts the order on the wire, its
+EVT_ORDER_ABORT comes first.
 
 The table never loses an order. A cut-through order with a non-empty ``dep`` is ready only while
 at least two entries are free: one for the order that may still be recording in the cycle of the

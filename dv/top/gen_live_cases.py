@@ -508,6 +508,10 @@ def case_live_channel_mismatch():
     mismatches = [e for e in expected.events if e.code == engine.CODE["CHANNEL_MISMATCH"]]
     expect(len(mismatches) == 2 and model.channel_mismatches == 2,
            f"{len(mismatches)} mismatch events")
+    # The book spreads the two pulses over two cycles, so the counter takes both
+    prog = regprog.Programmer(case)
+    prog.write("TIME_ERR_CTRL", 1)
+    prog.read("TIME_ERR_CHANNEL_MISMATCH", model.channel_mismatches)
     expect_start(expected, "pair 0 leg a", price_cycle(right[0], 0) + TICK_TO_TRADE,
                  "own channel")
     expect(len(expected.orders) == 2, "the foreign quote traded")

@@ -42,11 +42,14 @@ PUSH = 17
 # and the lane's event is then not raised. The gate drops the action up to the cycle before the
 # push, with no result, and the order builder drops the push in its own cycle.
 EARLY_HOLD = 1
-# A start decision of the order builder puts the start word on the port three cycles later
+# A start decision of the order builder, taken in the cycle of the push, puts the start word on
+# the port three cycles later. The order itself starts one cycle after the decision.
 START_WORD = 3
+START_TO_WORD = 2
 RISK_PUSH = TOKEN_SHOWN + PUSH
 ORDER_START = START_WORD
-VERIFY_START = START_WORD
+# A waiting order starts in the cycle of the good verdict that empties its dep
+VERIFY_START = START_TO_WORD
 # A verdict this close to a read of another frame's state leaves the read open
 READ_GUARD = 2
 # A replay whose frame's verdict is this close to its start may or may not take an id
@@ -492,10 +495,20 @@ class Model:
             return None
         if cfg.get("channel", 0) != self.delivery.frame.channel:
             # A row has one open writer, so the price token and the size token of a message on
-            # another channel's instrument are both dropped, counted and reported
-            for _ in range(2):
-                self.event("CHANNEL_MISMATCH", "BOOK", message.instrument,
-                           aux=self.book_aux(message))
+            # another channel's instrument are both dropped, counted and reported. The size
+            # token comes first when its last size field lands ahead of the deciding price.
+            channels = (self.delivery.frame.channel << 32) | cfg.get("channel", 0)
+            if message.two_sided:
+                prices = (message.bid_price << 32) | message.ask_price
+                sizes = (message.bid_size << 32) | message.ask_size
+            else:
+                shift = 32 if message.side == 0 else 0
+                prices, sizes = message.price << shift, message.size << shift
+            price_event = dict(flags=0, aux=self.book_aux(message), data0=channels, data1=prices)
+            size_event = dict(flags=8, aux=self.size_aux(), data0=channels, data1=sizes)
+            size_first = max(end for _, end in message.size_ends) < message.price_end
+            for fields in (size_event, price_event) if size_first else (price_event, size_event):
+                self.event("CHANNEL_MISMATCH", "BOOK", message.instrument, **fields)
             self.channel_mismatches += 2
             return None
         top = state["book"][message.instrument]
@@ -512,6 +525,7 @@ class Model:
                        data0=(bid << 32) | ask, data1=(low << 32) | high)
             return None
         was_crossed = top.bid_valid and top.ask_valid and top.bid >= top.ask
+        before = (top.bid << 32) | top.ask
         for side, price, size in updates:
             if side == 0:
                 top.bid, top.bid_size, top.bid_valid = price, size, price != 0
@@ -519,26 +533,45 @@ class Model:
                 top.ask, top.ask_size, top.ask_valid = price, size, price != 0
         crossed = top.bid_valid and top.ask_valid and top.bid >= top.ask
         if crossed and not was_crossed:
-            # A size field ending after the deciding price comes on its own later token, so the
-            # event's copy of that size is not compared
-            late = [side for side, end in message.size_ends if end > message.price_end]
-            mask = sum(0xFFFFFFFF << (32 if side == 0 else 0) for side in (0, 1)
-                       if side not in late)
             self.event("CROSSED", "BOOK", message.instrument, flags=0,
                        aux=self.book_aux(message), data0=(top.bid << 32) | top.ask,
-                       data1=((top.bid_size << 32) | top.ask_size, mask))
+                       data1=before)
         if crossed:
             state["crossed"].add(message.instrument)
         else:
             state["crossed"].discard(message.instrument)
         return top
 
-    def book_aux(self, message):
-        """Template, channel and pool id of the token, as the book's events carry them. The
-        stamp above them is not compared."""
+    def open_bit(self, cycle, margin):
+        """Value and compare mask of a book event's open bit for a token past its masks in
+        `cycle`. A verdict within `margin` cycles of it, or a frame the model does not time,
+        leaves the bit uncompared."""
         delivery = self.delivery
-        value = (message.template << 10) | (delivery.frame.channel << 8) | (delivery.epoch or 0)
-        return value, 0x3FFF if delivery.epoch_sure else 0x3F00
+        if delivery.epoch is None:
+            return 0, 1
+        if not delivery.timed or abs(delivery.close_cycle - cycle) <= margin:
+            return 0, 0
+        return int(delivery.close_cycle > cycle), 1
+
+    def book_aux(self, message):
+        """Context, template, channel, early, open and pool id of a price token, as the book's
+        events carry them. The stamp above them is not compared."""
+        delivery, token = self.delivery, self.token
+        past_masks = token.shown + 1 + int(token.early)
+        open_value, open_mask = self.open_bit(past_masks, 1)
+        value = (delivery.context << 14) | (message.template << 10) | \
+            (delivery.frame.channel << 8) | (int(token.early) << 3) | (open_value << 2) | \
+            (delivery.epoch or 0)
+        mask = 0xFFF8 | (open_mask << 2) | (3 if delivery.epoch_sure else 0)
+        return value, mask
+
+    def size_aux(self):
+        """Channel, open and pool id of a size token. The size path's timing is not modelled,
+        so the open bit is compared only far from the frame's verdict."""
+        delivery = self.delivery
+        open_value, open_mask = self.open_bit(self.token.shown, 12)
+        value = (delivery.frame.channel << 8) | (open_value << 2) | (delivery.epoch or 0)
+        return value, 0x300 | (open_mask << 2) | (3 if delivery.epoch_sure else 0)
 
     # Pair lane decision on exact compares
     def decide(self, cfg, pstate, now, inhibited=False):
@@ -1015,22 +1048,28 @@ class Model:
         if entry.verify:
             shown = [self.verdicts[d][0] for d in entry.dep]
             if shown:
-                ready = max(ready, max(shown))
+                ready = max(ready, max(shown) + VERIFY_START - START_WORD)
         return ready
 
     def drop_cycle(self, entry):
         return self.bad_cycle(entry.dep)
 
-    def bad_epoch(self, entry):
-        """Pool id of the frame whose bad verdict ends the entry, and the mask it is compared
-        under. The events of a verdict name the frame that failed, which for a dependent order is
-        not its own."""
-        bad = [(self.verdicts[d][0], d) for d in entry.dep if not self.verdicts[d][1]]
+    def order_epoch(self, entry):
+        """Pool id of the order's own frame, as its events carry it, and its compare mask."""
         delivery = entry.delivery
-        if bad:
-            frame = min(bad)[1]
-            delivery = next(d for d in self.deliveries if d.index == frame)
         return delivery.epoch or 0, 0xFF if delivery.epoch_sure else 0
+
+    def dep_field(self, entry, cycle):
+        """Pool mask of the entry's dep still open in `cycle`, after that cycle's good mask."""
+        value, sure = 0, True
+        for frame in entry.dep:
+            shown, good = self.verdicts[frame]
+            if shown < cycle or (shown == cycle and good):
+                continue
+            delivery = next(d for d in self.deliveries if d.index == frame)
+            value |= 1 << (delivery.epoch or 0)
+            sure = sure and delivery.epoch_sure
+        return value, 0xFF if sure else 0
 
     def advance_orders(self, until):
         """Start decisions before `until` (all when None), oldest ready entry first, the legs of
@@ -1042,8 +1081,9 @@ class Model:
                 decision = max(self.ready_cycle(self.forced), self.port_free - START_WORD)
             if until is not None and decision >= until:
                 return
+            # A bad verdict in the start cycle itself still drops the entry
             dropped = [e for e in self.queue if self.drop_cycle(e) is not None
-                       and self.drop_cycle(e) <= decision]
+                       and self.drop_cycle(e) <= decision + 1]
             for entry in dropped:
                 self.drop(entry, self.drop_cycle(entry))
             if dropped:
@@ -1106,15 +1146,18 @@ class Model:
                              data0=0, data1=(order_id, 0xFFFFFFFF))
             self.order_event(start, "PARITY", ident, flags=parity_flags, aux=aux, data0=0,
                              data1=0)
-            self.port_free = start + START_WORD
+            self.port_free = start + START_TO_WORD
             self.order_done(entry)
             return
         frame = self.build(entry.leg, session, order_id)
         self.take_ip_id(session)
         bad = self.drop_cycle(entry)
         fcs_cycle = start + ORDER_FCS_WORD
-        epoch, epoch_mask = self.bad_epoch(entry)
-        epoch_field = (order_id | (epoch << 32), 0xFFFFFFFF | (epoch_mask << 32))
+        epoch, epoch_mask = self.order_epoch(entry)
+        if bad is not None:
+            dep, dep_mask = self.dep_field(entry, bad)
+            epoch_field = (order_id | (epoch << 32) | (dep << 40),
+                           0xFFFFFFFF | (epoch_mask << 32) | (dep_mask << 40))
         if not known and bad is not None and bad < fcs_cycle:
             self.expected.model_notes.append(
                 f"{entry.label}: bad verdict with an unknown start, outcome not checked")
@@ -1128,7 +1171,7 @@ class Model:
             entry.ends = bad + 1
             entry.outcome = "cancelled"
             entry.live = False
-            self.port_free = bad + 1 + START_WORD
+            self.port_free = bad + 1 + START_TO_WORD
             self.expected.counters["ORDERS_ABORTED"] += 1
             self.order_event(bad + 1, "ORDER_ABORT", order_id & 0xFFFF, flags=1, aux=aux,
                              data0=0, data1=epoch_field)
@@ -1186,8 +1229,10 @@ class Model:
         if bad is not None:
             entry.outcome = "unverified"
             self.expected.counters["UNVERIFIED_SENDS"] += 1
-            self.order_event(bad, "UNVERIFIED_SEND", order_id & 0xFFFF, flags=0, aux=aux,
-                             data0=self.bad_epoch(entry), data1=order_id)
+            # Raised after the abort of an order on the wire that the same verdict ends
+            self.order_event(bad + 2, "UNVERIFIED_SEND", order_id & 0xFFFF, flags=0, aux=aux,
+                             data0=(epoch | (dep << 8), epoch_mask | (dep_mask << 8)),
+                             data1=order_id)
             self.schedule(bad + 1, 0, "call", lambda pair=entry.pair: self.halt(pair))
         self.order_done(entry)
 

@@ -313,17 +313,14 @@ class RiskModel(engine.Model):
         self.message_now = now
         instrument = message.instrument
         self.message_cycles.append((now, instrument))
+        # Only the price token of a message reports an entry fault
         entry_fault = self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}")
-        # The message's size token reads the entry as well as its price token
-        tokens = 2 if entry_fault else 1
         if entry_fault == "slots":
-            for _ in range(tokens):
-                self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
+            self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
             return None
         if entry_fault == "limits":
             # Not merged: the lanes get the row's view as it was, with inhibit set
-            for _ in range(tokens):
-                self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
+            self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
             self.entry_inhibit.add(instrument)
             state["crossed"].add(instrument)
             return state["book"][instrument]
