@@ -430,7 +430,8 @@ def case_live_replay():
     expect(replays, "no replay")
     replay = replays[0]
     # The replay starts before B's copy has ended, so its frame takes an id beside the live ones
-    lives = [d for d in model.deliveries if d.frame.transfer in (y_frame, z_frame)]
+    lives = [d for d in model.deliveries if d.frame.transfer in (y_frame, z_frame)
+             and d.source == "live"]
     expect(sorted(d.epoch for d in [replay] + lives) == [0, 1, 2], "three ids are not open")
     for pair, frame, index in ((1, y_frame, 0), (2, z_frame, 14)):
         c0 = price_cycle(frame, index)
@@ -552,13 +553,15 @@ def case_live_buffer_full():
     expect(sum(model.arbiter.overflow) > 0, "no slot ran out")
     lines_won = set()
     for pair, seq in checks:
-        winner = [d for d in model.deliveries if d.frame.channel == Y and d.frame.seq == seq]
+        winner = [d for d in model.deliveries if d.frame.channel == Y and d.frame.seq == seq
+                  and d.source != "withdrawn"]
         expect(len(winner) == 1 and winner[0].source == "live", f"Y {seq} not live")
         lines_won.add(winner[0].frame.line)
         c0 = price_cycle(winner[0].frame.transfer, 0)
         expect_start(expected, f"pair {pair} leg a", c0 + TICK_TO_TRADE, "live beside full buffer")
-    # Line A's copy finds no slot once X's held frames fill them, so line B's copy wins
-    expect(lines_won == {0, 1}, f"Y won on lines {lines_won}")
+    # A frame that starts live needs no slot unless it is held, so line A's copy wins even
+    # while X's held frames fill line A's slots
+    expect(lines_won == {0}, f"Y won on lines {lines_won}")
     return case
 
 

@@ -90,6 +90,8 @@ class Arbiter:
         self.events = []
         self.busy_until = -1
         self.status_changes = []
+        self.line_free = [0, 0]
+        self.live_starts = {}
 
     # A winner goes live in its own line's context and never waits. The buffer context carries one
     # stored frame at a time.
@@ -110,6 +112,37 @@ class Arbiter:
         self.deliveries.append(delivery)
         return delivery
 
+    def _withdraw(self, frame, cycle):
+        """A tentative live frame that is not kept: its id is broadcast bad in `cycle` and its
+        later parts carry no byte, so it sends nothing to the extractor."""
+        frame.tentative = False
+        delivery = Delivery(frame, "withdrawn", False, frame.sof_cycle, cycle, True,
+                            CTX_LIVE_A if frame.line == 0 else CTX_LIVE_B)
+        self.deliveries.append(delivery)
+
+    def _not_kept(self, frame, cycle):
+        """A tentative frame that lands as anything but the winner. One landing in its own
+        first cycle never started live."""
+        frame.tentative = False
+        if frame.sof_cycle != cycle:
+            self._withdraw(frame, cycle + 1)
+        else:
+            self.line_free[frame.line] = cycle
+
+    def _sof(self, channel, state, frame, cycle):
+        """Whether a frame starts live is decided at its first payload beat, before its
+        sequence field lands. Line A goes first when both lines start the channel in one cycle."""
+        frame.sof_cycle = cycle
+        carried = any(d.frame.channel == channel and d.source == "replay"
+                      and d.open_cycle <= cycle < d.close_cycle for d in self.deliveries)
+        frame.tentative = (state.in_flight is None and not carried
+                           and self.line_free[frame.line] <= cycle
+                           and self.live_starts.get((cycle, channel)) is None)
+        if frame.tentative:
+            self.live_starts[(cycle, channel)] = frame
+            self.line_free[frame.line] = max(frame.verdict_cycle, frame.seq_cycle + LANDING_DELAY
+                                             + 1)
+
     def _release_held(self, channel, state, cycle):
         """Re-sort held copies after the expected number moved or its frame failed."""
         state.held = [h for h in state.held if distance(h.seq, state.expected) < HALF]
@@ -125,11 +158,17 @@ class Arbiter:
         state.in_flight = first
         state.replays += 1
         self.events.append(("REPLAY", cycle, channel, first))
-        self._deliver(first, cycle, "replay")
-        if first.verdict_cycle <= cycle:
-            self._verdict(channel, state, first, cycle)
+        self._close_known(channel, state, first, self._deliver(first, cycle, "replay"), cycle)
+
+    def _close_known(self, channel, state, frame, delivery, cycle):
+        """A replay whose verdict is already known closes after its last part. The frame-level
+        model closes it at once."""
+        if frame.verdict_cycle <= cycle:
+            self._verdict(channel, state, frame, cycle)
 
     def _verdict(self, channel, state, frame, cycle):
+        if getattr(frame, "tentative", False):
+            self._withdraw(frame, cycle)
         if not frame.good and not getattr(frame, "bad_reported", False):
             frame.bad_reported = True
             self.events.append(("FRAME_BAD", cycle, channel, frame))
@@ -147,9 +186,8 @@ class Arbiter:
                     state.in_flight = standby
                     state.replays += 1
                     self.events.append(("REPLAY", cycle, channel, standby))
-                    self._deliver(standby, cycle, "replay")
-                    if standby.verdict_cycle <= cycle:
-                        self._verdict(channel, state, standby, cycle)
+                    self._close_known(channel, state, standby,
+                                      self._deliver(standby, cycle, "replay"), cycle)
                 else:
                     self._release_held(channel, state, cycle)
         elif frame is state.standby:
@@ -160,15 +198,29 @@ class Arbiter:
 
     def _seq_landed(self, channel, state, frame, cycle):
         d = distance(frame.seq, state.expected)
+        winner = d == 0 and state.in_flight is None
+        if getattr(frame, "tentative", False):
+            frame.tentative = False
+            if winner:
+                state.in_flight = frame
+                state.gap_since = None
+                self._deliver(frame, cycle, "live")
+                self._landed_in_flight(channel, frame, cycle)
+                return
+            self._not_kept(frame, cycle)
         if state.in_flight is not None and frame.seq == state.in_flight.seq:
             if state.standby is None and frame.line != state.in_flight.line:
                 state.standby = frame
             else:
                 state.duplicates += 1
-        elif d == 0 and state.in_flight is None:
+        elif winner:
+            # A winner that did not start live at its first beat is stored and replayed
             state.in_flight = frame
             state.gap_since = None
-            self._deliver(frame, cycle, "live")
+            state.replays += 1
+            self.events.append(("REPLAY", cycle, channel, frame))
+            self._deliver(frame, cycle, "replay")
+            self._landed_in_flight(channel, frame, cycle)
         elif d >= HALF or d == 0:
             state.duplicates += 1
         else:
@@ -176,17 +228,31 @@ class Arbiter:
             if state.gap_since is None and state.in_flight is None:
                 state.gap_since = cycle
 
+    def _landed_in_flight(self, channel, frame, cycle):
+        """A landing that puts a frame in flight keeps a frame of the channel whose first beat
+        is in the same cycle from starting live."""
+        other = self.live_starts.get((cycle, channel))
+        if other is not None and other is not frame and getattr(other, "tentative", False) \
+                and other.seq_cycle + LANDING_DELAY != cycle:
+            other.tentative = False
+            self.live_starts[(cycle, channel)] = None
+            self.line_free[other.line] = cycle
+
     def run(self, frames):
         """frames: matched RxFrames of both lines. Events are taken in cycle order."""
         timeline = []
         for frame in frames:
+            timeline.append((frame.first_payload_cycle + LANDING_DELAY, -1, frame.line, "sof",
+                             frame))
             timeline.append((frame.seq_cycle + LANDING_DELAY, 1, frame.line, "seq", frame))
             timeline.append((frame.verdict_cycle, 0, frame.line, "verdict", frame))
         timeline.sort(key=lambda item: item[:3])
         for cycle, _, _, kind, frame in timeline:
             self._expire_gaps(cycle)
             state = self.channels[frame.channel]
-            if kind == "seq":
+            if kind == "sof":
+                self._sof(frame.channel, state, frame, cycle)
+            elif kind == "seq":
                 self._seq_landed(frame.channel, state, frame, cycle)
             else:
                 self._verdict(frame.channel, state, frame, cycle)

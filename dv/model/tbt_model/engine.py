@@ -825,7 +825,10 @@ class Model:
     def run_deliveries(self, deliveries):
         tokens = []
         for delivery in deliveries:
-            tokens += self.tokens_of(delivery)
+            if delivery.source != "withdrawn":
+                tokens += self.tokens_of(delivery)
+            else:
+                delivery.messages, delivery.msg_events = [], []
             if delivery.epoch is not None:
                 self.verdicts[delivery.index] = (delivery.close_cycle, delivery.good)
                 self.schedule(delivery.close_cycle, 0, "verdict", delivery)

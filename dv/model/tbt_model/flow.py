@@ -14,6 +14,10 @@ MAX_FRAME_PAGES = 8
 PAGE_REUSE = 2
 # Pair lanes sample the channel status this many cycles after a message's cycle 0
 STATUS_SAMPLE = 20
+# The model does not time a replay that reads its frame while the frame still arrives, so a
+# frame of the channel starting this close behind the replay's estimated end may find the
+# channel still carried and be stored and replayed instead of going live
+REPLAY_UNSURE = 16
 
 
 @dataclass
@@ -47,12 +51,18 @@ class FlowArbiter(arb.Arbiter):
             self.schedule(frame.first_payload_cycle + arb.LANDING_DELAY, -1, "sof", frame)
             self.schedule(frame.seq_cycle + arb.LANDING_DELAY, 1, "seq", frame)
             self.schedule(frame.verdict_cycle, 0, "verdict", frame)
-        while self.timeline:
+        while self.timeline or self.gaps_open():
+            if not self.timeline:
+                # Gaps whose window runs past the traffic, and the replays they send
+                self._expire_gaps(None)
+                continue
             cycle, _, line, _, kind, frame = heapq.heappop(self.timeline)
             self._expire_gaps(cycle)
             state = self.channels[frame.channel]
             if kind == "sof":
-                if self.taken(line, cycle) >= self.slots or self.pages_used(line, cycle) >= PAGES:
+                # A frame that starts live needs a slot only if it has to be held at its landing
+                self._sof(frame.channel, state, frame, cycle)
+                if not frame.tentative and self.full(line, cycle):
                     frame.dropped = True
                     self.overflow[line] += 1
                     self._early_gap(line, cycle)
@@ -70,6 +80,12 @@ class FlowArbiter(arb.Arbiter):
                 self._verdict(frame.channel, state, frame, cycle)
         self._expire_gaps(None)
         return arb.assign_epochs(self.deliveries)
+
+    def gaps_open(self):
+        return any(state.gap_since is not None and state.gap_window for state in self.channels)
+
+    def full(self, line, cycle):
+        return self.taken(line, cycle) >= self.slots or self.pages_used(line, cycle) >= PAGES
 
     def schedule(self, cycle, priority, kind, frame):
         heapq.heappush(self.timeline, (cycle, priority, frame.line, self.order, kind, frame))
@@ -164,6 +180,20 @@ class FlowArbiter(arb.Arbiter):
             if (replayed.channel == channel and replayed.seq == frame.seq and closes > cycle
                     and replayed.line != frame.line and replayed is not frame):
                 self.slot_until.append((frame.line, closes))
+                if getattr(frame, "tentative", False):
+                    self._not_kept(frame, cycle)
+                return
+        if getattr(frame, "tentative", False) and self.full(frame.line, cycle):
+            d = arb.distance(frame.seq, state.expected)
+            in_flight = state.in_flight
+            ahead = 0 < d < arb.HALF and not (in_flight is None and d == 0)
+            standby = in_flight is not None and frame.seq == in_flight.seq \
+                and state.standby is None and frame.line != in_flight.line
+            if ahead or standby:
+                self._not_kept(frame, cycle)
+                frame.dropped = True
+                self.overflow[frame.line] += 1
+                self._early_gap(frame.line, cycle)
                 return
         before = state.duplicates
         super()._seq_landed(channel, state, frame, cycle)
@@ -171,8 +201,31 @@ class FlowArbiter(arb.Arbiter):
         if frame in state.held or frame is state.standby:
             frame.buffered = True
 
+    # A replay stays in flight, and its standby and the channel's next frames wait, until the
+    # replay closes after its last part
+    def _close_known(self, channel, state, frame, delivery, cycle):
+        if frame.verdict_cycle <= cycle:
+            self.schedule(max(cycle, delivery.close_cycle), 0, "verdict", frame)
+
+    def _verdict(self, channel, state, frame, cycle):
+        delivery = getattr(frame, "replay_delivery", None)
+        if frame is state.in_flight and frame.good and delivery is not None \
+                and delivery.close_cycle > cycle:
+            self.schedule(delivery.close_cycle, 0, "verdict", frame)
+            return
+        super()._verdict(channel, state, frame, cycle)
+
     def _deliver(self, frame, cycle, source):
         delivery = super()._deliver(frame, cycle, source)
+        if source == "replay":
+            frame.replay_delivery = delivery
+        if source == "live" and any(
+                d.frame.channel == frame.channel and d.source == "replay"
+                and d.close_cycle <= frame.sof_cycle < d.close_cycle + REPLAY_UNSURE
+                for d in self.deliveries):
+            delivery.uncertain = True
+            delivery.timed = False
+            self.maybe_replayed.append((cycle, frame.channel, frame))
         if delivery.source == "replay":
             frame.buffered = True
             self.slot_until.append((frame.line, delivery.close_cycle))
@@ -263,9 +316,11 @@ class FlowModel(engine.Model):
     def flow_arb_events(self, events):
         """The arbiter's events in its own order, with the early flag of a gap and the fields of
         a stale channel."""
-        priority = {"FRAME_BAD": 0, "GAP": 2, "REPLAY": 3, "STALE": 4}
+        priority = {"FRAME_BAD": 0, "GAP": 2, "REPLAY": 3, "MAYBE_REPLAY": 3, "STALE": 4}
         events = list(events) + [("SILENCE", cycle, channel, window)
                                  for cycle, channel, window in self.silences]
+        events += [("MAYBE_REPLAY", cycle, channel, frame)
+                   for cycle, channel, frame in self.arbiter.maybe_replayed]
         ordered = sorted(events, key=lambda e: (e[1], priority.get(e[0], 4),
                                                  e[3].line if e[0] == "FRAME_BAD" else e[2]))
         for name, cycle, channel, detail in ordered:
@@ -278,6 +333,9 @@ class FlowModel(engine.Model):
                            data0=self.expected_at(channel, cycle), data1=detail)
             elif name == "STALE":
                 self.event(name, "ARB", channel, flags=0, aux=0)
+            elif name == "MAYBE_REPLAY":
+                self.event("REPLAY", "ARB", channel, optional=True, flags=detail.line,
+                           data0=detail.seq, data1=0)
             elif name == "FRAME_BAD" and getattr(detail, "no_seq", False):
                 self.event(name, "ARB", channel, flags=detail.line, data0=0, data1=0)
             else:
