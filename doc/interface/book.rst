@@ -259,6 +259,9 @@ from the RAM. A read served by forwarding is not checked. The cases differ in wh
        instrument's last prices.
      - The next commit of the entry, as above.
 
+An instrument entry fault raises EVT_PARITY for a message's price token only, never for its size
+token.
+
 A refresh read that finds a price row parity error sets the row's inhibit and raises EVT_PARITY like
 a token, but it writes nothing, so every later read finds the error again until a token rewrites the
 row.

@@ -249,7 +249,8 @@ Held frames and replay
 Each line has ``REPLAY_FRAMES`` descriptors in flops, each holding channel, sequence number, verdict
 (unknown, good or bad) and whether the other line already held a copy of that number when it arrived.
 Every frame takes a descriptor and its first page when its ``sof`` beat arrives, and releases them at
-the landing unless it is held.
+the landing unless it is held. A frame that starts live while its line has no free descriptor or
+page goes on without them, and it is dropped at its landing only if it has to be held.
 
 A re-sort of a channel runs in the cycle after its in-flight frame closes, its expected number is
 written by the host, or a gap moves it. It compares every held descriptor of both lines at once,
