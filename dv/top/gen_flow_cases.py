@@ -27,7 +27,6 @@ WORD = 8
 FULL_MESSAGES = 60
 MODE_SHADOW = 1
 EVENT_QUEUE_DEPTH = 64
-ALL_PAGES_FREE = 0x00400040
 ERR_SNAPSHOT = 1 << 0
 ERR_CLEAR = 1 << 1
 IRQ_WAITING = 1 << 0
@@ -115,7 +114,10 @@ def read_feed_counts(prog, model, channels=(0,)):
     prog.read("LINE_BAD_B", model.lines[1].bad)
     prog.read("LINE_OVERFLOW_A", model.arbiter.overflow[0])
     prog.read("LINE_OVERFLOW_B", model.arbiter.overflow[1])
-    prog.read("BUFFER_FREE_PAGES", ALL_PAGES_FREE)
+    # Frames still held at the end keep their pages
+    end = model.scenario.end_cycle
+    free = [flow.PAGES - model.arbiter.pages_used(line, end) for line in (0, 1)]
+    prog.read("BUFFER_FREE_PAGES", free[0] | (free[1] << 16))
     for channel in channels:
         state = model.arbiter.channels[channel]
         prog.read("CHAN_EXPECTED", state.expected, index=channel)
@@ -125,7 +127,9 @@ def read_feed_counts(prog, model, channels=(0,)):
         read_range(prog, "CHAN_REPLAYS", state.replays, state.replays + maybe, index=channel)
         prog.read("CHAN_DUPLICATES", state.duplicates, index=channel)
         stale = int(model.is_stale(channel, model.scenario.end_cycle))
-        prog.read("CHAN_STATUS", stale, mask=0x7, index=channel)
+        gap = int(bool(state.held) and state.in_flight is None)
+        in_flight = int(state.in_flight is not None)
+        prog.read("CHAN_STATUS", stale | (gap << 1) | (in_flight << 2), mask=0x7, index=channel)
 
 
 def closing_reads(case, book_rows=(), feed_counts=True, channels=(0,)):

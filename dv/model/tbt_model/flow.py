@@ -21,6 +21,14 @@ REPLAY_UNSURE = 16
 
 
 @dataclass
+class Walk:
+    """A gap's walk over the descriptors, as a timeline item."""
+    channel: int
+    start: int
+    line: int = 0
+
+
+@dataclass
 class LineCounts:
     good: int = 0
     bad: int = 0
@@ -47,6 +55,8 @@ class FlowArbiter(arb.Arbiter):
         and a held frame cut off where its line's buffer has no page left for it."""
         self.timeline = []
         self.order = 0
+        self.frames = frames
+        self.walking = set()
         for frame in frames:
             self.schedule(frame.first_payload_cycle + arb.LANDING_DELAY, -1, "sof", frame)
             self.schedule(frame.seq_cycle + arb.LANDING_DELAY, 1, "seq", frame)
@@ -59,7 +69,9 @@ class FlowArbiter(arb.Arbiter):
             cycle, _, line, _, kind, frame = heapq.heappop(self.timeline)
             self._expire_gaps(cycle)
             state = self.channels[frame.channel]
-            if kind == "sof":
+            if kind == "walk":
+                self._walk_end(frame, cycle)
+            elif kind == "sof":
                 # A frame that starts live needs a slot only if it has to be held at its landing
                 self._sof(frame.channel, state, frame, cycle)
                 if not frame.tentative and self.full(line, cycle):
@@ -82,7 +94,8 @@ class FlowArbiter(arb.Arbiter):
         return arb.assign_epochs(self.deliveries)
 
     def gaps_open(self):
-        return any(state.gap_since is not None and state.gap_window for state in self.channels)
+        return any(state.gap_since is not None and state.gap_window and channel not in self.walking
+                   for channel, state in enumerate(self.channels))
 
     def full(self, line, cycle):
         return self.taken(line, cycle) >= self.slots or self.pages_used(line, cycle) >= PAGES
@@ -163,15 +176,59 @@ class FlowArbiter(arb.Arbiter):
         state = self.channels[channel]
         busy = any(frame.channel == channel and closes > cycle
                    for frame, _, closes in self.slot_frames)
-        if state.in_flight is not None or busy or state.gap_window == 0:
+        if state.in_flight is not None or busy or state.gap_window == 0 \
+                or channel in self.walking:
             return
         if any(h.seq == state.expected for h in state.held):
             return
         if not any(h.good and h.verdict_cycle <= cycle for h in state.held):
             return
-        state.gap_since = cycle - state.gap_window
-        self.early_gaps.add((channel, cycle))
-        self._expire_gaps(cycle)
+        # The window expires at the end of the cycle after the drop
+        state.gap_since = cycle + 1 - state.gap_window
+        state.early_at = cycle + 1
+        self._expire_gaps(cycle + 1)
+
+    # A gap's walk takes GAP_WALK cycles and runs again when, in its last cycle, a sequence field
+    # of the channel lands or a frame start or verdict arrives on the line of the frame it found.
+    # The channel is re-sorted in the cycle after the walk.
+    def _expire_gaps(self, cycle):
+        for channel, state in enumerate(self.channels):
+            if state.gap_since is None or state.gap_window == 0:
+                continue
+            at = state.gap_since + state.gap_window
+            if cycle is not None and cycle < at:
+                continue
+            state.gap_since = None
+            if not state.held or state.in_flight is not None or channel in self.walking:
+                continue
+            self.walking.add(channel)
+            walk = Walk(channel, at)
+            self.schedule(at + arb.GAP_WALK, 3, "walk", walk)
+
+    def _walk_end(self, walk, end):
+        channel = walk.channel
+        state = self.channels[channel]
+        self.walking.discard(channel)
+        if not state.held or state.in_flight is not None:
+            return
+        target = min(state.held, key=lambda h: arb.distance(h.seq, state.expected))
+        again = any(f.channel == channel and f.seq_cycle + arb.LANDING_DELAY == end
+                    for f in self.frames)
+        again = again or any(f.line == target.line and end in (
+            f.first_payload_cycle + arb.LANDING_DELAY, f.verdict_cycle) for f in self.frames)
+        if again:
+            self.walking.add(channel)
+            self.schedule(end + arb.GAP_WALK, 3, "walk", walk)
+            return
+        if getattr(state, "early_at", None) == walk.start:
+            self.early_gaps.add((channel, end))
+        state.gaps += 1
+        state.stale = True
+        before = state.expected
+        state.expected = target.seq
+        self.events.append(("GAP", end, channel, (before, state.expected)))
+        self.status_changes.append((end, channel, "stale"))
+        self._release_held(channel, state, end + 1)
 
     def _seq_landed(self, channel, state, frame, cycle):
         # The model closes a replay of a known-good frame at once, but its epoch is still open
