@@ -140,8 +140,8 @@ class Arbiter:
                            and self.live_starts.get((cycle, channel)) is None)
         if frame.tentative:
             self.live_starts[(cycle, channel)] = frame
-            self.line_free[frame.line] = max(frame.verdict_cycle, frame.seq_cycle + LANDING_DELAY
-                                             + 1)
+            landing = frame.seq_cycle + LANDING_DELAY
+            self.line_free[frame.line] = max(frame.verdict_cycle, landing + 1)
 
     def _release_held(self, channel, state, cycle):
         """Re-sort held copies after the expected number moved or its frame failed."""
