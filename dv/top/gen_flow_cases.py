@@ -35,7 +35,9 @@ IRQ_CAUSES = 0x7F
 BAND_INSTRUMENT = 300
 BAND_PRICE = 5000
 BOOK_VALID = 0x1
-BOOK_FLAGS_KNOWN = 0xB
+SIZE_VALID = 0x10
+# Both rows' valid, speculative and parity bits; the committed slots and epochs are not known
+BOOK_FLAGS_KNOWN = 0xBB
 
 
 class Stream:
@@ -84,7 +86,7 @@ def read_book(prog, instruments, book, cycle):
         prog.write("BOOK_READ", instrument, cycle=cycle)
         cycle = 0
         written = any((top.bid, top.ask, top.bid_size, top.ask_size))
-        prog.read("BOOK_FLAGS", BOOK_VALID if written else 0, mask=BOOK_FLAGS_KNOWN)
+        prog.read("BOOK_FLAGS", BOOK_VALID | SIZE_VALID if written else 0, mask=BOOK_FLAGS_KNOWN)
         prog.read("BOOK_BID_PRICE", top.bid)
         prog.read("BOOK_ASK_PRICE", top.ask)
         prog.read("BOOK_BID_SIZE", top.bid_size)
