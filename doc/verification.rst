@@ -69,11 +69,14 @@ The flow tests (throughput, feed health, the event queue, resets and error count
 ``tbt_model.flow``, adds to the block model what these tests need: each line's 16 descriptor slots
 and 64 pages, the early gap that a dropped or cut-off frame declares, silence windows and stale
 marks until the host clears them, runts without a sequence number, the squashing of a bad frame's
-messages up to cycle 19, and a winner that finds the merged stream busy being replayed with its
-EVT_REPLAY. The specification bounds the end of a replay that catches up with its writer only from
-below, so a winner whose sequence field lands within 64 cycles of such a replay's verdict may go
-live or be replayed. The model accepts either for it: its EVT_REPLAY may be missing, its orders are
-checked without a start cycle, and CHAN_REPLAYS is checked against a range. The flow post-check
+messages up to cycle 19, and the gap walk, which runs again when its last cycle meets a landing,
+frame start or verdict. As in the design, a frame starts live at its first beat or never, a live
+start that does not win at its landing is withdrawn, a winner that did not start live is stored
+and replayed with its EVT_REPLAY, and a live start needs a slot only if it has to be held. The
+specification bounds the end of a replay that catches up with its writer only from below, so a
+frame of the channel whose first beat comes within 16 cycles of the model's estimate of that end
+may go live or be replayed. The model accepts either for it: its EVT_REPLAY may be missing, its
+orders are checked without a start cycle, and CHAN_REPLAYS is checked against a range. The flow post-check
 matches each unit's events in order with such optional events taken or left out, and it also checks
 register reads against ranges, the ``irq`` line at given register accesses, the cycle by which an
 event must have been taken, and the accesses that a reset must have cut.
