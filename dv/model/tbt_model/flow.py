@@ -14,6 +14,18 @@ MAX_FRAME_PAGES = 8
 PAGE_REUSE = 2
 # Pair lanes sample the channel status this many cycles after a message's cycle 0
 STATUS_SAMPLE = 20
+# The model does not time a replay that reads its frame while the frame still arrives, so a
+# frame of the channel starting this close behind the replay's estimated end may find the
+# channel still carried and be stored and replayed instead of going live
+REPLAY_UNSURE = 16
+
+
+@dataclass
+class Walk:
+    """A gap's walk over the descriptors, as a timeline item."""
+    channel: int
+    start: int
+    line: int = 0
 
 
 @dataclass
@@ -43,16 +55,26 @@ class FlowArbiter(arb.Arbiter):
         and a held frame cut off where its line's buffer has no page left for it."""
         self.timeline = []
         self.order = 0
+        self.frames = frames
+        self.walking = set()
         for frame in frames:
             self.schedule(frame.first_payload_cycle + arb.LANDING_DELAY, -1, "sof", frame)
             self.schedule(frame.seq_cycle + arb.LANDING_DELAY, 1, "seq", frame)
             self.schedule(frame.verdict_cycle, 0, "verdict", frame)
-        while self.timeline:
+        while self.timeline or self.gaps_open():
+            if not self.timeline:
+                # Gaps whose window runs past the traffic, and the replays they send
+                self._expire_gaps(None)
+                continue
             cycle, _, line, _, kind, frame = heapq.heappop(self.timeline)
             self._expire_gaps(cycle)
             state = self.channels[frame.channel]
-            if kind == "sof":
-                if self.taken(line, cycle) >= self.slots or self.pages_used(line, cycle) >= PAGES:
+            if kind == "walk":
+                self._walk_end(frame, cycle)
+            elif kind == "sof":
+                # A frame that starts live needs a slot only if it has to be held at its landing
+                self._sof(frame.channel, state, frame, cycle)
+                if not frame.tentative and self.full(line, cycle):
                     frame.dropped = True
                     self.overflow[line] += 1
                     self._early_gap(line, cycle)
@@ -70,6 +92,13 @@ class FlowArbiter(arb.Arbiter):
                 self._verdict(frame.channel, state, frame, cycle)
         self._expire_gaps(None)
         return arb.assign_epochs(self.deliveries)
+
+    def gaps_open(self):
+        return any(state.gap_since is not None and state.gap_window and channel not in self.walking
+                   for channel, state in enumerate(self.channels))
+
+    def full(self, line, cycle):
+        return self.taken(line, cycle) >= self.slots or self.pages_used(line, cycle) >= PAGES
 
     def schedule(self, cycle, priority, kind, frame):
         heapq.heappush(self.timeline, (cycle, priority, frame.line, self.order, kind, frame))
@@ -147,15 +176,59 @@ class FlowArbiter(arb.Arbiter):
         state = self.channels[channel]
         busy = any(frame.channel == channel and closes > cycle
                    for frame, _, closes in self.slot_frames)
-        if state.in_flight is not None or busy or state.gap_window == 0:
+        if state.in_flight is not None or busy or state.gap_window == 0 \
+                or channel in self.walking:
             return
         if any(h.seq == state.expected for h in state.held):
             return
         if not any(h.good and h.verdict_cycle <= cycle for h in state.held):
             return
-        state.gap_since = cycle - state.gap_window
-        self.early_gaps.add((channel, cycle))
-        self._expire_gaps(cycle)
+        # The window expires at the end of the cycle after the drop
+        state.gap_since = cycle + 1 - state.gap_window
+        state.early_at = cycle + 1
+        self._expire_gaps(cycle + 1)
+
+    # A gap's walk takes GAP_WALK cycles and runs again when, in its last cycle, a sequence field
+    # of the channel lands or a frame start or verdict arrives on the line of the frame it found.
+    # The channel is re-sorted in the cycle after the walk.
+    def _expire_gaps(self, cycle):
+        for channel, state in enumerate(self.channels):
+            if state.gap_since is None or state.gap_window == 0:
+                continue
+            at = state.gap_since + state.gap_window
+            if cycle is not None and cycle < at:
+                continue
+            state.gap_since = None
+            if not state.held or state.in_flight is not None or channel in self.walking:
+                continue
+            self.walking.add(channel)
+            walk = Walk(channel, at)
+            self.schedule(at + arb.GAP_WALK, 3, "walk", walk)
+
+    def _walk_end(self, walk, end):
+        channel = walk.channel
+        state = self.channels[channel]
+        self.walking.discard(channel)
+        if not state.held or state.in_flight is not None:
+            return
+        target = min(state.held, key=lambda h: arb.distance(h.seq, state.expected))
+        again = any(f.channel == channel and f.seq_cycle + arb.LANDING_DELAY == end
+                    for f in self.frames)
+        again = again or any(f.line == target.line and end in (
+            f.first_payload_cycle + arb.LANDING_DELAY, f.verdict_cycle) for f in self.frames)
+        if again:
+            self.walking.add(channel)
+            self.schedule(end + arb.GAP_WALK, 3, "walk", walk)
+            return
+        if getattr(state, "early_at", None) == walk.start:
+            self.early_gaps.add((channel, end))
+        state.gaps += 1
+        state.stale = True
+        before = state.expected
+        state.expected = target.seq
+        self.events.append(("GAP", end, channel, (before, state.expected)))
+        self.status_changes.append((end, channel, "stale"))
+        self._release_held(channel, state, end + 1)
 
     def _seq_landed(self, channel, state, frame, cycle):
         # The model closes a replay of a known-good frame at once, but its epoch is still open
@@ -164,6 +237,20 @@ class FlowArbiter(arb.Arbiter):
             if (replayed.channel == channel and replayed.seq == frame.seq and closes > cycle
                     and replayed.line != frame.line and replayed is not frame):
                 self.slot_until.append((frame.line, closes))
+                if getattr(frame, "tentative", False):
+                    self._not_kept(frame, cycle)
+                return
+        if getattr(frame, "tentative", False) and self.full(frame.line, cycle):
+            d = arb.distance(frame.seq, state.expected)
+            in_flight = state.in_flight
+            ahead = 0 < d < arb.HALF and not (in_flight is None and d == 0)
+            standby = in_flight is not None and frame.seq == in_flight.seq \
+                and state.standby is None and frame.line != in_flight.line
+            if ahead or standby:
+                self._not_kept(frame, cycle)
+                frame.dropped = True
+                self.overflow[frame.line] += 1
+                self._early_gap(frame.line, cycle)
                 return
         before = state.duplicates
         super()._seq_landed(channel, state, frame, cycle)
@@ -171,8 +258,31 @@ class FlowArbiter(arb.Arbiter):
         if frame in state.held or frame is state.standby:
             frame.buffered = True
 
+    # A replay stays in flight, and its standby and the channel's next frames wait, until the
+    # replay closes after its last part
+    def _close_known(self, channel, state, frame, delivery, cycle):
+        if frame.verdict_cycle <= cycle:
+            self.schedule(max(cycle, delivery.close_cycle), 0, "verdict", frame)
+
+    def _verdict(self, channel, state, frame, cycle):
+        delivery = getattr(frame, "replay_delivery", None)
+        if frame is state.in_flight and frame.good and delivery is not None \
+                and delivery.close_cycle > cycle:
+            self.schedule(delivery.close_cycle, 0, "verdict", frame)
+            return
+        super()._verdict(channel, state, frame, cycle)
+
     def _deliver(self, frame, cycle, source):
         delivery = super()._deliver(frame, cycle, source)
+        if source == "replay":
+            frame.replay_delivery = delivery
+        if source == "live" and any(
+                d.frame.channel == frame.channel and d.source == "replay"
+                and d.close_cycle <= frame.sof_cycle < d.close_cycle + REPLAY_UNSURE
+                for d in self.deliveries):
+            delivery.uncertain = True
+            delivery.timed = False
+            self.maybe_replayed.append((cycle, frame.channel, frame))
         if delivery.source == "replay":
             frame.buffered = True
             self.slot_until.append((frame.line, delivery.close_cycle))
@@ -263,9 +373,11 @@ class FlowModel(engine.Model):
     def flow_arb_events(self, events):
         """The arbiter's events in its own order, with the early flag of a gap and the fields of
         a stale channel."""
-        priority = {"FRAME_BAD": 0, "GAP": 2, "REPLAY": 3, "STALE": 4}
+        priority = {"FRAME_BAD": 0, "GAP": 2, "REPLAY": 3, "MAYBE_REPLAY": 3, "STALE": 4}
         events = list(events) + [("SILENCE", cycle, channel, window)
                                  for cycle, channel, window in self.silences]
+        events += [("MAYBE_REPLAY", cycle, channel, frame)
+                   for cycle, channel, frame in self.arbiter.maybe_replayed]
         ordered = sorted(events, key=lambda e: (e[1], priority.get(e[0], 4),
                                                  e[3].line if e[0] == "FRAME_BAD" else e[2]))
         for name, cycle, channel, detail in ordered:
@@ -278,6 +390,9 @@ class FlowModel(engine.Model):
                            data0=self.expected_at(channel, cycle), data1=detail)
             elif name == "STALE":
                 self.event(name, "ARB", channel, flags=0, aux=0)
+            elif name == "MAYBE_REPLAY":
+                self.event("REPLAY", "ARB", channel, optional=True, flags=detail.line,
+                           data0=detail.seq, data1=0)
             elif name == "FRAME_BAD" and getattr(detail, "no_seq", False):
                 self.event(name, "ARB", channel, flags=detail.line, data0=0, data1=0)
             else:
