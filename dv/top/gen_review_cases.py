@@ -27,8 +27,8 @@ DECIDE = 5
 SHOW_TO_START = 20
 # An order takes 16 words and its idles, so orders closer than this would meet on the port
 ORDER_GAP = 24
-# Order builder: the start word of a waiting verify-mode order follows the verdict by three cycles
-VERIFY_START = 3
+# Order builder: the start word of a waiting verify-mode order follows the verdict by two cycles
+VERIFY_START = 2
 CLOSING = 400
 X, Y = 0, 1
 LINE_A, LINE_B = 0, 1
