@@ -110,11 +110,12 @@ module tbt_line_arb_chk
     end
   end
 
-  // Two open parts of one cycle belong to different channels, once their sequence fields landed
+  // Two open parts of one cycle that carry bytes belong to different channels, once their
+  // sequence fields landed. A withdrawn frame's first blanked part still shows its id open.
   logic live_a_open;
   logic live_b_open;
-  assign live_a_open = live_a.valid && live_a.open && live_landed[0];
-  assign live_b_open = live_b.valid && live_b.open && live_landed[1];
+  assign live_a_open = live_a_bytes && live_a.open && live_landed[0];
+  assign live_b_open = live_b_bytes && live_b.open && live_landed[1];
 
   open_parts_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
