@@ -15,23 +15,27 @@ Targets not yet met or measured
 -------------------------------
 
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figure in the README).
-  With both lines live the worst slack is -834 ps, from the book's host target register through
-  its large fan-out into the size array's forwarding compares, and the layout estimate of the
-  period is 2,727 ps, whose latest path runs from a receive MAC's verdict through the risk gate's
-  squash into its fail register. The verdict masks now reach every stage of the gate in the cycle
-  they are shown, which puts the verdict on the gate's combine path. The lanes' queue sums are no
-  longer among the worst paths. Units synthesized alone meet 2.56 ns (extractor, order builder,
-  lane, book by their own estimates).
-- The design with both lines live is about 1.15 million cells, 9% more than before, mostly the
-  lanes' three trigger-state versions per pair in flops.
+  With both lines live the worst slack is -728 ps, from the book's host target register through
+  its large fan-out into the size array's forwarding compares and row flags, and the layout
+  estimate of the period is 2,650 ps, whose latest path is in a lane's z multiplier. An earlier run
+  on nearly the same RTL put the estimate at 2,727 ps with its latest path from a receive MAC's
+  verdict through the risk gate's squash, because the verdict masks now reach every stage of the
+  gate in the cycle they are shown. The lanes' queue sums are no longer among the worst paths.
+  The extractor, the order builder, the lane and the book were each synthesized alone with their
+  own constraints during the work and met 2.56 ns by the layout estimate; those runs are not part
+  of the project's targets.
+- The design with both lines live is 1,148,900 cells, 9% more than before, and synthesis counts
+  about 31% of the gates in the lanes' state machines, which hold three trigger-state versions per
+  pair in flops.
 - An order of a cut-through channel whose mask is not empty waits while 15 or more of the
   16 standing-order entries are taken, so it misses cycle 26. With the longest frame that goes live
   this cannot happen, but a long frame delivered from a replay buffer while both lines are busy can
   keep its id long enough.
-- Unit synthesis left the line arbiter about 0.14 ns short, and the pair lane's result varied by up
-  to 0.4 ns between runs of nearly the same RTL.
-- The sequence field must end within the first two payload words for the arbiter's one-cycle figure.
-  A later field sends the winner through the replay buffer.
+- Unit synthesis of the line arbiter was not repeated after it was rebuilt for both lines live.
+  Before, it was about 0.14 ns short, and the pair lane's result varied by up to 0.4 ns between
+  runs of nearly the same RTL.
+- The sequence field must end within the first two payload words for a live frame's landing. A
+  later field sends the winner through the replay buffer.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -81,13 +85,32 @@ Weaknesses found by reasoning
   2 pairs, 2 sessions, 2 replay frames). At two lanes or two channels the arbiter and the book still
   give width warnings.
 
+Listed failing tests
+--------------------
+
+- ``top_live_buffer_full``: a lost frame with both lines busy until the buffers run out. The design
+  reads LINE_OVERFLOW_A = 2 where the model expects 3. The model drains a replay at a fixed 16
+  bytes a cycle and does not follow the buffer context's room cycle by cycle, and it was matched to
+  the design before blanked live parts gave their room back to the buffer context. The model needs
+  the room of each cycle before the count can be checked.
+
 Verification gaps
 -----------------
 
+- In ``top_throughput`` the model leaves free to go live or be replayed every frame whose first
+  word comes within 16 cycles of its estimate of the end of a replay that catches up with its
+  writer, so CHAN_REPLAYS is read as a range (the design gives 27 against 18 certain replays) and
+  the start cycles of about 39 orders are not checked. Before both lines were live the window was
+  64 cycles and fewer frames fell in it.
+- The deliberate test bugs M43 and M52, drawn in the new logic, left the table because their lines
+  were rewritten. Each was equivalent: a host status loop whose extra pass wraps onto row 0, and a
+  default overwritten before use. Both waivers are already taken.
+- The Murphi models were not run again after the RTL of both lines live was written, and their
+  files did not change.
+
 - Line and branch coverage is not measured yet.
-- The line arbiter was split into three files without a change of behaviour. Its unit and top-level
-  tests and its mutants pass, but a bounded equivalence check against the unsplit version ran out of
-  memory, and its unit synthesis was not repeated after the split.
+- PARITY_INJECT bit 3 (the book's size rows) is exercised only by the book's unit tests, not at the
+  top level.
 - The reference model does not check the start cycle of an order whose token waited in the
   extractor (a template that does not qualify or a buffer token), and leaves an epoch id in an
   event record uncompared when another frame opened or an id was freed within 4 cycles.
@@ -122,3 +145,10 @@ builder, extractor and pair lane sections. These remain:
   and that its pre-check reports the inhibit bit.
 - The risk gate section does not give the bit positions of the fail reasons, which only the time
   and statistics section lists.
+- The time and statistics section counts a price token and a size token dropped for another
+  channel in one cycle as one, while the book spreads such pulses one a cycle, so the counter
+  moves by two for one message.
+- The latency of a replay that catches up with its arriving frame is not specified (see the first
+  point above).
+- The epoch and mask fields of an ORDER_ABORT for an order cancelled by a parity error are not
+  stated.

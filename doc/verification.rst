@@ -456,3 +456,23 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - The model first missed the EVT_PARITY of each token on a faulty entry and of each read of a
        poisoned mirror row, which the book and risk sections specify
+   * - live_winner, live_same_cycle, live_cross_pair, live_two_verdicts, live_versions,
+       live_replay, live_verify_mixed, live_channel_mismatch, live_wait_queue, live_full_load
+     - pass
+     - pass
+     - Every order of a live frame at 26 cycles, 24 of 24 in the full-load case
+   * - live_buffer_full
+     - fail (known)
+     - fail (known)
+     - LINE_OVERFLOW_A reads 2 where the model expects 3, because the model does not follow the
+       buffer context's room cycle by cycle (see the known issues)
+   * - review_dr17 to review_dr21, review_s12, review_a12, review_a12_a13, review_a14, review_s14,
+       review_s15
+     - pass
+     - pass
+     - DR-17 16 of 16 orders at 26 cycles, DR-18 the late token at 27 cycles as the extractor
+       section gives it
+   * - load_skew_1 to load_skew_4
+     - pass
+     - pass
+     - 93 of 93 orders at 26 cycles, with skews of 44 to 83 cycles

@@ -14,10 +14,11 @@ rules below settle what the architecture description leaves open, and they are p
 specification.
 Every counterexample we met calls for a directed test, which is listed with it.
 
-The sections from here to Results check the design as the RTL builds it today, with one epoch open
-at a time. The design that carries both lines at once on the merged stream is not built yet. Its two
-models (``tbt_arb_live.m`` and ``tbt_spec_live.m``) also run under ``make model`` and are described
-in `Models of the design with both lines live`_.
+The sections from here to Results check the earlier design, with one epoch open at a time, whose
+rules the design with both lines live keeps. The models of the design that carries both lines at
+once on the merged stream, which the RTL now builds, are ``tbt_arb_live.m`` and ``tbt_spec_live.m``.
+They also run under ``make model`` and are described in `Models of the design with both lines
+live`_.
 
 Arbitration model
 ^^^^^^^^^^^^^^^^^
@@ -386,11 +387,12 @@ on a book read that saw a wrong value. Both runs failed ``make model``, and neit
 Models of the design with both lines live
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-In the planned design the merged stream carries three frame contexts (live A, live B and buffer),
-so a winner on one line never waits for a frame on the other. Every frame on the merged stream takes
-an epoch id from a pool of four, and a decision carries a dependency mask over the pool. The two
-models below check that protocol before its RTL is written. The RTL still builds the design of the
-sections above, so nothing here describes the current ports or registers.
+The merged stream carries three frame contexts (live A, live B and buffer), so a winner on one line
+never waits for a frame on the other. Every frame on the merged stream takes an epoch id from a
+pool of four, and a decision carries a dependency mask over the pool. The two models below were
+written and checked before the RTL of this design. The RTL refines them in places that the unit
+sections state (the line arbiter decides a live start at a frame's first word and can withdraw a
+tentative frame, which the arbitration model does not cover).
 
 Arbitration with both lines live
 """"""""""""""""""""""""""""""""
