@@ -460,7 +460,8 @@ the test runner and from Verilator 5.052 with the same options and random initia
        live_replay, live_verify_mixed, live_channel_mismatch, live_wait_queue, live_full_load
      - pass
      - pass
-     - Every order of a live frame at 26 cycles, 24 of 24 in the full-load case
+     - Every order of a live frame on an idle port at 26 cycles, the first order of each of the 24
+       triggers of the full-load case among them
    * - live_buffer_full
      - fail (known)
      - fail (known)
@@ -475,4 +476,4 @@ the test runner and from Verilator 5.052 with the same options and random initia
    * - load_skew_1 to load_skew_4
      - pass
      - pass
-     - 93 of 93 orders at 26 cycles, with skews of 44 to 83 cycles
+     - 93 of 93 orders at 26 cycles, with skews of 44 to 115 cycles
