@@ -14,7 +14,7 @@ lint_off -rule VARHIDDEN -file "*rtl/tbt_*.sv" -match "*REPLAY_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk_pos.sv" -match "*ord_risk_done*"
 // Occupancy of the event queues is not needed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_risk.sv" -match "*count*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_book.sv" -match "*event_count*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_book_events.sv" -match "*event_count*"
 // The datapath reads the whole instrument entry; only the limit fan-out uses the limits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_book.sv" -match "*s1_inst*"
 

@@ -32,7 +32,9 @@ module tbt_book
 );
 
   localparam int unsigned ADDR_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
-  localparam int unsigned BACKLOG_W = 8;
+  localparam int unsigned LOW_W = (ADDR_W + 1) / 2;
+  localparam int unsigned LOW_ROWS = 1 << LOW_W;
+  localparam int unsigned HIGH_ROWS = 1 << (ADDR_W - LOW_W);
 
   // Host side of the window, defined in tbt_book_host
   logic                                                host_inst_re;
@@ -43,6 +45,8 @@ module tbt_book
   logic           [         ADDR_W-1:0]                host_book_clear_addr;
   logic                                                host_inst_we;
   logic           [         ADDR_W-1:0]                host_inst_waddr;
+  logic           [       LOW_ROWS-1:0]                host_inst_wlow;
+  logic           [      HIGH_ROWS-1:0]                host_inst_whigh;
   tbt_book_inst_t                                      host_inst_wdata;
   logic                                                host_refresh;
   logic           [      NUM_LANES-1:0]                host_refresh_lanes;
@@ -72,8 +76,12 @@ module tbt_book
       inst_valid   <= '0;
       inst_channel <= '0;
     end else if (host_inst_we) begin
-      inst_valid[host_inst_waddr]   <= 1'b1;
-      inst_channel[host_inst_waddr] <= host_inst_wdata.channel;
+      for (int entry = 0; entry < NUM_INSTRUMENTS; entry++) begin
+        if (host_inst_wlow[entry&(LOW_ROWS-1)] && host_inst_whigh[entry>>LOW_W]) begin
+          inst_valid[entry]   <= 1'b1;
+          inst_channel[entry] <= host_inst_wdata.channel;
+        end
+      end
     end
   end
 
@@ -93,8 +101,10 @@ module tbt_book
   assign token_open = ext_book_token.open && !arb_all_verdict.good[ext_book_token.epoch];
   assign token_take = ext_book_token.valid && token_in_range && !token_squash;
 
+  // The host reads only in a cycle without a token, so the address follows
+  // the token's valid bit and the verdict stays off the RAM address
   assign inst_re = token_take || host_inst_re;
-  assign inst_raddr = token_take ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
+  assign inst_raddr = ext_book_token.valid ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
 
   // A refresh enters as a token that carries no price, so the merge leaves
   // the row as it is
@@ -105,7 +115,13 @@ module tbt_book
 
   assign read_take   = token_take || host_refresh;
   assign price_re    = read_take || host_book_re;
-  assign price_raddr = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
+  assign price_raddr = ext_book_token.valid ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
+
+  // The forwarding compares get an address of their own, which the select on
+  // the taken token keeps apart from the heavily loaded RAM address
+  logic [ADDR_W-1:0] read_addr;
+
+  assign read_addr = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
 
   always_comb begin
     read_token      = ext_book_token;
@@ -266,6 +282,7 @@ module tbt_book
       .ram_re            (price_re),
       .ram_raddr         (price_raddr),
       .read_valid        (read_take),
+      .read_addr         (read_addr),
       .ram_rdata         (price_rdata),
       .s1_check          (s1_price_check),
       .s1_take           (s1_price_take),
@@ -362,108 +379,42 @@ module tbt_book
   end
 
   // ---------------------------------------------------------------------------
-  // Size path, cycles 6 to 9 like a price token
+  // Size path
 
-  logic size_in_range;
-  logic size_open;
-  logic size_take;
+  logic           size_we;
+  logic           size_busy;
+  tbt_book_word_t size_rdata;
+  tbt_event_t     s2_size_event;
+  logic           s2_size_event_valid;
 
-  assign size_in_range = {1'b0, ext_book_size.instrument} < (INST_W + 1)'(NUM_INSTRUMENTS);
-  assign size_open = ext_book_size.open && !arb_all_verdict.good[ext_book_size.epoch];
-  assign size_take = ext_book_size.valid && size_in_range
-      && !(ext_book_size.open && arb_all_verdict.bad[ext_book_size.epoch]);
-
-  tbt_size_token_t                 s1_size;
-  tbt_size_token_t                 s1_size_body;
-  logic                            s1_size_valid;
-  logic                            s1_size_entry_valid;
-  logic            [CHANNEL_W-1:0] s1_size_entry_channel;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_size_valid <= 1'b0;
-    end else begin
-      s1_size_valid <= size_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (size_take) begin
-      s1_size_body      <= ext_book_size;
-      s1_size_body.open <= size_open;
-    end
-  end
-
-  always_comb begin
-    s1_size       = s1_size_body;
-    s1_size.valid = s1_size_valid;
-  end
-
-  logic s1_size_live;
-  logic s1_size_open;
-  logic s1_size_foreign;
-  logic s1_size_take;
-
-  // The entry is looked up from the registered token, as on the price path
-  assign s1_size_entry_valid = inst_valid[ADDR_W'(s1_size.instrument)];
-  assign s1_size_entry_channel = inst_channel[ADDR_W'(s1_size.instrument)];
-  assign s1_size_live = s1_size.valid && !(s1_size.open && arb_all_verdict.bad[s1_size.epoch]);
-  assign s1_size_open = s1_size.open && !arb_all_verdict.good[s1_size.epoch];
-  assign s1_size_foreign = s1_size_live && s1_size_entry_valid
-      && (s1_size_entry_channel != s1_size.channel);
-  assign s1_size_take = s1_size_live && s1_size_entry_valid && !s1_size_foreign;
-
-  logic                              size_re;
-  logic            [     ADDR_W-1:0] size_raddr;
-  logic            [BOOK_HALF_W-1:0] s1_size_mask;
-  tbt_book_sizes_t                   s1_size_data;
-  logic                              s1_size_parity_error;
-  logic                              size_we;
-  logic                              size_busy;
-  tbt_book_word_t                    size_rdata;
-
-  assign size_re      = size_take || host_book_re;
-  assign size_raddr   = size_take ? ADDR_W'(ext_book_size.instrument) : host_book_raddr;
-  assign s1_size_mask = {{SIZE_W{s1_size.bid_valid}}, {SIZE_W{s1_size.ask_valid}}};
-  assign s1_size_data = '{bid_size: s1_size.bid_size, ask_size: s1_size.ask_size};
-
-  // The size array's merge results are not needed: only the host reads sizes
-  /* verilator lint_off PINCONNECTEMPTY */
-  tbt_book_array #(
+  tbt_book_size #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
-  ) u_size (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .verdict           (arb_all_verdict),
-      .ram_re            (size_re),
-      .ram_raddr         (size_raddr),
-      .read_valid        (size_take),
-      .ram_rdata         (size_rdata),
-      .s1_check          (s1_size_live && !s1_size_foreign),
-      .s1_take           (s1_size_take),
-      .s1_open           (s1_size_open),
-      .s1_epoch          (s1_size.epoch),
-      .s1_mask           (s1_size_mask),
-      .s1_data           (s1_size_data),
-      .s1_base           (),
-      .s1_new_top        (),
-      .s1_parity_error   (s1_size_parity_error),
-      .s1_parity_inhibit (),
-      .inject_parity     (inject_size_parity),
-      .ram_we            (size_we),
-      .host_clear        (host_book_clear),
-      .host_clear_addr   (host_book_clear_addr),
-      .row_valid         (size_valid),
-      .row_pointer       (size_pointer),
-      .row_flag          (size_flag),
-      .row_epoch         (size_epoch),
-      .row_parity_inhibit(size_parity_inhibit),
-      .busy              (size_busy)
+  ) u_sizes (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .verdict             (arb_all_verdict),
+      .ext_book_size       (ext_book_size),
+      .inst_valid          (inst_valid),
+      .inst_channel        (inst_channel),
+      .host_book_re        (host_book_re),
+      .host_book_raddr     (host_book_raddr),
+      .host_book_clear     (host_book_clear),
+      .host_book_clear_addr(host_book_clear_addr),
+      .inject_parity       (inject_size_parity),
+      .size_rdata          (size_rdata),
+      .size_valid          (size_valid),
+      .size_pointer        (size_pointer),
+      .size_flag           (size_flag),
+      .size_epoch          (size_epoch),
+      .size_parity_inhibit (size_parity_inhibit),
+      .size_we             (size_we),
+      .size_busy           (size_busy),
+      .s2_size_event       (s2_size_event),
+      .s2_size_event_valid (s2_size_event_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Events, one queue per path
+  // Events
 
   tbt_event_t       s2_event;
   logic             s2_event_valid;
@@ -517,147 +468,26 @@ module tbt_book
     end
   end
 
-  tbt_event_t s2_size_event;
-  logic       s2_size_event_valid;
+  logic count_band;
+  logic count_crossed;
+  logic count_parity;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_size_event_valid <= 1'b0;
-    end else begin
-      s2_size_event_valid <= s1_size_foreign || s1_size_parity_error;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_size.valid) begin
-      s2_size_event.unit  <= UNIT_BOOK;
-      s2_size_event.flags <= 4'b1000;
-      s2_size_event.id    <= 16'(s1_size.instrument);
-      s2_size_event.aux   <= {22'd0, s1_size.channel, 5'd0, s1_size_open, s1_size.epoch};
-      s2_size_event.data1 <= {s1_size.bid_size, s1_size.ask_size};
-      if (s1_size_foreign) begin
-        s2_size_event.code  <= EVT_CHANNEL_MISMATCH;
-        s2_size_event.data0 <= {30'd0, s1_size.channel, 30'd0, s1_size_entry_channel};
-      end else begin
-        s2_size_event.code  <= EVT_PARITY;
-        s2_size_event.data0 <= '0;
-        s2_size_event.data1 <= '0;
-      end
-    end
-  end
-
-  logic             price_push_ready;
-  logic             price_evt_valid;
-  logic             price_evt_ready;
-  tbt_event_t       price_evt;
-  logic       [2:0] event_count;
-  logic             size_push_ready;
-  logic             size_evt_valid;
-  logic             size_evt_ready;
-  tbt_event_t       size_evt;
-  logic       [1:0] size_event_count;
-
-  tbt_fifo #(
-      .DEPTH(4),
-      .WIDTH($bits(tbt_event_t))
-  ) u_event_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(s2_event_valid),
-      .push_ready(price_push_ready),
-      .push_data (s2_event),
-      .pop_valid (price_evt_valid),
-      .pop_ready (price_evt_ready),
-      .pop_data  (price_evt),
-      .count     (event_count)
+  tbt_book_events u_events (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s2_event           (s2_event),
+      .s2_event_valid     (s2_event_valid),
+      .s2_size_event      (s2_size_event),
+      .s2_size_event_valid(s2_size_event_valid),
+      .evt                (evt),
+      .evt_valid          (evt_valid),
+      .evt_ready          (evt_ready),
+      .evt_drop           (evt_drop),
+      .count_band         (count_band),
+      .count_crossed      (count_crossed),
+      .count_parity       (count_parity),
+      .book_time_stat     (book_time_stat)
   );
-
-  tbt_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(tbt_event_t))
-  ) u_size_event_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(s2_size_event_valid),
-      .push_ready(size_push_ready),
-      .push_data (s2_size_event),
-      .pop_valid (size_evt_valid),
-      .pop_ready (size_evt_ready),
-      .pop_data  (size_evt),
-      .count     (size_event_count)
-  );
-
-  // The price queue goes first, but a size event once shown stays until it
-  // is taken
-  logic size_shown;
-  logic show_size;
-
-  assign show_size = size_shown || !price_evt_valid;
-  assign evt_valid = price_evt_valid || size_evt_valid;
-  assign evt = show_size ? size_evt : price_evt;
-  assign price_evt_ready = evt_ready && !show_size;
-  assign size_evt_ready = evt_ready && show_size;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      size_shown <= 1'b0;
-    end else begin
-      size_shown <= show_size && size_evt_valid && !evt_ready;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Error counts to the statistics unit. Both paths can count in one cycle,
-  // so the second pulse waits in a backlog that drains one a cycle.
-
-  function automatic logic [BACKLOG_W-1:0] backlog_next(input logic [BACKLOG_W-1:0] backlog,
-                                                        input logic first, input logic second);
-    logic [BACKLOG_W:0] total;
-    total = {1'b0, backlog} + (BACKLOG_W + 1)'(first) + (BACKLOG_W + 1)'(second);
-    if (total != '0) begin
-      total = total - 1'b1;
-    end
-    return (total > (BACKLOG_W + 1)'({BACKLOG_W{1'b1}})) ? {BACKLOG_W{1'b1}} : total[BACKLOG_W-1:0];
-  endfunction
-
-  logic                           price_parity;
-  logic                           size_parity;
-  logic                           price_foreign;
-  logic                           size_foreign;
-  logic                           price_drop;
-  logic                           size_drop;
-  logic           [BACKLOG_W-1:0] parity_backlog;
-  logic           [BACKLOG_W-1:0] foreign_backlog;
-  logic           [BACKLOG_W-1:0] drop_backlog;
-  tbt_book_stat_t                 stat_next;
-
-  assign price_parity = s2_event_valid && s2_event.code == EVT_PARITY;
-  assign size_parity = s2_size_event_valid && s2_size_event.code == EVT_PARITY;
-  assign price_foreign = s2_event_valid && s2_event.code == EVT_CHANNEL_MISMATCH;
-  assign size_foreign = s2_size_event_valid && s2_size_event.code == EVT_CHANNEL_MISMATCH;
-  assign price_drop = s2_event_valid && !price_push_ready;
-  assign size_drop = s2_size_event_valid && !size_push_ready;
-
-  assign stat_next.band = s2_event_valid && s2_event.code == EVT_BAND;
-  assign stat_next.crossed = s2_event_valid && s2_event.code == EVT_CROSSED;
-  assign stat_next.parity = price_parity || size_parity || (parity_backlog != '0);
-  assign stat_next.foreign = price_foreign || size_foreign || (foreign_backlog != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parity_backlog  <= '0;
-      foreign_backlog <= '0;
-      drop_backlog    <= '0;
-      evt_drop        <= 1'b0;
-      book_time_stat  <= '0;
-    end else begin
-      parity_backlog  <= backlog_next(parity_backlog, price_parity, size_parity);
-      foreign_backlog <= backlog_next(foreign_backlog, price_foreign, size_foreign);
-      drop_backlog    <= backlog_next(drop_backlog, price_drop, size_drop);
-      evt_drop        <= price_drop || size_drop || (drop_backlog != '0);
-      book_time_stat  <= stat_next;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Host window
@@ -695,6 +525,8 @@ module tbt_book
       .host_book_clear_addr(host_book_clear_addr),
       .host_inst_we        (host_inst_we),
       .host_inst_waddr     (host_inst_waddr),
+      .host_inst_wlow      (host_inst_wlow),
+      .host_inst_whigh     (host_inst_whigh),
       .host_inst_wdata     (host_inst_wdata),
       .host_refresh        (host_refresh),
       .host_refresh_lanes  (host_refresh_lanes),
@@ -708,9 +540,9 @@ module tbt_book
       .inject_size_parity  (inject_size_parity),
       .inject_limit_parity (inject_limit_parity),
       .inject_route_parity (inject_route_parity),
-      .count_band          (stat_next.band),
-      .count_crossed       (stat_next.crossed),
-      .count_parity        (stat_next.parity)
+      .count_band          (count_band),
+      .count_crossed       (count_crossed),
+      .count_parity        (count_parity)
   );
 
 endmodule

@@ -17,6 +17,7 @@ module tbt_book_array
     input  logic                                               ram_re,
     input  logic            [         ADDR_W-1:0]              ram_raddr,
     input  logic                                               read_valid,
+    input  logic            [         ADDR_W-1:0]              read_addr,
     output tbt_book_word_t                                     ram_rdata,
     input  logic                                               s1_check,
     input  logic                                               s1_take,
@@ -95,17 +96,19 @@ module tbt_book_array
     end
   end
 
-  // Row matches against the writes in flight, compared a cycle early
+  // Row matches against the writes in flight, compared a cycle early. The
+  // read address of a token comes apart from the RAM address, which also
+  // carries the host's row reads.
   logic s1_match_write;
   logic s1_match_last;
   logic s1_match_older;
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      s1_addr        <= ram_raddr;
-      s1_match_write <= ram_raddr == s1_addr;
-      s1_match_last  <= ram_raddr == s2_addr;
-      s1_match_older <= ram_raddr == last_fwd.addr;
+      s1_addr        <= read_addr;
+      s1_match_write <= read_addr == s1_addr;
+      s1_match_last  <= read_addr == s2_addr;
+      s1_match_older <= read_addr == last_fwd.addr;
     end
   end
 

@@ -10,7 +10,10 @@ module tbt_book_host
 #(
     parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
     parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
-    localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
+    localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1,
+    localparam int unsigned LOW_W           = (ADDR_W + 1) / 2,
+    localparam int unsigned LOW_ROWS        = 1 << LOW_W,
+    localparam int unsigned HIGH_ROWS       = 1 << (ADDR_W - LOW_W)
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
@@ -41,6 +44,8 @@ module tbt_book_host
     output logic                [         ADDR_W-1:0]              host_book_clear_addr,
     output logic                                                   host_inst_we,
     output logic                [         ADDR_W-1:0]              host_inst_waddr,
+    output logic                [       LOW_ROWS-1:0]              host_inst_wlow,
+    output logic                [      HIGH_ROWS-1:0]              host_inst_whigh,
     output tbt_book_inst_t                                         host_inst_wdata,
     output logic                                                   host_refresh,
     output logic                [      NUM_LANES-1:0]              host_refresh_lanes,
@@ -109,7 +114,13 @@ module tbt_book_host
 
   host_state_e                           state;
   tbt_book_inst_t                        staging;
-  logic                  [   ADDR_W-1:0] target;
+  logic                                  request_take;
+  logic                  [   ADDR_W-1:0] request_row;
+  logic                  [   ADDR_W-1:0] inst_row;
+  logic                  [   ADDR_W-1:0] write_row;
+  logic                  [   ADDR_W-1:0] valid_row;
+  logic                  [   ADDR_W-1:0] book_row;
+  logic                  [   ADDR_W-1:0] select_row;
   logic                                  target_in_range;
   logic                                  target_valid;
   logic                                  commit;
@@ -126,20 +137,71 @@ module tbt_book_host
   tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
   assign target_in_range = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
+  assign request_take = state == HOST_IDLE && host_req.valid;
+  assign request_row = ADDR_W'(host_req.wdata[INST_W-1:0]);
+
+  // Instrument number copies. Each group of readers has its own copy, loaded
+  // only by the commands that use it, so no copy drives more than one wide
+  // decode or select. The different loads also keep synthesis from joining
+  // the copies again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inst_row <= '0;
+    end else if (request_take && host_req.write
+                 && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ)) begin
+      inst_row <= request_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      book_row <= '0;
+    end else if (request_take && host_req.write
+                 && (host_req.addr == BOOK_READ || host_req.addr == BOOK_CLEAR
+                     || host_req.addr == INST_COMMIT)) begin
+      book_row <= request_row;
+    end
+  end
+
+  // The entry write also takes the row number as two one-hot halves, so the
+  // entry valid bits and channel copies need one AND gate each
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_row       <= '0;
+      host_inst_wlow  <= '0;
+      host_inst_whigh <= '0;
+    end else if (state == HOST_INST_DATA) begin
+      write_row       <= inst_row;
+      host_inst_wlow  <= LOW_ROWS'(1) << inst_row[LOW_W-1:0];
+      host_inst_whigh <= HIGH_ROWS'(1) << (inst_row >> LOW_W);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_take) begin
+      valid_row <= request_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_take && host_req.write && host_req.addr == BOOK_READ) begin
+      select_row <= request_row;
+    end
+  end
 
   // Table accesses
   assign host_inst_re = (state == HOST_INST_WAIT) && !token_busy;
-  assign host_inst_raddr = target;
+  assign host_inst_raddr = inst_row;
   assign host_book_re = (state == HOST_BOOK_WAIT) && !token_busy && !size_busy && !pipe_busy;
-  assign host_book_raddr = target;
+  assign host_book_raddr = book_row;
   assign host_book_clear = (state == HOST_CLEAR_WAIT) && !token_busy && !size_busy && !pipe_busy;
-  assign host_book_clear_addr = target;
+  assign host_book_clear_addr = book_row;
 
-  // The entry's valid bit is taken with the table read, so the wide select on
-  // target stays off the parity and merge path into staging
+  // The entry's valid bit is taken with the table read, so the wide select
+  // stays off the parity and merge path into staging
   always_ff @(posedge clk) begin
     if (host_inst_re) begin
-      target_valid <= inst_valid[target];
+      target_valid <= inst_valid[valid_row];
     end
   end
 
@@ -189,7 +251,7 @@ module tbt_book_host
   end
 
   assign host_inst_we    = state == HOST_INST_WRITE;
-  assign host_inst_waddr = target;
+  assign host_inst_waddr = write_row;
 
   // The merged entry is written one cycle after the read, which keeps the
   // parity tree off the RAM read path. The old slots stay trusted when only
@@ -201,114 +263,29 @@ module tbt_book_host
     end
   end
 
-  // Lanes whose slot the commit moves
-  logic [NUM_LANES-1:0] slot_moved;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      slot_moved[lane] = (old_slots[lane].valid != host_inst_wdata.slot[lane].valid)
-          || (old_slots[lane].valid && (old_slots[lane].row != host_inst_wdata.slot[lane].row
-                                        || old_slots[lane].leg != host_inst_wdata.slot[lane].leg));
-      host_refresh_lanes[lane] = slot_moved[lane] && host_inst_wdata.slot[lane].valid;
-    end
-  end
-
-  // Leg marks: old slots first, new slots in the next cycle
-  logic       [NUM_LANES-1:0] remap_valid;
-  tbt_remap_t [NUM_LANES-1:0] remap_body;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      remap_valid <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        remap_valid[lane] <= slot_moved[lane]
-            && ((state == HOST_MARK_OLD && old_slots[lane].valid)
-                || (state == HOST_MARK_NEW && host_inst_wdata.slot[lane].valid));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (state == HOST_MARK_OLD) begin
-        remap_body[lane].row <= old_slots[lane].row;
-        remap_body[lane].leg <= old_slots[lane].leg;
-      end else if (state == HOST_MARK_NEW) begin
-        remap_body[lane].row <= host_inst_wdata.slot[lane].row;
-        remap_body[lane].leg <= host_inst_wdata.slot[lane].leg;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      book_lane_remap[lane]       = remap_body[lane];
-      book_lane_remap[lane].valid = remap_valid[lane];
-    end
-  end
-
-  // Slot copy to the risk gate, in the cycle after the entry write
-  logic          slot_upd_valid;
-  tbt_slot_upd_t slot_upd_body;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_upd_valid <= 1'b0;
-    end else begin
-      slot_upd_valid <= host_inst_we && mask.slots;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_inst_we) begin
-      slot_upd_body.valid      <= 1'b1;
-      slot_upd_body.instrument <= INST_W'(target);
-      slot_upd_body.slots      <= host_inst_wdata.slot;
-    end
-  end
-
-  always_comb begin
-    book_risk_slot_upd       = slot_upd_body;
-    book_risk_slot_upd.valid = slot_upd_valid;
-  end
-
-  // Limit fan-out: at the write for a commit that keeps the slots, after the
-  // gate's answer for one that selects them
-  logic                           limit_send;
-  logic           [NUM_LANES-1:0] limit_valid;
-  tbt_limit_upd_t [NUM_LANES-1:0] limit_body;
-
-  assign limit_send = (host_inst_we && !mask.slots
-                       && (mask.max_qty || mask.max_position || mask.max_notional || mask.collar))
-      || (state == HOST_SLOT_WAIT && risk_book_slot_done);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limit_valid <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        limit_valid[lane] <= limit_send && host_inst_wdata.slot[lane].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (limit_send) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        limit_body[lane].row    <= host_inst_wdata.slot[lane].row;
-        limit_body[lane].leg    <= host_inst_wdata.slot[lane].leg;
-        limit_body[lane].limits <= host_inst_wdata.limits;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      book_lane_limit[lane]       = limit_body[lane];
-      book_lane_limit[lane].valid = limit_valid[lane];
-    end
-  end
+  // Leg remap
+  tbt_book_remap #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_LANES      (NUM_LANES)
+  ) u_remap (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mark_old           (state == HOST_MARK_OLD),
+      .mark_new           (state == HOST_MARK_NEW),
+      .slot_wait          (state == HOST_SLOT_WAIT),
+      .commit_slots       (mask.slots),
+      .commit_limits      (mask.max_qty || mask.max_position || mask.max_notional || mask.collar),
+      .old_slots          (old_slots),
+      .host_inst_we       (host_inst_we),
+      .host_inst_waddr    (write_row),
+      .new_slots          (host_inst_wdata.slot),
+      .new_limits         (host_inst_wdata.limits),
+      .host_refresh_lanes (host_refresh_lanes),
+      .book_lane_remap    (book_lane_remap),
+      .book_risk_slot_upd (book_risk_slot_upd),
+      .risk_book_slot_done(risk_book_slot_done),
+      .book_lane_limit    (book_lane_limit)
+  );
 
   // Refresh read, in the first cycle without a token
   assign host_refresh = (state == HOST_REFRESH_WAIT) && !token_busy;
@@ -338,96 +315,35 @@ module tbt_book_host
     end
   end
 
-  // Row read-back. The words are held for a cycle before the slot select and
-  // the parity check. The rows' flags are selected in two steps, first within
-  // groups of 32 rows and then among the groups, because a single select over
-  // every row from the target register did not meet the clock.
-  localparam int unsigned GROUP_ROWS = 32;
-  localparam int unsigned NUM_GROUPS = (NUM_INSTRUMENTS + GROUP_ROWS - 1) / GROUP_ROWS;
-  localparam int unsigned LOW_W = (NUM_INSTRUMENTS > GROUP_ROWS) ? $clog2(GROUP_ROWS) : ADDR_W;
+  // Row read-back
+  logic read_bad;
 
-  typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic               parity_inhibit;
-    logic               pointer;
-    logic               flag;
-    logic               valid;
-  } row_flags_t;
-
-  tbt_book_word_t                  price_word;
-  tbt_book_word_t                  size_word;
-  row_flags_t                      price_word_flags;
-  row_flags_t                      size_word_flags;
-  row_flags_t     [NUM_GROUPS-1:0] price_group_flags;
-  row_flags_t     [NUM_GROUPS-1:0] size_group_flags;
-  logic           [    ADDR_W-1:0] select_row;
-  logic                            price_bad;
-  logic                            size_bad;
-
-  // A copy of the target that only the flag select loads
-  always_ff @(posedge clk) begin
-    if (state == HOST_IDLE && host_req.valid) begin
-      select_row <= ADDR_W'(host_req.wdata[INST_W-1:0]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == HOST_BOOK_DATA) begin
-      price_word <= price_rdata;
-      size_word  <= size_rdata;
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        int row;
-        row = group * GROUP_ROWS + int'(select_row[LOW_W-1:0]);
-        price_group_flags[group] <= '0;
-        size_group_flags[group]  <= '0;
-        if (row < NUM_INSTRUMENTS) begin
-          price_group_flags[group] <= '{
-              epoch: price_epoch[row],
-              parity_inhibit: price_parity_inhibit[row],
-              pointer: price_pointer[row],
-              flag: price_flag[row],
-              valid: price_valid[row]
-          };
-          size_group_flags[group] <= '{
-              epoch: size_epoch[row],
-              parity_inhibit: size_parity_inhibit[row],
-              pointer: size_pointer[row],
-              flag: size_flag[row],
-              valid: size_valid[row]
-          };
-        end
-      end
-    end
-    if (state == HOST_BOOK_GROUP) begin
-      price_word_flags <= price_group_flags[{1'b0, select_row}>>LOW_W];
-      size_word_flags  <= size_group_flags[{1'b0, select_row}>>LOW_W];
-    end
-  end
-
-  assign price_bad = price_word_flags.valid && (parity_of(
-      512'({price_word.slot1, price_word.slot0})
-  ) != price_word.parity);
-  assign size_bad = size_word_flags.valid && (parity_of(
-      512'({size_word.slot1, size_word.slot0})
-  ) != size_word.parity);
-
-  // Committed copy and newest view of a row, zero when unwritten or bad
-  function automatic logic [2*BOOK_HALF_W-1:0] row_copies(input logic [2*BOOK_HALF_W-1:0] slots,
-                                                          input logic pointer, input logic flag,
-                                                          input logic usable);
-    logic [BOOK_HALF_W-1:0] committed;
-    logic [BOOK_HALF_W-1:0] view;
-    committed = pointer ? slots[2*BOOK_HALF_W-1:BOOK_HALF_W] : slots[BOOK_HALF_W-1:0];
-    view = pointer ? slots[BOOK_HALF_W-1:0] : slots[2*BOOK_HALF_W-1:BOOK_HALF_W];
-    if (!flag) begin
-      view = committed;
-    end
-    if (!usable) begin
-      committed = '0;
-      view = '0;
-    end
-    return {committed, view};
-  endfunction
+  tbt_book_readback #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_readback (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .word_load           (state == HOST_BOOK_DATA),
+      .group_load          (state == HOST_BOOK_GROUP),
+      .select_load         (state == HOST_BOOK_SELECT),
+      .select_row          (select_row),
+      .price_rdata         (price_rdata),
+      .price_valid         (price_valid),
+      .price_pointer       (price_pointer),
+      .price_flag          (price_flag),
+      .price_epoch         (price_epoch),
+      .price_parity_inhibit(price_parity_inhibit),
+      .size_rdata          (size_rdata),
+      .size_valid          (size_valid),
+      .size_pointer        (size_pointer),
+      .size_flag           (size_flag),
+      .size_epoch          (size_epoch),
+      .size_parity_inhibit (size_parity_inhibit),
+      .read_bad            (read_bad),
+      .read_committed      (read_committed),
+      .read_view           (read_view),
+      .read_flags          (read_flags)
+  );
 
   // Register reads
   function automatic logic [31:0] slot_bits(input tbt_pair_slot_t [NUM_LANES-1:0] slots);
@@ -479,7 +395,6 @@ module tbt_book_host
       state        <= HOST_IDLE;
       commit       <= 1'b0;
       mask         <= '0;
-      target       <= '0;
       answer_error <= 1'b0;
       answer_data  <= '0;
     end else begin
@@ -488,7 +403,6 @@ module tbt_book_host
           if (host_req.valid) begin
             answer_error <= 1'b0;
             answer_data  <= '0;
-            target       <= ADDR_W'(host_req.wdata[INST_W-1:0]);
             state        <= HOST_ANSWER;
             if (host_req.write) begin
               case (host_req.addr)
@@ -572,7 +486,7 @@ module tbt_book_host
           state <= HOST_BOOK_SELECT;
         end
         HOST_BOOK_SELECT: begin
-          answer_error <= price_bad || size_bad;
+          answer_error <= read_bad;
           state        <= HOST_ANSWER;
         end
         HOST_CLEAR_WAIT: begin
@@ -618,62 +532,6 @@ module tbt_book_host
         INST_COLLAR_HI: staging.limits.collar[HPRICE_W-1:32] <= host_req.wdata[HPRICE_W-33:0];
         default: ;
       endcase
-    end
-  end
-
-  // Row read-back registers
-  tbt_quote_t      price_committed;
-  tbt_quote_t      price_view;
-  tbt_book_sizes_t size_committed;
-  tbt_book_sizes_t size_view;
-
-  assign {price_committed, price_view} = row_copies(
-      {
-        price_word.slot1, price_word.slot0
-      },
-      price_word_flags.pointer,
-      price_word_flags.flag,
-      price_word_flags.valid && !price_bad
-  );
-  assign {size_committed, size_view} = row_copies(
-      {
-        size_word.slot1, size_word.slot0
-      },
-      size_word_flags.pointer,
-      size_word_flags.flag,
-      size_word_flags.valid && !size_bad
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_committed <= '0;
-      read_view      <= '0;
-      read_flags     <= '0;
-    end else if (state == HOST_BOOK_SELECT) begin
-      read_flags <= {
-        size_word_flags.epoch,
-        price_word_flags.epoch,
-        size_word_flags.parity_inhibit,
-        size_word_flags.pointer,
-        size_word_flags.flag,
-        size_word_flags.valid,
-        price_word_flags.parity_inhibit,
-        price_word_flags.pointer,
-        price_word_flags.flag,
-        price_word_flags.valid
-      };
-      read_committed <= '{
-          bid_price: price_committed.bid_price,
-          ask_price: price_committed.ask_price,
-          bid_size: size_committed.bid_size,
-          ask_size: size_committed.ask_size
-      };
-      read_view <= '{
-          bid_price: price_view.bid_price,
-          ask_price: price_view.ask_price,
-          bid_size: size_view.bid_size,
-          ask_size: size_view.ask_size
-      };
     end
   end
 

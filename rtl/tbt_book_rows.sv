@@ -24,6 +24,28 @@ module tbt_book_rows
     output logic         [NUM_INSTRUMENTS-1:0]              row_parity_inhibit
 );
 
+  // The host clear is taken a cycle late, from the row number decoded into
+  // two one-hot halves, so each row needs one AND gate and the decode stays
+  // off the host's registers. The host clears only with both pipelines
+  // empty, so no row write falls in that cycle, and a token read in it looks
+  // at the row flops only after the clear.
+  localparam int unsigned LOW_W = (ADDR_W + 1) / 2;
+  localparam int unsigned LOW_ROWS = 1 << LOW_W;
+  localparam int unsigned HIGH_ROWS = 1 << (ADDR_W - LOW_W);
+
+  logic [ LOW_ROWS-1:0] clear_low;
+  logic [HIGH_ROWS-1:0] clear_high;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_low  <= '0;
+      clear_high <= '0;
+    end else begin
+      clear_low  <= host_book_clear ? LOW_ROWS'(1) << host_book_clear_addr[LOW_W-1:0] : '0;
+      clear_high <= host_book_clear ? HIGH_ROWS'(1) << (host_book_clear_addr >> LOW_W) : '0;
+    end
+  end
+
   // A write stores both copies with the committed one in slot 0, and it has
   // already taken this cycle's verdict, so it goes first
   always_ff @(posedge clk or negedge rst_n) begin
@@ -40,7 +62,7 @@ module tbt_book_rows
           row_pointer[row] <= 1'b0;
           row_flag[row]    <= s2_flag;
           row_epoch[row]   <= s2_epoch;
-        end else if (host_book_clear && host_book_clear_addr == ADDR_W'(row)) begin
+        end else if (clear_low[row&(LOW_ROWS-1)] && clear_high[row>>LOW_W]) begin
           row_valid[row] <= 1'b0;
           row_flag[row]  <= 1'b0;
         end else if (row_flag[row] && verdict.good[row_epoch[row]]) begin
@@ -52,7 +74,7 @@ module tbt_book_rows
 
         if (s2_parity_error && s2_addr == ADDR_W'(row)) begin
           row_parity_inhibit[row] <= 1'b1;
-        end else if (host_book_clear && host_book_clear_addr == ADDR_W'(row)) begin
+        end else if (clear_low[row&(LOW_ROWS-1)] && clear_high[row>>LOW_W]) begin
           row_parity_inhibit[row] <= 1'b0;
         end
       end

@@ -179,7 +179,24 @@ module tbt_book_array_chk
     input logic                                     ram_we
 );
 
+  // A host clear reaches its row flops one cycle after it is taken
+  logic              clear_taken;
+  logic [ADDR_W-1:0] clear_taken_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_taken <= 1'b0;
+    end else begin
+      clear_taken <= host_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clear_taken_addr <= host_clear_addr;
+  end
+
   // Rows that this cycle's verdict reaches, other than the one being written
+  // or cleared
   logic [NUM_INSTRUMENTS-1:0] verdict_rows;
   logic [NUM_INSTRUMENTS-1:0] good_rows;
 
@@ -187,10 +204,22 @@ module tbt_book_array_chk
     for (int row = 0; row < NUM_INSTRUMENTS; row++) begin
       verdict_rows[row] = row_flag[row] && (verdict.good[row_epoch[row]] || verdict.bad[row_epoch[row]])
           && !(s2_write && s2_addr == ADDR_W'(row))
-          && !(host_clear && host_clear_addr == ADDR_W'(row));
+          && !(clear_taken && clear_taken_addr == ADDR_W'(row));
       good_rows[row] = verdict_rows[row] && verdict.good[row_epoch[row]];
     end
   end
+
+  // The clear lands with no write in flight, empties the row and its flag,
+  // and keeps its pointer
+  logic clear_row_pointer;
+
+  assign clear_row_pointer = row_pointer[clear_taken_addr];
+
+  clear_empties_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_taken |-> !s2_write ##1 !row_valid[$past(clear_taken_addr)]
+      && !row_flag[$past(clear_taken_addr)]
+      && row_pointer[$past(clear_taken_addr)] == $past(clear_row_pointer));
 
   flag_on_valid_row :
   assert property (@(posedge clk) disable iff (!rst_n) (row_flag & ~row_valid) == '0);

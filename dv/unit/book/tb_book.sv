@@ -870,7 +870,7 @@ module tb_book #(
     verdict(epoch, 1'b1);
     epoch++;
     idle(3);
-    dut.u_size.u_ram.g_flops.mem[2][40] = !dut.u_size.u_ram.g_flops.mem[2][40];
+    dut.u_sizes.u_array.u_ram.g_flops.mem[2][40] = !dut.u_sizes.u_array.u_ram.g_flops.mem[2][40];
     model.sizes.corrupt[2] = 1;
     check_row(2, 1'b1);
     send_size(make_size(2, epoch, 1, 0, 0, 1, 22));
