@@ -459,10 +459,17 @@ so a read-modify-write by the host starts with it.
 
 Table accesses, and the refresh of a slot commit, use the RAM read port only in a cycle without a
 price token. BOOK_READ and BOOK_CLEAR act on both arrays. They wait for a cycle with no price or size
-token on the ports and none in either array's pipeline, so they never meet a write in flight. A token that reads an instrument entry in the cycle of a commit sees the new entry, and a
-token that read it earlier uses the old one whole. The commands take the instrument in bits [9:0].
-A number past the last instrument (only possible with fewer than 1,024 instruments) answers with an
-error, as does any offset not listed.
+token on the ports and none in either array's pipeline, so they never meet a write in flight. A
+token that reads an instrument entry in the cycle of a commit sees the new entry, and a token that
+read it earlier uses the old one whole. The commands take the instrument in bits [9:0]. A number
+past the last instrument (only possible with fewer than 1,024 instruments) answers with an error, as
+does any offset not listed.
+
+BOOK_CLEAR answers in the cycle after the one it waited for, and the rows are emptied at the end of
+that answer cycle. A verdict shown in the cycle before the answer therefore still reaches the rows
+first. A good one on a flagged row swaps its COMMITTED_SLOT before the clear empties it, and one
+shown in the answer cycle loses to the clear and leaves COMMITTED_SLOT as it was. A token shown on
+``ext_book_token`` or ``ext_book_size`` in the answer cycle or later reads the rows empty.
 
 .. list-table:: Book window (0x5)
    :header-rows: 1

@@ -1314,6 +1314,59 @@ module tb_book #(
   endtask
 
 
+  // BOOK_CLEAR against the datapath on its own row. The request goes out on
+  // a falling edge, the next cycle is the free one the clear waits for, and
+  // the answer comes in the cycle after. A good verdict in the free cycle
+  // still reaches both rows and swaps their committed slots, one in the
+  // answer cycle loses to the clear, and a token in the answer cycle merges
+  // into empty rows.
+  task automatic test_clear_timing();
+    logic [31:0] data;
+    bit          swapped;
+    setup_instruments(4);
+    epoch = 0;
+    for (int offset = 0; offset < 2; offset++) begin
+      for (int with_token = 0; with_token < 2; with_token++) begin
+        send(make_token(2, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000 + offset, 2100 + with_token));
+        send_size(make_size(2, epoch, 1, 1, 50 + offset, 1, 60 + with_token));
+        idle(4);
+        fork
+          host_write(BOOK_CLEAR, 32'd2);
+          begin
+            @(negedge clk);
+            @(negedge clk);
+            if (offset == 1) @(negedge clk);
+            arb_all_verdict = one_verdict(epoch, 1'b1);
+            if (offset == 0) begin
+              @(negedge clk);
+              arb_all_verdict = '0;
+            end
+            if (with_token) begin
+              ext_book_token = make_token(2, epoch + 1, 0, TOK_ONE_SIDED, SIDE_ASK, 0, 2500 + offset);
+              ext_book_size = make_size(2, epoch + 1, 0, 0, 0, 1, 70 + offset);
+            end
+            @(negedge clk);
+            arb_all_verdict = '0;
+            ext_book_token = '0;
+            ext_book_size = '0;
+          end
+        join
+        model.clear_row(2);
+        idle(3);
+        check_row(2);
+
+        // A token write clears the pointer again
+        swapped = offset == 0 && !with_token;
+        host_read(BOOK_FLAGS, data);
+        checks++;
+        if (data[2] !== swapped || data[6] !== swapped) begin
+          fail($sformatf("clear with verdict offset %0d token %0d: flags %h", offset, with_token, data));
+        end
+        epoch++;
+      end
+    end
+  endtask
+
   // A book smaller than the instrument field: tokens past the last
   // instrument are dropped, even where their low bits name a real row, and
   // host commands on them answer an error
@@ -1723,6 +1776,7 @@ module tb_book #(
       "remap_directed": test_remap_directed();
       "remap_reset": test_remap_reset();
       "parity_inject": test_parity_inject();
+      "clear_timing": test_clear_timing();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
