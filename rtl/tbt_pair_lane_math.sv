@@ -1,8 +1,8 @@
 // Exact residual and z-score of one message, with the threshold compares and the reported z.
-// r = P_A*2^24 + (-beta)*P_B + (-mu) comes out of the first multiplier after four cycles and is
-// registered once more, z = r * (1/sigma) out of the second after four more, and the compares
-// and the rounding of the report take the last cycle. Operands enter in cycle 10 of the main path
-// and the results leave in cycle 20.
+// r = P_A*2^24 + (-beta)*P_B + (-mu) comes out of the first multiplier after five cycles and
+// z = r * (1/sigma) out of the second after four more, and the compares and the rounding of the
+// report take the last cycle. Operands enter in cycle 10 of the main path and the results leave
+// in cycle 20.
 module tbt_pair_lane_math
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
@@ -26,34 +26,32 @@ module tbt_pair_lane_math
   localparam int unsigned WIDE_THRESH_W = THRESH_W + SHIFT + 2;
   localparam int unsigned Z_DELAY = 9;
   localparam int unsigned RECIP_DELAY = 5;
+  localparam int unsigned RESIDUAL_STAGES = 5;
+  localparam int unsigned Z_STAGES = 4;
 
   // Residual
   logic [R_W-1:0] residual_addend_price;
   logic [R_W-1:0] residual_addend_mu;
-  logic [R_W-1:0] residual_s6;
   logic [R_W-1:0] math_residual_s7;
   logic [Z_EXACT_W-1:0] math_z_exact_s11;
 
   assign residual_addend_price = R_W'(operand_price_a_s2) << BETA_FRAC;
   assign residual_addend_mu    = R_W'(operand_neg_mu_s2);
 
+  // The residual takes the spare stage, so its add is cut into three slices
   tbt_pair_lane_mult #(
-      .A_W  (NB_W),
-      .B_W  (HPRICE_W),
-      .OUT_W(R_W)
+      .A_W       (NB_W),
+      .B_W       (HPRICE_W),
+      .OUT_W     (R_W),
+      .NUM_STAGES(RESIDUAL_STAGES)
   ) u_residual (
       .clk     (clk),
       .a       (operand_neg_beta_s2),
       .b       (operand_price_b_s2),
       .addend_c(residual_addend_price),
       .addend_d(residual_addend_mu),
-      .product (residual_s6)
+      .product (math_residual_s7)
   );
-
-  // One pad stage keeps the residual on its budget
-  always_ff @(posedge clk) begin
-    math_residual_s7 <= residual_s6;
-  end
 
   // Reciprocal waits for r
   logic [RECIP_W-1:0] recip_delay[RECIP_DELAY];
@@ -67,9 +65,10 @@ module tbt_pair_lane_math
 
   // z
   tbt_pair_lane_mult #(
-      .A_W  (R_W),
-      .B_W  (RECIP_W),
-      .OUT_W(Z_EXACT_W)
+      .A_W       (R_W),
+      .B_W       (RECIP_W),
+      .OUT_W     (Z_EXACT_W),
+      .NUM_STAGES(Z_STAGES)
   ) u_z (
       .clk     (clk),
       .a       (math_residual_s7),
