@@ -125,8 +125,9 @@ per message.
 
 A lane keeps its own copy of both legs' prices for each pair, written at one fixed stage, so it needs
 no second read port on the book. It forms each leg's price in half ticks and computes
-r = P_A * 2^24 - beta * P_B - mu in 66 bits and z = r * (1/sigma) in 98 bits, exactly. The
-multipliers are built from 16x16 partial products and carry-save trees, one stage a cycle. The
+r = P_A * 2^24 - beta * P_B - mu in 66 bits and z = r * (1/sigma) in 98 bits, exactly. Each
+multiplier forms its 16x16 partial products in one stage, folds them with a tree of 3:2 counters in
+the next and splits the final add over the stages that remain (three for r, two for z). The
 thresholds are compared with the exact z, so every decision is exact. Only the z reported in events
 is rounded to Q8.16.
 
