@@ -114,9 +114,14 @@ module tbt_pair_lane_fsm
   // Verdict on the versions of one pair: drop every version that holds a bad id, clear the good
   // ids, promote the newest version whose mask is empty, and keep the newer of two equal masks.
   // source[k] names the version whose value ends up at index k.
-  function automatic tbt_lane_versions_t collapse(input tbt_lane_versions_t versions,
-                                                  input tbt_verdict_t verdict,
-                                                  output logic [NUM_VERSIONS-1:0][1:0] source);
+  typedef struct packed {
+    tbt_lane_versions_t           versions;
+    logic [NUM_VERSIONS-1:0][1:0] source;
+  } settled_t;
+
+  function automatic settled_t collapse(input tbt_lane_versions_t versions,
+                                        input tbt_verdict_t verdict);
+    logic [NUM_VERSIONS-1:0][1:0] source;
     tbt_lane_versions_t next;
     logic [1:0] kept;
     tbt_emask_t older;
@@ -159,7 +164,7 @@ module tbt_pair_lane_fsm
       end
     end
     next.mask[0] = '0;
-    return next;
+    return '{versions: next, source: source};
   endfunction
 
   // Deadlines are added up a cycle ahead, since now moves by one a cycle. A timeout of 0
@@ -216,56 +221,56 @@ module tbt_pair_lane_fsm
   end
 
   // Decision
-  tbt_pair_state_e       view_state;
-  logic                  view_short;
-  logic                  view_armed;
-  logic                  view_halt;
-  logic                  view_in_flight;
-  logic                  view_active;
-  logic                  view_ahead;
-  logic                  live_now;
-  logic                  valid_now;
-  tbt_emask_t            dep_now;
-  tbt_emask_t            view_mask;
-  logic            [1:0] view_index;
-  logic                  inhibit;
-  logic                  halted;
-  logic                  can_act;
-  logic                  cooling;
-  logic                  enter_short;
-  logic                  enter_long;
-  logic                  leave;
-  logic                  act;
-  logic                  shadow;
-  logic                  rearm;
-  tbt_action_e           action;
-  tbt_order_side_e       side_a;
-  tbt_order_side_e       side_b;
+  tbt_pair_state_e          view_state;
+  logic                     view_short;
+  logic                     view_armed;
+  logic                     view_halt;
+  logic                     view_in_flight;
+  logic                     view_active;
+  logic                     view_ahead;
+  logic                     live_now;
+  logic                     valid_now;
+  tbt_emask_t               dep_now;
+  tbt_emask_t               view_mask;
+  logic               [1:0] view_index;
+  logic                     inhibit;
+  logic                     halted;
+  logic                     can_act;
+  logic                     cooling;
+  logic                     enter_short;
+  logic                     enter_long;
+  logic                     leave;
+  logic                     act;
+  logic                     shadow;
+  logic                     rearm;
+  tbt_action_e              action;
+  tbt_order_side_e          side_a;
+  tbt_order_side_e          side_b;
+
+  // Versions of the decision's row, read once for the view and for the update
+  tbt_lane_versions_t       decide_read;
+
+  always_comb begin
+    decide_read = '0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (ctx_s12.row == ROW_W'(r)) begin
+        decide_read = pair_ver[r];
+      end
+    end
+  end
 
   // The newest version that this cycle's bad mask leaves. The decision needs no deadline, only
   // whether one is running.
   always_comb begin
-    view_index     = '0;
-    view_mask      = '0;
-    view_state     = PAIR_FLAT;
-    view_short     = 1'b0;
-    view_armed     = 1'b0;
-    view_halt      = 1'b0;
-    view_in_flight = 1'b0;
-    view_active    = 1'b0;
-    for (int r = 0; r < NUM_ROWS; r++) begin
-      if (ctx_s12.row == ROW_W'(r)) begin
-        view_index =
-            newest_kept(pair_ver[r].count, pair_ver[r].mask[NUM_VERSIONS-1:1], arb_all_verdict.bad);
-        view_mask = version_mask(pair_ver[r].mask, view_index) & ~arb_all_verdict.good;
-        view_state = version_value(pair_ver[r].value, view_index).state;
-        view_short = version_value(pair_ver[r].value, view_index).short_side;
-        view_armed = version_value(pair_ver[r].value, view_index).armed;
-        view_halt = version_value(pair_ver[r].value, view_index).halt;
-        view_in_flight = version_value(pair_ver[r].value, view_index).in_flight;
-        view_active = version_value(pair_ver[r].value, view_index).deadline_active;
-      end
-    end
+    view_index =
+        newest_kept(decide_read.count, decide_read.mask[NUM_VERSIONS-1:1], arb_all_verdict.bad);
+    view_mask = version_mask(decide_read.mask, view_index) & ~arb_all_verdict.good;
+    view_state = version_value(decide_read.value, view_index).state;
+    view_short = version_value(decide_read.value, view_index).short_side;
+    view_armed = version_value(decide_read.value, view_index).armed;
+    view_halt = version_value(decide_read.value, view_index).halt;
+    view_in_flight = version_value(decide_read.value, view_index).in_flight;
+    view_active = version_value(decide_read.value, view_index).deadline_active;
     view_ahead = version_bit(ahead_s12, view_index);
   end
 
@@ -520,77 +525,151 @@ module tbt_pair_lane_fsm
 
   assign timeout_event = version_bit(scan_halts, scan_view_index);
 
-  // Apply every update of the cycle
-  tbt_lane_update_t [NUM_UPDATES-1:0] updates;
+  // Updates of the cycle. Each source reads its row once and settles it with the scan and the
+  // verdict, as every row below does. The sources then apply in order of priority, and a source
+  // whose row an earlier source also hits starts from that source's result instead of its read.
+  function automatic tbt_lane_versions_t scan_versions(
+      input tbt_lane_versions_t versions, input logic hit, input logic [NUM_VERSIONS-1:0] expired,
+      input logic [NUM_VERSIONS-1:0] halts);
+    tbt_lane_versions_t next;
+    next = versions;
+    if (hit) begin
+      for (int k = 0; k < NUM_VERSIONS; k++) begin
+        if (expired[k]) begin
+          next.value[k].deadline_active = 1'b0;
+        end
+        if (halts[k]) begin
+          next.value[k].halt = 1'b1;
+        end
+      end
+    end
+    return next;
+  endfunction
 
-  assign updates = {halt_update, host_update, risk_update, decision_update};
+  localparam int unsigned UPD_DECIDE = 0;
+  localparam int unsigned UPD_RISK = 1;
+  localparam int unsigned UPD_HOST = 2;
+  localparam int unsigned UPD_HALT = 3;
 
+  tbt_lane_update_t   [NUM_UPDATES-1:0] updates;
+  logic               [NUM_UPDATES-1:0] update_hit;
+  tbt_lane_versions_t [NUM_UPDATES-1:0] update_read;
+  tbt_lane_versions_t [NUM_UPDATES-1:0] update_settled;
+  tbt_lane_versions_t [NUM_UPDATES-1:0] update_start;
+  tbt_lane_versions_t [NUM_UPDATES-1:0] update_result;
+  logic               [            1:0] decide_newest;
+  logic                                 decide_adds;
+
+  assign updates[UPD_DECIDE] = decision_update;
+  assign updates[UPD_RISK]   = risk_update;
+  assign updates[UPD_HOST]   = host_update;
+  assign updates[UPD_HALT]   = halt_update;
+
+  always_comb begin
+    for (int u = 0; u < NUM_UPDATES; u++) begin
+      update_hit[u] = updates[u].op.kind != OP_NONE;
+    end
+  end
+
+  // Row reads of the risk result, the host command and the halt
+  always_comb begin
+    update_read = '0;
+    update_read[UPD_DECIDE] = decide_read;
+    for (int u = UPD_RISK; u < NUM_UPDATES; u++) begin
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        if (updates[u].row == ROW_W'(r)) begin
+          update_read[u] = pair_ver[r];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int u = 0; u < NUM_UPDATES; u++) begin
+      update_settled[u] = collapse(
+        scan_versions(
+          update_read[u], 32'(scan_row) == 32'(updates[u].row), scan_expired, scan_halts
+        ),
+        arb_all_verdict
+      ).versions;
+    end
+  end
+
+  // Decision: overwrite the newest version when the masks match, otherwise add one. A mask holds
+  // two ids at most, so a third version is never needed.
+  always_comb begin
+    tbt_lane_pair_t written;
+    update_start[UPD_DECIDE] = update_settled[UPD_DECIDE];
+    update_result[UPD_DECIDE] = update_start[UPD_DECIDE];
+    decide_newest = update_start[UPD_DECIDE].count;
+    decide_adds = 1'b0;
+    written = apply_update(version_value(update_start[UPD_DECIDE].value, decide_newest),
+                           decision_update.op);
+    if (decision_update.dep == version_mask(update_start[UPD_DECIDE].mask, decide_newest)) begin
+      for (int k = 0; k < NUM_VERSIONS; k++) begin
+        if (k == int'(decide_newest)) begin
+          update_result[UPD_DECIDE].value[k] = written;
+        end
+      end
+    end else if (decide_newest != 2'd2) begin
+      for (int k = 1; k < NUM_VERSIONS; k++) begin
+        if (k == int'(decide_newest) + 1) begin
+          update_result[UPD_DECIDE].value[k] = written;
+          update_result[UPD_DECIDE].mask[k]  = decision_update.dep;
+        end
+      end
+      update_result[UPD_DECIDE].count = decide_newest + 1'b1;
+      decide_adds = 1'b1;
+    end
+
+    // Risk result: every version that holds the action
+    update_start[UPD_RISK] = update_settled[UPD_RISK];
+    if (update_hit[UPD_DECIDE] && (updates[UPD_DECIDE].row == updates[UPD_RISK].row)) begin
+      update_start[UPD_RISK] = update_result[UPD_DECIDE];
+    end
+    update_result[UPD_RISK] = update_start[UPD_RISK];
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      if ((k <= int'(update_start[UPD_RISK].count)) && update_start[UPD_RISK].value[k].in_flight
+          && ((risk_update.dep & ~update_start[UPD_RISK].mask[k]) == '0)) begin
+        update_result[UPD_RISK].value[k] =
+            apply_update(update_start[UPD_RISK].value[k], risk_update.op);
+      end
+    end
+
+    // Host command and halt: every version
+    for (int u = UPD_HOST; u < NUM_UPDATES; u++) begin
+      update_start[u] = update_settled[u];
+      for (int earlier = 0; earlier < u; earlier++) begin
+        if (update_hit[earlier] && (updates[earlier].row == updates[u].row)) begin
+          update_start[u] = update_result[earlier];
+        end
+      end
+      update_result[u] = update_start[u];
+      for (int k = 0; k < NUM_VERSIONS; k++) begin
+        if (k <= int'(update_start[u].count)) begin
+          update_result[u].value[k] = apply_update(update_start[u].value[k], updates[u].op);
+        end
+      end
+    end
+  end
+
+  // Every row settles on its own, and takes the result of the last source that hits it
   logic [NUM_VERSIONS-1:0][1:0] row_source[NUM_ROWS];
 
   for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
-    tbt_lane_versions_t                         ver_next;
-    logic               [NUM_VERSIONS-1:0][1:0] source;
+    settled_t           settled;
+    tbt_lane_versions_t ver_next;
 
-    assign row_source[r] = source;
+    assign settled = collapse(
+        scan_versions(pair_ver[r], 32'(scan_row) == r, scan_expired, scan_halts), arb_all_verdict
+    );
+    assign row_source[r] = settled.source;
 
     always_comb begin
-      tbt_lane_versions_t scanned;
-      logic [1:0] newest;
-      tbt_lane_pair_t written;
-      scanned = pair_ver[r];
-      if (32'(scan_row) == r) begin
-        for (int k = 0; k < NUM_VERSIONS; k++) begin
-          if (scan_expired[k]) begin
-            scanned.value[k].deadline_active = 1'b0;
-          end
-          if (scan_halts[k]) begin
-            scanned.value[k].halt = 1'b1;
-          end
-        end
-      end
-      ver_next = collapse(scanned, arb_all_verdict, source);
-      newest   = ver_next.count;
-      written  = apply_update(version_value(ver_next.value, newest), decision_update.op);
-
-      // Decision: overwrite the newest version when the masks match, otherwise add one. A mask
-      // holds two ids at most, so a third version is never needed.
-      if ((decision_update.op.kind != OP_NONE) && (decision_update.row == ROW_W'(r))) begin
-        if (decision_update.dep == version_mask(ver_next.mask, newest)) begin
-          for (int k = 0; k < NUM_VERSIONS; k++) begin
-            if (k == int'(newest)) begin
-              ver_next.value[k] = written;
-            end
-          end
-        end else if (newest != 2'd2) begin
-          for (int k = 1; k < NUM_VERSIONS; k++) begin
-            if (k == int'(newest) + 1) begin
-              ver_next.value[k] = written;
-              ver_next.mask[k]  = decision_update.dep;
-              source[k]         = version_source(source, newest);
-            end
-          end
-          ver_next.count = newest + 1'b1;
-        end
-      end
-
-      // Risk result: every version that holds the action
-      if ((risk_update.op.kind != OP_NONE) && (risk_update.row == ROW_W'(r))) begin
-        for (int k = 0; k < NUM_VERSIONS; k++) begin
-          if ((k <= int'(ver_next.count)) && ver_next.value[k].in_flight
-              && ((risk_update.dep & ~ver_next.mask[k]) == '0)) begin
-            ver_next.value[k] = apply_update(ver_next.value[k], risk_update.op);
-          end
-        end
-      end
-
-      // Host command and halt: every version
-      for (int u = 2; u < NUM_UPDATES; u++) begin
-        if ((updates[u].op.kind != OP_NONE) && (updates[u].row == ROW_W'(r))) begin
-          for (int k = 0; k < NUM_VERSIONS; k++) begin
-            if (k <= int'(ver_next.count)) begin
-              ver_next.value[k] = apply_update(ver_next.value[k], updates[u].op);
-            end
-          end
+      ver_next = settled.versions;
+      for (int u = 0; u < NUM_UPDATES; u++) begin
+        if (update_hit[u] && (updates[u].row == ROW_W'(r))) begin
+          ver_next = update_result[u];
         end
       end
     end
@@ -610,6 +689,14 @@ module tbt_pair_lane_fsm
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (ctx_row_s11 == ROW_W'(r)) begin
         source_s11 = row_source[r];
+      end
+    end
+    if (update_hit[UPD_DECIDE] && decide_adds && (decision_update.row == ctx_row_s11)
+        && (32'(ctx_row_s11) < NUM_ROWS)) begin
+      for (int k = 1; k < NUM_VERSIONS; k++) begin
+        if (k == int'(decide_newest) + 1) begin
+          source_s11[k] = version_source(source_s11, decide_newest);
+        end
       end
     end
   end
