@@ -6,6 +6,7 @@ rtl/tbt_pair_lane_mult.sv
 rtl/tbt_pair_lane_math.sv
 rtl/tbt_pair_lane_check.sv
 rtl/tbt_pair_lane_merge.sv
+rtl/tbt_pair_lane_decide.sv
 rtl/tbt_pair_lane_fsm.sv
 rtl/tbt_pair_lane_host.sv
 rtl/tbt_pair_lane_remap.sv

@@ -164,8 +164,129 @@ package tbt_pair_lane_pkg;
     logic [1:0]                        count;
   } tbt_lane_versions_t;
 
+  // Where a version's deadline comes from after the updates of one cycle: its own version, the
+  // version below it that the decision copied, or the deadline that the decision or the host wrote
+  typedef enum logic [1:0] {
+    DEADLINE_KEEP   = 2'd0,
+    DEADLINE_COPY   = 2'd1,
+    DEADLINE_DECIDE = 2'd2,
+    DEADLINE_HOST   = 2'd3
+  } tbt_lane_deadline_from_e;
+
+  typedef struct packed {
+    tbt_lane_versions_t                         versions;
+    tbt_lane_deadline_from_e [NUM_VERSIONS-1:0] deadline_from;
+  } tbt_lane_chain_t;
+
   function automatic tbt_emask_t epoch_bit(input logic [EPOCH_W-1:0] epoch);
     return tbt_emask_t'(1) << epoch;
+  endfunction
+
+  // Version selects by a 2-bit index, written out so that index 3 reads version 0 and not past
+  // the end of the arrays
+  function automatic tbt_lane_pair_t version_value(input tbt_lane_pair_t [NUM_VERSIONS-1:0] value,
+                                                   input logic [1:0] index);
+    case (index)
+      2'd1: return value[1];
+      2'd2: return value[2];
+      default: return value[0];
+    endcase
+  endfunction
+
+  function automatic tbt_emask_t version_mask(input tbt_emask_t [NUM_VERSIONS-1:0] mask,
+                                              input logic [1:0] index);
+    case (index)
+      2'd1: return mask[1];
+      2'd2: return mask[2];
+      default: return mask[0];
+    endcase
+  endfunction
+
+  function automatic logic version_bit(input logic [NUM_VERSIONS-1:0] bits,
+                                       input logic [1:0] index);
+    case (index)
+      2'd1: return bits[1];
+      2'd2: return bits[2];
+      default: return bits[0];
+    endcase
+  endfunction
+
+  function automatic logic [1:0] version_source(input logic [NUM_VERSIONS-1:0][1:0] source,
+                                                input logic [1:0] index);
+    case (index)
+      2'd1: return source[1];
+      2'd2: return source[2];
+      default: return source[0];
+    endcase
+  endfunction
+
+  // Newest version left after the bad mask, so that its value need not wait for the collapse
+  function automatic logic [1:0] newest_kept(
+      input logic [1:0] count, input tbt_emask_t [NUM_VERSIONS-1:1] mask, input tbt_emask_t bad);
+    logic [1:0] kept;
+    kept = count;
+    if ((count != 2'd0) && ((mask[1] & bad) != '0)) begin
+      kept = 2'd0;
+    end else if ((count == 2'd2) && ((mask[2] & bad) != '0)) begin
+      kept = 2'd1;
+    end
+    return kept;
+  endfunction
+
+  // Verdict on the versions of one pair: drop every version that holds a bad id, clear the good
+  // ids, promote the newest version whose mask is empty, and keep the newer of two equal masks.
+  // source[k] names the version whose value ends up at index k.
+  typedef struct packed {
+    tbt_lane_versions_t           versions;
+    logic [NUM_VERSIONS-1:0][1:0] source;
+  } tbt_lane_settled_t;
+
+  function automatic tbt_lane_settled_t collapse(input tbt_lane_versions_t versions,
+                                                 input tbt_verdict_t verdict);
+    logic [NUM_VERSIONS-1:0][1:0] source;
+    tbt_lane_versions_t next;
+    logic [1:0] kept;
+    tbt_emask_t older;
+    tbt_emask_t newer;
+    next = versions;
+    source = {2'd2, 2'd1, 2'd0};
+    kept = newest_kept(versions.count, versions.mask[NUM_VERSIONS-1:1], verdict.bad);
+    older = versions.mask[1] & ~verdict.good;
+    newer = versions.mask[2] & ~verdict.good;
+    next.count = kept;
+    next.mask[1] = older;
+    next.mask[2] = newer;
+    if (kept == 2'd1) begin
+      if (older == '0) begin
+        next.value[0] = versions.value[1];
+        source[0] = 2'd1;
+        next.count = 2'd0;
+      end
+    end else if (kept == 2'd2) begin
+      if (newer == '0) begin
+        next.value[0] = versions.value[2];
+        source[0] = 2'd2;
+        next.count = 2'd0;
+      end else if (older == '0) begin
+        next.value[0] = versions.value[1];
+        next.value[1] = versions.value[2];
+        next.mask[1] = newer;
+        source[0] = 2'd1;
+        source[1] = 2'd2;
+        next.count = 2'd1;
+      end else if (older == newer) begin
+        next.value[1] = versions.value[2];
+        source[1] = 2'd2;
+        next.count = 2'd1;
+      end
+    end
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      if (k > int'(next.count)) begin
+        next.mask[k] = '0;
+      end
+    end
+    next.mask[0] = '0;
+    return '{versions: next, source: source};
   endfunction
 
   // Deadline reached, modulo the counter width: now - deadline is below 2^31
@@ -257,6 +378,52 @@ package tbt_pair_lane_pkg;
       end
     endcase
     return next;
+  endfunction
+
+  // Timeout scan on the versions of one pair
+  function automatic tbt_lane_versions_t scan_versions(
+      input tbt_lane_versions_t versions, input logic hit, input logic [NUM_VERSIONS-1:0] expired,
+      input logic [NUM_VERSIONS-1:0] halts);
+    tbt_lane_versions_t next;
+    next = versions;
+    if (hit) begin
+      for (int k = 0; k < NUM_VERSIONS; k++) begin
+        if (expired[k]) begin
+          next.value[k].deadline_active = 1'b0;
+        end
+        if (halts[k]) begin
+          next.value[k].halt = 1'b1;
+        end
+      end
+    end
+    return next;
+  endfunction
+
+  // Versions read for an update, which never reads a deadline
+  function automatic tbt_lane_versions_t without_deadlines(input tbt_lane_versions_t versions);
+    tbt_lane_versions_t next;
+    next = versions;
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      next.value[k].deadline = '0;
+    end
+    return next;
+  endfunction
+
+  // Whether an operation writes a slot's deadline, and the deadline it writes
+  function automatic logic writes_deadline(input tbt_pair_state_e state, input tbt_lane_op_e kind,
+                                           input tbt_pair_state_e target);
+    case (kind)
+      OP_ACT:     return 1'b1;
+      OP_CONFIRM: return state == PAIR_EXIT_PENDING;
+      OP_FORCE:   return target != PAIR_HALTED;
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [DEADLINE_W-1:0] written_deadline(
+      input tbt_lane_op_e kind, input logic [DEADLINE_W-1:0] cooldown_end,
+      input logic [DEADLINE_W-1:0] deadline);
+    return (kind == OP_CONFIRM) ? cooldown_end : deadline;
   endfunction
 
 endpackage
