@@ -6,6 +6,8 @@ rtl/tbt_pair_lane_mult.sv
 rtl/tbt_pair_lane_math.sv
 rtl/tbt_pair_lane_check.sv
 rtl/tbt_pair_lane_merge.sv
+rtl/tbt_pair_lane_mirror.sv
+rtl/tbt_pair_lane_limits.sv
 rtl/tbt_pair_lane_decide.sv
 rtl/tbt_pair_lane_fsm.sv
 rtl/tbt_pair_lane_host.sv

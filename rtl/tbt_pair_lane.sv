@@ -39,20 +39,8 @@ module tbt_pair_lane
   localparam int unsigned ROW_ADDR_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
   localparam int unsigned PARAM_ADDR_W = (NUM_ROWS > 1) ? $clog2(2 * NUM_ROWS) : 1;
   localparam int unsigned PARAM_ENTRY_W = $bits(tbt_lane_param_entry_t);
-  localparam int unsigned LIMIT_ENTRY_W = $bits(tbt_lane_limit_entry_t);
   localparam int unsigned MIRROR_W = $bits(tbt_lane_mirror_t);
   localparam int unsigned COUNT_W = 8;
-
-  // The mid is added up on entry and kept in the mirror, so the merge cycle only selects
-  function automatic logic [HPRICE_W-1:0] leg_price(
-      input logic [PRICE_W-1:0] bid, input logic [PRICE_W-1:0] ask, input logic [HPRICE_W-1:0] mid,
-      input tbt_price_sel_e select);
-    case (select)
-      PRICE_SEL_BID: return {bid, 1'b0};
-      PRICE_SEL_ASK: return {ask, 1'b0};
-      default:       return mid;
-    endcase
-  endfunction
 
   // Per-row flops, and per leg the mirror's committed pointer, flag and open writer
   logic [    NUM_ROWS-1:0][1:0]              mirror_committed;
@@ -61,7 +49,6 @@ module tbt_pair_lane
   logic [    NUM_ROWS-1:0]                   mirror_written;
   logic [    NUM_ROWS-1:0]                   active_bank;
   logic [    NUM_ROWS-1:0][1:0]              bank_valid;
-  logic [    NUM_ROWS-1:0][1:0]              limit_valid;
 
   // Lane entry, cycle 8
   logic                                      msg_take;
@@ -76,21 +63,18 @@ module tbt_pair_lane
   assign msg_take = book_lane_msg.valid && book_lane_msg.slot.valid
       && (32'(book_lane_msg.slot.row) < NUM_ROWS) && (!msg_bad || book_lane_msg.refresh);
   // Row flags of the message, selected by compare so that no index passes the last row
-  logic       msg_active_bank;
-  logic       msg_bank_valid;
-  logic [1:0] msg_limit_valid;
-  logic       msg_written;
+  logic msg_active_bank;
+  logic msg_bank_valid;
+  logic msg_written;
 
   always_comb begin
     msg_active_bank = 1'b0;
     msg_bank_valid  = 1'b0;
-    msg_limit_valid = '0;
     msg_written     = 1'b0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (msg_row == ROW_ADDR_W'(r)) begin
         msg_active_bank = active_bank[r];
         msg_bank_valid  = bank_valid[r][active_bank[r]];
-        msg_limit_valid = limit_valid[r];
         msg_written     = mirror_written[r];
       end
     end
@@ -98,33 +82,19 @@ module tbt_pair_lane
 
   assign msg_param_addr = PARAM_ADDR_W'({msg_row, msg_active_bank});
 
-  typedef struct packed {
-    logic                 early;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [CHANNEL_W-1:0] channel;
-    logic [STAMP_W-1:0]   stamp;
-    logic [INST_W-1:0]    instrument;
-    logic [SESSION_W-1:0] session;
-    tbt_pair_slot_t       slot;
-    logic                 inhibit;
-    tbt_quote_t           top;
-    tbt_quote_t           committed;
-  } lane_msg_t;
-
-  lane_msg_t                  msg_s1;
-  logic        [HPRICE_W-1:0] mid_s1;
-  logic        [HPRICE_W-1:0] committed_mid_s1;
-  logic                       refresh_s1;
-  logic                       speculative_s1;
-  logic                       bad_s1;
-  logic        [NUM_ROWS-1:0] row_hit_s1;
-  logic                       valid_s1;
-  logic                       open_s1;
-  logic                       bank_valid_s1;
-  logic        [         1:0] limit_valid_s1;
-  logic                       written_s1;
-  tbt_limits_t                limit_forward_s1;
-  logic        [         1:0] limit_forward_hit_s1;
+  tbt_lane_msg_t                msg_s1;
+  logic          [HPRICE_W-1:0] mid_s1;
+  logic          [HPRICE_W-1:0] committed_mid_s1;
+  logic                         early_s1;
+  logic          [ STAMP_W-1:0] stamp_s1;
+  logic                         refresh_s1;
+  logic                         speculative_s1;
+  logic                         bad_s1;
+  logic          [NUM_ROWS-1:0] row_hit_s1;
+  logic                         valid_s1;
+  logic                         open_s1;
+  logic                         bank_valid_s1;
+  logic                         written_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,10 +107,8 @@ module tbt_pair_lane
   always_ff @(posedge clk) begin
     if (msg_take) begin
       msg_s1 <= '{
-          early: book_lane_msg.early,
           epoch: book_lane_msg.epoch,
           channel: book_lane_msg.channel,
-          stamp: book_lane_msg.stamp,
           instrument: book_lane_msg.instrument,
           session: book_lane_msg.session,
           slot: book_lane_msg.slot,
@@ -151,6 +119,8 @@ module tbt_pair_lane
       mid_s1 <= HPRICE_W'(book_lane_msg.top.bid_price) + HPRICE_W'(book_lane_msg.top.ask_price);
       committed_mid_s1 <= HPRICE_W'(book_lane_msg.committed.bid_price)
           + HPRICE_W'(book_lane_msg.committed.ask_price);
+      early_s1 <= book_lane_msg.early;
+      stamp_s1 <= book_lane_msg.stamp;
       refresh_s1 <= book_lane_msg.refresh;
       speculative_s1 <= book_lane_msg.speculative;
       bad_s1 <= msg_bad;
@@ -160,15 +130,21 @@ module tbt_pair_lane
       open_s1 <= book_lane_msg.open && !arb_all_verdict.good[book_lane_msg.epoch]
           && !arb_all_verdict.bad[book_lane_msg.epoch];
       bank_valid_s1 <= msg_bank_valid;
-      limit_valid_s1 <= msg_limit_valid;
       written_s1 <= msg_written;
-      limit_forward_s1 <= book_lane_limit.limits;
-      for (int leg = 0; leg < 2; leg++) begin
-        limit_forward_hit_s1[leg] <= book_lane_limit.valid && (book_lane_limit.row == book_lane_msg.slot.row)
-            && (book_lane_limit.leg == tbt_leg_e'(leg));
-      end
     end
   end
+
+  // Host window signals
+  tbt_pair_cmd_t                            host_cmd;
+  logic                  [       ROW_W-1:0] host_row;
+  logic                                     host_mirror_reset;
+  logic                  [  DEADLINE_W-1:0] host_cooldown;
+  logic                  [  DEADLINE_W-1:0] host_timeout;
+  logic                  [             7:0] status_slot;
+  logic                  [     COUNT_W-1:0] parity_errors;
+  logic                  [     COUNT_W-1:0] event_drops;
+  logic                                     status_flag;
+  logic                  [             1:0] host_limit_valid;
 
   // RAMs
   logic                  [    NUM_PERR-1:0] parity_inject;
@@ -177,7 +153,6 @@ module tbt_pair_lane
   logic                  [PARAM_ADDR_W-1:0] host_param_addr;
   tbt_lane_param_entry_t                    host_param_entry;
   tbt_lane_param_entry_t                    param_read_s1;
-  tbt_lane_limit_entry_t [             1:0] limit_read_s1;
   tbt_lane_mirror_t                         mirror_read_s1;
   logic                                     mirror_write;
   logic                  [  ROW_ADDR_W-1:0] mirror_write_row;
@@ -196,29 +171,6 @@ module tbt_pair_lane
       .rdata(param_read_s1)
   );
 
-  for (genvar leg = 0; leg < 2; leg++) begin : g_limit
-    tbt_lane_limit_entry_t limit_write_entry;
-
-    assign limit_write_entry = '{
-            limits: book_lane_limit.limits,
-            parity: parity_of(512'(book_lane_limit.limits)) ^ parity_inject[PERR_LIMIT]
-        };
-
-    tbt_ram_1r1w #(
-        .DEPTH(NUM_ROWS),
-        .WIDTH(LIMIT_ENTRY_W)
-    ) u_limit_ram (
-        .clk(clk),
-        .we   (book_lane_limit.valid && (book_lane_limit.leg == tbt_leg_e'(leg))
-               && (32'(book_lane_limit.row) < NUM_ROWS)),
-        .waddr(ROW_ADDR_W'(book_lane_limit.row)),
-        .wdata(limit_write_entry),
-        .re(msg_take),
-        .raddr(msg_row),
-        .rdata(limit_read_s1[leg])
-    );
-  end
-
   tbt_ram_1r1w #(
       .DEPTH(NUM_ROWS),
       .WIDTH(MIRROR_W)
@@ -233,40 +185,14 @@ module tbt_pair_lane
   );
 
   // Mirror merge, cycle 9
-  logic                                              squash_s1;
-  logic                                              bad_now_s1;
-  logic                                              open_now_s1;
-  logic                                              write_open_s1;
-  logic                                              refresh_top_s1;
-  logic                [ROW_ADDR_W-1:0]              row_s1;
-  logic                                              forward_hit_s1;
-  tbt_lane_mirror_t                                  word_s1;
-  logic                [           1:0]              committed_now_s1;
-  logic                [           1:0]              flag_now_s1;
-  logic                [           1:0][EPOCH_W-1:0] writer_s1;
-  tbt_emask_t                                        dep_s1;
-  tbt_lane_leg_t       [           1:0]              merged_s1;
-  tbt_lane_committed_t [           1:0]              committed_top_s1;
-  logic                [           1:0]              leg_parity_error_s1;
-  logic                                              mirror_valid_s2;
-  logic                [ROW_ADDR_W-1:0]              mirror_row_s2;
-  tbt_lane_mirror_t                                  mirror_word_s2;
-
-  assign row_s1 = ROW_ADDR_W'(msg_s1.slot.row);
-  assign squash_s1 = open_s1 && arb_all_verdict.bad[msg_s1.epoch];
-  assign bad_now_s1 = bad_s1 || squash_s1;
-  assign open_now_s1 = open_s1 && !arb_all_verdict.good[msg_s1.epoch] && !squash_s1;
-  assign forward_hit_s1 = mirror_valid_s2 && (mirror_row_s2 == row_s1);
-
-  always_comb begin
-    if (forward_hit_s1) begin
-      word_s1 = mirror_word_s2;
-    end else if (written_s1) begin
-      word_s1 = mirror_read_s1;
-    end else begin
-      word_s1 = '0;
-    end
-  end
+  logic                                   squash_s1;
+  logic                [1:0]              committed_now_s1;
+  logic                [1:0]              flag_now_s1;
+  logic                [1:0][EPOCH_W-1:0] writer_s1;
+  tbt_emask_t                             dep_s1;
+  tbt_lane_leg_t       [1:0]              merged_s1;
+  tbt_lane_committed_t [1:0]              committed_top_s1;
+  logic                [1:0]              leg_parity_error_s1;
 
   // Pointers and flags of the row with this cycle's verdict applied. The flops already hold the
   // write of the message one cycle ahead, so only its word comes by forwarding.
@@ -291,142 +217,67 @@ module tbt_pair_lane
     end
   end
 
-  // The message depends on its own open epoch and on the open writer of the other leg
-  always_comb begin
-    dep_s1 = '0;
-    if (open_now_s1) begin
-      dep_s1 |= epoch_bit(msg_s1.epoch);
-    end
-    if (flag_now_s1[!msg_s1.slot.leg]) begin
-      dep_s1 |= epoch_bit(writer_s1[!msg_s1.slot.leg]);
-    end
-  end
-
-  // A refresh record writes the view only while its epoch is not bad
-  assign refresh_top_s1 = speculative_s1 && !bad_now_s1;
-  assign write_open_s1  = refresh_s1 ? (refresh_top_s1 && open_now_s1) : open_now_s1;
-
-  tbt_lane_leg_t       own_leg_s1;
-  tbt_lane_committed_t own_top_s1;
-  tbt_lane_committed_t own_committed_s1;
-
-  always_comb begin
-    own_leg_s1            = '0;
-    own_leg_s1.valid      = 1'b1;
-    own_leg_s1.instrument = msg_s1.instrument;
-    own_leg_s1.session    = msg_s1.session;
-    own_leg_s1.channel    = msg_s1.channel;
-    own_leg_s1.inhibit    = msg_s1.inhibit;
-  end
-
-  assign own_top_s1 = '{bid: msg_s1.top.bid_price, ask: msg_s1.top.ask_price};
-  assign own_committed_s1 = '{bid: msg_s1.committed.bid_price, ask: msg_s1.committed.ask_price};
-
-  tbt_pair_lane_merge u_merge (
-      .row_leg_s1            (msg_s1.slot.leg),
-      .row_identity_s1       (own_leg_s1),
-      .row_top_s1            (own_top_s1),
-      .row_committed_s1      (own_committed_s1),
-      .row_mid_s1            (mid_s1),
-      .row_committed_mid_s1  (committed_mid_s1),
-      .row_refresh_s1        (refresh_s1),
-      .row_refresh_top_s1    (refresh_top_s1),
-      .row_write_open_s1     (write_open_s1),
-      .row_word_s1           (word_s1),
-      .row_committed_now_s1  (committed_now_s1),
-      .row_flag_now_s1       (flag_now_s1),
-      .host_merge_inject     (parity_inject[PERR_MIRROR]),
-      .merge_legs_s1         (merged_s1),
-      .merge_parity_error_s1 (leg_parity_error_s1),
-      .merge_committed_top_s1(committed_top_s1),
-      .merge_write_data_s1   (mirror_write_data)
+  tbt_pair_lane_mirror #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_mirror (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .valid_s1           (valid_s1),
+      .msg_s1             (msg_s1),
+      .mid_s1             (mid_s1),
+      .committed_mid_s1   (committed_mid_s1),
+      .refresh_s1         (refresh_s1),
+      .speculative_s1     (speculative_s1),
+      .bad_s1             (bad_s1),
+      .open_s1            (open_s1),
+      .written_s1         (written_s1),
+      .row_hit_s1         (row_hit_s1),
+      .mirror_read_s1     (mirror_read_s1),
+      .committed_now_s1   (committed_now_s1),
+      .flag_now_s1        (flag_now_s1),
+      .writer_s1          (writer_s1),
+      .arb_all_verdict    (arb_all_verdict),
+      .host_mirror_inject (parity_inject[PERR_MIRROR]),
+      .mirror_committed   (mirror_committed),
+      .mirror_flag        (mirror_flag),
+      .mirror_writer      (mirror_writer),
+      .squash_s1          (squash_s1),
+      .dep_s1             (dep_s1),
+      .merged_s1          (merged_s1),
+      .leg_parity_error_s1(leg_parity_error_s1),
+      .committed_top_s1   (committed_top_s1),
+      .mirror_write       (mirror_write),
+      .mirror_write_row   (mirror_write_row),
+      .mirror_write_data  (mirror_write_data)
   );
-
-  assign mirror_write = valid_s1 && (!squash_s1 || refresh_s1);
-  assign mirror_write_row = row_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mirror_valid_s2 <= 1'b0;
-    end else begin
-      mirror_valid_s2 <= mirror_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mirror_write) begin
-      mirror_row_s2  <= row_s1;
-      mirror_word_s2 <= mirror_write_data;
-    end
-  end
-
-  // Mirror slot flops, with the verdict applied before this cycle's write
-  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_mirror_row
-    for (genvar leg = 0; leg < 2; leg++) begin : g_leg
-      logic committed_next;
-      logic flag_next;
-      logic writer_good;
-      logic writer_bad;
-
-      assign writer_good = arb_all_verdict.good[mirror_writer[r][leg]];
-      assign writer_bad  = arb_all_verdict.bad[mirror_writer[r][leg]];
-
-      always_comb begin
-        committed_next = mirror_committed[r][leg];
-        flag_next      = mirror_flag[r][leg];
-        if (flag_next && writer_good) begin
-          committed_next = !committed_next;
-        end
-        if (writer_good || writer_bad) begin
-          flag_next = 1'b0;
-        end
-        if (mirror_write && row_hit_s1[r] && write_open_s1 && (msg_s1.slot.leg == tbt_leg_e'(leg)))
-        begin
-          flag_next = 1'b1;
-        end
-      end
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mirror_committed[r][leg] <= 1'b0;
-          mirror_flag[r][leg]      <= 1'b0;
-          mirror_writer[r][leg]    <= '0;
-        end else begin
-          mirror_committed[r][leg] <= committed_next;
-          mirror_flag[r][leg]      <= flag_next;
-          if (mirror_write && row_hit_s1[r] && write_open_s1
-              && (msg_s1.slot.leg == tbt_leg_e'(leg))) begin
-            mirror_writer[r][leg] <= msg_s1.epoch;
-          end
-        end
-      end
-    end
-  end
 
   // Parameters and limits of the message, cycle 9
   logic                  param_error_s1;
   logic            [1:0] limit_error_s1;
   tbt_limits_t     [1:0] limits_s1;
   logic            [1:0] limits_ok_s1;
+  logic                  limit_write;
   tbt_lane_param_t       param_s1;
 
   assign param_s1 = param_read_s1.param;
   assign param_error_s1 = bank_valid_s1 && parity_of(512'(param_read_s1));
 
-  always_comb begin
-    for (int leg = 0; leg < 2; leg++) begin
-      if (limit_forward_hit_s1[leg]) begin
-        limits_s1[leg]      = limit_forward_s1;
-        limit_error_s1[leg] = 1'b0;
-        limits_ok_s1[leg]   = 1'b1;
-      end else begin
-        limits_s1[leg]      = limit_read_s1[leg].limits;
-        limit_error_s1[leg] = limit_valid_s1[leg] && parity_of(512'(limit_read_s1[leg]));
-        limits_ok_s1[leg]   = limit_valid_s1[leg] && !limit_error_s1[leg];
-      end
-    end
-  end
-
+  tbt_pair_lane_limits #(
+      .NUM_ROWS(NUM_ROWS)
+  ) u_limits (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .msg_take         (msg_take),
+      .msg_slot_row     (book_lane_msg.slot.row),
+      .book_lane_limit  (book_lane_limit),
+      .host_limit_inject(parity_inject[PERR_LIMIT]),
+      .host_row         (ROW_ADDR_W'(host_row)),
+      .limit_write      (limit_write),
+      .host_limit_valid (host_limit_valid),
+      .limits_s1        (limits_s1),
+      .limit_error_s1   (limit_error_s1),
+      .limits_ok_s1     (limits_ok_s1)
+  );
   // Operands and context, registered into cycle 10
   logic                [    HPRICE_W-1:0]            price_a_s2;
   logic                [    HPRICE_W-1:0]            price_b_s2;
@@ -447,11 +298,11 @@ module tbt_pair_lane
   always_comb begin
     ctx_next_s2 = '0;
     ctx_next_s2.valid = valid_s1 && !squash_s1 && !refresh_s1;
-    ctx_next_s2.early = msg_s1.early;
+    ctx_next_s2.early = early_s1;
     ctx_next_s2.dep = dep_s1;
     ctx_next_s2.epoch = msg_s1.epoch;
     ctx_next_s2.channel = msg_s1.channel;
-    ctx_next_s2.stamp = msg_s1.stamp;
+    ctx_next_s2.stamp = stamp_s1;
     ctx_next_s2.row = msg_s1.slot.row;
     ctx_next_s2.z_valid      = merged_s1[LEG_A].valid && merged_s1[LEG_B].valid && bank_valid_s1
         && !param_error_s1;
@@ -494,17 +345,6 @@ module tbt_pair_lane
   // Context pipeline, cycles 10 to 20. A message whose mask meets a bad id loses its decision, and
   // good ids leave the mask.
   tbt_lane_ctx_t ctx_pipe[2:12];
-
-  function automatic tbt_lane_ctx_t ctx_verdict(input tbt_lane_ctx_t ctx,
-                                                input tbt_verdict_t verdict);
-    tbt_lane_ctx_t next;
-    next = ctx;
-    if ((ctx.dep & verdict.bad) != '0) begin
-      next.valid = 1'b0;
-    end
-    next.dep = ctx.dep & ~verdict.good;
-    return next;
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,55 +435,31 @@ module tbt_pair_lane
       .check_fsm_headroom_s12(headroom_s12)
   );
 
-  // Host window signals
-  tbt_pair_cmd_t                  host_cmd;
-  logic          [     ROW_W-1:0] host_row;
-  logic                           host_mirror_reset;
-  logic          [DEADLINE_W-1:0] host_cooldown;
-  logic          [DEADLINE_W-1:0] host_timeout;
-  logic          [           7:0] status_slot;
-  logic          [   COUNT_W-1:0] parity_errors;
-  logic          [   COUNT_W-1:0] event_drops;
-  logic                           status_flag;
-
-  logic          [           1:0] host_limit_valid;
-  logic                           host_mirror_written;
-  logic          [  NUM_PERR-1:0] ram_write;
+  logic                host_mirror_written;
+  logic [NUM_PERR-1:0] ram_write;
 
   assign ram_write[PERR_MIRROR] = mirror_write;
   assign ram_write[PERR_PARAM]  = host_param_write;
-  assign ram_write[PERR_LIMIT]  = book_lane_limit.valid && (32'(book_lane_limit.row) < NUM_ROWS);
+  assign ram_write[PERR_LIMIT]  = limit_write;
 
   always_comb begin
-    host_limit_valid    = '0;
     host_mirror_written = 1'b0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r)) begin
-        host_limit_valid    = limit_valid[r];
         host_mirror_written = mirror_written[r];
       end
     end
   end
 
-  // Mirror and limit validity
+  // Mirror written flags
   for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row_flags
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         mirror_written[r] <= 1'b0;
-        limit_valid[r]    <= '0;
-      end else begin
-        if (mirror_write && row_hit_s1[r]) begin
-          mirror_written[r] <= 1'b1;
-        end else if (host_mirror_reset && (ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r))) begin
-          mirror_written[r] <= 1'b0;
-        end
-        for (int leg = 0; leg < 2; leg++) begin
-          if (book_lane_limit.valid && (ROW_ADDR_W'(book_lane_limit.row) == ROW_ADDR_W'(r))
-              && (32'(book_lane_limit.row) < NUM_ROWS) && (book_lane_limit.leg == tbt_leg_e'(leg)))
-          begin
-            limit_valid[r][leg] <= 1'b1;
-          end
-        end
+      end else if (mirror_write && row_hit_s1[r]) begin
+        mirror_written[r] <= 1'b1;
+      end else if (host_mirror_reset && (ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r))) begin
+        mirror_written[r] <= 1'b0;
       end
     end
   end

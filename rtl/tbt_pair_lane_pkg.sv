@@ -66,6 +66,18 @@ package tbt_pair_lane_pkg;
   // Mirror word: two slots of both legs, indexed [slot][leg]
   typedef tbt_lane_leg_t [1:0][1:0] tbt_lane_mirror_t;
 
+  // Message in the lane, cycle 9
+  typedef struct packed {
+    logic [EPOCH_W-1:0]   epoch;
+    logic [CHANNEL_W-1:0] channel;
+    logic [INST_W-1:0]    instrument;
+    logic [SESSION_W-1:0] session;
+    tbt_pair_slot_t       slot;
+    logic                 inhibit;
+    tbt_quote_t           top;
+    tbt_quote_t           committed;
+  } tbt_lane_msg_t;
+
   // A refresh record entering the lane, for the remap marks
   typedef struct packed {
     logic             valid;
@@ -424,6 +436,29 @@ package tbt_pair_lane_pkg;
       input tbt_lane_op_e kind, input logic [DEADLINE_W-1:0] cooldown_end,
       input logic [DEADLINE_W-1:0] deadline);
     return (kind == OP_CONFIRM) ? cooldown_end : deadline;
+  endfunction
+
+  // The mid is added up on entry and kept in the mirror, so the merge cycle only selects
+  function automatic logic [HPRICE_W-1:0] leg_price(
+      input logic [PRICE_W-1:0] bid, input logic [PRICE_W-1:0] ask, input logic [HPRICE_W-1:0] mid,
+      input tbt_price_sel_e select);
+    case (select)
+      PRICE_SEL_BID: return {bid, 1'b0};
+      PRICE_SEL_ASK: return {ask, 1'b0};
+      default:       return mid;
+    endcase
+  endfunction
+
+  // Verdict on a message in flight: a bad id drops its decision, and good ids leave its mask
+  function automatic tbt_lane_ctx_t ctx_verdict(input tbt_lane_ctx_t ctx,
+                                                input tbt_verdict_t verdict);
+    tbt_lane_ctx_t next;
+    next = ctx;
+    if ((ctx.dep & verdict.bad) != '0) begin
+      next.valid = 1'b0;
+    end
+    next.dep = ctx.dep & ~verdict.good;
+    return next;
   endfunction
 
 endpackage
