@@ -278,7 +278,8 @@ of these holds:
 The channel status is registered in the lane before the decision, so a change of ``stale`` or
 ``gap`` shown in cycle N takes effect on decisions from cycle N+1. For example, a gap that rises in
 the cycle a message decides does not hold back that message, only the next one. Only the pairs with
-a leg on the channel are held back.
+a leg on the channel are held back. The lane keeps nothing of the status beyond that register, so a
+gap shown for a single cycle holds back the decisions of exactly one cycle.
 
 The actions are then:
 
@@ -1041,7 +1042,10 @@ result unless a bad verdict has removed the first, and no action while ``ord_all
 order of the pair), no action from a refresh record or from a decision in the cycle after a remap
 of the pair's row, at most two ids in an action's mask, versions nested (at most two, none with
 an empty mask, the older mask strictly inside the newer), verdict masks that share no bit, and the
-host and event handshakes.
+host and event handshakes. It also asserts that every update writing a cooldown deadline leaves its
+version disarmed, which the cooldown compare taken one cycle early relies on, that the gap bits of
+``arb_all_chan_status`` are known in every cycle, and that no decision acts on a pair whose leg's
+channel showed a gap in the cycle before.
 
 In every test the testbench also checks that the cooldown compare taken one cycle early equals the
 compare of the version the decision reads, whenever that version is armed and has a deadline

@@ -5,24 +5,29 @@ module tbt_pair_lane_chk
 #(
     parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input tbt_host_req_t                            host_req,
-    input tbt_host_rsp_t                            host_rsp,
-    input logic                                     evt_valid,
-    input logic                                     evt_ready,
-    input tbt_event_t                               evt,
-    input logic                                     evt_drop,
-    input logic                                     msg_take,
-    input tbt_book_lane_t                           book_lane_msg,
-    input tbt_remap_t                               book_lane_remap,
-    input logic                                     lane_time_parity,
-    input tbt_lane_action_t                         lane_risk_action,
-    input tbt_pos_read_t                            lane_risk_pos_rd,
-    input tbt_risk_result_t                         risk_lane_result,
-    input tbt_verdict_t                             arb_all_verdict,
-    input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue,
-    input tbt_lane_versions_t                       versions         [NUM_ROWS]
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input tbt_host_req_t                              host_req,
+    input tbt_host_rsp_t                              host_rsp,
+    input logic                                       evt_valid,
+    input logic                                       evt_ready,
+    input tbt_event_t                                 evt,
+    input logic                                       evt_drop,
+    input logic                                       msg_take,
+    input tbt_book_lane_t                             book_lane_msg,
+    input tbt_remap_t                                 book_lane_remap,
+    input logic                                       lane_time_parity,
+    input tbt_lane_action_t                           lane_risk_action,
+    input tbt_pos_read_t                              lane_risk_pos_rd,
+    input tbt_risk_result_t                           risk_lane_result,
+    input tbt_verdict_t                               arb_all_verdict,
+    input tbt_order_entry_t   [ORDER_QUEUE_DEPTH-1:0] ord_all_queue,
+    input tbt_chan_status_t   [     NUM_CHANNELS-1:0] arb_all_chan_status,
+    input tbt_lane_versions_t                         versions           [NUM_ROWS],
+    input tbt_lane_ctx_t                              ctx_s12,
+    input tbt_lane_update_t                           decision_update,
+    input logic               [                  3:0] update_hit,
+    input tbt_lane_chain_t    [                  2:0] update_result
 );
 
   function automatic logic queue_holds(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
@@ -120,7 +125,11 @@ module tbt_pair_lane_chk
       recent[1] <= '0;
     end else begin
       recent[0] <= recent_verdict(
-          '{valid: lane_risk_action.valid, pair: lane_risk_action.pair, dep: lane_risk_action.dep},
+          '{
+              valid: lane_risk_action.valid,
+              pair: lane_risk_action.pair,
+              dep: lane_risk_action.dep
+          },
           arb_all_verdict
       );
       recent[1] <= recent_verdict(recent[0], arb_all_verdict);
@@ -134,8 +143,9 @@ module tbt_pair_lane_chk
 
   // A decision depends on at most two frames, one per channel of the pair's legs
   action_dep_two_ids :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_risk_action.valid |-> $countones(lane_risk_action.dep) <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> $countones(
+      lane_risk_action.dep
+  ) <= 2);
 
   // Versions: at most two speculative ones, none with an empty mask, the older strictly inside
   // the newer, and no mask of more than two ids
@@ -165,35 +175,94 @@ module tbt_pair_lane_chk
 
   // A verdict and a risk result carry known fields, and the verdict's masks never share a bit
   verdict_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(arb_all_verdict)
-                   && ((arb_all_verdict.good & arb_all_verdict.bad) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      arb_all_verdict
+  ) && ((arb_all_verdict.good & arb_all_verdict.bad) == '0));
 
   risk_result_known :
   assert property (@(posedge clk) disable iff (!rst_n) risk_lane_result.valid |-> !$isunknown(
       risk_lane_result
   ));
 
+  // Every update that writes a cooldown deadline clears the armed flag. The decision's cooldown
+  // compare is taken on the deadlines of the cycle before, and it is safe only because a version
+  // whose deadline was written in that cycle is disarmed and cannot enter.
+  function automatic logic cooldown_disarms(input tbt_lane_chain_t chain);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      if ((k <= int'(chain.versions.count))
+          && ((chain.deadline_from[k] == DEADLINE_DECIDE)
+              || (chain.deadline_from[k] == DEADLINE_HOST))
+          && (chain.versions.value[k].state == PAIR_FLAT)
+          && chain.versions.value[k].deadline_active) begin
+        ok &= !chain.versions.value[k].armed;
+      end
+    end
+    return ok;
+  endfunction
+
+  for (genvar u = 0; u < 3; u++) begin : g_update
+    cooldown_write_disarms :
+    assert property (@(posedge clk) disable iff (!rst_n) update_hit[u] |-> cooldown_disarms(
+        update_result[u]
+    ));
+  end
+
+  // The lane assumes no more of a gap bit than a known value in every cycle. It registers the
+  // status every cycle and keeps nothing of it, so a gap shown for a single cycle holds back the
+  // decisions of exactly the next cycle and is never missed.
+  logic [NUM_CHANNELS-1:0] gap_now;
+  logic [NUM_CHANNELS-1:0] gap_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      gap_now[c] = arb_all_chan_status[c].gap;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else begin
+      gap_q <= gap_now;
+    end
+  end
+
+  gap_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(gap_now));
+
+  gap_holds_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_s12.valid && (decision_update.op.kind == OP_ACT) |-> !gap_q[ctx_s12.channel_a]
+          && !gap_q[ctx_s12.channel_b]);
+
 endmodule
 
 bind tbt_pair_lane tbt_pair_lane_chk #(
     .NUM_ROWS(NUM_ROWS)
 ) u_pair_lane_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .host_req        (host_req),
-    .host_rsp        (host_rsp),
-    .evt_valid       (evt_valid),
-    .evt_ready       (evt_ready),
-    .evt             (evt),
-    .evt_drop        (evt_drop),
-    .msg_take        (msg_take),
-    .book_lane_msg   (book_lane_msg),
-    .book_lane_remap (book_lane_remap),
-    .lane_time_parity(lane_time_parity),
-    .lane_risk_action(lane_risk_action),
-    .lane_risk_pos_rd(lane_risk_pos_rd),
-    .risk_lane_result(risk_lane_result),
-    .arb_all_verdict (arb_all_verdict),
-    .ord_all_queue   (ord_all_queue),
-    .versions        (u_fsm.pair_ver)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .host_req           (host_req),
+    .host_rsp           (host_rsp),
+    .evt_valid          (evt_valid),
+    .evt_ready          (evt_ready),
+    .evt                (evt),
+    .evt_drop           (evt_drop),
+    .msg_take           (msg_take),
+    .book_lane_msg      (book_lane_msg),
+    .book_lane_remap    (book_lane_remap),
+    .lane_time_parity   (lane_time_parity),
+    .lane_risk_action   (lane_risk_action),
+    .lane_risk_pos_rd   (lane_risk_pos_rd),
+    .risk_lane_result   (risk_lane_result),
+    .arb_all_verdict    (arb_all_verdict),
+    .ord_all_queue      (ord_all_queue),
+    .arb_all_chan_status(arb_all_chan_status),
+    .versions           (u_fsm.pair_ver),
+    .ctx_s12            (u_fsm.ctx_s12),
+    .decision_update    (u_fsm.decision_update),
+    .update_hit         (u_fsm.update_hit),
+    .update_result      (u_fsm.update_result)
 );
