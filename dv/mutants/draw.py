@@ -4,6 +4,10 @@
 Lines are drawn with shuf from the unit's RTL files, control lines and datapath lines apart, and
 each drawn line takes the first operator of the fixed list that it contains. Rows are only ever
 added; a row leaves the table only when its mutant does not build or its line is gone.
+
+The 30 are shared evenly over the units, and a unit's share is rounded up, half of it control.
+--shares lists each unit's rows against its share, so a unit that lost rows with their lines can
+be drawn again up to it.
 """
 
 import argparse
@@ -16,6 +20,9 @@ import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+TOTAL = 30
+UNITS = ["rx_mac", "line_arb", "msg_extract", "book", "pair_lane", "risk", "order_tx", "time_stats",
+         "ctrl"]
 
 # Fixed operator list: (pattern, replacement), tried in this order
 OPERATORS = [
@@ -74,21 +81,45 @@ def mutate(text):
     return None
 
 
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+
+
+def shares(rows):
+    share = -(-TOTAL // len(UNITS))
+    want = {"control": -(-share // 2), "data": share // 2}
+    print(f"{'unit':12} {'control':>8} {'data':>8}   share {share} ({want['control']} control)")
+    for unit in UNITS:
+        have = {kind: sum(1 for row in rows if row["unit"] == unit and row["kind"] == kind)
+                for kind in want}
+        missing = {kind: max(0, want[kind] - have[kind]) for kind in want}
+        note = ", ".join(f"{count} {kind} short" for kind, count in missing.items() if count)
+        print(f"{unit:12} {have['control']:>8} {have['data']:>8}   {note}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("unit")
-    parser.add_argument("--files", nargs="+", required=True, help="the unit's RTL files")
-    parser.add_argument("--control", type=int, required=True)
-    parser.add_argument("--data", type=int, required=True)
-    parser.add_argument("--test", required=True, help="test that must kill each mutant")
+    parser.add_argument("unit", nargs="?")
+    parser.add_argument("--shares", action="store_true", help="list each unit's rows and share")
+    parser.add_argument("--files", nargs="+", help="the unit's RTL files")
+    parser.add_argument("--control", type=int)
+    parser.add_argument("--data", type=int)
+    parser.add_argument("--test", help="test that must kill each mutant")
     parser.add_argument("--seed", default="tabiteuea")
     args = parser.parse_args()
 
-    rows = []
-    if TABLE.exists():
-        with TABLE.open() as handle:
-            rows = [row for row in csv.DictReader(
-                (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    rows = read_table()
+    if args.shares:
+        return shares(rows)
+    if not (args.unit and args.files and args.test) or args.control is None or args.data is None:
+        parser.error("a draw needs the unit, --files, --control, --data and --test")
+    if args.unit not in UNITS:
+        parser.error(f"unknown unit {args.unit}, expected one of {' '.join(UNITS)}")
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     files = [pathlib.Path(name) for name in args.files]
