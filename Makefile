@@ -127,8 +127,11 @@ clean:
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree
 MUTANT_JOBS ?= 4
+MUTANT_UNITS ?=
+MUTANT_IDS ?=
 mutants:
-	@$(PYTHON) dv/mutants/run.py --sim $(SIM) -j $(MUTANT_JOBS)
+	@$(PYTHON) dv/mutants/run.py --sim $(SIM) -j $(MUTANT_JOBS) --build $(abspath $(BUILD))/mutants \
+		$(foreach unit,$(MUTANT_UNITS),--unit $(unit)) $(foreach id,$(MUTANT_IDS),--id $(id))
 
 # The register header must match the register tables of the specification
 header:

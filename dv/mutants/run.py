@@ -2,8 +2,10 @@
 """Run the mutant table: apply each deliberate test bug to a copy of the tree and run its test.
 
 A mutant is killed when its test fails. A mutant that does not build, or whose line is gone, is
-reported so that its row can leave the table; neither counts as a kill. A survivor fails the run
-unless dv/mutants/waivers.tsv waives it with a reason (two waivers at most).
+reported so that its row can leave the table; neither counts as a kill. A row with an equivalence
+job in dv/mutants/eqy/ is proved equal to the original design instead of run against its test,
+and only a finished proof counts. A survivor fails the run unless dv/mutants/waivers.tsv waives
+it with a reason (two waivers at most).
 """
 
 import argparse
@@ -18,6 +20,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+PROOFS = ROOT / "dv/mutants/eqy"
+DESIGN_LIST = "rtl/tbt_top.f"
 COPY_ITEMS = ["Makefile", "rtl", "dv", "lint", "tools", "syn"]
 MAX_WAIVERS = 2
 
@@ -56,6 +60,44 @@ def apply(row, copy):
     return True
 
 
+def expand(root, name):
+    """Source files of a file list, nested lists included, as paths under root."""
+    files = []
+    for line in (root / name).read_text().splitlines():
+        words = line.split()
+        if not words or words[0].startswith("//"):
+            continue
+        if words[0] == "-f":
+            files += expand(root, words[1])
+        else:
+            files.append(str(root / words[0]))
+    return files
+
+
+def prove(row, copy, build, timeout):
+    """Run the row's equivalence job: the original tree is gold, the mutated copy is gate."""
+    work = build / f"{row['id']}-eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for side, root in (("gold", ROOT), ("gate", copy)):
+        (work / f"{side}.f").write_text("\n".join(expand(root, DESIGN_LIST)) + "\n")
+    shutil.copy2(PROOFS / f"{row['id']}.eqy", work / "job.eqy")
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", "proof", "job.eqy"], cwd=work,
+                                capture_output=True, text=True, timeout=timeout)
+    except FileNotFoundError:
+        return row, "error", "the equivalence checker eqy is not installed"
+    except subprocess.TimeoutExpired:
+        return row, "error", f"wall-clock time-out of the proof after {timeout} s (not a proof)"
+    (work / "result.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return row, "equivalent", ""
+    if "Failed to prove equivalence" in result.stdout:
+        return row, "error", f"the proof failed or was undecided, see {work / 'result.log'}"
+    return row, "error", f"the proof ended without a verdict, see {work / 'result.log'}"
+
+
 def one(row, build, sim, timeout):
     copy = build / row["id"]
     if copy.exists():
@@ -78,6 +120,8 @@ def one(row, build, sim, timeout):
                           cwd=copy, capture_output=True, text=True, timeout=timeout)
     if lint.returncode != 0:
         return row, "no-build", lint.stderr.strip().splitlines()[-1] if lint.stderr else "lint failed"
+    if (PROOFS / f"{row['id']}.eqy").exists():
+        return prove(row, copy, build, timeout)
     try:
         result = subprocess.run(["make", "-s", "test", f"SIM={sim}", f"TESTS={row['test']}",
                                  "BUILD=build"], cwd=copy, capture_output=True, text=True,
@@ -97,13 +141,15 @@ def one(row, build, sim, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="only these units")
+    parser.add_argument("--id", action="append", help="only these rows")
     parser.add_argument("--sim", required=True, help="simulator name, as make test takes it")
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
-    rows = [row for row in read_tsv(TABLE) if not args.unit or row["unit"] in args.unit]
+    rows = [row for row in read_tsv(TABLE) if (not args.unit or row["unit"] in args.unit)
+            and (not args.id or row["id"] in args.id)]
     if not rows:
         print("mutants: the table has no rows to run")
         print("0 passed, 1 failed")
@@ -124,6 +170,9 @@ def main():
             if outcome == "killed":
                 passed += 1
                 print(f"PASS mutant {label} killed by {row['test']}")
+            elif outcome == "equivalent":
+                passed += 1
+                print(f"PASS mutant {label} equivalent (proved) by dv/mutants/eqy/{row['id']}.eqy")
             elif outcome == "survived" and row["id"] in waivers:
                 passed += 1
                 print(f"WAIVED mutant {label} survived ({waivers[row['id']]})")
