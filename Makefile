@@ -129,8 +129,10 @@ clean:
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
 MUTANT_IDS ?=
+MUTANT_PROOF_JOBS ?= 1
 mutants:
 	@$(PYTHON) dv/mutants/run.py --sim $(SIM) -j $(MUTANT_JOBS) --build $(abspath $(BUILD))/mutants \
+		--proof-jobs $(MUTANT_PROOF_JOBS) \
 		$(foreach unit,$(MUTANT_UNITS),--unit $(unit)) $(foreach id,$(MUTANT_IDS),--id $(id))
 
 # The register header must match the register tables of the specification

@@ -74,7 +74,7 @@ def expand(root, name):
     return files
 
 
-def prove(row, copy, build, timeout):
+def prove(row, copy, build, timeout, jobs):
     """Run the row's equivalence job: the original tree is gold, the mutated copy is gate."""
     work = build / f"{row['id']}-eqy"
     if work.exists():
@@ -84,7 +84,7 @@ def prove(row, copy, build, timeout):
         (work / f"{side}.f").write_text("\n".join(expand(root, DESIGN_LIST)) + "\n")
     shutil.copy2(PROOFS / f"{row['id']}.eqy", work / "job.eqy")
     try:
-        result = subprocess.run(["eqy", "-f", "-d", "proof", "job.eqy"], cwd=work,
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "proof", "job.eqy"], cwd=work,
                                 capture_output=True, text=True, timeout=timeout)
     except FileNotFoundError:
         return row, "error", "the equivalence checker eqy is not installed"
@@ -98,7 +98,7 @@ def prove(row, copy, build, timeout):
     return row, "error", f"the proof ended without a verdict, see {work / 'result.log'}"
 
 
-def one(row, build, sim, timeout):
+def one(row, build, sim, timeout, proof_timeout, proof_jobs):
     copy = build / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -121,7 +121,7 @@ def one(row, build, sim, timeout):
     if lint.returncode != 0:
         return row, "no-build", lint.stderr.strip().splitlines()[-1] if lint.stderr else "lint failed"
     if (PROOFS / f"{row['id']}.eqy").exists():
-        return prove(row, copy, build, timeout)
+        return prove(row, copy, build, proof_timeout, proof_jobs)
     try:
         result = subprocess.run(["make", "-s", "test", f"SIM={sim}", f"TESTS={row['test']}",
                                  "BUILD=build"], cwd=copy, capture_output=True, text=True,
@@ -146,6 +146,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--proof-timeout", type=int, default=3600)
+    parser.add_argument("--proof-jobs", type=int, default=1, help="eqy jobs for each proof")
     args = parser.parse_args()
 
     rows = [row for row in read_tsv(TABLE) if (not args.unit or row["unit"] in args.unit)
@@ -163,7 +165,8 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(one, row, build, args.sim, args.timeout) for row in rows]
+        futures = [pool.submit(one, row, build, args.sim, args.timeout,
+                               args.proof_timeout, args.proof_jobs) for row in rows]
         for future in futures:
             row, outcome, detail = future.result()
             label = f"{row['id']} {row['unit']} {row['file']}:{row['line']}"
