@@ -18,3 +18,16 @@ SYNTH_RUN := $(GATESYN) tools/synth.tcl
 
 # Team tools that CI runs
 CI_TEAM_TOOLS := $(POPPY) $(GATESYN)
+
+# Layout flow of make pnr: synthesis at the reduced sizes with the stages that
+# guide eqcheck, then the stock OpenROAD-flow-scripts run on laypnr
+LAYPNR ?= /usr/local/bin/laypnr
+EQCHECK ?= eqcheck
+LAYOUT_SYNTH_RUN := $(GATESYN) tools/synth_layout.tcl
+LAYOUT_FLOW_RUN := $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(LAYPNR)
+
+# Equivalence of the routed netlist with the RTL at the same sizes
+EQUIV_RUN := tools/equiv_routed.sh
+
+# Gate-level simulation: from unknown values, with the cell models and no timing
+GATE_SIM_RUN := $(POPPY) sim --timescale 1ns/1ps -nospecify
