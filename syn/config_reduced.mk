@@ -1,0 +1,15 @@
+# Layout flow settings of tbt_top at the reduced sizes of make pnr
+
+# Every unit is present with its full widths and four lanes. The tables are cut to
+# what the top-level one-pair case needs, in powers of two.
+export VERILOG_TOP_PARAMS = NUM_INSTRUMENTS_P 16 NUM_PAIRS_P 4 NUM_LANES_P 4 NUM_SESSIONS_P 4 \
+	NUM_CHANNELS_P 4 REPLAY_BYTES_P 16384 REPLAY_FRAMES_P 4 NUM_TEMPLATES_P 4
+
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# Resets stay unbuffered until placement, so the floorplan's timing repair sees data pins only
+export PRE_FLOORPLAN_TCL = $(TBT_ROOT)/syn/time_data_pins.tcl
+export POST_FLOORPLAN_TCL = $(TBT_ROOT)/syn/time_all_pins.tcl
+
+# Slack, cells and unrouted nets for the report check
+export POST_FINAL_REPORT_TCL = $(TBT_ROOT)/syn/signoff_figures.tcl

@@ -1,0 +1,2 @@
+# Time the asynchronous reset pins again
+unset_path_exceptions -to [all_registers -async_pins]
