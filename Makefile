@@ -137,3 +137,111 @@ header:
 	@if $(PYTHON) sw/gen_regs.py --check && cc -Wall -Werror -Isw -fsyntax-only $(BUILD)/header/use.c; \
 	then echo "1 passed, 0 failed"; \
 	else echo "FAIL header: run python3 sw/gen_regs.py"; echo "0 passed, 1 failed"; exit 1; fi
+
+# ---------------------------------------------------------------------------
+# Layout of tbt_top at the reduced sizes of syn/config_reduced.mk: synthesis,
+# gate-level tests of the synthesized netlist, the stock OpenROAD flow with its
+# report check, and the equivalence of the routed netlist with the RTL.
+# Work folders go under $(BUILD)/pnr.
+
+PNR_CONFIG := syn/config_reduced.mk
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_CORES ?= 4
+PNR_SYNTH_THREADS ?= 2
+PNR_EQUIV_WALL_S ?= 3600
+# The clock period of the requirements, in ps
+PNR_PERIOD_PS := 2560
+PNR_CORNERS := WC BC
+# VERILOG_TOP_PARAMS of the flow settings, read once when first used
+PNR_PARAMS = $(eval PNR_PARAMS := $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f $(PNR_CONFIG) \
+	--eval 'print-params: ; @echo $$(VERILOG_TOP_PARAMS)' print-params))$(PNR_PARAMS)
+PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/tbt_top/base
+PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/tbt_top/base
+PNR_LOGS = $(PNR_DIR)/flow/logs/asap7/tbt_top/base
+
+# Cell models for gate-level simulation, without timing
+ASAP7_CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS := $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) \
+	$(ASAP7_CELL_MODEL_DIR)/empty.v
+GATE_NETLIST_FILES = $(PNR_DIR)/synth/tbt_top.v $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS)
+
+# Each step ends with a "N passed, N failed" line or counts as one failure
+define pnr_step
+	@echo "=== $(1)"; \
+	start=$$(date +%s); \
+	( $(2) ) 2>&1 | tee $(PNR_DIR)/$(1).log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "$(1) took $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(PNR_DIR)/steps.txt; \
+	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PNR_DIR)/$(1).log | tail -n 1); \
+	if [ -z "$$line" ] || { [ $$status -ne 0 ] && [ "$${line#*, }" = "0 failed" ]; }; then \
+		line="0 passed, 1 failed"; \
+	fi; \
+	echo "$(1): $$line" >> $(PNR_DIR)/counts.txt
+endef
+
+.PHONY: pnr pnr-synth pnr-gate pnr-flow pnr-check pnr-equiv
+
+pnr:
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR); echo "sizes: $(PNR_PARAMS)"
+	$(call pnr_step,synth,$(MAKE) --no-print-directory pnr-synth)
+	$(call pnr_step,gate_one_pair,$(MAKE) --no-print-directory pnr-gate-one-pair)
+	$(call pnr_step,gate_reset,$(MAKE) --no-print-directory pnr-gate-reset)
+	$(call pnr_step,flow,$(MAKE) --no-print-directory pnr-flow)
+	$(call pnr_step,check,$(MAKE) --no-print-directory pnr-check)
+	$(call pnr_step,equiv,$(MAKE) --no-print-directory pnr-equiv)
+	@cat $(PNR_DIR)/steps.txt $(PNR_DIR)/counts.txt; \
+	passed=0; failed=0; \
+	while read -r step count rest; do \
+		step_passed=$${count}; step_failed=$${rest#passed, }; step_failed=$${step_failed%% failed}; \
+		passed=$$((passed + step_passed)); failed=$$((failed + step_failed)); \
+	done < $(PNR_DIR)/counts.txt; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Synthesis at the slow corner, timing data pins only
+pnr-synth:
+	@mkdir -p $(PNR_DIR)/synth
+	@$(PYTHON) dv/run_tests.py flatten rtl/tbt_top.f $(PNR_DIR)/synth/files.f
+	@if $(LAYOUT_SYNTH_RUN) tbt_top $(PNR_DIR)/synth/files.f 'syn/tbt_top.sdc syn/time_data_pins.tcl' \
+		$(PNR_DIR)/synth '$(ASAP7_DONT_USE)' '$(PNR_PARAMS)' $(PNR_SYNTH_THREADS) \
+		$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) > $(PNR_DIR)/synth/synth.log 2>&1 \
+		&& [ -s $(PNR_DIR)/synth/tbt_top.v ]; \
+	then grep -E '^Note: \[FLOW-040\]|^wns|^tns|Chip area' $(PNR_DIR)/synth/synth.log; \
+		echo "1 passed, 0 failed"; \
+	else tail -n 20 $(PNR_DIR)/synth/synth.log; echo "FAIL synthesis"; echo "0 passed, 1 failed"; exit 1; fi
+
+# The one-pair case on the synthesized netlist
+pnr-gate-one-pair:
+	@mkdir -p $(PNR_DIR)/gate
+	@if $(GATE_SIM_RUN) $(GATE_NETLIST_FILES) -f dv/gate/tbt_tb_top_gate.f --top tbt_tb_top --seed 1 \
+		+case=dv/tests/cases/one_pair +post=dv/top/check_run.py +run_dir=$(PNR_DIR)/gate/one_pair \
+		> $(PNR_DIR)/gate/one_pair.log 2>&1 && grep -q '^TEST PASSED' $(PNR_DIR)/gate/one_pair.log; \
+	then echo "PASS gate-level top_one_pair"; echo "1 passed, 0 failed"; \
+	else tail -n 30 $(PNR_DIR)/gate/one_pair.log; echo "FAIL gate-level top_one_pair"; \
+		echo "0 passed, 1 failed"; exit 1; fi
+
+# From unknown values through reset, every control output must be known
+pnr-gate-reset:
+	@mkdir -p $(PNR_DIR)/gate
+	@if $(GATE_SIM_RUN) $(GATE_NETLIST_FILES) dv/gate/tbt_gate_reset_tb.sv --top tbt_gate_reset_tb \
+		--seed 1 > $(PNR_DIR)/gate/reset.log 2>&1 && grep -q '^TEST PASSED' $(PNR_DIR)/gate/reset.log; \
+	then grep '^TEST PASSED' $(PNR_DIR)/gate/reset.log; echo "1 passed, 0 failed"; \
+	else tail -n 30 $(PNR_DIR)/gate/reset.log; echo "FAIL gate-level reset"; \
+		echo "0 passed, 1 failed"; exit 1; fi
+
+# The stock flow from the synthesized netlist to the final report
+pnr-flow:
+	@rm -rf $(PNR_DIR)/flow; mkdir -p $(PNR_DIR)/flow
+	@if $(LAYOUT_FLOW_RUN) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_DIR)/flow \
+		SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/tbt_top.v NUM_CORES=$(PNR_CORES) \
+		> $(PNR_DIR)/flow/flow.log 2>&1; \
+	then echo "1 passed, 0 failed"; \
+	else tail -n 30 $(PNR_DIR)/flow/flow.log; echo "FAIL layout flow"; echo "0 passed, 1 failed"; exit 1; fi
+
+pnr-check:
+	@$(PYTHON) syn/check_reports.py --reports $(PNR_REPORTS) --results $(PNR_RESULTS) \
+		--logs $(PNR_LOGS) --corners $(PNR_CORNERS) --period $(PNR_PERIOD_PS)
+
+pnr-equiv:
+	@$(EQUIV_RUN) tbt_top $(PNR_DIR)/synth/files.f $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages \
+		$(PNR_DIR)/equiv '$(PNR_PARAMS)' $(PNR_EQUIV_WALL_S) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
