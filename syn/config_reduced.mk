@@ -7,6 +7,11 @@ export VERILOG_TOP_PARAMS = NUM_INSTRUMENTS_P 16 NUM_PAIRS_P 4 NUM_LANES_P 4 NUM
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
+# Timing-driven global placement of the whole block ran out of memory on a shared
+# machine, so placement goes by wire length and routability and timing is repaired
+# after it, after the clock tree and after global routing
+export GPL_TIMING_DRIVEN = 0
+
 # Resets stay unbuffered until placement, so the floorplan's timing repair sees data pins only
 export PRE_FLOORPLAN_TCL = $(TBT_ROOT)/syn/time_data_pins.tcl
 export POST_FLOORPLAN_TCL = $(TBT_ROOT)/syn/time_all_pins.tcl
