@@ -77,6 +77,8 @@ cp -r "$(realpath "$stages")" "$work/in/stages"
     # Cells with no function that the routed netlist may still hold
     echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"
     echo "budget_wall_s: $wall"
+    # A run past this ends with no answer rather than taking the shared machine's memory
+    echo "budget_rss_gb: 12"
     echo "report_json: report.json"
     echo "log_file: eqcheck.log"
 } > "$work/job.yaml"
