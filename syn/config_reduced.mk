@@ -12,6 +12,11 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 # after it, after the clock tree and after global routing
 export GPL_TIMING_DRIVEN = 0
 
+# Timing repair after the clock tree and global routing works on the worst 5% of the
+# failing endpoints, to keep the run time of the whole block within the hour while
+# paths of the lane math still miss the period at synthesis
+export TNS_END_PERCENT = 5
+
 # Resets stay unbuffered until placement, so the floorplan's timing repair sees data pins only
 export PRE_FLOORPLAN_TCL = $(TBT_ROOT)/syn/time_data_pins.tcl
 export POST_FLOORPLAN_TCL = $(TBT_ROOT)/syn/time_all_pins.tcl
