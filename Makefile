@@ -137,3 +137,14 @@ header:
 	@if $(PYTHON) sw/gen_regs.py --check && cc -Wall -Werror -Isw -fsyntax-only $(BUILD)/header/use.c; \
 	then echo "1 passed, 0 failed"; \
 	else echo "FAIL header: run python3 sw/gen_regs.py"; echo "0 passed, 1 failed"; exit 1; fi
+
+# Formal proofs at the proof sizes, one sby run each (dv/formal/*.sby)
+FORMAL_JOBS ?= 8
+FORMAL_TIMEOUT ?= 900
+FORMAL ?=
+
+.PHONY: formal
+
+formal:
+	@$(PYTHON) dv/formal/run.py --build $(BUILD) -j $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
+		$(if $(FORMAL),--filter '$(FORMAL)')

@@ -153,6 +153,16 @@ module tbt_order_tx_chk
       ord_all_queue, $past(arb_all_verdict.good), 1'b0
   ));
 
+  // Rollback: two cycles after a bad verdict no entry of those ids is listed, started or not, and
+  // an aborted order never moves snd_nxt
+  bad_verdict_rolled_back :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_verdict |-> ##2 !holds_ids(
+      ord_all_queue, $past(arb_all_verdict.bad, 2), 1'b0
+  ));
+
+  abort_keeps_snd_nxt :
+  assert property (@(posedge clk) disable iff (!rst_n) build_abort |-> !snd_commit);
+
   // Kill starts nothing and leaves at most the order on the wire
   kill_starts_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) risk_ord_kill |-> !build_start_order);
@@ -272,6 +282,81 @@ module tbt_order_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       mac_in_frame
   ) |-> ##[1:FRAME_BOUND] !mac_in_frame);
+
+  // Port frames: every frame ends in a good FCS or an abort word, and an order's frame ends
+  // within 16 words of its start word
+  localparam int unsigned ORDER_FRAME_WORDS = 16;
+
+  logic [7:0] port_term;
+  logic [7:0] port_error;
+  logic [7:0] port_data;
+  logic [31:0] port_crc_end;
+  logic port_open_q;
+  logic port_order_q;
+  logic port_error_q;
+  logic [9:0] port_words_q;
+  logic [31:0] port_crc_q;
+  logic order_start_q;
+  logic order_start_2q;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      port_term[b]  = ord_txc[b] && (ord_txd[8*b+:8] == XGMII_TERM);
+      port_error[b] = ord_txc[b] && (ord_txd[8*b+:8] == XGMII_ERROR);
+    end
+    port_data = ~ord_txc;
+    for (int b = 7; b >= 0; b--) begin
+      if (port_term[b] || port_error[b]) begin
+        port_data = port_data & ((8'd1 << b) - 8'd1);
+      end
+    end
+    port_crc_end = crc32_bytes(port_crc_q, ord_txd, port_data);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open_q <= 1'b0;
+      port_order_q <= 1'b0;
+      port_error_q <= 1'b0;
+      port_words_q <= '0;
+      port_crc_q <= '1;
+      order_start_q <= 1'b0;
+      order_start_2q <= 1'b0;
+    end else begin
+      order_start_q  <= build_start_order;
+      order_start_2q <= order_start_q;
+      if (start_word && !port_open_q) begin
+        port_open_q <= 1'b1;
+        port_order_q <= order_start_2q;
+        port_error_q <= 1'b0;
+        port_words_q <= '0;
+        port_crc_q <= '1;
+      end else if (port_open_q) begin
+        port_open_q <= port_term == '0;
+        port_error_q <= port_error_q || (port_error != '0);
+        port_words_q <= (port_words_q == '1) ? port_words_q : port_words_q + 10'd1;
+        port_crc_q <= port_crc_end;
+      end
+    end
+  end
+
+  frame_fcs_or_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_open_q && port_term != '0 |-> port_crc_end == CRC32_RESIDUE || port_error_q
+      || port_error != '0);
+
+  frame_word_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_open_q |-> ord_txc == '0 || port_term != '0 || port_error != '0);
+
+  order_frame_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_open_q && port_order_q |-> port_words_q < 10'(ORDER_FRAME_WORDS));
+
+  // No order's start word two cycles or more after risk_ord_kill is seen
+  kill_no_order_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      risk_ord_kill |-> ##2 !(start_word && order_start_2q));
 
   // snd_nxt moves only when a frame's FCS has left or the host writes it
   snd_nxt_only_at_commit :

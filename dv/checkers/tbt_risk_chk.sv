@@ -22,7 +22,10 @@ module tbt_risk_chk
     input logic                               risk_book_slot_done,
     input tbt_risk_stat_t                     risk_time_stat,
     input logic             [           15:0] global_level,
-    input logic             [           15:0] global_depth
+    input logic             [           15:0] global_depth,
+    input logic                               host_write,
+    input logic                               lapse_event,
+    input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue
 );
 
   logic [2*NUM_LANES-1:0] push_valid;
@@ -181,6 +184,67 @@ module tbt_risk_chk
   no_push_when_killed :
   assert property (@(posedge clk) disable iff (!rst_n) risk_ord_kill |-> push_valid == '0);
 
+  // One pending action a pair: when a lane keeps one action of a pair in flight (none in the two
+  // cycles before, none while ord_all_queue lists the pair), the legs the gate pushes for it find
+  // the pair unlisted
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_pending
+    logic acted_q;
+    logic acted_2q;
+    logic alone;
+    logic alone_q;
+    logic alone_2q;
+    logic [PAIR_W-1:0] pair_q;
+    logic [PAIR_W-1:0] pair_2q;
+
+    function automatic logic pair_listed(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
+                                         input logic [PAIR_W-1:0] pair);
+      logic found;
+      found = 1'b0;
+      for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
+        found |= queue[i].valid && queue[i].pair == pair;
+      end
+      return found;
+    endfunction
+
+    assign alone = lane_risk_action[lane].valid
+        && !(acted_q && pair_q == lane_risk_action[lane].pair)
+        && !(acted_2q && pair_2q == lane_risk_action[lane].pair)
+        && !pair_listed(ord_all_queue, lane_risk_action[lane].pair);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acted_q  <= 1'b0;
+        acted_2q <= 1'b0;
+        alone_q  <= 1'b0;
+        alone_2q <= 1'b0;
+        pair_q   <= '0;
+        pair_2q  <= '0;
+      end else begin
+        acted_q  <= lane_risk_action[lane].valid;
+        acted_2q <= acted_q;
+        alone_q  <= alone;
+        alone_2q <= alone_q;
+        pair_q   <= lane_risk_action[lane].pair;
+        pair_2q  <= pair_q;
+      end
+    end
+
+    one_pending_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        risk_ord_push[2*lane].valid && alone_2q |-> !pair_listed(
+        ord_all_queue, risk_ord_push[2*lane].pair
+    ));
+  end
+
+  // Stop bound: risk_ord_kill is high two cycles after the window takes a write that sets the
+  // kill switch (w+2), and two cycles after the heartbeat count reaches the window (h+W+3)
+  kill_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_write && host_req.addr == '0 && host_req.wdata[0] |-> ##2 risk_ord_kill);
+
+  lapse_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) lapse_event |-> ##2 risk_ord_kill);
+
   bucket_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> global_level <= $past(
       global_depth
@@ -223,5 +287,8 @@ bind tbt_risk tbt_risk_chk #(
     .risk_book_slot_done(risk_book_slot_done),
     .risk_time_stat     (risk_time_stat),
     .global_level       (global_level),
-    .global_depth       (u_host.global_depth)
+    .global_depth       (u_host.global_depth),
+    .host_write         (u_host.host_write),
+    .lapse_event        (u_host.lapse_event),
+    .ord_all_queue      (ord_all_queue)
 );

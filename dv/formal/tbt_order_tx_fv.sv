@@ -1,0 +1,357 @@
+// Order builder alone: every frame ends with a good FCS or an abort word (PROOF 4), and the
+// queue and snd_nxt after a bad frame are as before it (PROOF 2)
+module tbt_order_tx_fv
+  import tbt_pkg::*;
+  import tbt_order_pkg::*;
+#(
+    parameter int unsigned PROOF             = 4,
+    parameter int unsigned NUM_INSTRUMENTS_P = 4,
+    parameter int unsigned NUM_SESSIONS_P    = 2,
+    parameter int unsigned NUM_LANES_P       = 4
+) (
+    input logic                                 clk,
+    input tbt_host_req_t                        host_req,
+    input logic                                 evt_ready,
+    input logic             [       TIME_W-1:0] time_all_tod,
+    input logic             [      STAMP_W-1:0] time_all_cycle,
+    input tbt_order_entry_t [2*NUM_LANES_P-1:0] risk_ord_push,
+    input logic                                 risk_ord_kill,
+    input tbt_verdict_t                         arb_all_verdict,
+    input logic                                 frame_open,
+    input logic             [      EPOCH_W-1:0] frame_id
+);
+
+  // Last word index of an order frame (the /T/ word)
+  localparam int unsigned FRAME_WORDS = 16;
+
+  logic rst_n;
+  logic started_q;
+
+  tbt_host_rsp_t host_rsp;
+  tbt_event_t evt;
+  logic evt_valid;
+  logic evt_drop;
+  logic s_axis_host_tready;
+  logic [XGMII_DATA_W-1:0] ord_txd;
+  logic [XGMII_CTRL_W-1:0] ord_txc;
+  tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue;
+  tbt_order_done_t ord_risk_done;
+  logic [QUEUE_IDX_W:0] ord_risk_free;
+  logic ord_lane_halt_valid;
+  logic [PAIR_W-1:0] ord_lane_halt_pair;
+  logic ord_time_sample_valid;
+  logic [STAMP_W-1:0] ord_time_sample_cycles;
+  tbt_order_stat_t ord_time_stat;
+
+  tbt_order_tx #(
+      .NUM_INSTRUMENTS_P(NUM_INSTRUMENTS_P),
+      .NUM_SESSIONS_P   (NUM_SESSIONS_P),
+      .NUM_LANES_P      (NUM_LANES_P)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .host_req              (host_req),
+      .host_rsp              (host_rsp),
+      .evt                   (evt),
+      .evt_valid             (evt_valid),
+      .evt_ready             (evt_ready),
+      .evt_drop              (evt_drop),
+      .time_all_tod          (time_all_tod),
+      .time_all_cycle        (time_all_cycle),
+      .risk_ord_push         (risk_ord_push),
+      .risk_ord_kill         (risk_ord_kill),
+      .arb_all_verdict       (arb_all_verdict),
+      .s_axis_host_tdata     ('0),
+      .s_axis_host_tkeep     ('0),
+      .s_axis_host_tlast     (1'b0),
+      .s_axis_host_tuser     ('0),
+      .s_axis_host_tvalid    (1'b0),
+      .s_axis_host_tready    (s_axis_host_tready),
+      .ord_txd               (ord_txd),
+      .ord_txc               (ord_txc),
+      .ord_all_queue         (ord_all_queue),
+      .ord_risk_done         (ord_risk_done),
+      .ord_risk_free         (ord_risk_free),
+      .ord_lane_halt_valid   (ord_lane_halt_valid),
+      .ord_lane_halt_pair    (ord_lane_halt_pair),
+      .ord_time_sample_valid (ord_time_sample_valid),
+      .ord_time_sample_cycles(ord_time_sample_cycles),
+      .ord_time_stat         (ord_time_stat)
+  );
+
+  // Reset in the first cycle only
+  initial started_q = 1'b0;
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  // Input rules
+  logic [QUEUE_IDX_W:0] pushes;
+  logic host_wait_q;
+  tbt_host_req_t host_req_q;
+
+  always_comb begin
+    pushes = '0;
+    for (int p = 0; p < 2 * NUM_LANES_P; p++) begin
+      pushes = pushes + (QUEUE_IDX_W + 1)'(risk_ord_push[p].valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    host_wait_q <= rst_n && host_req.valid && !host_rsp.ready;
+    host_req_q  <= host_req;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume ((arb_all_verdict.good & arb_all_verdict.bad) == '0);
+      assume (pushes <= ord_risk_free);
+      assume (!risk_ord_kill || pushes == '0);
+      if (host_wait_q) begin
+        assume (host_req == host_req_q);
+      end
+      for (int p = 0; p < 2 * NUM_LANES_P; p++) begin
+        assume (!risk_ord_push[p].valid || risk_ord_push[p].session < NUM_SESSIONS_P);
+        assume (!risk_ord_push[p].valid || risk_ord_push[p].instrument < NUM_INSTRUMENTS_P);
+      end
+    end
+  end
+
+  // Frame monitor
+  logic start_word;
+  logic [7:0] term_lanes;
+  logic [7:0] error_lanes;
+  logic [7:0] data_lanes;
+  logic in_frame_q;
+  logic error_seen_q;
+  logic [4:0] words_q;
+  logic [31:0] crc_q;
+  logic [31:0] crc_end;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      term_lanes[b]  = ord_txc[b] && (ord_txd[8*b+:8] == XGMII_TERM);
+      error_lanes[b] = ord_txc[b] && (ord_txd[8*b+:8] == XGMII_ERROR);
+    end
+    data_lanes = ~ord_txc;
+    for (int b = 7; b >= 0; b--) begin
+      if (term_lanes[b] || error_lanes[b]) begin
+        data_lanes = data_lanes & ((8'd1 << b) - 8'd1);
+      end
+    end
+  end
+
+  assign start_word = (ord_txc == 8'h01) && (ord_txd[7:0] == XGMII_START);
+  assign crc_end = crc32_bytes(crc_q, ord_txd, data_lanes);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b0;
+      error_seen_q <= 1'b0;
+      words_q <= '0;
+      crc_q <= '1;
+    end else if (start_word && !in_frame_q) begin
+      in_frame_q <= 1'b1;
+      error_seen_q <= 1'b0;
+      words_q <= '0;
+      crc_q <= '1;
+    end else if (in_frame_q) begin
+      in_frame_q <= term_lanes == '0;
+      error_seen_q <= error_seen_q || (error_lanes != '0);
+      words_q <= (words_q == '1) ? words_q : words_q + 5'd1;
+      crc_q <= crc_end;
+    end
+  end
+
+  // Invariants the induction needs: no host frame is ever listed, so the builder only sends
+  // orders, and the MAC holds a frame only while the builder sends one
+  always_comb begin
+    if (rst_n) begin
+      no_host_frame : assert (u_dut.u_store.desc_count_q == '0 && !u_dut.u_store.pending_q.valid);
+      order_context : assert (!u_dut.u_build.busy_q || u_dut.u_build.ctx_order_q);
+      order_length :
+      assert (!u_dut.u_build.busy_q || (u_dut.u_build.last_q == ORDER_LAST_WORD
+                                        && u_dut.u_build.last_bytes_q == ORDER_LAST_BYTES
+                                        && u_dut.u_build.word_q <= ORDER_LAST_WORD + 2));
+      start_held :
+      assert (u_dut.u_build.build_mac_word.kind != WORD_START
+              || (u_dut.u_build.busy_q && u_dut.u_build.live_q && u_dut.u_build.word_q == 1));
+      mac_with_builder :
+      assert (!u_dut.u_mac.in_frame_q
+              || (u_dut.u_build.busy_q && u_dut.u_build.live_q && u_dut.u_build.word_q >= 2
+                  && u_dut.u_build.word_q <= ORDER_LAST_WORD + 2));
+    end
+  end
+
+  // The port monitor follows the MAC: open while the MAC held a frame a cycle ago, and its CRC
+  // equals the MAC's, plus the FCS bytes already on the port
+  logic mac_open_q;
+  logic [31:0] mac_crc_fcs;
+
+  always_ff @(posedge clk) mac_open_q <= rst_n && u_dut.u_mac.in_frame_q;
+
+  assign mac_crc_fcs = crc32_bytes(u_dut.u_mac.crc_q, {48'd0, u_dut.u_mac.fcs_q[15:0]}, 8'h03);
+
+  always_comb begin
+    if (rst_n && PROOF == 4) begin
+      monitor_open : assert (in_frame_q == mac_open_q);
+      mac_pending : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.pending_q == 3'd2);
+      mac_fcs : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
+      mac_tail :
+      assert (u_dut.u_mac.pending_q == '0
+              || (u_dut.u_build.build_mac_word.kind == WORD_TAIL
+                  && u_dut.u_build.word_q == ORDER_LAST_WORD + 2));
+      mac_in_data :
+      assert (!u_dut.u_mac.in_frame_q || u_dut.u_mac.pending_q != '0
+              || u_dut.u_build.build_mac_word.kind == WORD_DATA);
+      if (u_dut.u_build.build_mac_word.kind == WORD_DATA) begin
+        word_shape :
+        assert (u_dut.u_build.build_mac_word.last
+                ? u_dut.u_build.build_mac_word.bytes == 4'(ORDER_LAST_BYTES)
+                : u_dut.u_build.build_mac_word.bytes == 4'd8);
+        word_index :
+        assert (u_dut.u_build.busy_q
+                && u_dut.u_build.build_mac_word.last == (u_dut.u_build.word_q == ORDER_LAST_WORD + 1)
+                && u_dut.u_build.word_q >= 2 && u_dut.u_build.word_q <= ORDER_LAST_WORD + 1);
+        word_crc :
+        assert (u_dut.u_build.build_mac_word.data_crc == crc32_bytes(
+            32'd0,
+            u_dut.u_build.build_mac_word.data,
+            u_dut.u_build.build_mac_word.last ? 8'h3F : 8'hFF
+        ));
+      end
+      if (in_frame_q && u_dut.u_mac.in_frame_q) begin
+        crc_data : assert (u_dut.u_mac.pending_q != '0 || crc_end == u_dut.u_mac.crc_q);
+        crc_last : assert (u_dut.u_mac.pending_q == '0 || crc_end == mac_crc_fcs);
+        words_data : assert (ord_txc != '0 || words_q + 5'd3 == 5'(u_dut.u_build.word_q));
+      end
+      if (in_frame_q && !u_dut.u_mac.in_frame_q && error_lanes == '0) begin
+        crc_tail :
+        assert (crc_q == mac_crc_fcs && u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && in_frame_q && PROOF == 4) begin
+      frame_words : assert (words_q < 5'(FRAME_WORDS));
+      frame_word_shape : assert (ord_txc == '0 || term_lanes != '0 || error_lanes != '0);
+      if (term_lanes != '0) begin
+        frame_end_good : assert (crc_end == CRC32_RESIDUE || error_seen_q || error_lanes != '0);
+      end
+    end
+  end
+
+  // Bad frame: the window opens at a cycle the solver picks, with the queue empty, and closes at
+  // the first bad verdict on the frame's id (V). Everything pushed in the window depends on the
+  // frame, no good verdict for it comes, and the host is idle from the open to V+2.
+  typedef enum logic [1:0] {
+    ROLL_IDLE,
+    ROLL_OPEN,
+    ROLL_CHECK,
+    ROLL_DONE
+  } roll_e;
+
+  roll_e roll_q;
+  logic [1:0] check_age_q;
+  logic [EPOCH_W-1:0] id_q;
+  logic [NUM_SESSIONS_P-1:0][31:0] snd_nxt_before_q;
+  logic standing_q;
+  logic [NUM_SESSIONS_P-1:0][31:0] snd_nxt;
+  logic opening;
+  logic in_window;
+  logic [EPOCH_W-1:0] id;
+  logic bad_seen;
+
+  assign snd_nxt = u_dut.u_host.snd_nxt_q;
+  assign opening = roll_q == ROLL_IDLE && frame_open;
+  assign in_window = opening || roll_q == ROLL_OPEN;
+  assign id = opening ? frame_id : id_q;
+  assign bad_seen = arb_all_verdict.bad[id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      roll_q <= ROLL_IDLE;
+      check_age_q <= '0;
+      id_q <= '0;
+      snd_nxt_before_q <= '0;
+      standing_q <= 1'b0;
+    end else begin
+      if (opening) begin
+        id_q <= frame_id;
+        snd_nxt_before_q <= snd_nxt;
+      end
+      if (in_window || roll_q == ROLL_CHECK) begin
+        standing_q <= (standing_q && !opening) || (ord_risk_done.valid && !ord_risk_done.aborted);
+      end
+      case (roll_q)
+        ROLL_IDLE: roll_q <= frame_open ? (bad_seen ? ROLL_CHECK : ROLL_OPEN) : ROLL_IDLE;
+        ROLL_OPEN: roll_q <= bad_seen ? ROLL_CHECK : ROLL_OPEN;
+        ROLL_CHECK: begin
+          check_age_q <= check_age_q + 2'd1;
+          if (check_age_q == 2'd1) begin
+            roll_q <= ROLL_DONE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  generate
+    if (PROOF == 2) begin : g_rollback
+      function automatic logic queue_holds_other(
+          input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue, input logic [EPOCH_W-1:0] frame);
+        logic found;
+        found = 1'b0;
+        for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
+          found |= queue[i].valid && !queue[i].dep[frame];
+        end
+        return found;
+      endfunction
+
+      always_comb begin
+        if (rst_n) begin
+          if (opening) begin
+            assume (ord_risk_free == (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
+          end
+          if (in_window) begin
+            assume (!arb_all_verdict.good[id]);
+            for (int p = 0; p < 2 * NUM_LANES_P; p++) begin
+              assume (!risk_ord_push[p].valid || risk_ord_push[p].dep[id]);
+            end
+          end
+          if (in_window || roll_q == ROLL_CHECK) begin
+            assume (!host_req.valid);
+          end
+          if (roll_q == ROLL_CHECK) begin
+            for (int p = 0; p < 2 * NUM_LANES_P; p++) begin
+              assume (!risk_ord_push[p].valid);
+            end
+          end
+        end
+      end
+
+      // In the window only the frame's orders are queued or sent
+      always_comb begin
+        if (rst_n && roll_q == ROLL_OPEN) begin
+          window_queue : assert (!queue_holds_other(ord_all_queue, id_q));
+          window_builder :
+          assert (!(u_dut.u_build.live_q && u_dut.u_build.ctx_order_q)
+                  || u_dut.u_build.ctx_dep_q[id_q]);
+          window_snd_nxt : assert (standing_q || snd_nxt == snd_nxt_before_q);
+        end
+      end
+
+      // Two cycles after the bad verdict the queue is empty again and snd_nxt is as before,
+      // unless an order had already left the port
+      always_comb begin
+        if (rst_n && roll_q == ROLL_CHECK && check_age_q == 2'd1) begin
+          after_queue : assert (ord_risk_free == (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
+          after_listed : assert (ord_all_queue[0].valid == 1'b0);
+          after_snd_nxt : assert (standing_q || snd_nxt == snd_nxt_before_q);
+        end
+      end
+    end
+  endgenerate
+
+endmodule
