@@ -82,7 +82,7 @@ module tbt_order_tx_fv
 
   // Reset in the first cycle only
   initial started_q = 1'b0;
-  always_ff @(posedge clk) started_q <= 1'b1;
+  always @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
 
   // Input rules

@@ -125,7 +125,7 @@ module tbt_risk_order_fv
 
   // Reset in the first cycle only
   initial started_q = 1'b0;
-  always_ff @(posedge clk) started_q <= 1'b1;
+  always @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
 
   // Host requests hold until answered
@@ -373,6 +373,42 @@ module tbt_risk_order_fv
       always_comb begin
         if (rst_n) begin
           one_started : assert (started_count <= 1);
+          no_host_frame :
+          assert (u_order.u_store.desc_count_q == '0 && !u_order.u_store.pending_q.valid);
+          order_context : assert (!u_order.u_build.busy_q || u_order.u_build.ctx_order_q);
+          order_live : assert (u_order.u_build.busy_q || !u_order.u_build.live_q);
+          order_length :
+          assert (!u_order.u_build.busy_q
+                  || (u_order.u_build.last_q == tbt_order_pkg::ORDER_LAST_WORD
+                      && u_order.u_build.last_bytes_q == tbt_order_pkg::ORDER_LAST_BYTES
+                      && u_order.u_build.word_q <= tbt_order_pkg::ORDER_LAST_WORD + 2));
+          start_held :
+          assert (u_order.u_build.build_mac_word.kind != tbt_order_pkg::WORD_START
+                  || (u_order.u_build.busy_q && u_order.u_build.live_q
+                      && u_order.u_build.word_q == 1));
+          mac_with_builder :
+          assert (!u_order.u_mac.in_frame_q
+                  || (u_order.u_build.busy_q && u_order.u_build.live_q
+                      && u_order.u_build.word_q >= 2
+                      && u_order.u_build.word_q <= tbt_order_pkg::ORDER_LAST_WORD + 2));
+          mac_pending : assert (u_order.u_mac.pending_q == '0 || u_order.u_mac.pending_q == 3'd2);
+          mac_tail :
+          assert (u_order.u_mac.pending_q == '0
+                  || (u_order.u_build.build_mac_word.kind == tbt_order_pkg::WORD_TAIL
+                      && u_order.u_build.word_q == tbt_order_pkg::ORDER_LAST_WORD + 2));
+          mac_in_data :
+          assert (!u_order.u_mac.in_frame_q || u_order.u_mac.pending_q != '0
+                  || u_order.u_build.build_mac_word.kind == tbt_order_pkg::WORD_DATA);
+          word_from_one : assert (!u_order.u_build.busy_q || u_order.u_build.word_q >= 1);
+          live_first :
+          assert (!(u_order.u_build.live_q && u_order.u_build.word_q == 1)
+                  || u_order.u_build.build_mac_word.kind == tbt_order_pkg::WORD_START);
+          live_on_port :
+          assert (!(u_order.u_build.live_q && u_order.u_build.word_q >= 2)
+                  || u_order.u_mac.in_frame_q);
+          started_owned :
+          assert (started_count == '0 || ord_risk_done.valid
+                  || (u_order.u_build.live_q && u_order.u_build.ctx_order_q));
           builder_listed :
           assert (!(u_order.u_build.live_q && u_order.u_build.ctx_order_q)
                   || started_listed(ord_all_queue, u_order.u_build.ctx_pair_q));
@@ -381,7 +417,26 @@ module tbt_risk_order_fv
         end
       end
 
+      // The gate's pipeline holds only actions the harness has seen
+      for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_stage
+        always_comb begin
+          if (rst_n && u_risk.b_active[lane]) begin
+            stage_seen :
+            assert (u_risk.b_action[lane].pair < PAIR_W'(NUM_PAIRS_P)
+                    && acted_q[u_risk.b_action[lane].pair[0]]);
+          end
+        end
+      end
+
       for (genvar slot = 0; slot < 2 * NUM_LANES_P; slot++) begin : g_slot
+        always_comb begin
+          if (rst_n && risk_ord_push[slot].valid) begin
+            push_seen :
+            assert (risk_ord_push[slot].pair < PAIR_W'(NUM_PAIRS_P)
+                    && acted_2q[risk_ord_push[slot].pair[0]]
+                    && risk_ord_push[slot].pair == u_risk.push_body[slot^1].pair);
+          end
+        end
         always_comb begin
           if (rst_n) begin
             push_passed :
