@@ -477,3 +477,134 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - pass
      - 93 of 93 orders at 26 cycles, with skews of 44 to 115 cycles
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, each over the smallest composition of
+units that gives its property a meaning, at the proof sizes of the interface specification (4
+instruments, 2 pairs, 2 sessions, 2 replay frames). Yosys reads the RTL through ``read_slang`` with
+the flop models of the RAM wrappers. A harness module instantiates the units, drives every input
+the composition does not own from free values, and holds those values to the specification's input
+rules with ``assume`` statements. Because the proofs take only immediate assertions, each property
+is written as small monitors (counters, shadow registers, a CRC over the port) and one assertion on
+their state. The same property is written as concurrent SVA in the unit's bound checker, so the
+simulator checks it in every unit and top-level test.
+
+``dv/formal/run.py`` runs every ``.sby`` file in parallel (``FORMAL_JOBS``, 8 by default) and passes
+a proof only when sby exits with a pass. A failed, undecided or timed-out proof
+(``FORMAL_TIMEOUT``, 900 s each), or one that does not build, fails the target, which ends with the
+usual ``N passed, N failed`` line. ``make formal FORMAL=order_frame`` runs the proofs whose name
+matches.
+
+Every proof below is unbounded (sby ``mode prove``), so it holds for every reachable state, not
+only up to a depth. Two close by k-induction, whose length is given, and one by property-directed
+reachability (``abc pdr``). Where the units' own state does not
+make the property inductive, the harness asserts the needed invariants as well, and they are proved
+with it. Cut points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only
+widens what the proof covers, so a proof with cut points also holds for the real design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 20 12 22
+
+   * - Proof
+     - Property
+     - Composition
+     - Induction
+     - Run time (engine)
+   * - ``order_frame``
+     - Every frame started on ``ord_txd`` ends with /T/ (after its FCS, or in an abort word)
+       no later than word 16
+     - ``tbt_order_tx``
+     - 4 steps
+     - 62 s (smtbmc, yices)
+   * - ``risk_order_stop``
+     - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+5, where w is the
+       cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
+       same bounds hold from h+W+3 and h+W+6.
+     - ``tbt_risk`` and ``tbt_order_tx``
+     - 6 steps
+     - 111 s (smtbmc, yices)
+   * - ``risk_order_pass``
+     - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
+       gate passed legs of it, and a pair never has more than one action's legs (two) listed in
+       ``ord_all_queue`` and on ``risk_ord_push`` together
+     - ``tbt_risk`` and ``tbt_order_tx``
+     - PDR, unbounded
+     - about 600 s (abc pdr)
+
+The run times were measured with ``make formal FORMAL=<proof>`` on a shared machine with a load of
+about 40, one proof at a time, and most of each is the elaboration through ``read_slang``.
+
+The same properties in simulation are these bound checker assertions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Assertions
+   * - ``tbt_order_tx_chk``
+     - ``frame_fcs_or_abort``, ``frame_word_shape`` and ``order_frame_bound`` (a CRC monitor on
+       ``ord_txd``, for host frames too), ``kill_no_order_word``, ``bad_verdict_rolled_back`` and
+       ``abort_keeps_snd_nxt``
+   * - ``tbt_risk_chk``
+     - ``kill_stop_bound``, ``lapse_stop_bound``, ``one_pending_pair``, and the existing
+       ``push_with_pass`` and ``no_push_when_killed``
+
+Harnesses and assumptions
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``tbt_order_tx_fv`` holds the order builder alone. Reset is asserted in the first cycle only. The
+pushes never exceed ``ord_risk_free``, none comes while ``risk_ord_kill`` is high, and each names a
+session and an instrument that exist. The good and bad verdict masks share no bit, and a host
+request holds until it is answered. Host frames are held off (``s_axis_host_tvalid`` low), so the
+proofs cover order frames only. The long host frames (up to 4,096 bytes) are left to the bound
+checker's ``frame_ends`` and ``frame_fcs_or_abort`` assertions in simulation. The read data of the
+host frame store and of the body RAM are cut points, so the body words are free values, parity
+errors included. The harness proves with the property that no host frame is listed, that the
+builder's context is an order of 15 data words, that the start word waits in the MAC's input register
+only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
+
+``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``. The
+lanes' actions are free values for the lane's own pairs (pair ``p`` on lane ``p mod 4``, so lanes
+2 and 3 stay idle at 2 pairs), with instruments and sessions that exist. At most one slot update is
+outstanding, a host request holds until it is answered, and host frames are held off. For the stop
+bounds the gate's pushes and results are cut points, because the queue drops every push while
+``risk_ord_kill`` is high and the rest of the gate does not bear on the bound. The kill and
+heartbeat monitors follow the CONTROL, HEARTBEAT and HEARTBEAT_WINDOW writes that the window takes,
+and the harness proves that the kill switch, the heartbeat enable, window and count and the lapse
+follow them.
+
+For the pass and pending checks the gate's limit checks (the set results ``b_ok`` and their
+reasons) are cut points, so the gate may pass or fail any action, and only the lanes' rule keeps a
+pair to one action: a lane shows no action of a pair that acted in either of the two cycles before
+or that ``ord_all_queue`` lists, as the pair lane section requires. A counter per pair adds the legs
+pushed and takes off the legs whose FCS left (``ord_risk_done`` with ``aborted`` clear), and it
+must stay at or above the pair's listed entries. The harness proves with it that the gate's
+pipeline holds only actions it has seen, that at most one listed entry is started, that the order
+on the wire and every ``ord_risk_done`` are listed as started, and the builder invariants of
+``order_frame``.
+
+The two sections of the specification differ by a cycle here. The order builder's section puts an
+order's /S/ word two cycles after its start, which makes w+3 the last cycle for a new /S/ word, and
+the risk section counts three cycles and gives w+4. The proof checks the risk section's bound.
+
+Properties without a proof yet
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These properties of the requirements have no proof in ``make formal`` yet, and none is counted as a
+pass:
+
+* Delivery once and in order across both lines and replay (the line arbiter with its replay
+  buffers). No harness has been written. It needs the receive MACs' beat, sequence and verdict
+  rules as assumptions over two lines, and the composition keeps two 16,384-byte replay buffers at
+  the proof sizes.
+* State after a bad frame equal to the state before it. Only the order builder's part (queue and
+  ``snd_nxt``, ``order_rollback``) has a harness, and it has not closed. The book, the lane
+  mirrors and pair versions and the risk positions and buckets have none.
+* A good FCS at the end of every order frame (``order_fcs``, the CRC assertions of
+  ``tbt_order_tx_fv``). Its induction step did not finish within ten minutes with yices, nor did
+  ``abc pdr``, so ``order_frame`` proves the frame's end and length only. The FCS is checked in
+  simulation by ``frame_fcs_or_abort``.

@@ -1,9 +1,8 @@
 [options]
 mode prove
-depth 6
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang tbt_pkg.sv tbt_ram_1rw.sv tbt_ram_1rw_tiles.sv tbt_ram_1r1w.sv tbt_ram_1r1w_tiles.sv tbt_reset_sync.sv tbt_fifo.sv tbt_risk_pos.sv tbt_risk_bucket.sv tbt_risk_host.sv tbt_risk.sv tbt_order_pkg.sv tbt_order_queue.sv tbt_order_store.sv tbt_order_host.sv tbt_order_build.sv tbt_order_mac.sv tbt_order_events.sv tbt_order_tx.sv tbt_risk_order_fv.sv --top tbt_risk_order_fv -G PROOF=3

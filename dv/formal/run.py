@@ -40,7 +40,7 @@ def run_one(sby, build, timeout):
     log_path = build / f"{sby.stem}.log"
     start = time.monotonic()
     with log_path.open("w") as log:
-        process = subprocess.Popen(["sby", "-f", sby.name, "-d", str(workdir)], cwd=HERE,
+        process = subprocess.Popen(["sby", "-f", sby.name, "-d", str(workdir)], cwd=sby.parent,
                                    stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
         try:
@@ -66,9 +66,12 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds a proof may take")
     parser.add_argument("--filter", default="", help="regular expression on proof names")
+    parser.add_argument("--open", action="store_true",
+                        help="run the proofs that do not close yet (dv/formal/open) instead")
     args = parser.parse_args()
 
-    proofs = sorted(p for p in HERE.glob("*.sby") if re.search(args.filter, p.stem))
+    folder = HERE / "open" if args.open else HERE
+    proofs = sorted(p for p in folder.glob("*.sby") if re.search(args.filter, p.stem))
     build = (Path(args.build) / "formal").resolve()
     build.mkdir(parents=True, exist_ok=True)
     if not proofs:

@@ -332,6 +332,43 @@ module tbt_order_tx_fv
         end
       end
 
+      // Builder and queue invariants the induction needs
+      logic [QUEUE_IDX_W:0] started_count;
+
+      always_comb begin
+        started_count = '0;
+        for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
+          started_count += (QUEUE_IDX_W + 1)'(ord_all_queue[i].valid && ord_all_queue[i].started);
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          one_started : assert (started_count <= 1);
+          started_owned :
+          assert (started_count == '0 || ord_risk_done.valid
+                  || (u_dut.u_build.live_q && u_dut.u_build.ctx_order_q));
+          builder_started :
+          assert (!(u_dut.u_build.live_q && u_dut.u_build.ctx_order_q) || started_count != '0);
+          done_started : assert (!ord_risk_done.valid || started_count != '0);
+          order_live : assert (u_dut.u_build.busy_q || !u_dut.u_build.live_q);
+          word_from_one : assert (!u_dut.u_build.busy_q || u_dut.u_build.word_q >= 1);
+          live_first :
+          assert (!(u_dut.u_build.live_q && u_dut.u_build.word_q == 1)
+                  || u_dut.u_build.build_mac_word.kind == WORD_START);
+          live_on_port :
+          assert (!(u_dut.u_build.live_q && u_dut.u_build.word_q >= 2) || u_dut.u_mac.in_frame_q);
+          mac_pending : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.pending_q == 3'd2);
+          mac_tail :
+          assert (u_dut.u_mac.pending_q == '0
+                  || (u_dut.u_build.build_mac_word.kind == WORD_TAIL
+                      && u_dut.u_build.word_q == ORDER_LAST_WORD + 2));
+          mac_in_data :
+          assert (!u_dut.u_mac.in_frame_q || u_dut.u_mac.pending_q != '0
+                  || u_dut.u_build.build_mac_word.kind == WORD_DATA);
+        end
+      end
+
       // In the window only the frame's orders are queued or sent
       always_comb begin
         if (rst_n && roll_q == ROLL_OPEN) begin
