@@ -518,24 +518,26 @@ widens what the proof covers, so a proof with cut points also holds for the real
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 62 s (smtbmc, yices)
+     - 78 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+5, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
        same bounds hold from h+W+3 and h+W+6.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 111 s (smtbmc, yices)
+     - 93 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
        ``ord_all_queue`` and on ``risk_ord_push`` together
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
-     - about 600 s (abc pdr)
+     - 335 s (abc pdr)
 
-The run times were measured with ``make formal FORMAL=<proof>`` on a shared machine with a load of
-about 40, one proof at a time, and most of each is the elaboration through ``read_slang``.
+The run times were measured with ``make formal FORMAL_JOBS=1``, one proof at a time on a shared
+machine with a load of about 28, which passed all three in 8.5 minutes. With the default of one job a
+proof the target takes as long as its longest proof. Much of each run is the elaboration through
+``read_slang``.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -567,7 +569,9 @@ errors included. The harness proves with the property that no host frame is list
 builder's context is an order of 15 data words, that the start word waits in the MAC's input register
 only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
 
-``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``. The
+``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``.
+The risk gate has no pair-count parameter, so it keeps its tables for 256 pairs, and the harness
+uses pairs 0 and 1 only. The
 lanes' actions are free values for the lane's own pairs (pair ``p`` on lane ``p mod 4``, so lanes
 2 and 3 stay idle at 2 pairs), with instruments and sessions that exist. At most one slot update is
 outstanding, a host request holds until it is answered, and host frames are held off. For the stop
