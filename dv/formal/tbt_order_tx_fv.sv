@@ -196,7 +196,8 @@ module tbt_order_tx_fv
     if (rst_n && PROOF == 4) begin
       monitor_open : assert (in_frame_q == mac_open_q);
       mac_pending : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.pending_q == 3'd2);
-      if (CHECK_FCS) mac_fcs : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
+      if (CHECK_FCS)
+        mac_fcs : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
       mac_tail :
       assert (u_dut.u_mac.pending_q == '0
               || (u_dut.u_build.build_mac_word.kind == WORD_TAIL
@@ -213,21 +214,22 @@ module tbt_order_tx_fv
         assert (u_dut.u_build.busy_q
                 && u_dut.u_build.build_mac_word.last == (u_dut.u_build.word_q == ORDER_LAST_WORD + 1)
                 && u_dut.u_build.word_q >= 2 && u_dut.u_build.word_q <= ORDER_LAST_WORD + 1);
-        if (CHECK_FCS) word_crc :
-        assert (u_dut.u_build.build_mac_word.data_crc == crc32_bytes(
-            32'd0,
-            u_dut.u_build.build_mac_word.data,
-            u_dut.u_build.build_mac_word.last ? 8'h3F : 8'hFF
-        ));
+        if (CHECK_FCS)
+          word_crc :
+          assert (u_dut.u_build.build_mac_word.data_crc == crc32_bytes(
+              32'd0,
+              u_dut.u_build.build_mac_word.data,
+              u_dut.u_build.build_mac_word.last ? 8'h3F : 8'hFF
+          ));
       end
       if (in_frame_q && u_dut.u_mac.in_frame_q) begin
-        if (CHECK_FCS) crc_data : assert (u_dut.u_mac.pending_q != '0 || crc_end == u_dut.u_mac.crc_q);
+        if (CHECK_FCS)
+          crc_data : assert (u_dut.u_mac.pending_q != '0 || crc_end == u_dut.u_mac.crc_q);
         if (CHECK_FCS) crc_last : assert (u_dut.u_mac.pending_q == '0 || crc_end == mac_crc_fcs);
         words_data : assert (ord_txc != '0 || words_q + 5'd3 == 5'(u_dut.u_build.word_q));
       end
       if (CHECK_FCS && in_frame_q && !u_dut.u_mac.in_frame_q && error_lanes == '0) begin
-        crc_tail :
-        assert (crc_q == mac_crc_fcs && u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
+        crc_tail : assert (crc_q == mac_crc_fcs && u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
       end
     end
   end
@@ -237,7 +239,8 @@ module tbt_order_tx_fv
       frame_words : assert (words_q < 5'(FRAME_WORDS));
       frame_word_shape : assert (ord_txc == '0 || term_lanes != '0 || error_lanes != '0);
       if (term_lanes != '0) begin
-        if (CHECK_FCS) frame_end_good : assert (crc_end == CRC32_RESIDUE || error_seen_q || error_lanes != '0);
+        if (CHECK_FCS)
+          frame_end_good : assert (crc_end == CRC32_RESIDUE || error_seen_q || error_lanes != '0);
       end
     end
   end
@@ -293,7 +296,7 @@ module tbt_order_tx_fv
             roll_q <= ROLL_DONE;
           end
         end
-        default: ;
+        default:   ;
       endcase
     end
   end

@@ -9,18 +9,18 @@ module tbt_risk_order_fv
     parameter int unsigned NUM_SESSIONS_P    = 2,
     parameter int unsigned NUM_LANES_P       = 4
 ) (
-    input logic                                          clk,
-    input tbt_host_req_t                                 risk_host_req,
-    input tbt_host_req_t                                 ord_host_req,
-    input logic                                          risk_evt_ready,
-    input logic                                          ord_evt_ready,
-    input logic             [                TIME_W-1:0] time_all_tod,
-    input logic             [               STAMP_W-1:0] time_all_cycle,
-    input tbt_verdict_t                                  arb_all_verdict,
-    input tbt_chan_status_t [          NUM_CHANNELS-1:0] arb_all_chan_status,
-    input tbt_lane_action_t [           NUM_LANES_P-1:0] lane_risk_action,
-    input tbt_pos_read_t    [           NUM_LANES_P-1:0] lane_risk_pos_rd,
-    input tbt_slot_upd_t                                 book_risk_slot_upd
+    input logic                                clk,
+    input tbt_host_req_t                       risk_host_req,
+    input tbt_host_req_t                       ord_host_req,
+    input logic                                risk_evt_ready,
+    input logic                                ord_evt_ready,
+    input logic             [      TIME_W-1:0] time_all_tod,
+    input logic             [     STAMP_W-1:0] time_all_cycle,
+    input tbt_verdict_t                        arb_all_verdict,
+    input tbt_chan_status_t [NUM_CHANNELS-1:0] arb_all_chan_status,
+    input tbt_lane_action_t [ NUM_LANES_P-1:0] lane_risk_action,
+    input tbt_pos_read_t    [ NUM_LANES_P-1:0] lane_risk_pos_rd,
+    input tbt_slot_upd_t                       book_risk_slot_upd
 );
 
   localparam int unsigned KILL_START_BOUND = 2;
@@ -165,8 +165,7 @@ module tbt_risk_order_fv
     listed = '0;
     for (int lane = 0; lane < NUM_LANES_P; lane++) begin
       for (int pair = 0; pair < NUM_PAIRS_P; pair++) begin
-        acted[pair] |= lane_risk_action[lane].valid
-            && lane_risk_action[lane].pair == PAIR_W'(pair);
+        acted[pair] |= lane_risk_action[lane].valid && lane_risk_action[lane].pair == PAIR_W'(pair);
       end
     end
     for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
@@ -226,10 +225,10 @@ module tbt_risk_order_fv
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           kill_armed_q <= 1'b0;
-          kill_age_q <= '0;
+          kill_age_q   <= '0;
         end else if (control_write) begin
           kill_armed_q <= kill_write;
-          kill_age_q <= 3'd1;
+          kill_age_q   <= 3'd1;
         end else if (kill_armed_q && kill_age_q != '1) begin
           kill_age_q <= kill_age_q + 3'd1;
         end
@@ -306,7 +305,8 @@ module tbt_risk_order_fv
           kill_no_start_word :
           assert (!(kill_armed_q && kill_age_q >= 3'(KILL_WORD_BOUND) && start_word
                     && order_start_2q));
-          lapse_no_start : assert (!(lapse_q && lapse_age_q >= 4'd1 && u_order.u_build.start_order));
+          lapse_no_start :
+          assert (!(lapse_q && lapse_age_q >= 4'd1 && u_order.u_build.start_order));
           lapse_no_start_word :
           assert (!(lapse_q && lapse_age_q >= 4'd4 && start_word && order_start_2q));
         end
@@ -410,8 +410,9 @@ module tbt_risk_order_fv
           assert (started_count == '0 || ord_risk_done.valid
                   || (u_order.u_build.live_q && u_order.u_build.ctx_order_q));
           builder_listed :
-          assert (!(u_order.u_build.live_q && u_order.u_build.ctx_order_q)
-                  || started_listed(ord_all_queue, u_order.u_build.ctx_pair_q));
+          assert (!(u_order.u_build.live_q && u_order.u_build.ctx_order_q) || started_listed(
+              ord_all_queue, u_order.u_build.ctx_pair_q
+          ));
           done_listed :
           assert (!ord_risk_done.valid || started_listed(ord_all_queue, ord_risk_done.pair));
         end
