@@ -599,15 +599,20 @@ Properties without a proof yet
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 These properties of the requirements have no proof in ``make formal`` yet, and none is counted as a
-pass:
+pass. The proofs that have a harness but do not close are kept in ``dv/formal/open``, outside the
+target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
 
 * Delivery once and in order across both lines and replay (the line arbiter with its replay
   buffers). No harness has been written. It needs the receive MACs' beat, sequence and verdict
   rules as assumptions over two lines, and the composition keeps two 16,384-byte replay buffers at
   the proof sizes.
 * State after a bad frame equal to the state before it. Only the order builder's part (queue and
-  ``snd_nxt``, ``order_rollback``) has a harness, and it has not closed. The book, the lane
-  mirrors and pair versions and the risk positions and buckets have none.
+  ``snd_nxt``, ``order_rollback``) has a harness. It opens a window at a cycle the solver picks
+  with the queue empty, lets only the frame's orders in, and checks two cycles after the frame's
+  bad verdict that the queue is empty and ``snd_nxt`` is unchanged unless an order had already
+  left. Its base case passes, but the induction step found no proof in 7 steps and the solver had
+  not finished the eighth after 8 minutes. The book, the lane mirrors and pair versions and the
+  risk positions and buckets have no harness.
 * A good FCS at the end of every order frame (``order_fcs``, the CRC assertions of
   ``tbt_order_tx_fv``). Its induction step did not finish within ten minutes with yices, nor did
   ``abc pdr``, so ``order_frame`` proves the frame's end and length only. The FCS is checked in
