@@ -610,8 +610,8 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   ``snd_nxt``, ``order_rollback``) has a harness. It opens a window at a cycle the solver picks
   with the queue empty, lets only the frame's orders in, and checks two cycles after the frame's
   bad verdict that the queue is empty and ``snd_nxt`` is unchanged unless an order had already
-  left. Its base case passes, but the induction step found no proof in 7 steps and the solver had
-  not finished the eighth after 8 minutes. The book, the lane mirrors and pair versions and the
+  left. In a run of 7 minutes the induction step found no proof with up to 7 steps and the base
+  case had not finished, so nothing is claimed for it. The book, the lane mirrors and pair versions and the
   risk positions and buckets have no harness.
 * A good FCS at the end of every order frame (``order_fcs``, the CRC assertions of
   ``tbt_order_tx_fv``). Its induction step did not finish within ten minutes with yices, nor did
