@@ -499,9 +499,8 @@ matches.
 
 Every proof below is unbounded (sby ``mode prove``), so it holds for every reachable state, not
 only up to a depth. Two close by k-induction, whose length is given, and one by property-directed
-reachability (``abc pdr``). Where the units' own state does not
-make the property inductive, the harness asserts the needed invariants as well, and they are proved
-with it. Cut points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only
+reachability (``abc pdr``). Where the units' own state does not make the property inductive, the
+harness asserts the needed invariants as well, and they are proved with it. Cut points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only
 widens what the proof covers, so a proof with cut points also holds for the real design.
 
 .. list-table::
@@ -535,8 +534,8 @@ widens what the proof covers, so a proof with cut points also holds for the real
      - 335 s (abc pdr)
 
 The run times were measured with ``make formal FORMAL_JOBS=1``, one proof at a time on a shared
-machine with a load of about 28, which passed all three in 8.5 minutes. With the default of one job a
-proof the target takes as long as its longest proof. Much of each run is the elaboration through
+machine with a load of about 28, which passed all three in 8.5 minutes. With the default of one
+job a proof the target takes as long as its longest proof. Much of each run is the elaboration through
 ``read_slang``.
 
 The same properties in simulation are these bound checker assertions:
@@ -566,13 +565,12 @@ proofs cover order frames only. The long host frames (up to 4,096 bytes) are lef
 checker's ``frame_ends`` and ``frame_fcs_or_abort`` assertions in simulation. The read data of the
 host frame store and of the body RAM are cut points, so the body words are free values, parity
 errors included. The harness proves with the property that no host frame is listed, that the
-builder's context is an order of 15 data words, that the start word waits in the MAC's input register
-only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
+builder's context is an order of 15 data words, that the start word waits in the MAC's input
+register only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
 
 ``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``.
 The risk gate has no pair-count parameter, so it keeps its tables for 256 pairs, and the harness
-uses pairs 0 and 1 only. The
-lanes' actions are free values for the lane's own pairs (pair ``p`` on lane ``p mod 4``, so lanes
+uses pairs 0 and 1 only. The lanes' actions are free values for the lane's own pairs (pair ``p`` on lane ``p mod 4``, so lanes
 2 and 3 stay idle at 2 pairs), with instruments and sessions that exist. At most one slot update is
 outstanding, a host request holds until it is answered, and host frames are held off. For the stop
 bounds the gate's pushes and results are cut points, because the queue drops every push while
@@ -584,7 +582,8 @@ follow them.
 For the pass and pending checks the gate's limit checks (the set results ``b_ok`` and their
 reasons) are cut points, so the gate may pass or fail any action, and only the lanes' rule keeps a
 pair to one action: a lane shows no action of a pair that acted in either of the two cycles before
-or that ``ord_all_queue`` lists, as the pair lane section requires. A counter per pair adds the legs
+or that ``ord_all_queue`` lists. That is the pair lane section's rule without its exception for a
+first action removed by a bad verdict. A counter per pair adds the legs
 pushed and takes off the legs whose FCS left (``ord_risk_done`` with ``aborted`` clear), and it
 must stay at or above the pair's listed entries. The harness proves with it that the gate's
 pipeline holds only actions it has seen, that at most one listed entry is started, that the order
@@ -611,9 +610,10 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   with the queue empty, lets only the frame's orders in, and checks two cycles after the frame's
   bad verdict that the queue is empty and ``snd_nxt`` is unchanged unless an order had already
   left. In a run of 7 minutes the induction step found no proof with up to 7 steps and the base
-  case had not finished, so nothing is claimed for it. The book, the lane mirrors and pair versions and the
-  risk positions and buckets have no harness.
+  case had not finished, so nothing is claimed for it. The book, the lane mirrors and pair
+  versions and the risk positions and buckets have no harness.
 * A good FCS at the end of every order frame (``order_fcs``, the CRC assertions of
-  ``tbt_order_tx_fv``). Its induction step did not finish within ten minutes with yices, nor did
-  ``abc pdr``, so ``order_frame`` proves the frame's end and length only. The FCS is checked in
+  ``tbt_order_tx_fv``). The last yices run was stopped after 4 minutes in its induction step,
+  and an ``abc pdr`` run of an earlier version had proved 10 of its 30 assertions after 13
+  minutes, so ``order_frame`` proves the frame's end and length only. The FCS is checked in
   simulation by ``frame_fcs_or_abort``.
