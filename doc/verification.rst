@@ -534,8 +534,9 @@ widens what the proof covers, so a proof with cut points also holds for the real
      - 335 s (abc pdr)
 
 The run times were measured with ``make formal FORMAL_JOBS=1``, one proof at a time on a shared
-machine with a load of about 28, which passed all three in 8.5 minutes. With the default of one
-job a proof the target takes as long as its longest proof. Much of each run is the elaboration through
+machine with a load of about 28, which passed all three in 8.5 minutes. A later run with
+``FORMAL_JOBS=2`` passed them in 6 minutes (49 s, 78 s and 342 s). With the default of one job a
+proof the target takes as long as its longest proof. Much of each run is the elaboration through
 ``read_slang``.
 
 The same properties in simulation are these bound checker assertions:
