@@ -250,3 +250,14 @@ pnr-check:
 pnr-equiv:
 	@$(EQUIV_RUN) tbt_top $(PNR_DIR)/synth/files.f $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages \
 		$(PNR_DIR)/equiv '$(PNR_PARAMS)' $(PNR_EQUIV_WALL_S) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+
+# Formal proofs at the proof sizes, one sby run each (dv/formal/*.sby)
+FORMAL_JOBS ?= 8
+FORMAL_TIMEOUT ?= 900
+FORMAL ?=
+
+.PHONY: formal
+
+formal:
+	@$(PYTHON) dv/formal/run.py --build $(BUILD) -j $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
+		$(if $(FORMAL),--filter '$(FORMAL)')
