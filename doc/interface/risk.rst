@@ -133,8 +133,15 @@ Everything an action needs is sampled in cycle 21 except what the actions just a
 which is only known at the end of that cycle. Cycle 21 therefore works out each leg's room and
 what each lower lane and each lane of the actions ahead would take of it. Cycle 22 checks every set
 of lower lanes that could pass, with the legs that the actions just ahead pushed, and picks the
-real set lane by lane. The passes of one cycle thus reach the next cycle's checks through one add,
-one compare and the lane-order muxes.
+real set lane by lane. The passes of one cycle thus reach the next cycle's decisions through one
+select and the lane-order muxes.
+
+The verdict masks come late in the cycle, so the gate keeps them away from its sums. Cycle 21 sums
+the pushes of cycles 19 to 21 as they stood before that cycle's masks, and marks each one that the
+bad mask of cycle 21 drops. Cycle 22 gives the marked pushes back from registers. It also makes
+every check once for each subset of the actions just ahead, and the bad mask of cycle 22 only
+selects the results of the subset whose pushes survive it. The outcome is the same as if every
+record applied the masks before its sums, as described under Verdicts.
 
 Verdicts
 ^^^^^^^^
