@@ -24,7 +24,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/tbt_reset_sync.sv"
 // The event valid and ready vectors carry one bit per unit. Taken whole they look like a loop
 // through the round-robin grant, which no single bit closes.
 lint_off -rule UNOPTFLAT -file "*rtl/tbt_top.sv"
-lint_off -rule UNOPTFLAT -file "*rtl/tbt_risk_evt.sv" -match "*evt_valid*"
+lint_off -rule UNOPTFLAT -file "*rtl/tbt_risk.sv" -match "*evt_valid*"
 
 // The replay bit of a book message means nothing to a lane
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tbt_pair_lane.sv" -match "*book_lane_msg*"
