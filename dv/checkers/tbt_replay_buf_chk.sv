@@ -20,7 +20,9 @@ module tbt_replay_buf_chk #(
     input logic                 buf_arb_rd_valid,
     input logic                 arb_buf_rd_ready,
     input logic                 arb_buf_rd_start,
-    input logic                 arb_buf_rd_abort
+    input logic                 arb_buf_rd_abort,
+    input logic                 buf_arb_rd_sof,
+    input logic                 buf_arb_rd_eof
 );
 
   // One access a cycle, the writer first
@@ -43,6 +45,30 @@ module tbt_replay_buf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (buf_arb_rd_valid && !arb_buf_rd_ready && !arb_buf_rd_abort && !arb_buf_rd_start)
       |=> buf_arb_rd_valid);
+
+  // A replay shows its first part once, first, and nothing after its last part has been taken
+  logic part_taken_q;
+  logic last_taken_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_taken_q <= 1'b0;
+      last_taken_q <= 1'b0;
+    end else if (arb_buf_rd_start) begin
+      part_taken_q <= 1'b0;
+      last_taken_q <= 1'b0;
+    end else if (buf_arb_rd_valid && arb_buf_rd_ready) begin
+      part_taken_q <= 1'b1;
+      last_taken_q <= last_taken_q || buf_arb_rd_eof;
+    end
+  end
+
+  sof_first_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buf_arb_rd_valid && !arb_buf_rd_start) |-> (buf_arb_rd_sof == !part_taken_q));
+
+  nothing_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buf_arb_rd_valid && !arb_buf_rd_start) |-> !last_taken_q);
 
 endmodule
 
@@ -67,5 +93,7 @@ bind tbt_replay_buf tbt_replay_buf_chk #(
     .buf_arb_rd_valid(buf_arb_rd_valid),
     .arb_buf_rd_ready(arb_buf_rd_ready),
     .arb_buf_rd_start(arb_buf_rd_start),
-    .arb_buf_rd_abort(arb_buf_rd_abort)
+    .arb_buf_rd_abort(arb_buf_rd_abort),
+    .buf_arb_rd_sof  (buf_arb_rd_sof),
+    .buf_arb_rd_eof  (buf_arb_rd_eof)
 );
