@@ -612,3 +612,61 @@ pass:
   ``tbt_order_tx_fv``). Its induction step did not finish within ten minutes with yices, nor did
   ``abc pdr``, so ``order_frame`` proves the frame's end and length only. The FCS is checked in
   simulation by ``frame_fcs_or_abort``.
+
+Delivery proof
+^^^^^^^^^^^^^^
+
+``line_arb_delivery`` checks that the line arbiter delivers every good frame of a channel once and
+in sequence order, whichever line it came from and whether it left live or from a replay buffer.
+The harness ``tbt_line_arb_fv`` holds ``tbt_line_arb`` with its two ``tbt_replay_buf`` instances,
+as ``tbt_top`` does, at 4 channels (the channel field keeps its width), 2 descriptor slots and
+512 bytes a line. That is the smallest buffer the arbiter takes, because a single 256-byte page
+leaves the page index with no bits. Unlike the proofs above, this one is bounded.
+
+The two receive MACs are free inputs under their rules from the interface specification. Reset is
+asserted in the first cycle only. Each line sends one frame at a time, its words back to back from
+``sof`` to ``eof``, with ``mac_arb_frame_start`` on the ``sof`` word and at least two idle words
+before the next frame. The sequence field lands at most once, on a word of the frame. The verdict
+comes once, after the ``sof`` word and at most one word before ``eof``, is good only once the
+sequence field has landed, and comes before the next frame starts. Frames use channels 0 and 1.
+Every frame starts in lane 2 (offset -2) and carries its sequence number in lane 7 of every word,
+and the numbers are kept to 0 to 3, so no wrap is reached. A bad frame may carry any number. The
+host window is idle and ``evt_ready`` is high, so the gap windows keep their reset value of 0x700
+cycles and no gap can be declared within the depth. ``ext_arb_ready`` is free.
+
+The monitor follows each context of ``arb_ext_beat_c3``. A frame starts with a taken ``sof`` part,
+takes its number from lane 7 of that part, and is delivered once its ``eof`` part has been taken
+and its id has been broadcast good, or at once for a replay known good. Bad, withdrawn and cut-off
+frames are never delivered. The harness keeps its own next expected number per channel, starting
+at 0 and advanced by each delivery, and asserts that every delivered number equals it and that no
+two contexts deliver one channel in a cycle. This rules out a duplicate, a reorder or a lost
+number within the depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 20 12 22
+
+   * - Proof
+     - Property
+     - Composition
+     - Depth
+     - Run time (engine)
+   * - ``line_arb_delivery``
+     - Every frame delivered good on the merged stream carries its channel's next expected number,
+       and one channel delivers one frame a cycle at most
+     - ``tbt_line_arb`` with two ``tbt_replay_buf`` (2 slots, 512 bytes)
+     - 10 steps (BMC)
+     - 174 s (smtbmc, bitwuzla)
+
+The run time was measured with ``make formal FORMAL=line_arb_delivery FORMAL_JOBS=1`` on a shared
+machine. Each step costs about twice the one before, so 12 steps would not finish within ten
+minutes. What the depth leaves out is covered in simulation only: gaps, host writes of
+CHAN_EXPECTED, buffer exhaustion, long frames and wrap of the sequence numbers.
+
+In simulation the bound checker ``tbt_line_arb_chk`` asserts the same rule with
+``delivered_in_order`` and ``one_delivery_per_channel``. It takes a live frame's number from its
+line's landing and a replay's from its descriptor, and moves its expected number with deliveries,
+resolved gaps and host writes. The first delivery after a host write is not compared, because a
+frame already in flight may still close with its own number. ``tbt_replay_buf_chk`` adds
+``sof_first_only`` and ``nothing_after_last``, so each replay shows its first part once and no part
+after its last.
