@@ -632,7 +632,8 @@ sequence field has landed, and comes before the next frame starts. Frames use ch
 Every frame starts in lane 2 (offset -2) and carries its sequence number in lane 7 of every word,
 and the numbers are kept to 0 to 3, so no wrap is reached. A bad frame may carry any number. The
 host window is idle and ``evt_ready`` is high, so the gap windows keep their reset value of 0x700
-cycles and no gap can be declared within the depth. ``ext_arb_ready`` is free.
+cycles and run out far beyond the depth. The monitor does not follow gaps, so an early gap on
+buffer exhaustion within the depth would fail the proof. ``ext_arb_ready`` is free.
 
 The monitor follows each context of ``arb_ext_beat_c3``. A frame starts with a taken ``sof`` part,
 takes its number from lane 7 of that part, and is delivered once its ``eof`` part has been taken
@@ -640,7 +641,9 @@ and its id has been broadcast good, or at once for a replay known good. Bad, wit
 frames are never delivered. The harness keeps its own next expected number per channel, starting
 at 0 and advanced by each delivery, and asserts that every delivered number equals it and that no
 two contexts deliver one channel in a cycle. This rules out a duplicate, a reorder or a lost
-number within the depth.
+number within the depth. The same harness has cover statements, and ``line_arb_delivery_cover``
+shows that the depth reaches a delivery from a replay buffer, a delivery from line B's live context
+and a second delivery of one channel, so the assertions are not met vacuously.
 
 .. list-table::
    :header-rows: 1
@@ -656,11 +659,16 @@ number within the depth.
        and one channel delivers one frame a cycle at most
      - ``tbt_line_arb`` with two ``tbt_replay_buf`` (2 slots, 512 bytes)
      - 10 steps (BMC)
-     - 174 s (smtbmc, bitwuzla)
+     - 139 s (smtbmc, bitwuzla)
+   * - ``line_arb_delivery_cover``
+     - A replay, a live frame of line B and two frames of one channel are delivered
+     - as above
+     - 10 steps (cover)
+     - 194 s (smtbmc, bitwuzla)
 
-The run time was measured with ``make formal FORMAL=line_arb_delivery FORMAL_JOBS=1`` on a shared
-machine. Each step costs about twice the one before, so 12 steps would not finish within ten
-minutes. What the depth leaves out is covered in simulation only: gaps, host writes of
+The run times were measured with ``make formal FORMAL=line_arb_delivery FORMAL_JOBS=1`` on a
+shared machine, which ran both in 5.5 minutes. Each step took about twice as long as the one before,
+so we stopped at 10. The reach shown by the cover proof is the first replay delivered in step 7. What the depth leaves out is covered in simulation only: gaps, host writes of
 CHAN_EXPECTED, buffer exhaustion, long frames and wrap of the sequence numbers.
 
 In simulation the bound checker ``tbt_line_arb_chk`` asserts the same rule with

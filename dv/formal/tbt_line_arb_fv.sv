@@ -276,4 +276,13 @@ module tbt_line_arb_fv
     end
   end
 
+  // Deliveries the depth reaches, checked by line_arb_delivery_cover
+  always_comb begin
+    if (rst_n) begin
+      cover (commit[CTX_BUF]);
+      cover (commit[CTX_LIVE_B]);
+      cover (expected_q[0] == COUNT_W'(2));
+    end
+  end
+
 endmodule
