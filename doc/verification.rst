@@ -667,9 +667,10 @@ and a second delivery of one channel, so the assertions are not met vacuously.
      - 194 s (smtbmc, bitwuzla)
 
 The run times were measured with ``make formal FORMAL=line_arb_delivery FORMAL_JOBS=1`` on a
-shared machine, which ran both in 5.5 minutes. Each step took about twice as long as the one before,
-so we stopped at 10. The reach shown by the cover proof is the first replay delivered in step 7. What the depth leaves out is covered in simulation only: gaps, host writes of
-CHAN_EXPECTED, buffer exhaustion, long frames and wrap of the sequence numbers.
+shared machine, which ran both in 5.5 minutes. Each step took about twice as long as the one
+before, so we stopped at 10, three steps past the first replay delivery. Gaps, host writes of
+CHAN_EXPECTED, long frames, other start lanes and wrap of the sequence numbers are covered in
+simulation only.
 
 In simulation the bound checker ``tbt_line_arb_chk`` asserts the same rule with
 ``delivered_in_order`` and ``one_delivery_per_channel``. It takes a live frame's number from its
