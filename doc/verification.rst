@@ -618,3 +618,70 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   and an ``abc pdr`` run of an earlier version had proved 10 of its 30 assertions after 13
   minutes, so ``order_frame`` proves the frame's end and length only. The FCS is checked in
   simulation by ``frame_fcs_or_abort``.
+
+Delivery proof
+^^^^^^^^^^^^^^
+
+``line_arb_delivery`` checks that the line arbiter delivers every good frame of a channel once and
+in sequence order, whichever line it came from and whether it left live or from a replay buffer.
+The harness ``tbt_line_arb_fv`` holds ``tbt_line_arb`` with its two ``tbt_replay_buf`` instances,
+as ``tbt_top`` does, at 4 channels (the channel field keeps its width), 2 descriptor slots and
+512 bytes a line. That is the smallest buffer the arbiter takes, because a single 256-byte page
+leaves the page index with no bits. Unlike the proofs above, this one is bounded.
+
+The two receive MACs are free inputs under their rules from the interface specification. Reset is
+asserted in the first cycle only. Each line sends one frame at a time, its words back to back from
+``sof`` to ``eof``, with ``mac_arb_frame_start`` on the ``sof`` word and at least two idle words
+before the next frame. The sequence field lands at most once, on a word of the frame. The verdict
+comes once, after the ``sof`` word and at most one word before ``eof``, is good only once the
+sequence field has landed, and comes before the next frame starts. Frames use channels 0 and 1.
+Every frame starts in lane 2 (offset -2) and carries its sequence number in lane 7 of every word,
+and the numbers are kept to 0 to 3, so no wrap is reached. A bad frame may carry any number. The
+host window is idle and ``evt_ready`` is high, so the gap windows keep their reset value of 0x700
+cycles and run out far beyond the depth. The monitor does not follow gaps, so an early gap on
+buffer exhaustion within the depth would fail the proof. ``ext_arb_ready`` is free.
+
+The monitor follows each context of ``arb_ext_beat_c3``. A frame starts with a taken ``sof`` part,
+takes its number from lane 7 of that part, and is delivered once its ``eof`` part has been taken
+and its id has been broadcast good, or at once for a replay known good. Bad, withdrawn and cut-off
+frames are never delivered. The harness keeps its own next expected number per channel, starting
+at 0 and advanced by each delivery, and asserts that every delivered number equals it and that no
+two contexts deliver one channel in a cycle. This rules out a duplicate, a reorder or a lost
+number within the depth. The same harness has cover statements, and ``line_arb_delivery_cover``
+shows that the depth reaches a delivery from a replay buffer, a delivery from line B's live context
+and a second delivery of one channel, so the assertions are not met vacuously.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 20 12 22
+
+   * - Proof
+     - Property
+     - Composition
+     - Depth
+     - Run time (engine)
+   * - ``line_arb_delivery``
+     - Every frame delivered good on the merged stream carries its channel's next expected number,
+       and one channel delivers one frame a cycle at most
+     - ``tbt_line_arb`` with two ``tbt_replay_buf`` (2 slots, 512 bytes)
+     - 10 steps (BMC)
+     - 139 s (smtbmc, bitwuzla)
+   * - ``line_arb_delivery_cover``
+     - A replay, a live frame of line B and two frames of one channel are delivered
+     - as above
+     - 10 steps (cover)
+     - 194 s (smtbmc, bitwuzla)
+
+The run times were measured with ``make formal FORMAL=line_arb_delivery FORMAL_JOBS=1`` on a
+shared machine, which ran both in 5.5 minutes. Each step took about twice as long as the one
+before, so we stopped at 10, three steps past the first replay delivery. Gaps, host writes of
+CHAN_EXPECTED, long frames, other start lanes and wrap of the sequence numbers are covered in
+simulation only.
+
+In simulation the bound checker ``tbt_line_arb_chk`` asserts the same rule with
+``delivered_in_order`` and ``one_delivery_per_channel``. It takes a live frame's number from its
+line's landing and a replay's from its descriptor, and moves its expected number with deliveries,
+resolved gaps and host writes. The first delivery after a host write is not compared, because a
+frame already in flight may still close with its own number. ``tbt_replay_buf_chk`` adds
+``sof_first_only`` and ``nothing_after_last``, so each replay shows its first part once and no part
+after its last.
