@@ -497,8 +497,9 @@ a proof only when sby exits with a pass. A failed, undecided or timed-out proof
 usual ``N passed, N failed`` line. ``make formal FORMAL=order_frame`` runs the proofs whose name
 matches.
 
-Every proof below is unbounded (sby ``mode prove``), so it holds for every reachable state, not
-only up to a depth. Two close by k-induction, whose length is given, and one by property-directed
+Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
+state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
+given with it under Delivery proof. Two close by k-induction, whose length is given, and one by property-directed
 reachability (``abc pdr``). Where the units' own state does not make the property inductive, the
 harness asserts the needed invariants as well, and they are proved with it. Cut points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only
 widens what the proof covers, so a proof with cut points also holds for the real design.
@@ -580,8 +581,8 @@ heartbeat monitors follow the CONTROL, HEARTBEAT and HEARTBEAT_WINDOW writes tha
 and the harness proves that the kill switch, the heartbeat enable, window and count and the lapse
 follow them.
 
-For the pass and pending checks the gate's limit checks (the set results ``b_ok`` and their
-reasons) are cut points, so the gate may pass or fail any action, and only the lanes' rule keeps a
+For the pass and pending checks the gate's limit checks (the set results ``ahead_ok`` and their
+reasons ``ahead_reason``, one per subset of the actions ahead) are cut points, so the gate may pass or fail any action, and only the lanes' rule keeps a
 pair to one action: a lane shows no action of a pair that acted in either of the two cycles before
 or that ``ord_all_queue`` lists. That is the pair lane section's rule without its exception for a
 first action removed by a bad verdict. A counter per pair adds the legs
@@ -602,10 +603,9 @@ These properties of the requirements have no proof in ``make formal`` yet, and n
 pass. The proofs that have a harness but do not close are kept in ``dv/formal/open``, outside the
 target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
 
-* Delivery once and in order across both lines and replay (the line arbiter with its replay
-  buffers). No harness has been written. It needs the receive MACs' beat, sequence and verdict
-  rules as assumptions over two lines, and the composition keeps two 16,384-byte replay buffers at
-  the proof sizes.
+* Delivery once and in order across both lines and replay is proved to a depth of 10 cycles only
+  (see Delivery proof), and gaps, host writes of CHAN_EXPECTED, wrap and long frames are outside
+  the proof.
 * State after a bad frame equal to the state before it. Only the order builder's part (queue and
   ``snd_nxt``, ``order_rollback``) has a harness. It opens a window at a cycle the solver picks
   with the queue empty, lets only the frame's orders in, and checks two cycles after the frame's

@@ -435,7 +435,7 @@ module tbt_risk_order_fv
             push_seen :
             assert (risk_ord_push[slot].pair < PAIR_W'(NUM_PAIRS_P)
                     && acted_2q[risk_ord_push[slot].pair[0]]
-                    && risk_ord_push[slot].pair == u_risk.push_body[slot^1].pair);
+                    && risk_ord_push[slot].pair == u_risk.u_push.push_body[slot^1].pair);
           end
         end
         always_comb begin
