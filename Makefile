@@ -17,6 +17,9 @@ RUNNER = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS)
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
+VERILATOR_COVERAGE ?= verilator_coverage
+SBY ?= sby
+EQY ?= eqy
 
 SIM_COMPILE_verilator := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -Wno-fatal --build-jobs 2 \
@@ -85,7 +88,8 @@ synth:
 # Every tool that the checks run must be on PATH
 tools-check:
 	@missing=0; \
-	for tool in $(PYTHON) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(CI_TEAM_TOOLS); do \
+	for tool in $(PYTHON) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) $(SBY) $(EQY) \
+		yosys $(CI_TEAM_TOOLS); do \
 		if command -v $$tool > /dev/null; then echo "found $$tool"; \
 		else echo "FAIL tools: $$tool is not on PATH"; missing=1; fi; \
 	done; \
