@@ -22,6 +22,7 @@
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shlex
 import signal
@@ -221,13 +222,6 @@ def command_test(args):
         elif code != 0:
             test.error = f"compile failed, see {test.folder / 'compile.log'}"
 
-    if args.compile:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            list(pool.map(compile_test, leaders.values()))
-        for test in tests:
-            if not test.error and test.leader.error:
-                test.error = test.leader.error
-
     # One run per seed; a result is (test, seed, passed, reason, log)
     def run(test, seed):
         if test.error:
@@ -237,7 +231,7 @@ def command_test(args):
         run_dir.mkdir(parents=True, exist_ok=True)
         plusargs = test.plusargs + [f"+run_dir={run_dir}"]
         command = fill(args.run, files=test.files, top=test.top, dir=test.build_dir,
-                       name=test.name, seed=seed, plusargs=" ".join(plusargs))
+                       name=test.name, seed=seed, run_dir=run_dir, plusargs=" ".join(plusargs))
         code, seconds = run_command(command, log_path, args.timeout)
         if code is None:
             return test, seed, False, f"timed out after {args.timeout} s", log_path
@@ -264,24 +258,64 @@ def command_test(args):
                 return test, seed, False, f"post-check exit {post_code}", post_log
         return test, seed, True, f"{seconds:.1f} s", log_path
 
+    # Every run's outcome goes to results.txt, for readers of the run folders such as coverage
+    # The runs of a compile start as soon as it ends, so the other runs go on during a long one
+    results = queue.Queue()
+
+    def run_into_results(test, seed):
+        try:
+            results.put(run(test, seed))
+        except Exception as error:
+            results.put((test, seed, False, f"runner error: {error}", None))
+
+    def compile_then_run(leader, pool):
+        try:
+            compile_test(leader)
+        except Exception as error:
+            leader.error = f"runner error in compile: {error}"
+        for test in followers[leader]:
+            if not test.error and leader.error:
+                test.error = leader.error
+            for seed in test.seeds:
+                pool.submit(run_into_results, test, seed)
+
+    followers = {}
+    for test in tests:
+        group = test.leader if args.compile and not test.error else test
+        followers.setdefault(group, []).append(test)
+
     counts = {"pass": 0, "fail": 0, "known_pass": 0, "known_fail": 0}
+    outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, test, seed) for test in tests for seed in test.seeds]
-        for future in concurrent.futures.as_completed(futures):
-            test, seed, passed, reason, log = future.result()
+        for group, members in followers.items():
+            if args.compile and not group.error:
+                pool.submit(compile_then_run, group, pool)
+            else:
+                for test in members:
+                    for seed in test.seeds:
+                        pool.submit(run_into_results, test, seed)
+        for _ in range(sum(len(test.seeds) for test in tests)):
+            test, seed, passed, reason, log = results.get()
             where = f"; log {log}" if log else ""
             if test.known and passed:
                 counts["known_pass"] += 1
+                outcome = "KNOWN-PASS"
                 say(f"KNOWN-PASS {test.name} {seed} {args.sim} (listed as a known issue, now passes)")
             elif test.known:
                 counts["known_fail"] += 1
+                outcome = "KNOWN-FAIL"
                 say(f"KNOWN-FAIL {test.name} {seed} {args.sim} ({reason}{where})")
             elif passed:
                 counts["pass"] += 1
+                outcome = "PASS"
                 say(f"PASS {test.name} {seed} {args.sim}")
             else:
                 counts["fail"] += 1
+                outcome = "FAIL"
                 say(f"FAIL {test.name} {seed} {args.sim} ({reason}{where})")
+            outcomes.append(f"{outcome} {test.name} {seed} {test.folder / f'seed{seed}'}\n")
+    base.mkdir(parents=True, exist_ok=True)
+    (base / "results.txt").write_text("".join(sorted(outcomes)))
 
     if counts["known_pass"] or counts["known_fail"]:
         say(f"known issues: {counts['known_fail']} failed, {counts['known_pass']} passed")
