@@ -1,0 +1,466 @@
+// Cover points of the top-level tests, bound into the design and read from the coverage data
+module tbt_tb_cover
+  import tbt_pkg::*;
+#(
+    parameter int unsigned NUM_LANES_P = NUM_LANES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rst_sync_n,
+
+    // Block ports
+    input logic [63:0] feed_a_rxd,
+    input logic [ 7:0] feed_a_rxc,
+    input logic [63:0] feed_b_rxd,
+    input logic [ 7:0] feed_b_rxc,
+    input logic [63:0] ord_txd,
+    input logic [ 7:0] ord_txc,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_arvalid,
+    input logic        s_axis_host_tvalid,
+    input logic        s_axis_host_tready,
+    input logic        s_axis_host_tlast,
+    input logic        m_axis_evt_tvalid,
+    input logic        m_axis_evt_tready,
+    input logic        m_axis_evt_tlast,
+
+    // Unit ports
+    input tbt_host_req_t    [               15:0] ctrl_unit_req,
+    input tbt_event_t       [NUM_EVT_SOURCES-1:0] unit_ctrl_evt,
+    input logic             [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid,
+    input logic             [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready,
+    input logic             [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop,
+    input logic                                   ctrl_time_evt_drop_any,
+    input tbt_rx_verdict_t                        mac_arb_verdict_a,
+    input tbt_rx_verdict_t                        mac_arb_verdict_b,
+    input tbt_rx_seq_t                            mac_arb_seq_a,
+    input tbt_rx_seq_t                            mac_arb_seq_b,
+    input tbt_verdict_t                           arb_all_verdict,
+    input tbt_mrg_beat_t                          arb_ext_beat,
+    input tbt_msg_token_t                         ext_book_token,
+    input tbt_risk_result_t [    NUM_LANES_P-1:0] risk_lane_result,
+    input logic             [      QUEUE_IDX_W:0] ord_risk_free
+);
+
+  localparam logic [HOST_ADDR_W-1:0] RISK_PARITY_INJECT = 16'h0014;
+  localparam int unsigned NUM_RISK_TABLES = 5;
+
+  // Frames on the feed lines and the order port
+  function automatic logic has_start(input logic [63:0] data, input logic [7:0] ctrl);
+    return (ctrl[0] && data[7:0] == XGMII_START) || (ctrl[4] && data[39:32] == XGMII_START);
+  endfunction
+
+  function automatic logic has_end(input logic [63:0] data, input logic [7:0] ctrl);
+    logic found;
+    found = 1'b0;
+    for (int b = 0; b < 8; b++) begin
+      found |= ctrl[b] && (data[8*b+:8] == XGMII_TERM || data[8*b+:8] == XGMII_ERROR);
+    end
+    return found;
+  endfunction
+
+  logic feed_a_in_frame;
+  logic feed_b_in_frame;
+  logic ord_start;
+  logic ord_on_wire;
+  logic host_in_frame;
+  logic evt_in_record;
+
+  assign ord_start = ord_txc == 8'h01 && ord_txd[7:0] == XGMII_START;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      feed_a_in_frame <= 1'b0;
+      feed_b_in_frame <= 1'b0;
+      ord_on_wire <= 1'b0;
+      host_in_frame <= 1'b0;
+      evt_in_record <= 1'b0;
+    end else begin
+      if (has_start(feed_a_rxd, feed_a_rxc)) feed_a_in_frame <= 1'b1;
+      else if (has_end(feed_a_rxd, feed_a_rxc)) feed_a_in_frame <= 1'b0;
+      if (has_start(feed_b_rxd, feed_b_rxc)) feed_b_in_frame <= 1'b1;
+      else if (has_end(feed_b_rxd, feed_b_rxc)) feed_b_in_frame <= 1'b0;
+      if (ord_start) ord_on_wire <= 1'b1;
+      else if (ord_txc != '0) ord_on_wire <= 1'b0;
+      if (s_axis_host_tvalid && s_axis_host_tready) host_in_frame <= !s_axis_host_tlast;
+      if (m_axis_evt_tvalid && m_axis_evt_tready) evt_in_record <= !m_axis_evt_tlast;
+    end
+  end
+
+  // Events as the control unit takes them
+  function automatic logic taken(input int unsigned source, input tbt_evt_code_e code);
+    return unit_ctrl_evt_valid[source] && ctrl_unit_evt_ready[source]
+        && unit_ctrl_evt[source].code == code;
+  endfunction
+
+  logic [3:0] lane_parity_tables;
+  always_comb begin
+    lane_parity_tables = '0;
+    for (int lane = 0; lane < NUM_LANES_P; lane++) begin
+      if (taken(EVT_SRC_LANE0 + lane, EVT_PARITY)) begin
+        lane_parity_tables |= unit_ctrl_evt[EVT_SRC_LANE0+lane].aux[3:0];
+      end
+    end
+  end
+
+  // Risk results that failed, by reason
+  tbt_risk_reason_t risk_fails;
+  always_comb begin
+    risk_fails = '0;
+    for (int lane = 0; lane < NUM_LANES_P; lane++) begin
+      if (risk_lane_result[lane].valid && !risk_lane_result[lane].pass) begin
+        risk_fails |= risk_lane_result[lane].reason;
+      end
+    end
+  end
+
+  // Risk tables: the PARITY_INJECT bits written last, credited at the risk gate's EVT_PARITY
+  logic [NUM_RISK_TABLES-1:0] risk_injected;
+  logic [NUM_RISK_TABLES-1:0] risk_parity_tables;
+  logic risk_inject_write;
+
+  assign risk_inject_write = ctrl_unit_req[WIN_RISK].valid && ctrl_unit_req[WIN_RISK].write
+      && ctrl_unit_req[WIN_RISK].addr == RISK_PARITY_INJECT;
+  assign risk_parity_tables = taken(EVT_SRC_RISK, EVT_PARITY) ? risk_injected : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_sync_n) begin
+      risk_injected <= '0;
+    end else if (risk_inject_write) begin
+      risk_injected <= ctrl_unit_req[WIN_RISK].wdata[NUM_RISK_TABLES-1:0];
+    end else if (taken(EVT_SRC_RISK, EVT_PARITY)) begin
+      risk_injected <= '0;
+    end
+  end
+
+  // Sequence numbers at the wrap, per channel and line
+  logic [NUM_CHANNELS-1:0] seq_top_a;
+  logic [NUM_CHANNELS-1:0] seq_top_b;
+  logic seq_wrapped;
+
+  assign seq_wrapped = (mac_arb_seq_a.valid && mac_arb_seq_a.seq == '0
+      && seq_top_a[mac_arb_seq_a.channel]) || (mac_arb_seq_b.valid && mac_arb_seq_b.seq == '0
+      && seq_top_b[mac_arb_seq_b.channel]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_sync_n) begin
+      seq_top_a <= '0;
+      seq_top_b <= '0;
+    end else begin
+      if (mac_arb_seq_a.valid) seq_top_a[mac_arb_seq_a.channel] <= mac_arb_seq_a.seq == '1;
+      if (mac_arb_seq_b.valid) seq_top_b[mac_arb_seq_b.channel] <= mac_arb_seq_b.seq == '1;
+    end
+  end
+
+  // Both lines live
+  live_prices_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) ext_book_token.valid
+      && ext_book_token.early);
+
+  verdicts_a_good_b_bad :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) mac_arb_verdict_a.valid
+      && mac_arb_verdict_b.valid && mac_arb_verdict_a.good && !mac_arb_verdict_b.good);
+
+  verdicts_a_bad_b_good :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) mac_arb_verdict_a.valid
+      && mac_arb_verdict_b.valid && !mac_arb_verdict_a.good && mac_arb_verdict_b.good);
+
+  verdicts_good_and_bad_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) arb_all_verdict.good != '0
+      && arb_all_verdict.bad != '0);
+
+  replay_beside_live_lines :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) arb_ext_beat[CTX_BUF].valid
+      && arb_ext_beat[CTX_BUF].replay && arb_ext_beat[CTX_LIVE_A].valid
+      && arb_ext_beat[CTX_LIVE_B].valid);
+
+  // Feed
+  seq_wrap :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seq_wrapped);
+
+  gap_window_expired :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ARB, EVT_GAP)
+      && !unit_ctrl_evt[EVT_SRC_ARB].flags[0]);
+
+  gap_declared_early :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ARB, EVT_GAP)
+      && unit_ctrl_evt[EVT_SRC_ARB].flags[0]);
+
+  silence_stale :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ARB, EVT_STALE));
+
+  // Risk fail reasons
+  risk_fail_inhibit :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.inhibit);
+
+  risk_fail_price :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.price);
+
+  risk_fail_qty :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.qty);
+
+  risk_fail_notional :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.notional);
+
+  risk_fail_collar :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.collar);
+
+  risk_fail_position :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.position);
+
+  risk_fail_pair_tokens :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.pair_tokens);
+
+  risk_fail_global_tokens :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.global_tokens);
+
+  risk_fail_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.queue_full);
+
+  risk_fail_kill :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.kill);
+
+  risk_fail_heartbeat :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.heartbeat);
+
+  // Parity, by table
+  parity_book_price_row :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
+      && unit_ctrl_evt[EVT_SRC_BOOK].flags[0]);
+
+  parity_book_instrument_limits :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
+      && unit_ctrl_evt[EVT_SRC_BOOK].flags[1]);
+
+  parity_book_instrument_slots :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
+      && unit_ctrl_evt[EVT_SRC_BOOK].flags[2]);
+
+  parity_book_size_row :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
+      && unit_ctrl_evt[EVT_SRC_BOOK].flags[3]);
+
+  parity_lane_mirror :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) lane_parity_tables[0]);
+
+  parity_lane_bank :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) lane_parity_tables[1]);
+
+  parity_lane_limits :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) lane_parity_tables[2]);
+
+  parity_risk_positions :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[0]);
+
+  parity_risk_slots :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[1]);
+
+  parity_risk_mirrors :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[2]);
+
+  parity_risk_pair_table :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[3]);
+
+  parity_risk_global_bucket :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[4]);
+
+  parity_order_body :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_PARITY)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd2);
+
+  parity_order_header :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_PARITY)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd3);
+
+  parity_order_host_store :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_PARITY)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd5);
+
+  // Order aborts, by cause. The time of day is zero for an order that never left.
+  abort_verdict_on_wire :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd1 && unit_ctrl_evt[EVT_SRC_ORDER].data0 != '0);
+
+  abort_verdict_at_start :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd1 && unit_ctrl_evt[EVT_SRC_ORDER].data0 == '0);
+
+  abort_body_parity :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd2);
+
+  abort_header_parity :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd3);
+
+  abort_no_header :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
+      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd4);
+
+  unverified_send :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(
+      EVT_SRC_ORDER, EVT_UNVERIFIED_SEND
+  ));
+
+  // Kill and heartbeat lapse while an order is on the wire
+  kill_on_wire :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) ord_on_wire && taken(
+      EVT_SRC_RISK, EVT_KILL
+  ));
+
+  heartbeat_lapse_on_wire :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) ord_on_wire && taken(
+      EVT_SRC_RISK, EVT_HEARTBEAT_LAPSE
+  ));
+
+  // Shadow report beyond the Q8.16 range
+  logic shadow_saturated;
+  always_comb begin
+    shadow_saturated = 1'b0;
+    for (int lane = 0; lane < NUM_LANES_P; lane++) begin
+      shadow_saturated |= taken(EVT_SRC_LANE0 + lane, EVT_SHADOW)
+          && unit_ctrl_evt[EVT_SRC_LANE0+lane].flags[0];
+    end
+  end
+
+  z_saturated_report :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) shadow_saturated);
+
+  // Full queues
+  event_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) ctrl_time_evt_drop_any);
+
+  unit_event_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) unit_ctrl_evt_drop != '0);
+
+  order_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) ord_risk_free == '0);
+
+  // Reset asserted during traffic
+  reset_mid_feed :
+  cover property (@(posedge clk) (rst_n && feed_a_in_frame && feed_b_in_frame) ##1 !rst_n);
+
+  reset_mid_order :
+  cover property (@(posedge clk) (rst_n && ord_on_wire) ##1 !rst_n);
+
+  reset_order_start :
+  cover property (@(posedge clk) (rst_n && ord_start) ##1 rst_n ##1 !rst_n);
+
+  reset_mid_host :
+  cover property (@(posedge clk) (rst_n && host_in_frame) ##1 !rst_n);
+
+  reset_mid_axil :
+  cover property (@(posedge clk) (rst_n && (s_axil_awvalid || s_axil_wvalid || s_axil_bvalid))
+      ##1 !rst_n);
+
+  reset_events_waiting :
+  cover property (@(posedge clk) (rst_n && m_axis_evt_tvalid && !m_axis_evt_tready) ##1 !rst_n);
+
+  reset_mid_replay :
+  cover property (@(posedge clk) (rst_n && arb_ext_beat[CTX_BUF].valid
+      && arb_ext_beat[CTX_BUF].replay && evt_in_record) ##1 !rst_n);
+
+  // Accesses in the first cycle out of reset
+  first_cycle_axil :
+  cover property (@(posedge clk) $rose(rst_sync_n) && (s_axil_awvalid || s_axil_arvalid));
+
+  first_cycle_host :
+  cover property (@(posedge clk) $rose(rst_sync_n) && s_axis_host_tvalid);
+
+  first_cycle_feed :
+  cover property (@(posedge clk) $rose(rst_sync_n) && (has_start(feed_a_rxd, feed_a_rxc)
+      || has_start(feed_b_rxd, feed_b_rxc)));
+
+endmodule
+
+// Trigger state versions of one pair: the committed one and two speculative ones
+module tbt_tb_lane_cover
+  import tbt_pkg::*;
+  import tbt_pair_lane_pkg::*;
+#(
+    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input tbt_lane_versions_t versions[NUM_ROWS]
+);
+
+  logic three_versions;
+  always_comb begin
+    three_versions = 1'b0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      three_versions |= versions[row].count == 2'd2;
+    end
+  end
+
+  pair_three_versions :
+  cover property (@(posedge clk) disable iff (!rst_n) three_versions);
+
+endmodule
+
+// Standing orders: fewer than two entries free, so cut-through orders wait
+module tbt_tb_order_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] standing_free
+);
+
+  standing_table_near_full :
+  cover property (@(posedge clk) disable iff (!rst_n) standing_free < 8'd2);
+
+endmodule
+
+bind tbt_top tbt_tb_cover #(
+    .NUM_LANES_P(NUM_LANES_P)
+) u_tb_cover (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rst_sync_n            (rst_sync_n),
+    .feed_a_rxd            (feed_a_rxd),
+    .feed_a_rxc            (feed_a_rxc),
+    .feed_b_rxd            (feed_b_rxd),
+    .feed_b_rxc            (feed_b_rxc),
+    .ord_txd               (ord_txd),
+    .ord_txc               (ord_txc),
+    .s_axil_awvalid        (s_axil_awvalid),
+    .s_axil_wvalid         (s_axil_wvalid),
+    .s_axil_bvalid         (s_axil_bvalid),
+    .s_axil_arvalid        (s_axil_arvalid),
+    .s_axis_host_tvalid    (s_axis_host_tvalid),
+    .s_axis_host_tready    (s_axis_host_tready),
+    .s_axis_host_tlast     (s_axis_host_tlast),
+    .m_axis_evt_tvalid     (m_axis_evt_tvalid),
+    .m_axis_evt_tready     (m_axis_evt_tready),
+    .m_axis_evt_tlast      (m_axis_evt_tlast),
+    .ctrl_unit_req         (ctrl_unit_req),
+    .unit_ctrl_evt         (unit_ctrl_evt),
+    .unit_ctrl_evt_valid   (unit_ctrl_evt_valid),
+    .ctrl_unit_evt_ready   (ctrl_unit_evt_ready),
+    .unit_ctrl_evt_drop    (unit_ctrl_evt_drop),
+    .ctrl_time_evt_drop_any(ctrl_time_evt_drop != '0),
+    .mac_arb_verdict_a     (mac_arb_verdict_a),
+    .mac_arb_verdict_b     (mac_arb_verdict_b),
+    .mac_arb_seq_a         (mac_arb_seq_a),
+    .mac_arb_seq_b         (mac_arb_seq_b),
+    .arb_all_verdict       (arb_all_verdict),
+    .arb_ext_beat          (arb_ext_beat_c3),
+    .ext_book_token        (ext_book_token_c6),
+    .risk_lane_result      (risk_lane_result),
+    .ord_risk_free         (ord_risk_free)
+);
+
+bind tbt_pair_lane tbt_tb_lane_cover #(
+    .NUM_ROWS(NUM_ROWS)
+) u_tb_lane_cover (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .versions(u_fsm.pair_ver)
+);
+
+bind tbt_order_tx tbt_tb_order_cover u_tb_order_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .standing_free(8'(u_events.free_count))
+);
