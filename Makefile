@@ -137,3 +137,27 @@ header:
 	@if $(PYTHON) sw/gen_regs.py --check && cc -Wall -Werror -Isw -fsyntax-only $(BUILD)/header/use.c; \
 	then echo "1 passed, 0 failed"; \
 	else echo "FAIL header: run python3 sw/gen_regs.py"; echo "0 passed, 1 failed"; exit 1; fi
+
+# Coverage: the whole test suite in Verilator with line, branch and cover point counting.
+# Every test runs as in make test SIM=verilator, then the data of all runs is merged and checked.
+COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_MIN ?= 90
+COVERAGE_SPLIT := --output-split 20000 --output-split-cfuncs 2000
+
+SIM_COMPILE_coverage := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique -Wno-fatal --coverage-line --coverage-user \
+	$(COVERAGE_SPLIT) --build-jobs $(COVERAGE_BUILD_JOBS) lint/coverage.vlt \
+	-f {files} --top-module {top} --Mdir {dir}/obj -o sim
+SIM_RUN_coverage := $(SIM_RUN_verilator) +verilator+coverage+file+{run_dir}/coverage.dat
+
+.PHONY: coverage
+coverage:
+	@rm -f $(BUILD)/tests/coverage/results.txt; \
+	if [ -d $(BUILD)/tests/coverage ]; then find $(BUILD)/tests/coverage -name coverage.dat -delete; fi; \
+	$(RUNNER) test --sim coverage --compile '$(SIM_COMPILE_coverage)' \
+		--run '$(SIM_RUN_coverage)' \
+		$(if $(TESTS),--filter '$(TESTS)') $(if $(TEST_LIST),--list $(TEST_LIST)); \
+	tests=$$?; \
+	$(PYTHON) dv/coverage/report.py --build $(BUILD) --min $(COVERAGE_MIN); \
+	report=$$?; \
+	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
