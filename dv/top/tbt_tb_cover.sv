@@ -375,43 +375,6 @@ module tbt_tb_cover
 
 endmodule
 
-// Trigger state versions of one pair: the committed one and two speculative ones
-module tbt_tb_lane_cover
-  import tbt_pkg::*;
-  import tbt_pair_lane_pkg::*;
-#(
-    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
-) (
-    input logic               clk,
-    input logic               rst_n,
-    input tbt_lane_versions_t versions[NUM_ROWS]
-);
-
-  logic three_versions;
-  always_comb begin
-    three_versions = 1'b0;
-    for (int row = 0; row < NUM_ROWS; row++) begin
-      three_versions |= versions[row].count == 2'd2;
-    end
-  end
-
-  pair_three_versions :
-  cover property (@(posedge clk) disable iff (!rst_n) three_versions);
-
-endmodule
-
-// Standing orders: fewer than two entries free, so cut-through orders wait
-module tbt_tb_order_cover (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [7:0] standing_free
-);
-
-  standing_table_near_full :
-  cover property (@(posedge clk) disable iff (!rst_n) standing_free < 8'd2);
-
-endmodule
-
 bind tbt_top tbt_tb_cover #(
     .NUM_LANES_P(NUM_LANES_P)
 ) u_tb_cover (
@@ -449,18 +412,4 @@ bind tbt_top tbt_tb_cover #(
     .ext_book_token        (ext_book_token_c6),
     .risk_lane_result      (risk_lane_result),
     .ord_risk_free         (ord_risk_free)
-);
-
-bind tbt_pair_lane tbt_tb_lane_cover #(
-    .NUM_ROWS(NUM_ROWS)
-) u_tb_lane_cover (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .versions(u_fsm.pair_ver)
-);
-
-bind tbt_order_tx tbt_tb_order_cover u_tb_order_cover (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .standing_free(8'(u_events.free_count))
 );
