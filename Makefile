@@ -140,13 +140,14 @@ header:
 
 # Coverage: the whole test suite in Verilator with line, branch and cover point counting.
 # Every test runs as in make test SIM=verilator, then the data of all runs is merged and checked.
-COVERAGE_BUILD_JOBS ?= 2
+# The top testbench's C++ is split into one group per build job, compiled in parallel.
+COVERAGE_BUILD_JOBS ?= $(JOBS)
 COVERAGE_MIN ?= 90
 COVERAGE_SPLIT := --output-split 20000 --output-split-cfuncs 2000
 
 SIM_COMPILE_coverage := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -Wno-fatal --coverage-line --coverage-user \
-	$(COVERAGE_SPLIT) --build-jobs $(COVERAGE_BUILD_JOBS) lint/coverage.vlt \
+	$(COVERAGE_SPLIT) -j $(COVERAGE_BUILD_JOBS) lint/coverage.vlt \
 	-f {files} --top-module {top} --Mdir {dir}/obj -o sim
 SIM_RUN_coverage := $(SIM_RUN_verilator) +verilator+coverage+file+{run_dir}/coverage.dat
 

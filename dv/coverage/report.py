@@ -274,10 +274,13 @@ def main():
 
     # Cover points, summed over instances and runs
     counts = {}
+    benches = defaultdict(set)
     for fields, count in points:
         if fields["t"] in ("user", "covergroup"):
             name = cover_name(fields)
             counts[name] = counts.get(name, 0) + count
+            if count and fields["t"] == "user":
+                benches[name].add(fields.get("h", "").split(".", 1)[0])
     hit = missed = 0
     for name in cover_list:
         if name not in counts:
@@ -288,7 +291,9 @@ def main():
             failures.append(f"cover point {name} missed")
             missed += 1
         else:
-            print(f"HIT cover {name} ({counts[name]})")
+            where = ", ".join(sorted(benches[name]))
+            print(f"HIT cover {name} ({counts[name]} in {where})" if where
+                  else f"HIT cover {name} ({counts[name]})")
             hit += 1
     for name in sorted(set(counts) - set(cover_list)):
         fail(f"cover point {name} is not listed in {Path(args.points).name}")
