@@ -143,11 +143,12 @@ header:
 # The top testbench's C++ is split into one group per build job, compiled in parallel.
 COVERAGE_BUILD_JOBS ?= $(JOBS)
 COVERAGE_MIN ?= 90
+COVERAGE_COMPILE_TIMEOUT ?= 3600
 COVERAGE_SPLIT := --output-split 20000 --output-split-cfuncs 2000
 
 SIM_COMPILE_coverage := $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -Wno-fatal --coverage-line --coverage-user \
-	$(COVERAGE_SPLIT) -j $(COVERAGE_BUILD_JOBS) lint/coverage.vlt \
+	$(COVERAGE_SPLIT) --build-jobs $(COVERAGE_BUILD_JOBS) lint/coverage.vlt \
 	-f {files} --top-module {top} --Mdir {dir}/obj -o sim
 SIM_RUN_coverage := $(SIM_RUN_verilator) +verilator+coverage+file+{run_dir}/coverage.dat
 
@@ -156,7 +157,7 @@ coverage:
 	@rm -f $(BUILD)/tests/coverage/results.txt; \
 	if [ -d $(BUILD)/tests/coverage ]; then find $(BUILD)/tests/coverage -name coverage.dat -delete; fi; \
 	$(RUNNER) test --sim coverage --compile '$(SIM_COMPILE_coverage)' \
-		--run '$(SIM_RUN_coverage)' \
+		--run '$(SIM_RUN_coverage)' --compile-timeout $(COVERAGE_COMPILE_TIMEOUT) \
 		$(if $(TESTS),--filter '$(TESTS)') $(if $(TEST_LIST),--list $(TEST_LIST)); \
 	tests=$$?; \
 	$(PYTHON) dv/coverage/report.py --build $(BUILD) --min $(COVERAGE_MIN); \
