@@ -116,7 +116,7 @@ def count_rtl(points):
     return files
 
 
-# Exclusions: "<file>:<line> | line, branch or both | text of that line | reason"
+# Exclusions: "<file>:<line>[-<last line>] | line, branch or both | text of the first line | reason"
 
 def read_exclusions(path):
     entries = []
@@ -129,17 +129,21 @@ def read_exclusions(path):
             raise CheckError(f"{where}: needs place, kind, text and reason")
         place, kind, text, reason = parts
         file_name, _, line_text = place.rpartition(":")
-        if kind not in ("line", "branch", "both") or not line_text.isdigit():
+        first_text, _, last_text = line_text.partition("-")
+        if kind not in ("line", "branch", "both") or not first_text.isdigit() \
+                or (last_text and not last_text.isdigit()):
             raise CheckError(f"{where}: cannot parse '{line}'")
         source = ROOT / file_name
         if not source.is_file() or not file_name.startswith("rtl/"):
             raise CheckError(f"{where}: {file_name} is not an RTL file")
         source_lines = source.read_text().splitlines()
-        line_number = int(line_text)
-        if line_number > len(source_lines) or text not in source_lines[line_number - 1]:
+        line_number = int(first_text)
+        last_number = int(last_text or first_text)
+        if line_number > len(source_lines) or text not in source_lines[line_number - 1] \
+                or last_number < line_number or last_number > len(source_lines):
             raise CheckError(f"{where}: line {line_number} of {file_name} no longer holds '{text}'")
-        entries.append({"file": file_name, "line": line_number, "kind": kind, "where": where,
-                        "used": False})
+        entries.append({"file": file_name, "lines": range(line_number, last_number + 1),
+                        "kind": kind, "where": where, "used": False})
     return entries
 
 
@@ -149,12 +153,13 @@ def apply_exclusions(files, exclusions):
         records = files.get(entry["file"])
         if records is None:
             continue
-        if entry["kind"] in ("line", "both") and entry["line"] in records["lines"]:
-            del records["lines"][entry["line"]]
-            excluded["lines"] += 1
-            entry["used"] = True
+        if entry["kind"] in ("line", "both"):
+            for number in [number for number in records["lines"] if number in entry["lines"]]:
+                del records["lines"][number]
+                excluded["lines"] += 1
+                entry["used"] = True
         if entry["kind"] in ("branch", "both"):
-            for key in [key for key in records["branches"] if key[0] == entry["line"]]:
+            for key in [key for key in records["branches"] if key[0] in entry["lines"]]:
                 del records["branches"][key]
                 excluded["branches"] += 1
                 entry["used"] = True
