@@ -346,7 +346,7 @@ module tbt_tb_cover
   cover property (@(posedge clk) (rst_n && ord_on_wire) ##1 !rst_n);
 
   reset_order_start :
-  cover property (@(posedge clk) (rst_n && ord_start) ##1 rst_n ##1 !rst_n);
+  cover property (@(posedge clk) (rst_n && ord_start) ##1 !rst_n);
 
   reset_mid_host :
   cover property (@(posedge clk) (rst_n && host_in_frame) ##1 !rst_n);
@@ -362,15 +362,16 @@ module tbt_tb_cover
   cover property (@(posedge clk) (rst_n && arb_ext_beat[CTX_BUF].valid
       && arb_ext_beat[CTX_BUF].replay && evt_in_record) ##1 !rst_n);
 
-  // Accesses in the first cycle out of reset
+  // Accesses in the first cycle in which the ports may accept: with rst_n high from cycle r,
+  // that is cycle r+3
   first_cycle_axil :
-  cover property (@(posedge clk) $rose(rst_sync_n) && (s_axil_awvalid || s_axil_arvalid));
+  cover property (@(posedge clk) $rose(rst_n) ##3 (s_axil_awvalid || s_axil_arvalid));
 
   first_cycle_host :
-  cover property (@(posedge clk) $rose(rst_sync_n) && s_axis_host_tvalid);
+  cover property (@(posedge clk) $rose(rst_n) ##3 s_axis_host_tvalid);
 
   first_cycle_feed :
-  cover property (@(posedge clk) $rose(rst_sync_n) && (has_start(feed_a_rxd, feed_a_rxc)
+  cover property (@(posedge clk) $rose(rst_n) ##3 (has_start(feed_a_rxd, feed_a_rxc)
       || has_start(feed_b_rxd, feed_b_rxc)));
 
 endmodule
