@@ -90,8 +90,134 @@ up by its driver, and a register script line marked to be cut is not an error.
 Cover points
 ------------
 
-Each cover point is a condition that a test must reach and check. The post-check writes the ones a
-run reached to ``cover.txt`` in its run folder.
+Each cover point is a condition that a test must reach. Most are cover properties in cover
+monitors. ``dv/top/tbt_tb_cover.sv`` is bound into ``tbt_top`` and watches the block's ports and
+the ports between its units. ``dv/checkers/tbt_pair_lane_cover.sv`` and
+``dv/checkers/tbt_order_tx_cover.sv`` watch the pair lanes' trigger state versions and the free
+entries of the standing order table, the signals that those units' checkers read, and they are
+bound in the unit tests as well. ``make coverage`` reads every point from the coverage data and
+fails when one is missed (see Coverage). The tests column names the tests that hit each point in
+the last measured run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Cover point
+     - Condition
+     - Tests
+   * - ``live_prices_one_cycle``
+     - Both live contexts decide a price in one cycle, so line A's token goes ahead with ``early``
+       set.
+     - live_full_load, live_replay, live_same_cycle, live_two_verdicts and more
+   * - ``verdicts_a_good_b_bad``, ``verdicts_a_bad_b_good``
+     - Verdicts of both lines' MACs in one cycle, good on one line and bad on the other, in both
+       orders.
+     - live_two_verdicts
+   * - ``verdicts_good_and_bad_one_cycle``
+     - The arbiter's verdict shows a good id and a bad id in one cycle.
+     - live_two_verdicts
+   * - ``pair_three_versions``
+     - A pair holds its committed trigger state and two speculative versions.
+     - live_verify_mixed, live_versions; unit: tbt_pair_lane_live_random, tbt_pair_lane_live_s12 and
+       more
+   * - ``replay_beside_live_lines``
+     - A replayed beat goes to the extractor beside parts of both live lines.
+     - live_replay
+   * - ``seq_wrap``
+     - A line's sequence number 0 follows 0xFFFFFFFF on the same channel.
+     - seq_wrap, throughput
+   * - ``gap_window_expired``
+     - EVT_GAP after a gap window ran out.
+     - gap_early, seq_wrap
+   * - ``gap_declared_early``
+     - EVT_GAP with the early flag, because slots or pages ran out.
+     - gap_early, gap_pages
+   * - ``silence_stale``
+     - EVT_STALE after a silence window.
+     - silence
+   * - ``risk_fail_inhibit``, ``risk_fail_price``, ``risk_fail_qty``, ``risk_fail_notional``,
+       ``risk_fail_collar``, ``risk_fail_position``, ``risk_fail_pair_tokens``,
+       ``risk_fail_global_tokens``, ``risk_fail_queue_full``, ``risk_fail_kill``,
+       ``risk_fail_heartbeat``
+     - A risk result fails with that reason bit, one point per bit of ``tbt_risk_reason_t``.
+     - risk_parity_risk, risk_lanes, risk_limits, review_dr19 and more; missed: ``risk_fail_price``,
+       ``risk_fail_queue_full``
+   * - ``parity_book_price_row``, ``parity_book_instrument_limits``,
+       ``parity_book_instrument_slots``, ``parity_book_size_row``
+     - EVT_PARITY from the book with flag bit 0, 1, 2 or 3.
+     - risk_parity_book; missed: ``parity_book_size_row``
+   * - ``parity_lane_mirror``, ``parity_lane_bank``, ``parity_lane_limits``
+     - EVT_PARITY from a lane for its mirror, parameter bank or limits.
+     - risk_parity_lane
+   * - ``parity_risk_positions``, ``parity_risk_slots``, ``parity_risk_mirrors``,
+       ``parity_risk_pair_table``, ``parity_risk_global_bucket``
+     - EVT_PARITY from the risk gate after a PARITY_INJECT write of that table's bit. The event does
+       not name the table, so the monitor takes it from the write.
+     - risk_parity_risk
+   * - ``parity_order_body``, ``parity_order_header``, ``parity_order_host_store``
+     - EVT_PARITY from the order builder for a body, a session header or a host frame's store word.
+     - review_dr21, risk_dr21, risk_parity_order; missed: ``parity_order_host_store``
+   * - ``abort_verdict_on_wire``
+     - EVT_ORDER_ABORT for a bad verdict after the order's start word left (time of day set).
+     - fcs_before, forwarding, live_cross_pair, review_dr21 and more
+   * - ``abort_verdict_at_start``
+     - EVT_ORDER_ABORT for a bad verdict that held the start word back (time of day zero).
+     - live_two_verdicts
+   * - ``abort_body_parity``, ``abort_header_parity``, ``abort_no_header``
+     - EVT_ORDER_ABORT for the other causes, one point each.
+     - review_dr21, risk_dr21, risk_parity_order; missed: ``abort_no_header``
+   * - ``unverified_send``
+     - EVT_UNVERIFIED_SEND: a bad verdict after the order's FCS left.
+     - fcs_after, live_cross_pair, live_two_verdicts
+   * - ``standing_table_near_full``
+     - Fewer than two free entries in the table of standing orders, so cut-through orders with a
+       ``dep`` wait.
+     - unit: tbt_order_tx_standing_full
+   * - ``kill_on_wire``, ``heartbeat_lapse_on_wire``
+     - EVT_KILL or EVT_HEARTBEAT_LAPSE taken while an order is on the port.
+     - risk_kill, risk_kill_sweep, risk_heartbeat, risk_heartbeat_sweep
+   * - ``z_saturated_report``
+     - EVT_SHADOW with the saturation flag.
+     - shadow_report
+   * - ``event_queue_full``
+     - An event is dropped and counted in the overflow count.
+     - event_queue
+   * - ``unit_event_queue_full``
+     - A unit's own event queue drops an event.
+     - missed
+   * - ``order_queue_full``
+     - The order queue has no free entry.
+     - missed
+   * - ``reset_mid_feed``
+     - Reset asserted while both lines carry a frame.
+     - reset_mid, reset_points
+   * - ``reset_mid_order``
+     - Reset asserted while an order is on the port.
+     - reset_mid
+   * - ``reset_order_start``
+     - Reset asserted one cycle after an order's start word.
+     - missed
+   * - ``reset_mid_host``
+     - Reset asserted with a host frame half sent.
+     - reset_points
+   * - ``reset_mid_axil``
+     - Reset asserted with a register write in flight.
+     - reset_points
+   * - ``reset_events_waiting``
+     - Reset asserted with a record waiting behind a stalled event sink.
+     - reset_points
+   * - ``reset_mid_replay``
+     - Reset asserted during a replay while the event sink has taken part of a record.
+     - reset_points
+   * - ``first_cycle_axil``, ``first_cycle_host``, ``first_cycle_feed``
+     - A register access, a host frame beat or a feed frame start in the first cycle after reset
+       ends.
+     - missed
+
+The other points are outcomes that only the reference model can tell, such as a latency measured
+from a frame's start lane or a decision exactly on a threshold. The post-check writes the ones a
+run reached to ``cover.txt`` in its run folder, and ``make coverage`` does not read them.
 
 .. list-table::
    :header-rows: 1
@@ -121,14 +247,6 @@ run reached to ``cover.txt`` in its run folder.
    * - ``fcs_bad_before_start``
      - An inbound frame fails before its order starts, so the order never reaches the port.
      - fcs_before
-   * - ``fcs_bad_on_wire``
-     - An inbound frame fails while its order is on the port: the order ends with /E/ and a bad FCS,
-       and the next order reuses its sequence number.
-     - fcs_before
-   * - ``fcs_bad_after_fcs``
-     - An inbound frame fails after its order's FCS left: the order stands, the pair halts and an
-       unverified-send event goes out.
-     - fcs_after
    * - ``standby_replay_next_arriving``
      - Line A's copy of N fails while line B's copy is buffered and N+1 arrives on both lines. Every
        message of N and N+1 is used once, in order.
@@ -140,40 +258,18 @@ run reached to ``cover.txt`` in its run folder.
    * - ``rollback_next_frame``
      - The first message of the frame after a bad one decides on committed prices.
      - rollback
-   * - ``seq_wrap``
-     - A channel's expected number wraps from 0xFFFFFFFF to 0 with orders on both sides.
-     - seq_wrap
-   * - ``gap_stale``
-     - A gap window expires: the event carries the old and new expected numbers, the held frames
-       replay in order and the channel's pairs stop trading.
-     - seq_wrap
    * - ``forward_live``, ``forward_replay``
      - A quote sees the update of the quote just ahead of it on the same instrument, on a live
        frame and on a replay.
      - forwarding
-   * - ``z_saturated_report``
-     - A reported z beyond the Q8.16 range saturates and is flagged, and the decision stays exact.
-     - shadow_report
    * - ``verify_wait``
      - Orders of a verify-mode channel start only after the frame's good verdict, and a bad
        frame's queued orders never reach the port.
      - verify_mode
-   * - ``reset_mid_traffic``
-     - Reset asserted with frames on both feed lines and an order on the port. The order ends
-       aborted and the block comes back with idles.
-     - reset_mid
-   * - ``first_cycle_access``
-     - A register access, a host frame beat, a feed frame and event backpressure in the first cycle
-       after reset ends.
-     - reset_mid, reset_points
    * - ``throughput_full_rate``
      - Both lines at full line rate with 60-message datagrams and one copy in 100 failing its FCS.
        Every message leaves its mark once, in order, in the orders, the events or the book.
      - throughput
-   * - ``silence_stale``
-     - A channel without a frame start for its silence window is marked stale once, with
-       EVT_STALE, and its pairs stop trading while the other channel's pairs trade.
-     - silence
    * - ``stale_clear``
      - The host clears a stale mark and the channel's pairs trade again.
      - silence, gap_early
@@ -185,19 +281,107 @@ run reached to ``cover.txt`` in its run folder.
    * - ``gap_early_pages``
      - A held frame finds no free page and is cut off, and the gap is declared at once.
      - gap_pages
-   * - ``event_queue_full``
-     - The event queue fills behind a stalled sink: 64 records are kept, the rest are dropped and
-       counted, and the overflow cause raises ``irq``. The queue then drains and the cause and the
-       count clear.
-     - event_queue
-   * - ``reset_mid_feed``, ``reset_mid_host``, ``reset_mid_axil``, ``reset_events_waiting``
-     - Reset asserted with a frame on both lines, a host frame half sent, a register write in
-       flight and records waiting behind a stalled event sink.
-     - reset_points
-   * - ``reset_order_start``, ``reset_mid_replay``
-     - Reset asserted one cycle after an order's start word, and in the middle of a replay while
-       a slow event sink has taken part of a record.
-     - reset_points
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the cover points in Verilator
+5.052. It builds every test with ``--coverage-line`` and ``--coverage-user`` and otherwise with the
+options of ``make test SIM=verilator`` (``--timing --assert``, unique X initial values, random
+initial state from ``+verilator+rand+reset+2`` and the test's seeds). It runs the whole suite, unit
+and top level, through the same runner, so the known list, the pass rule and the closing
+"N passed, N failed" line are the same. Each run writes ``coverage.dat`` in its run folder. The
+report (``dv/coverage/report.py``) then merges the data of every passing run with
+``verilator_coverage``, counts it and prints the figures per unit and for the block. A failed run
+fails the target anyway and its data is not counted.
+
+Only the RTL is counted. ``lint/coverage.vlt`` turns line coverage off for everything under
+``dv`` (testbenches, checkers, cover monitors and macro models), and the report reads only points
+of files under ``rtl``. It counts the points of the merged data as follows:
+
+- A branch is one arm of an ``if``, ``else`` or ``?:`` at one place in the source, summed over
+  every instance and run. Verilator counts case items as lines, not as branches.
+- A line is a source line that a line or branch point names, and it is hit when one of those
+  points was hit. For example, the two lines of an ``else begin ... end`` with one statement
+  belong to the ``else`` arm's point.
+
+A unit is the file name's prefix (``tbt_book*``, ``tbt_line_arb*``, ``tbt_order*``,
+``tbt_replay_buf`` and so on), so a shared file such as ``tbt_fifo.sv`` is a unit of its own. The
+block and every unit must reach 90% of lines and 90% of branches. The target also fails when a
+passing run left no data, when ``verilator_coverage`` fails, when a line of the data cannot be
+parsed, and when a cover point is missed or is not in the list.
+
+Exclusions stand in ``dv/coverage/exclusions.txt``, one line each with the file and line (or a
+range of lines), the kind (line, branch or both), a piece of text that the first line must still
+hold, and the reason. Only code that no stimulus can reach belongs there: the default of a complete
+case, code that exists for assertions only, or a path of the synthesis macros. An entry whose line
+has moved, or that matches no point, fails the target, so it is fixed together with the RTL. The
+file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
+``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
+runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
+
+The figures of the last full run of ``make coverage`` (every test, unit and top level, with the
+exclusions above):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - ``tbt_book``
+     - 582 of 582 (100.0%)
+     - 199 of 202 (98.5%)
+   * - ``tbt_ctrl``
+     - 227 of 229 (99.1%)
+     - 79 of 80 (98.8%)
+   * - ``tbt_fifo``
+     - 63 of 63 (100.0%)
+     - 32 of 32 (100.0%)
+   * - ``tbt_line_arb``
+     - 952 of 969 (98.2%)
+     - 275 of 280 (98.2%)
+   * - ``tbt_msg_extract``
+     - 607 of 607 (100.0%)
+     - 143 of 146 (97.9%)
+   * - ``tbt_order``
+     - 880 of 886 (99.3%)
+     - 262 of 266 (98.5%)
+   * - ``tbt_pair_lane``
+     - 946 of 978 (96.7%)
+     - 213 of 218 (97.7%)
+   * - ``tbt_ram``
+     - 18 of 18 (100.0%)
+     - 12 of 12 (100.0%)
+   * - ``tbt_replay_buf``
+     - 138 of 138 (100.0%)
+     - 57 of 58 (98.3%)
+   * - ``tbt_reset_sync``
+     - 5 of 5 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``tbt_risk``
+     - 696 of 700 (99.4%)
+     - 157 of 160 (98.1%)
+   * - ``tbt_rx_mac``
+     - 453 of 479 (94.6%)
+     - 103 of 108 (95.4%)
+   * - ``tbt_time_stats``
+     - 177 of 177 (100.0%)
+     - 34 of 36 (94.4%)
+   * - ``tbt_top``
+     - 14 of 14 (100.0%)
+     - 0 of 0
+   * - Block
+     - 5,758 of 5,845 (98.5%)
+     - 1,568 of 1,600 (98.0%)
+
+The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
+the top testbench compiles. The top testbench's C++ is split (``--output-split``,
+``--output-split-cfuncs``) into one group per build job (``COVERAGE_BUILD_JOBS``, by default
+``JOBS``), which the compiler then builds in parallel. Besides the report, the build folder holds
+the merged data (``tests/coverage/merged.dat``), the same data in lcov format (``merged.info``) and
+the annotated sources (``annotated/``).
 
 Tests
 -----
