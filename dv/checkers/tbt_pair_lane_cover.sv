@@ -1,4 +1,4 @@
-// Trigger state versions of one pair: the committed one and two speculative ones
+// Pair lane: trigger state versions, parity by table and the saturated shadow report
 module tbt_pair_lane_cover
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
@@ -7,9 +7,13 @@ module tbt_pair_lane_cover
 ) (
     input logic               clk,
     input logic               rst_n,
-    input tbt_lane_versions_t versions[NUM_ROWS]
+    input tbt_event_t         evt,
+    input logic               evt_valid,
+    input logic               evt_ready,
+    input tbt_lane_versions_t versions [NUM_ROWS]
 );
 
+  // A pair holding its committed version and two speculative ones
   logic three_versions;
   always_comb begin
     three_versions = 1'b0;
@@ -21,12 +25,32 @@ module tbt_pair_lane_cover
   pair_three_versions :
   cover property (@(posedge clk) disable iff (!rst_n) three_versions);
 
+  // Parity: aux bit 0 mirror, 1 parameters, 2 limits
+  logic [2:0] parity_tables;
+  assign parity_tables = (evt_valid && evt_ready && evt.code == EVT_PARITY) ? evt.aux[2:0] : '0;
+
+  parity_lane_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) parity_tables[0]);
+
+  parity_lane_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) parity_tables[1]);
+
+  parity_lane_limits :
+  cover property (@(posedge clk) disable iff (!rst_n) parity_tables[2]);
+
+  z_saturated_report :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ready
+      && evt.code == EVT_SHADOW && evt.flags[0]);
+
 endmodule
 
 bind tbt_pair_lane tbt_pair_lane_cover #(
     .NUM_ROWS(NUM_ROWS)
 ) u_pair_lane_cover (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .versions(u_fsm.pair_ver)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .evt      (evt),
+    .evt_valid(evt_valid),
+    .evt_ready(evt_ready),
+    .versions (u_fsm.pair_ver)
 );

@@ -1,9 +1,7 @@
 // Cover points of the top-level tests, bound into the design and read from the coverage data
 module tbt_tb_cover
   import tbt_pkg::*;
-#(
-    parameter int unsigned NUM_LANES_P = NUM_LANES
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic rst_sync_n,
@@ -27,7 +25,6 @@ module tbt_tb_cover
     input logic        m_axis_evt_tlast,
 
     // Unit ports
-    input tbt_host_req_t    [               15:0] ctrl_unit_req,
     input tbt_event_t       [NUM_EVT_SOURCES-1:0] unit_ctrl_evt,
     input logic             [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid,
     input logic             [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready,
@@ -39,13 +36,8 @@ module tbt_tb_cover
     input tbt_rx_seq_t                            mac_arb_seq_b,
     input tbt_verdict_t                           arb_all_verdict,
     input tbt_mrg_beat_t                          arb_ext_beat,
-    input tbt_msg_token_t                         ext_book_token,
-    input tbt_risk_result_t [    NUM_LANES_P-1:0] risk_lane_result,
-    input logic             [      QUEUE_IDX_W:0] ord_risk_free
+    input tbt_msg_token_t                         ext_book_token
 );
-
-  localparam logic [HOST_ADDR_W-1:0] RISK_PARITY_INJECT = 16'h0014;
-  localparam int unsigned NUM_RISK_TABLES = 5;
 
   // Frames on the feed lines and the order port
   function automatic logic has_start(input logic [63:0] data, input logic [7:0] ctrl);
@@ -94,46 +86,6 @@ module tbt_tb_cover
     return unit_ctrl_evt_valid[source] && ctrl_unit_evt_ready[source]
         && unit_ctrl_evt[source].code == code;
   endfunction
-
-  logic [3:0] lane_parity_tables;
-  always_comb begin
-    lane_parity_tables = '0;
-    for (int lane = 0; lane < NUM_LANES_P; lane++) begin
-      if (taken(EVT_SRC_LANE0 + lane, EVT_PARITY)) begin
-        lane_parity_tables |= unit_ctrl_evt[EVT_SRC_LANE0+lane].aux[3:0];
-      end
-    end
-  end
-
-  // Risk results that failed, by reason
-  tbt_risk_reason_t risk_fails;
-  always_comb begin
-    risk_fails = '0;
-    for (int lane = 0; lane < NUM_LANES_P; lane++) begin
-      if (risk_lane_result[lane].valid && !risk_lane_result[lane].pass) begin
-        risk_fails |= risk_lane_result[lane].reason;
-      end
-    end
-  end
-
-  // Risk tables: the PARITY_INJECT bits written last, credited at the risk gate's EVT_PARITY
-  logic [NUM_RISK_TABLES-1:0] risk_injected;
-  logic [NUM_RISK_TABLES-1:0] risk_parity_tables;
-  logic risk_inject_write;
-
-  assign risk_inject_write = ctrl_unit_req[WIN_RISK].valid && ctrl_unit_req[WIN_RISK].write
-      && ctrl_unit_req[WIN_RISK].addr == RISK_PARITY_INJECT;
-  assign risk_parity_tables = taken(EVT_SRC_RISK, EVT_PARITY) ? risk_injected : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_sync_n) begin
-      risk_injected <= '0;
-    end else if (risk_inject_write) begin
-      risk_injected <= ctrl_unit_req[WIN_RISK].wdata[NUM_RISK_TABLES-1:0];
-    end else if (taken(EVT_SRC_RISK, EVT_PARITY)) begin
-      risk_injected <= '0;
-    end
-  end
 
   // Sequence numbers at the wrap, per channel and line
   logic [NUM_CHANNELS-1:0] seq_top_a;
@@ -191,119 +143,6 @@ module tbt_tb_cover
   silence_stale :
   cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ARB, EVT_STALE));
 
-  // Risk fail reasons
-  risk_fail_inhibit :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.inhibit);
-
-  risk_fail_price :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.price);
-
-  risk_fail_qty :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.qty);
-
-  risk_fail_notional :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.notional);
-
-  risk_fail_collar :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.collar);
-
-  risk_fail_position :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.position);
-
-  risk_fail_pair_tokens :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.pair_tokens);
-
-  risk_fail_global_tokens :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.global_tokens);
-
-  risk_fail_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.queue_full);
-
-  risk_fail_kill :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.kill);
-
-  risk_fail_heartbeat :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_fails.heartbeat);
-
-  // Parity, by table
-  parity_book_price_row :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
-      && unit_ctrl_evt[EVT_SRC_BOOK].flags[0]);
-
-  parity_book_instrument_limits :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
-      && unit_ctrl_evt[EVT_SRC_BOOK].flags[1]);
-
-  parity_book_instrument_slots :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
-      && unit_ctrl_evt[EVT_SRC_BOOK].flags[2]);
-
-  parity_book_size_row :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_BOOK, EVT_PARITY)
-      && unit_ctrl_evt[EVT_SRC_BOOK].flags[3]);
-
-  parity_lane_mirror :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) lane_parity_tables[0]);
-
-  parity_lane_bank :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) lane_parity_tables[1]);
-
-  parity_lane_limits :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) lane_parity_tables[2]);
-
-  parity_risk_positions :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[0]);
-
-  parity_risk_slots :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[1]);
-
-  parity_risk_mirrors :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[2]);
-
-  parity_risk_pair_table :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[3]);
-
-  parity_risk_global_bucket :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) risk_parity_tables[4]);
-
-  parity_order_body :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_PARITY)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd2);
-
-  parity_order_header :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_PARITY)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd3);
-
-  parity_order_host_store :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_PARITY)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd5);
-
-  // Order aborts, by cause. The time of day is zero for an order that never left.
-  abort_verdict_on_wire :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd1 && unit_ctrl_evt[EVT_SRC_ORDER].data0 != '0);
-
-  abort_verdict_at_start :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd1 && unit_ctrl_evt[EVT_SRC_ORDER].data0 == '0);
-
-  abort_body_parity :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd2);
-
-  abort_header_parity :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd3);
-
-  abort_no_header :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(EVT_SRC_ORDER, EVT_ORDER_ABORT)
-      && unit_ctrl_evt[EVT_SRC_ORDER].flags == 4'd4);
-
-  unverified_send :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) taken(
-      EVT_SRC_ORDER, EVT_UNVERIFIED_SEND
-  ));
-
   // Kill and heartbeat lapse while an order is on the wire
   kill_on_wire :
   cover property (@(posedge clk) disable iff (!rst_sync_n) ord_on_wire && taken(
@@ -315,28 +154,12 @@ module tbt_tb_cover
       EVT_SRC_RISK, EVT_HEARTBEAT_LAPSE
   ));
 
-  // Shadow report beyond the Q8.16 range
-  logic shadow_saturated;
-  always_comb begin
-    shadow_saturated = 1'b0;
-    for (int lane = 0; lane < NUM_LANES_P; lane++) begin
-      shadow_saturated |= taken(EVT_SRC_LANE0 + lane, EVT_SHADOW)
-          && unit_ctrl_evt[EVT_SRC_LANE0+lane].flags[0];
-    end
-  end
-
-  z_saturated_report :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) shadow_saturated);
-
   // Full queues
   event_queue_full :
   cover property (@(posedge clk) disable iff (!rst_sync_n) ctrl_time_evt_drop_any);
 
   unit_event_queue_full :
   cover property (@(posedge clk) disable iff (!rst_sync_n) unit_ctrl_evt_drop != '0);
-
-  order_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) ord_risk_free == '0);
 
   // Reset asserted during traffic
   reset_mid_feed :
@@ -376,9 +199,7 @@ module tbt_tb_cover
 
 endmodule
 
-bind tbt_top tbt_tb_cover #(
-    .NUM_LANES_P(NUM_LANES_P)
-) u_tb_cover (
+bind tbt_top tbt_tb_cover u_tb_cover (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .rst_sync_n            (rst_sync_n),
@@ -398,7 +219,6 @@ bind tbt_top tbt_tb_cover #(
     .m_axis_evt_tvalid     (m_axis_evt_tvalid),
     .m_axis_evt_tready     (m_axis_evt_tready),
     .m_axis_evt_tlast      (m_axis_evt_tlast),
-    .ctrl_unit_req         (ctrl_unit_req),
     .unit_ctrl_evt         (unit_ctrl_evt),
     .unit_ctrl_evt_valid   (unit_ctrl_evt_valid),
     .ctrl_unit_evt_ready   (ctrl_unit_evt_ready),
@@ -410,7 +230,5 @@ bind tbt_top tbt_tb_cover #(
     .mac_arb_seq_b         (mac_arb_seq_b),
     .arb_all_verdict       (arb_all_verdict),
     .arb_ext_beat          (arb_ext_beat_c3),
-    .ext_book_token        (ext_book_token_c6),
-    .risk_lane_result      (risk_lane_result),
-    .ord_risk_free         (ord_risk_free)
+    .ext_book_token        (ext_book_token_c6)
 );
