@@ -28,7 +28,6 @@ module tbt_tb_cover
     input tbt_event_t       [NUM_EVT_SOURCES-1:0] unit_ctrl_evt,
     input logic             [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid,
     input logic             [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready,
-    input logic             [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop,
     input logic                                   ctrl_time_evt_drop_any,
     input tbt_rx_verdict_t                        mac_arb_verdict_a,
     input tbt_rx_verdict_t                        mac_arb_verdict_b,
@@ -158,9 +157,6 @@ module tbt_tb_cover
   event_queue_full :
   cover property (@(posedge clk) disable iff (!rst_sync_n) ctrl_time_evt_drop_any);
 
-  unit_event_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) unit_ctrl_evt_drop != '0);
-
   // Reset asserted during traffic
   reset_mid_feed :
   cover property (@(posedge clk) (rst_n && feed_a_in_frame && feed_b_in_frame) ##1 !rst_n);
@@ -222,7 +218,6 @@ bind tbt_top tbt_tb_cover u_tb_cover (
     .unit_ctrl_evt         (unit_ctrl_evt),
     .unit_ctrl_evt_valid   (unit_ctrl_evt_valid),
     .ctrl_unit_evt_ready   (ctrl_unit_evt_ready),
-    .unit_ctrl_evt_drop    (unit_ctrl_evt_drop),
     .ctrl_time_evt_drop_any(ctrl_time_evt_drop != '0),
     .mac_arb_verdict_a     (mac_arb_verdict_a),
     .mac_arb_verdict_b     (mac_arb_verdict_b),
