@@ -90,14 +90,16 @@ up by its driver, and a register script line marked to be cut is not an error.
 Cover points
 ------------
 
-Each cover point is a condition that a test must reach. Most are cover properties in cover
-monitors. ``dv/top/tbt_tb_cover.sv`` is bound into ``tbt_top`` and watches the block's ports and
-the ports between its units. ``dv/checkers/tbt_pair_lane_cover.sv`` and
-``dv/checkers/tbt_order_tx_cover.sv`` watch the pair lanes' trigger state versions and the free
-entries of the standing order table, the signals that those units' checkers read, and they are
-bound in the unit tests as well. ``make coverage`` reads every point from the coverage data and
-fails when one is missed (see Coverage). The tests column names the tests that hit each point in
-the last measured run.
+Each cover point is a condition that a test must reach. Those of the first table are cover
+properties in cover monitors, which watch ports, with two exceptions. ``dv/top/tbt_tb_cover.sv`` is
+bound into ``tbt_top`` and watches the block's ports and the ports between its units. The monitors
+in ``dv/checkers`` (``tbt_book_cover``, ``tbt_pair_lane_cover``, ``tbt_risk_cover`` and
+``tbt_order_tx_cover``) are bound to their unit in the unit tests and in the top-level testbench
+alike, so both count. Two conditions have no port of their own: the pair lane monitor reads the
+trigger state versions and the order builder monitor the free entries of the standing order
+table, the same signals that those units' checkers read. ``make coverage`` reads every point from
+the coverage data and fails when one is missed (see Coverage). The tests column names the tests
+that hit each point in the last measured run, with the top-level tests first.
 
 .. list-table::
    :header-rows: 1
@@ -141,35 +143,41 @@ the last measured run.
        ``risk_fail_global_tokens``, ``risk_fail_queue_full``, ``risk_fail_kill``,
        ``risk_fail_heartbeat``
      - A risk result fails with that reason bit, one point per bit of ``tbt_risk_reason_t``.
-     - risk_parity_risk, risk_lanes, risk_limits, review_dr19 and more; missed: ``risk_fail_price``,
+     - risk_parity_risk, risk_lanes, risk_limits, review_dr19 and more; unit: tbt_risk_parity,
+       tbt_risk_random_lanes and more; unit tests only: ``risk_fail_price``,
        ``risk_fail_queue_full``
    * - ``parity_book_price_row``, ``parity_book_instrument_limits``,
        ``parity_book_instrument_slots``, ``parity_book_size_row``
      - EVT_PARITY from the book with flag bit 0, 1, 2 or 3.
-     - risk_parity_book; missed: ``parity_book_size_row``
+     - risk_parity_book; unit: tbt_book_parity_inject, tbt_book_parity_injection; unit tests only:
+       ``parity_book_size_row``
    * - ``parity_lane_mirror``, ``parity_lane_bank``, ``parity_lane_limits``
      - EVT_PARITY from a lane for its mirror, parameter bank or limits.
-     - risk_parity_lane
+     - risk_parity_lane; unit: tbt_pair_lane_host_window, tbt_pair_lane_parity_inject and more
    * - ``parity_risk_positions``, ``parity_risk_slots``, ``parity_risk_mirrors``,
        ``parity_risk_pair_table``, ``parity_risk_global_bucket``
      - EVT_PARITY from the risk gate after a PARITY_INJECT write of that table's bit. The event does
        not name the table, so the monitor takes it from the write.
-     - risk_parity_risk
+     - risk_parity_risk; unit: tbt_risk_parity
    * - ``parity_order_body``, ``parity_order_header``, ``parity_order_host_store``
      - EVT_PARITY from the order builder for a body, a session header or a host frame's store word.
-     - review_dr21, risk_dr21, risk_parity_order; missed: ``parity_order_host_store``
+     - review_dr21, risk_dr21, risk_parity_order; unit: tbt_order_tx_cancel_restart,
+       tbt_order_tx_parity_abort and more; unit tests only: ``parity_order_host_store``
    * - ``abort_verdict_on_wire``
      - EVT_ORDER_ABORT for a bad verdict after the order's start word left (time of day set).
-     - fcs_before, forwarding, live_cross_pair, review_dr21 and more
+     - fcs_before, forwarding, live_cross_pair, review_dr21 and more; unit:
+       tbt_order_tx_abort_on_wire, tbt_order_tx_bad_dep and more
    * - ``abort_verdict_at_start``
      - EVT_ORDER_ABORT for a bad verdict that held the start word back (time of day zero).
-     - live_two_verdicts
+     - live_two_verdicts; unit: tbt_order_tx_abort_on_wire, tbt_order_tx_cancel_restart
    * - ``abort_body_parity``, ``abort_header_parity``, ``abort_no_header``
      - EVT_ORDER_ABORT for the other causes, one point each.
-     - review_dr21, risk_dr21, risk_parity_order; missed: ``abort_no_header``
+     - review_dr21, risk_dr21, risk_parity_order; unit: tbt_order_tx_cancel_restart,
+       tbt_order_tx_parity_abort and more; unit tests only: ``abort_no_header``
    * - ``unverified_send``
      - EVT_UNVERIFIED_SEND: a bad verdict after the order's FCS left.
-     - fcs_after, live_cross_pair, live_two_verdicts
+     - fcs_after, live_cross_pair, live_two_verdicts; unit: tbt_order_tx_abort_on_wire,
+       tbt_order_tx_bad_dep and more
    * - ``standing_table_near_full``
      - Fewer than two free entries in the table of standing orders, so cut-through orders with a
        ``dep`` wait.
@@ -184,11 +192,11 @@ the last measured run.
      - An event is dropped and counted in the overflow count.
      - event_queue
    * - ``unit_event_queue_full``
-     - A unit's own event queue drops an event.
+     - The extractor's own event queue is full and drops an event.
      - missed
    * - ``order_queue_full``
      - The order queue has no free entry.
-     - missed
+     - unit: tbt_risk_early, tbt_risk_queue_full and more
    * - ``reset_mid_feed``
      - Reset asserted while both lines carry a frame.
      - reset_mid, reset_points
@@ -197,7 +205,7 @@ the last measured run.
      - reset_mid
    * - ``reset_order_start``
      - Reset asserted one cycle after an order's start word.
-     - missed
+     - reset_points
    * - ``reset_mid_host``
      - Reset asserted with a host frame half sent.
      - reset_points
@@ -213,7 +221,7 @@ the last measured run.
    * - ``first_cycle_axil``, ``first_cycle_host``, ``first_cycle_feed``
      - A register access, a host frame beat or a feed frame start in the first cycle after reset
        ends.
-     - missed
+     - both_legs, error_counts, event_queue, fcs_after and more
 
 The other points are outcomes that only the reference model can tell, such as a latency measured
 from a frame's start lane or a decision exactly on a threshold. The post-check writes the ones a
@@ -376,12 +384,21 @@ exclusions above):
      - 5,758 of 5,845 (98.5%)
      - 1,568 of 1,600 (98.0%)
 
+A point that only unit tests reach is listed with them: the top-level suite has no case yet for a
+risk fail on the price bit or a full order queue (a burst of twelve triggers in one datagram put
+one of the model's bucket checks in the cycle of an order's completion, which the model refuses),
+nor for a size row fault, a host frame store fault or a session without a header, which the
+reference model does not cover.
+
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
 ``--output-split-cfuncs``) into one group per build job (``COVERAGE_BUILD_JOBS``, by default
 ``JOBS``), which the compiler then builds in parallel. Besides the report, the build folder holds
 the merged data (``tests/coverage/merged.dat``), the same data in lcov format (``merged.info``) and
-the annotated sources (``annotated/``).
+the annotated sources (``annotated/``). With ``JOBS=3 COVERAGE_BUILD_JOBS=2`` on a shared
+eight-core machine (load average 18 to 30 from other work) the whole target took 28 minutes, of
+which the top testbench's compile took about 20, with the unit tests running beside it. Unit
+builds that had not changed since the previous run were reused in that measurement.
 
 Tests
 -----
