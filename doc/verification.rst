@@ -193,7 +193,7 @@ that hit each point in the last measured run, with the top-level tests first.
      - event_queue
    * - ``unit_event_queue_full``
      - The extractor's own event queue is full and drops an event.
-     - missed
+     - unit: tbt_msg_extract_event_drops
    * - ``order_queue_full``
      - The order queue has no free entry.
      - unit: tbt_risk_early, tbt_risk_queue_full and more
@@ -384,20 +384,14 @@ exclusions above):
      - 5,758 of 5,845 (98.5%)
      - 1,568 of 1,600 (98.0%)
 
-A point that only unit tests reach is listed with them: the top-level suite has no case yet for a
-risk fail on the price bit or a full order queue (a burst of twelve triggers in one datagram put
-one of the model's bucket checks in the cycle of an order's completion, which the model refuses),
-nor for a size row fault, a host frame store fault or a session without a header, which the
-reference model does not cover.
-
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
 ``--output-split-cfuncs``) into one group per build job (``COVERAGE_BUILD_JOBS``, by default
 ``JOBS``), which the compiler then builds in parallel. Besides the report, the build folder holds
 the merged data (``tests/coverage/merged.dat``), the same data in lcov format (``merged.info``) and
 the annotated sources (``annotated/``). With ``JOBS=3 COVERAGE_BUILD_JOBS=2`` on a shared
-eight-core machine (load average 18 to 30 from other work) the whole target took 28 minutes, of
-which the top testbench's compile took about 20, with the unit tests running beside it. Unit
+eight-core machine (load average 25 to 33 from other work) the whole target took 31 minutes, of
+which the top testbench's compile took about 25, with the unit tests running beside it. Unit
 builds that had not changed since the previous run were reused in that measurement.
 
 Tests
