@@ -95,8 +95,9 @@ tools-check:
 	done; \
 	exit $$missing
 
-# The four CI steps, each counted by its own closing line
-CI_STEPS := lint header test:SIM=$(DEFAULT_SIM) test:SIM=verilator elab mutants
+# The CI steps, each counted by its own closing line. The Verilator pass of the
+# test suite is the coverage build, so the suite runs once in each simulator.
+CI_STEPS := lint header test:SIM=$(DEFAULT_SIM) coverage elab formal mutants
 
 ci:
 	@mkdir -p $(BUILD)/ci; \
@@ -127,13 +128,14 @@ ci:
 	[ $$failed -eq 0 ]
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/tests $(BUILD)/synth $(BUILD)/ci
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/tests $(BUILD)/synth $(BUILD)/ci $(BUILD)/formal \
+		$(BUILD)/mutants $(BUILD)/pnr $(BUILD)/coverage
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree
 MUTANT_JOBS ?= 4
 MUTANT_UNITS ?=
 MUTANT_IDS ?=
-MUTANT_PROOF_JOBS ?= 1
+MUTANT_PROOF_JOBS ?= 4
 mutants:
 	@$(PYTHON) dv/mutants/run.py --sim $(SIM) -j $(MUTANT_JOBS) --build $(abspath $(BUILD))/mutants \
 		--proof-jobs $(MUTANT_PROOF_JOBS) \
