@@ -68,6 +68,18 @@ class ModelError(Exception):
     """The case puts an outcome inside a window the model cannot resolve to the cycle."""
 
 
+@dataclass(frozen=True)
+class Span:
+    """An event field known only to lie in low..high, both included, modulo 2^width."""
+    low: int
+    high: int
+    width: int = 32
+
+    def holds(self, value):
+        size = 1 << self.width
+        return (value - self.low) % size <= (self.high - self.low) % size
+
+
 @dataclass
 class Event:
     """One event record; fields left None are not compared."""
@@ -93,6 +105,10 @@ class Event:
             want = getattr(self, name)
             if want is None:
                 continue
+            if isinstance(want, Span):
+                if not want.holds(getattr(other, name)):
+                    return False
+                continue
             value, mask = want if isinstance(want, tuple) else (want, (1 << 64) - 1)
             if (getattr(other, name) ^ value) & mask:
                 return False
@@ -102,7 +118,9 @@ class Event:
         parts = [CODE_NAME.get(self.code, f"code {self.code:#x}")]
         for name in ("unit", "ident", "flags", "aux", "data0", "data1"):
             value = getattr(self, name)
-            if isinstance(value, tuple):
+            if isinstance(value, Span):
+                parts.append(f"{name}={value.low:#x}..{value.high:#x}")
+            elif isinstance(value, tuple):
                 parts.append(f"{name}={value[0]:#x}/{value[1]:#x}")
             elif value is not None:
                 parts.append(f"{name}={value:#x}")

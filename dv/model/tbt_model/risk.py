@@ -1,6 +1,6 @@
 """Risk gate and pair commands at cycle level: kill, heartbeat, buckets, positions and timeouts."""
 
-from . import engine
+from . import engine, scenario
 from .engine import (ACT_ENTER_LONG, ACT_ENTER_SHORT, BUY, ENTRY_PENDING, EXIT_PENDING, FLAT,
                      HALTED, LONG, SHORT)
 
@@ -97,6 +97,9 @@ class RiskModel(engine.Model):
         self.rates = {}
         self.message_cycles = []
         self.row_injects = []
+        self.size_injects = []
+        self.racing_adjusts = []
+        self.bad_size_rows = {}
         self.bad_rows = {}
         self.row_inhibit = set()
         self.row_cleared = set()
@@ -215,7 +218,12 @@ class RiskModel(engine.Model):
 
     def host_adjust(self, action):
         low = action["cycle"]
-        self.check_quiet(low, f"adjust of instrument {action['instrument']}")
+        if action.get("race"):
+            # An adjust may meet an order's start or done in the update stage. Either order of
+            # the two gives the same sum, and a position check it meets must not depend on it.
+            self.racing_adjusts.append((low, action["instrument"], action["qty"]))
+        else:
+            self.check_quiet(low, f"adjust of instrument {action['instrument']}")
         self.positions[action["instrument"]] += action["qty"]
         self.position_log.append((low + HOST_LANDING, action["instrument"], action["qty"]))
 
@@ -262,6 +270,8 @@ class RiskModel(engine.Model):
                 pstate.direction = 1 if state == LONG else -1
             if state in (ENTRY_PENDING, EXIT_PENDING) and params["pending_timeout"]:
                 pstate.deadline = cycle + params["pending_timeout"]
+                # The timeout starts in the cycle that answers the write
+                pstate.deadline_span = (pstate.deadline, pstate.deadline + HOST_LANDING)
 
     def start_cooldown(self, pstate, params, cycle):
         low = cycle + params["cooldown"]
@@ -275,14 +285,29 @@ class RiskModel(engine.Model):
             if deadline is None or pstate.state not in (ENTRY_PENDING, EXIT_PENDING):
                 continue
             if cycle > deadline + SCAN + SCAN_SLACK:
-                due.append((deadline, pair, pstate.state))
-        for deadline, pair, pending in sorted(due):
+                span = getattr(pstate, "deadline_span", (deadline, deadline))
+                due.append((deadline, pair, pstate.state, span))
+        origin = self.lane_count_origin()
+        for deadline, pair, pending, (low, high) in sorted(due):
             for copy_state in self.pair_copies(pair):
                 if copy_state.state in (ENTRY_PENDING, EXIT_PENDING):
                     copy_state.state = HALTED
                     copy_state.deadline = None
             self.fired_timeouts.append((pair, deadline))
-            self.event("PENDING_TIMEOUT", "LANE", pair, flags=0, aux=pending)
+            # Data0 is the deadline in the lane's count and data1 the count of the scan's visit,
+            # 0 to SCAN - 1 cycles after it
+            low, high = low - origin, high - origin
+            data0 = low & 0xFFFFFFFF if low == high else engine.Span(low, high)
+            self.event("PENDING_TIMEOUT", "LANE", pair, flags=0, aux=pending, data0=data0,
+                       data1=engine.Span(low, high + SCAN - 1))
+
+    def lane_count_origin(self):
+        """Port cycle in which the lanes' cycle count is 0. With rst_n high from cycle r, the
+        synchronized reset deasserts in cycle r + 2, where the count still holds its reset value,
+        and the count moves on from the next edge."""
+        releases = [release for _, release in sorted(self.scenario.resets)]
+        release = releases[self.segment - 1] if self.segment else scenario.FIRST_RELEASE
+        return scenario.first_ready_cycle(release) - 1
 
     def host_snapshot(self, action):
         if not self.frames_open(action["cycle"]) and self.last_close is not None and \
@@ -342,6 +367,17 @@ class RiskModel(engine.Model):
         if instrument in self.row_cleared:
             self.row_cleared.discard(instrument)
             self.row_inhibit.discard(instrument)
+        # A bad size row reads as zero sizes and is written back good by the token that finds
+        # it. The lanes are not told.
+        for inject in [c for c in self.size_injects if c < now]:
+            self.size_injects.remove(inject)
+            self.bad_size_rows[instrument] = now
+        if instrument in self.bad_size_rows and now > self.bad_size_rows[instrument] + 3:
+            del self.bad_size_rows[instrument]
+            self.event("PARITY", "BOOK", instrument, flags=8, data0=0, data1=0)
+            for book in (self.market.committed["book"], state["book"]):
+                book[instrument].bid_size = 0
+                book[instrument].ask_size = 0
         top = super().apply_book(message, state)
         if top is not None and instrument in self.row_inhibit:
             state["crossed"].add(instrument)
@@ -352,6 +388,12 @@ class RiskModel(engine.Model):
             if near(now + 8, action["cycle"] - 1, action["cycle"] + HOST_LANDING):
                 raise ModelError(f"row injection at {action['cycle']} meets a token")
         self.row_injects.append(action["cycle"] + HOST_LANDING)
+
+    def host_size_inject(self, action):
+        for now, _ in self.message_cycles:
+            if near(now + 8, action["cycle"] - 1, action["cycle"] + HOST_LANDING):
+                raise ModelError(f"size row injection at {action['cycle']} meets a token")
+        self.size_injects.append(action["cycle"] + HOST_LANDING)
 
     def host_book_clear(self, action):
         instrument = action["instrument"]
@@ -457,6 +499,7 @@ class RiskModel(engine.Model):
             pstate.direction = -1
         if new_state in (ENTRY_PENDING, EXIT_PENDING) and cfg["pending_timeout"]:
             pstate.deadline = now + DECISION + cfg["pending_timeout"]
+            pstate.deadline_span = (pstate.deadline, pstate.deadline)
         return new_state
 
     def event(self, name, unit, ident=None, optional=False, **fields):
@@ -636,6 +679,14 @@ class RiskModel(engine.Model):
             headroom = limit - position if buy else limit + position
             if headroom < leg["qty"]:
                 fails = True
+            for landing, changed, qty in self.racing_adjusts:
+                if changed == instrument and near(landing, now + POSITION_READ - HOST_LANDING - 2,
+                                                  now + POSITION_READ + 2):
+                    outcomes = {room < leg["qty"] for room in (headroom, headroom + qty,
+                                                                headroom - qty)}
+                    if len(outcomes) > 1:
+                        raise ModelError(f"adjust of {instrument} at {landing} decides the "
+                                         f"position check of a message in cycle {now}")
         return fails
 
     def open_delivery(self, delivery):
