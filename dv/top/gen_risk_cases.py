@@ -1077,6 +1077,162 @@ def case_remap():
     return finish(case, host, cycle + 100)
 
 
+# Pending timeouts
+
+def case_pending_timeout():
+    """Pending timeouts of entries, an exit and a forced state on pairs of every lane, with the
+    deadline and the firing count of each EVT_PENDING_TIMEOUT compared."""
+    config = risk_config(num_pairs=0)
+    timeouts = {0: 300, 1: 2000, 2: 700, 3: 800, 5: 833}
+    for pair in range(6):
+        base.add_pair(config, pair, leg_a(pair), leg_b(pair),
+                      pending_timeout=timeouts.get(pair, 0))
+    case = scenario.Scenario("risk_pending_timeout", GENERATOR, config)
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(6))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+
+    # Pair 3 forced pending, pairs 0, 1, 2 and 5 enter, pair 4 (no timeout) enters and waits
+    host.command(t + 100, 3, CMD_FORCE_STATE, engine.ENTRY_PENDING)
+    send(case, 1001, [quote(leg_a(p), up) for p in (0, 1, 2, 4)], t + 300, tag="entries")
+    send(case, 1002, [quote(leg_a(5), up)], t + 420, tag="late_entry", lane=4)
+
+    # Pair 1 is filled and its exit times out instead
+    host.command(t + 600, 1, CMD_CONFIRM_FILL)
+    send(case, 1003, [quote(leg_a(1), BID_A)], t + 900, tag="exit")
+    cycle = t + 3400
+    for pair in range(6):
+        cycle = host.status(cycle, pair, engine.ENTRY_PENDING if pair == 4 else engine.HALTED)
+    host.counts(cycle)
+    case.config["covers"] = ["pending_timeout_record"]
+    return finish(case, host, cycle + 100)
+
+
+# Book size rows
+
+def case_parity_size():
+    """A size row with parity injected: the next size token on it finds the error, reads zero
+    sizes and writes the row back good, with EVT_PARITY and no inhibit, so the message still
+    triggers its pair."""
+    case = scenario.Scenario("risk_parity_size", GENERATOR, risk_config(num_pairs=3))
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(3))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+
+    # The bid size token of the first quote writes the bad row, the second quote finds it
+    host.write(t + 200, "PARITY_INJECT", 8, window=WINDOW_BOOK, op="size_inject")
+    send(case, 1001, [quote(leg_a(0), BID_A, size=51)], t + 300, tag="size_write")
+    send(case, 1002, [quote(leg_a(0), up, size=52), quote(leg_a(1), up)], t + 600,
+         tag="size_found")
+    send(case, 1003, [quote(leg_a(2), up, size=53)], t + 900, tag="other")
+    cycle = t + 1200
+    for instrument in (leg_a(0), leg_a(2)):
+        cycle = host.write(cycle, "BOOK_READ", instrument)
+        for name, field in (("BOOK_BID_PRICE", "bid"), ("BOOK_ASK_PRICE", "ask"),
+                            ("BOOK_BID_SIZE", "bid_size"), ("BOOK_ASK_SIZE", "ask_size")):
+            cycle = host.read(cycle, name, lambda m, i=instrument, f=field:
+                              getattr(m.market.committed["book"][i], f))
+    cycle = host.read(cycle, "PARITY_COUNT", lambda m: m.parity_count(), window=WINDOW_BOOK)
+    host.counts(cycle)
+    case.config["covers"] = ["parity_book_size"]
+    return finish(case, host, cycle + 100)
+
+
+# Host adjusts against passing orders
+
+ADJUST_ROUNDS = 3
+
+
+def case_adjust_race():
+    """Review DR-8: adjusts of the traded instruments land on every phase of eight queued orders'
+    start decisions and FCS ends. Each round triggers four new pairs, and every position is read
+    back once the orders and adjusts are done."""
+    config = risk_config(num_pairs=4 * ADJUST_ROUNDS)
+    case = scenario.Scenario("risk_adjust_race", GENERATOR, config)
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(4 * ADJUST_ROUNDS))
+    rng = random.Random(88)
+    instruments = []
+    cycle0s = []
+    for round_index in range(ADJUST_ROUNDS):
+        pairs = range(4 * round_index, 4 * round_index + 4)
+        legs = [leg(p) for p in pairs for leg in (leg_a, leg_b)]
+        instruments += legs
+        cycle0 = stop_traffic(case, host, pairs, TRAFFIC_START + 300 + 600 * round_index,
+                              1001 + round_index)
+        cycle0s.append(cycle0)
+
+        # Commits 20 cycles apart against orders 18 apart, starting one cycle later each round,
+        # so the landings walk across every phase of the starts and the FCS ends
+        commit = cycle0 + 10 + round_index - LINE_SPACING
+        for index in range(9):
+            instrument = legs[index % len(legs)]
+            qty = rng.choice((-7, -3, 2, 5, 11))
+            host.write(commit, "ADJUST_QTY", qty & 0xFFFFFFFF)
+            host.write(commit + LINE_SPACING, "ADJUST_COMMIT", instrument, op="adjust",
+                       instrument=instrument, qty=qty, race=True)
+            commit += 2 * LINE_SPACING
+    cycle = TRAFFIC_START + 300 + 600 * ADJUST_ROUNDS
+    for instrument in instruments:
+        cycle = host.position(cycle, instrument)
+    host.counts(cycle)
+    case.config["covers"] = ["adjust_meets_orders"]
+    return finish(case, host, cycle + 100)
+
+
+# DR-21 across channels
+
+def case_dr21_channels():
+    """The bad FCS variant of risk_dr21 with the sell and the buy in frames of two channels: the
+    seller's frame on channel 0 ends bad while its sell is on the wire, and the buy comes from a
+    good channel 1 frame while the sell is queued, so it must fail on position."""
+    config = risk_config()
+    case = scenario.Scenario("risk_dr21_channels", GENERATOR, config)
+    host = Host(case)
+    rng = random.Random(61)
+    instrument = 60
+    seller, buyer = 0, 1
+    lead_pair(config, seller, instrument, instrument + 1, 50)
+    base.add_pair(config, buyer, instrument + 2, instrument, qty_a=1, qty_b=50,
+                  mu=(BID_A + base.ASK_A - (BID_A + base.ASK_A) // 2) * Q24)
+    config["instruments"][str(instrument)]["limits"]["max_position"] = 100
+    config["instruments"][str(instrument + 2)]["channel"] = 1
+    base.both_lines(case, 0, base.load_book(1000, [instrument], [instrument + 1]), TRAFFIC_START,
+                    tag="book0")
+    book1 = base.load_book(1000, [instrument + 2], [])
+    book1.channel = 1
+    base.both_lines(case, 1, book1, TRAFFIC_START + 150, tag="book1")
+    host.adjust(TRAFFIC_START - FREEZE + 200, instrument, 100)
+
+    # M1 on channel 0 makes the seller sell 50 of I and ends its frame while the sell is on the
+    # wire. M2 on channel 1, on line B ten cycles after M1, makes the buyer buy 50 of I.
+    start = TRAFFIC_START + 400
+    head = base.filler(1, rng) + [quote(instrument, BID_A + STEP)]
+    tail = 6
+    while True:
+        quotes = head + base.filler(tail, random.Random(tail))
+        probe = xgmii.Transfer(0, start, 0, feed.build_frame(base.CHANNELS[0],
+                                                             feed.Datagram(0, 1001, quotes)))
+        if probe.end_cycle() - price_cycle(probe, 1) >= engine.TICK_TO_TRADE + 8:
+            break
+        tail += 1
+    sell_frame, _ = base.both_lines(case, 0, feed.Datagram(0, 1001, quotes), start, tag="sell",
+                                    a_error="fcs", b_copy=False)
+    sell_cycle0 = price_cycle(sell_frame, 1)
+    buy = [quote(instrument + 2, BID_A + 14)]
+    line_b = sell_cycle0 + 10 - price_offset(buy)
+    line_a = sell_frame.end_cycle() + 20
+    base.both_lines(case, 1, feed.Datagram(1, 1001, buy), line_a, tag="buy",
+                    skew=line_b - line_a)
+    assert sell_frame.end_cycle() > sell_cycle0 + risk.GATE + 10, "the sell's verdict is too early"
+    cycle = host.position(start + 800, instrument)
+    host.counts(cycle)
+    case.config["covers"] = ["queued_sell_no_credit_channels"]
+    return finish(case, host, cycle + 100)
+
+
 CASE_BUILDERS = {
     "risk_kill": case_kill,
     "risk_kill_sweep": case_kill_sweep,
@@ -1093,6 +1249,10 @@ CASE_BUILDERS = {
     "risk_parity_lane": case_parity_lane,
     "risk_parity_risk": case_parity_risk,
     "risk_remap": case_remap,
+    "risk_pending_timeout": case_pending_timeout,
+    "risk_parity_size": case_parity_size,
+    "risk_adjust_race": case_adjust_race,
+    "risk_dr21_channels": case_dr21_channels,
 }
 
 
