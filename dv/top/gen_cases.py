@@ -526,6 +526,27 @@ def case_reset_mid():
     return finish(case, again + 600)
 
 
+def case_blank_overrun():
+    """Bad live frames whose last beats the arbiter blanks after the verdict: started in lane 0
+    the last FCS byte shares the word of the last payload byte and two beats are blanked, started
+    in lane 4 it lands in the next word and one is. Each bad copy, with a bad FCS or an /E/, is
+    followed by its good copy on line B."""
+    case = scenario.Scenario("blank_overrun", GENERATOR, base_config(num_pairs=1))
+    rng = random.Random(17)
+    book_for(case, 1000, TRAFFIC_START, [0])
+    cycle = TRAFFIC_START + 300
+    seq = 1001
+    for lane, error, count in ((0, "fcs", 3), (4, "fcs", 3), (0, "xgmii", 8), (4, "xgmii", 1),
+                               (0, "fcs", 20), (4, "fcs", 0)):
+        quotes = filler(count, rng) + [feed.Quote(leg_a(0), side=0, price=BID_A + STEP * (seq % 2),
+                                                  size=50)]
+        both_lines(case, 0, feed.Datagram(0, seq, quotes), cycle, lane=lane, tag=f"bad{seq}_",
+                   a_error=error, skew=400)
+        cycle += 800
+        seq += 1
+    return finish(case, cycle)
+
+
 CASE_BUILDERS = {
     "one_pair": case_one_pair,
     "lanes_load": case_lanes_load,
@@ -542,6 +563,7 @@ CASE_BUILDERS = {
     "seq_wrap": case_seq_wrap,
     "forwarding": case_forwarding,
     "shadow_report": case_shadow_report,
+    "blank_overrun": case_blank_overrun,
 }
 
 

@@ -4,7 +4,7 @@ import copy
 import heapq
 from dataclasses import dataclass, field
 
-from . import arb, extract, order, rx, zmath
+from . import arb, extract, order, rx, xgmii, zmath
 
 TICK_TO_TRADE = 26
 UNIT = {"CTRL": 0x0, "RX_A": 0x1, "RX_B": 0x2, "ARB": 0x3, "EXTRACT": 0x4, "BOOK": 0x5,
@@ -885,7 +885,47 @@ class Model:
                 self.event(name, "EXTRACT", ident, flags=replay)
         if not delivery.good and delivery.source == "live":
             # Beats after a bad verdict lose their bytes, so the last message may overrun
-            self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, optional=True)
+            blanked = self.blanked_overrun(delivery)
+            if blanked is None:
+                self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, optional=True)
+            elif blanked:
+                aux, data0 = blanked
+                self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, aux=aux, data0=data0,
+                           data1=0)
+
+    def blanked_overrun(self, delivery):
+        """The EVT_MSG_OVERRUN of a live frame whose FCS or /E/ fails at its full length, as
+        (aux, data0), or () when its blanking starts on a message boundary. None where the
+        model does not follow the blanking: another reason, a frame cut short or padded, or a
+        message that is not whole in the payload."""
+        frame = delivery.frame
+        transfer = frame.transfer
+        length = len(frame.payload)
+        if set(frame.reasons) - {"fcs", "xgmii_error"} or not delivery.timed or length == 0 or \
+                len(transfer.frame) != frame.payload_offset + length or delivery.msg_events:
+            return None
+
+        # The verdict is shown in F+1 and broadcast at once, so the parts shown from F+2 on,
+        # the MAC beats of port words F-1 on, carry no byte
+        def lane0_offset(index):
+            return index - (transfer.lane + xgmii.PREAMBLE_BYTES + frame.payload_offset
+                            + index) % 8
+
+        last_word = frame.payload_byte_cycle(length - 1)
+        eof_offset = lane0_offset(length - 1)
+        blank = eof_offset - 8 * (last_word - (transfer.fcs_cycle() - 1))
+        config = self.config["extract"]
+        length_field = extract._field(config["length"])
+        start = config["header_len"]
+        while start < length:
+            size = length_field.unpack(frame.payload, start)
+            if start >= blank:
+                return ()
+            if start + size > blank:
+                landed = start + length_field.end <= blank
+                return ((size if landed else 0) << 16) | start, (eof_offset + 1) & 0xFFFF
+            start += size
+        return ()
 
     def frame_open(self, delivery, cycle):
         """Whether the frame's id is still open for a record in `cycle`. A verdict applies to every
