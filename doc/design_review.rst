@@ -76,7 +76,7 @@ test does not exist yet says so.
      - high
      - The gate owns positions. The host changes one only by a signed adjust through the gate's update
        stage, and writes limits field by field.
-     - ``tbt_risk_adjust_race``, ``tbt_book_limit_fanout``
+     - ``tbt_risk_adjust_race``, ``tbt_book_limit_fanout``, ``top_risk_adjust_race``
    * - DR-9
      - A body commit lands while an order for the same instrument streams the old body, so the frame
        mixes two bodies under one checksum.
@@ -231,5 +231,6 @@ test does not exist yet says so.
        against the short limit, in the lanes' headroom and in the gate's subtraction.
      - ``tbt_pair_lane_queue_credit``, ``tbt_risk_no_credit``,
        ``top_risk_dr21`` (the sell on the wire, and the sell cancelled by a parity error),
+       ``top_risk_dr21_channels`` (the sell cut by a bad FCS, the buy on another channel),
        ``top_review_dr21`` (the sell and the buy in frames of two channels, with a bad FCS and with
        a parity abort)

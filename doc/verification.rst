@@ -65,6 +65,13 @@ Where the model cannot know a cycle, it does not check one. This covers orders o
 whose start depends on the replay's drain rate, and orders that follow a frame cut short by a bad
 verdict before its start word. Their contents and their order on the port are still checked.
 
+The model also knows which beats of a bad live frame the line arbiter blanks. For a frame that fails
+its FCS or an /E/ at its full length, these are the parts shown from two cycles after the word with
+the last FCS byte, so the model gives the EVT_MSG_OVERRUN of the message they cut off with every
+field. For other bad live frames that event may or may not come. The deadline in an
+EVT_PENDING_TIMEOUT is counted in the lanes' cycle count, which is 0 in cycle r+2 when ``rst_n`` is
+high from cycle r, and the scan's visit may come up to 63 cycles after it.
+
 The flow tests (throughput, feed health, the event queue, resets and error counters) are written by
 ``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
 ``tbt_model.flow``, adds to the block model what these tests need: each line's 16 descriptor slots
@@ -266,6 +273,11 @@ Tests
        its good copy.
      - DR-4: orders start 3 cycles after the good verdict, the bad frame's queued orders leave no
        trace in sequence numbers or positions
+   * - blank_overrun
+     - Six live frames that fail, four by their FCS and two by an /E/, started in lane 0 (two
+       beats blanked after the verdict) and in lane 4 (one beat), each followed by its good copy.
+     - EVT_MSG_OVERRUN of every bad frame with the cut message's length and offset in ``aux`` and
+       the ``eof`` beat's offset plus one in ``data0``, EVT_FRAME_BAD
    * - throughput
      - Both lines at full line rate, B 30 cycles behind A: 1,000 datagrams of 60 one-sided
        24-byte messages (1,484-byte IPv4 datagrams, 1,502-byte frames, a 12-byte average gap),
@@ -354,6 +366,26 @@ Tests
        loaded.
      - The pair holds until the copy is done, then trades on the new instrument's prices, limit
        and position
+   * - risk_pending_timeout
+     - Pending timeouts of 300 to 2,000 cycles on pairs of all four lanes: four entries, one exit
+       after a fill and one state forced by FORCE_STATE, and a pair without a timeout that waits.
+     - Each EVT_PENDING_TIMEOUT with its pending state, the deadline in the lanes' cycle count
+       (a range of 13 cycles for the forced state) and the visit 0 to 63 cycles after it, the pairs
+       HALTED
+   * - risk_parity_size
+     - PARITY_INJECT bit 3, then a quote whose size token writes the bad size row and a later one
+       on the same instrument that triggers its pair.
+     - EVT_PARITY with flag bit 3, the order at 26 cycles (no inhibit), the row's sizes read as
+       zero and merged, PARITY_COUNT
+   * - risk_adjust_race
+     - DR-8: three rounds of eight queued orders 18 cycles apart, each with nine adjusts of the
+       traded instruments committed 20 cycles apart, so the landings walk across the start
+       decisions and FCS ends.
+     - Every traded instrument's position read back after the traffic, pass and fail counts
+   * - risk_dr21_channels
+     - DR-21 with the sell in a channel 0 frame on line A that fails its FCS while the sell is on
+       the wire, and the buy from a channel 1 frame on line B ten cycles after the sell's price.
+     - The buy fails with the position bit, the sell is aborted, the position stays at +100
    * - live_winner
      - Line A streams a 1,500-byte datagram of channel X, and 10 cycles after it starts line B's
        first copy of channel Y's next datagram arrives with a trigger. Then the same with the
@@ -477,3 +509,10 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - pass
      - 93 of 93 orders at 26 cycles, with skews of 44 to 115 cycles
+   * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
+       blank_overrun
+     - pass
+     - not run
+     - Each timeout's deadline exact (the forced one within its 13 cycles) and its visit 0 to 63
+       cycles later. 27 adjusts landing from 16 cycles before to 32 cycles after a start word. Six
+       blanked overruns, with one and two beats blanked
