@@ -4,7 +4,7 @@ import copy
 import heapq
 from dataclasses import dataclass, field
 
-from . import arb, extract, order, rx, zmath
+from . import arb, extract, order, rx, xgmii, zmath
 
 TICK_TO_TRADE = 26
 UNIT = {"CTRL": 0x0, "RX_A": 0x1, "RX_B": 0x2, "ARB": 0x3, "EXTRACT": 0x4, "BOOK": 0x5,
@@ -68,6 +68,18 @@ class ModelError(Exception):
     """The case puts an outcome inside a window the model cannot resolve to the cycle."""
 
 
+@dataclass(frozen=True)
+class Span:
+    """An event field known only to lie in low..high, both included, modulo 2^width."""
+    low: int
+    high: int
+    width: int = 32
+
+    def holds(self, value):
+        size = 1 << self.width
+        return (value - self.low) % size <= (self.high - self.low) % size
+
+
 @dataclass
 class Event:
     """One event record; fields left None are not compared."""
@@ -93,6 +105,10 @@ class Event:
             want = getattr(self, name)
             if want is None:
                 continue
+            if isinstance(want, Span):
+                if not want.holds(getattr(other, name)):
+                    return False
+                continue
             value, mask = want if isinstance(want, tuple) else (want, (1 << 64) - 1)
             if (getattr(other, name) ^ value) & mask:
                 return False
@@ -102,7 +118,9 @@ class Event:
         parts = [CODE_NAME.get(self.code, f"code {self.code:#x}")]
         for name in ("unit", "ident", "flags", "aux", "data0", "data1"):
             value = getattr(self, name)
-            if isinstance(value, tuple):
+            if isinstance(value, Span):
+                parts.append(f"{name}={value.low:#x}..{value.high:#x}")
+            elif isinstance(value, tuple):
                 parts.append(f"{name}={value[0]:#x}/{value[1]:#x}")
             elif value is not None:
                 parts.append(f"{name}={value:#x}")
@@ -867,7 +885,47 @@ class Model:
                 self.event(name, "EXTRACT", ident, flags=replay)
         if not delivery.good and delivery.source == "live":
             # Beats after a bad verdict lose their bytes, so the last message may overrun
-            self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, optional=True)
+            blanked = self.blanked_overrun(delivery)
+            if blanked is None:
+                self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, optional=True)
+            elif blanked:
+                aux, data0 = blanked
+                self.event("MSG_OVERRUN", "EXTRACT", ident, flags=0, aux=aux, data0=data0,
+                           data1=0)
+
+    def blanked_overrun(self, delivery):
+        """The EVT_MSG_OVERRUN of a live frame whose FCS or /E/ fails at its full length, as
+        (aux, data0), or () when its blanking starts on a message boundary. None where the
+        model does not follow the blanking: another reason, a frame cut short or padded, or a
+        message that is not whole in the payload."""
+        frame = delivery.frame
+        transfer = frame.transfer
+        length = len(frame.payload)
+        if set(frame.reasons) - {"fcs", "xgmii_error"} or not delivery.timed or length == 0 or \
+                len(transfer.frame) != frame.payload_offset + length or delivery.msg_events:
+            return None
+
+        # The verdict is shown in F+1 and broadcast at once, so the parts shown from F+2 on,
+        # the MAC beats of port words F-1 on, carry no byte
+        def lane0_offset(index):
+            return index - (transfer.lane + xgmii.PREAMBLE_BYTES + frame.payload_offset
+                            + index) % 8
+
+        last_word = frame.payload_byte_cycle(length - 1)
+        eof_offset = lane0_offset(length - 1)
+        blank = eof_offset - 8 * (last_word - (transfer.fcs_cycle() - 1))
+        config = self.config["extract"]
+        length_field = extract._field(config["length"])
+        start = config["header_len"]
+        while start < length:
+            size = length_field.unpack(frame.payload, start)
+            if start >= blank:
+                return ()
+            if start + size > blank:
+                landed = start + length_field.end <= blank
+                return ((size if landed else 0) << 16) | start, (eof_offset + 1) & 0xFFFF
+            start += size
+        return ()
 
     def frame_open(self, delivery, cycle):
         """Whether the frame's id is still open for a record in `cycle`. A verdict applies to every
