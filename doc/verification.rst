@@ -512,7 +512,7 @@ the test runner and from Verilator 5.052 with the same options and random initia
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass
-     - not run
+     - pass
      - Each timeout's deadline exact (the forced one within its 13 cycles) and its visit 0 to 63
        cycles later. 27 adjusts landing from 16 cycles before to 32 cycles after a start word. Six
        blanked overruns, with one and two beats blanked
