@@ -43,8 +43,12 @@ module tbt_msg_extract_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (ext_book_token.valid && ext_book_token.early) |-> (ext_book_token.ctx == CTX_W'(CTX_LIVE_A)));
 
-  // Tokens of one context leave in the order they were decided
+  // Tokens of one context leave in the order they were decided. The stamps wrap, so a context
+  // idle for half their range is compared afresh.
+  localparam int unsigned IDLE_LIMIT = 2 ** (STAMP_W - 2);
+
   logic [NUM_CTX-1:0][STAMP_W-1:0] last_stamp_q;
+  logic [NUM_CTX-1:0][STAMP_W-1:0] idle_q;
   logic [NUM_CTX-1:0] seen_q;
   logic [STAMP_W-1:0] stamp_step;
 
@@ -53,10 +57,20 @@ module tbt_msg_extract_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_stamp_q <= '0;
+      idle_q <= '0;
       seen_q <= '0;
-    end else if (ext_book_token.valid && (ext_book_token.ctx < CTX_W'(NUM_CTX))) begin
-      last_stamp_q[ext_book_token.ctx] <= ext_book_token.stamp;
-      seen_q[ext_book_token.ctx] <= 1'b1;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (ext_book_token.valid && (ext_book_token.ctx == CTX_W'(ctx))) begin
+          last_stamp_q[ctx] <= ext_book_token.stamp;
+          idle_q[ctx] <= '0;
+          seen_q[ctx] <= 1'b1;
+        end else if (idle_q[ctx] == STAMP_W'(IDLE_LIMIT)) begin
+          seen_q[ctx] <= 1'b0;
+        end else begin
+          idle_q[ctx] <= idle_q[ctx] + STAMP_W'(1);
+        end
+      end
     end
   end
 
