@@ -118,12 +118,12 @@ module tbt_order_tx_chk
     end
   end
 
-  always_comb begin
-    if (rst_n) begin
-      one_started : assert (started <= 1);
-      free_in_range : assert (ord_risk_free <= (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
-    end
-  end
+  one_started :
+  assert property (@(posedge clk) disable iff (!rst_n) started <= 1);
+
+  free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ord_risk_free <= (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
 
   packed_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
