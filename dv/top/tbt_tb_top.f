@@ -1,4 +1,15 @@
 -f rtl/tbt_top.f
+dv/checkers/tbt_book_chk.sv
+dv/checkers/tbt_ctrl_chk.sv
+dv/checkers/tbt_fifo_chk.sv
+dv/checkers/tbt_line_arb_chk.sv
+dv/checkers/tbt_replay_buf_chk.sv
+dv/checkers/tbt_msg_extract_chk.sv
+dv/checkers/tbt_order_tx_chk.sv
+dv/checkers/tbt_pair_lane_chk.sv
+dv/checkers/tbt_risk_chk.sv
+dv/checkers/tbt_rx_mac_chk.sv
+dv/checkers/tbt_time_stats_err_chk.sv
 dv/top/tbt_tb_xgmii_src.sv
 dv/top/tbt_tb_xgmii_mon.sv
 dv/top/tbt_tb_axil_drv.sv
