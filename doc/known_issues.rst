@@ -8,8 +8,22 @@ corruption or hang.
 Features not yet built
 ----------------------
 
-- The ``coverage``, ``formal`` and ``pnr`` targets and the equivalence check of a routed netlist do
-  not exist yet, because every unit first had to run at the top level.
+- ``make pnr`` does not reach a routed layout. At the reduced sizes of ``syn/config_reduced.mk``
+  the block still synthesizes to about 745,000 cells, because the risk gate keeps its tables for
+  256 pairs and every lane keeps its full-width math, and the flow was stopped for lack of memory
+  after clock tree synthesis (timing repair needed more than 6.5 GB beside the other work of the
+  machine). Routing, the router's DRC count, setup and hold slack at the WC and BC corners, the
+  report check on real reports and the equivalence of the routed netlist were therefore not
+  reached. The synthesized netlist of the same sizes passes ``top_one_pair`` and leaves reset with
+  every control output known (``make pnr-gate-one-pair``, ``make pnr-gate-reset``).
+- Two of the five formal properties are not proved in full. Delivery once and in order is proved
+  to a depth of 10 cycles only, without gaps, host writes or wrap. State after a bad frame equal to
+  the state before it has no closed proof: the order builder's part does not close and the book,
+  lane and risk parts have no harness. The FCS part of the frame end proof does not close either,
+  so the FCS is checked in simulation only. The verification plan's Formal proofs section gives
+  each one's state.
+- The risk gate has no pair-count parameter. It keeps its tables for 256 pairs at every size of
+  ``tbt_top``, so the proofs use 2 of its 256 pairs and the reduced layout cannot shrink it.
 
 Targets not yet met or measured
 -------------------------------
@@ -24,9 +38,6 @@ Targets not yet met or measured
   The extractor, the order builder, the lane and the book were each synthesized alone with their
   own constraints during the work and met 2.56 ns by the layout estimate; those runs are not part
   of the project's targets.
-- The design with both lines live is 1,148,900 cells, 9% more than before, and synthesis counts
-  about 31% of the gates in the lanes' state machines, which hold three trigger-state versions per
-  pair in flops.
 - An order of a cut-through channel whose mask is not empty waits while 15 or more of the
   16 standing-order entries are taken, so it misses cycle 26. With the longest frame that goes live
   this cannot happen, but a long frame delivered from a replay buffer while both lines are busy can
@@ -59,8 +70,9 @@ Weaknesses found by reasoning
   so neither has the answer to the host's write.
 - A host that commits a slot on a new instrument before clearing it on the old one leaves that pair
   marked until the new instrument is committed again.
-- The lane's exact cooldown compare relies on every update that writes a deadline also clearing the
-  armed flag. No assertion checks this yet.
+- The line arbiter can show a channel's gap for a single cycle, when a held ahead-frame is followed
+  a cycle later by the expected frame's start. The lanes then hold back the decisions of exactly
+  the next cycle on that channel's pairs, which the lane checker asserts (``gap_holds_decision``).
 - PAIR_STATUS has no bit that shows a leg's remap mark.
 - A quote dropped by the band check still writes its sizes, because sizes take their own path and
   are not band-checked.
@@ -104,30 +116,30 @@ Verification gaps
   64 cycles and fewer frames fell in it.
 - The deliberate test bugs M43 and M52, drawn in the new logic, left the table because their lines
   were rewritten. Each was equivalent: a host status loop whose extra pass wraps onto row 0, and a
-  default overwritten before use. Both waivers are already taken.
+  default overwritten before use. M13 is now proved equivalent by eqy in ``make mutants``, so one
+  waiver is taken (M20). The eqy proof of M20 did not finish within an hour, because the lane
+  splits into about 2,100 partitions.
 - The Murphi models were not run again after the RTL of both lines live was written, and their
   files did not change.
-
-- Line and branch coverage is not measured yet.
-- PARITY_INJECT bit 3 (the book's size rows) is exercised only by the book's unit tests, not at the
-  top level.
+- Five cover points are reached only by unit tests, not at the top level: ``risk_fail_price``,
+  ``risk_fail_queue_full`` with ``order_queue_full``, ``parity_book_size_row``,
+  ``parity_order_host_store`` and ``abort_no_header``. The model refused a burst case that would
+  fill the order queue, and it has no case of a host store parity error or a missing header.
+- The cover points of latency, rollback, replay, forwarding and the other outcomes that only the
+  model can judge are still written by the post-checks to ``cover.txt`` and are not covergroups.
+  ``kill_on_wire`` and ``heartbeat_lapse_on_wire`` are taken at the cycle the event is taken, not
+  at the kill or lapse itself, and ``parity_risk_*`` credits the table of the last PARITY_INJECT
+  write, because the risk gate's EVT_PARITY does not name its table.
 - The reference model does not check the start cycle of an order whose token waited in the
   extractor (a template that does not qualify or a buffer token), and leaves an epoch id in an
   event record uncompared when another frame opened or an id was freed within 4 cycles.
 - The Murphi arbitration model does not cover the line arbiter's start decision at a frame's first
   word, the withdrawal of a tentative frame or a known-good replay that moves its channel on after
   its last part.
-- In ``top_risk_dr21`` the variant with the sell cut by a bad FCS carries the buy in the same frame,
-  so the buy is squashed with it and that variant does not exercise the queued-sell rule. The other
-  two variants do, and ``top_review_dr21`` puts the sell and the buy in frames of two channels.
-- No top-level test races a host adjust against passing orders (review DR-8), and no test checks
-  the data words of EVT_PENDING_TIMEOUT.
-- No test covers the EVT_MSG_OVERRUN that a bad live frame raises for the bytes the line arbiter
-  blanks after its verdict.
 - A bad verdict that arrives while the last beat of a good replay still waits for the extractor is
   broadcast at once, and that beat is taken after it. No test covers this case.
-- The lanes treat a channel's gap status as an inhibit in every cycle, so a short glitch of that
-  status would drop triggers silently. No assertion guards it yet.
+- No test holds back a decision because of a gap. The lane's unit testbench never drives the gap
+  bits, and with the gap ignored by the lane the top-level gap tests still pass.
 
 Open questions of the specification
 -----------------------------------
@@ -152,3 +164,6 @@ builder, extractor and pair lane sections. These remain:
   point above).
 - The epoch and mask fields of an ORDER_ABORT for an order cancelled by a parity error are not
   stated.
+- The order builder section puts an order's /S/ word two cycles after its start, which makes w+3
+  the last cycle of a new /S/ word after a kill written in cycle w, and the risk section counts
+  three cycles and gives w+4. The stop proof checks the risk section's bound.
