@@ -56,9 +56,19 @@ module tbt_ctrl_chk
     end
   end
 
+  // A run from a random start state reaches its first clock edge before the first reset has
+  // acted on the flops, so that edge is not checked.
+  logic past_first_edge;
+
+  initial past_first_edge = 1'b0;
+
+  always @(posedge clk) begin
+    past_first_edge <= 1'b1;
+  end
+
   no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
-                   && !s_axil_bvalid && !s_axil_rvalid && !m_axis_evt_tvalid);
+  assert property (@(posedge clk) !rst_n && past_first_edge |-> !s_axil_awready && !s_axil_wready
+                   && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !m_axis_evt_tvalid);
 
   no_ready_after_reset :
   assert property (@(posedge clk) rst_n && !settled |-> !s_axil_awready && !s_axil_wready
