@@ -14,7 +14,8 @@ Testbench
 
 The testbench (``dv/top``) is plain SystemVerilog with modules, tasks and queues, and it builds in
 the simulator and in Verilator 5.052 (``--binary --timing --assert``). Every run starts from a
-random initial state with assertions on.
+random initial state with assertions on, and the bound checker of every unit (``dv/checkers``) is
+compiled in, so the units' assertions run in every top-level test as well as in the unit tests.
 
 .. list-table::
    :header-rows: 1
