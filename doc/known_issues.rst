@@ -29,15 +29,21 @@ Targets not yet met or measured
 -------------------------------
 
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figure in the README).
-  With both lines live the worst slack is -728 ps, from the book's host target register through
-  its large fan-out into the size array's forwarding compares and row flags, and the layout
-  estimate of the period is 2,650 ps, whose latest path is in a lane's z multiplier. An earlier run
-  on nearly the same RTL put the estimate at 2,727 ps with its latest path from a receive MAC's
-  verdict through the risk gate's squash, because the verdict masks now reach every stage of the
-  gate in the cycle they are shown. The lanes' queue sums are no longer among the worst paths.
-  The extractor, the order builder, the lane and the book were each synthesized alone with their
-  own constraints during the work and met 2.56 ns by the layout estimate; those runs are not part
-  of the project's targets.
+  The worst slack is -968 ps and the layout estimate of the period 3,103 ps, against -728 ps and
+  2,650 ps before. The book's host target was copied per reader, the lane multipliers fold their
+  partial products in a Wallace tree with a sliced final add, the lanes' state updates are built
+  once per cycle, and the risk gate now keeps the verdict masks off its sums. Each of these units
+  met 2.56 ns when synthesized alone with its own constraints (book +138 ps, lane math +1,006 ps,
+  lane +494 ps, risk gate +52 ps), but at full size the risk gate's cycle 22 is the latest path:
+  the registered bits of the pushes that a bad verdict drops feed the add-back sums, the checks of
+  all 16 subsets and the lane-order muxes in one cycle. Keeping the add-back sum in carry-save form
+  and folding the per-subset subtraction into it would save one full add. The next worst path is
+  the top add slice of a lane's z multiplier (-800 ps). Synthesis relaxes the whole clock when one
+  path misses by far, so the figures of the other paths are not final. One round of fixes was
+  synthesized at full size, and the miss is listed with its figures.
+- The book's margin alone (+138 ps, from the token's instrument to the instrument RAM's read
+  address, one net to 40 macros) and the risk gate's (+52 ps) are inside the 0.4 ns that results
+  varied by between runs of nearly the same RTL.
 - An order of a cut-through channel whose mask is not empty waits while 15 or more of the
   16 standing-order entries are taken, so it misses cycle 26. With the longest frame that goes live
   this cannot happen, but a long frame delivered from a replay buffer while both lines are busy can
@@ -121,10 +127,11 @@ Verification gaps
   splits into about 2,100 partitions.
 - The Murphi models were not run again after the RTL of both lines live was written, and their
   files did not change.
-- Five cover points are reached only by unit tests, not at the top level: ``risk_fail_price``,
-  ``risk_fail_queue_full`` with ``order_queue_full``, ``parity_book_size_row``,
-  ``parity_order_host_store`` and ``abort_no_header``. The model refused a burst case that would
-  fill the order queue, and it has no case of a host store parity error or a missing header.
+- Six cover points are reached only by unit tests, not at the top level: ``risk_fail_price``,
+  ``risk_fail_queue_full`` with ``order_queue_full``, ``standing_table_near_full``,
+  ``parity_order_host_store`` and ``abort_no_header`` (``unit_event_queue_full`` is a unit's point
+  by design). The model refused a burst case that would fill the order queue, and it has no case
+  of a host store parity error or a missing header.
 - The cover points of latency, rollback, replay, forwarding and the other outcomes that only the
   model can judge are still written by the post-checks to ``cover.txt`` and are not covergroups.
   ``kill_on_wire`` and ``heartbeat_lapse_on_wire`` are taken at the cycle the event is taken, not

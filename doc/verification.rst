@@ -337,7 +337,9 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
 The figures of the last full run of ``make coverage`` (every test, unit and top level, with the
-exclusions above):
+exclusions above, over 393 passing runs; a second seed of ``top_one_pair`` failed in that run on the
+control checker's reset check at the first clock edge, which has since been changed, so its data
+was not counted):
 
 .. list-table::
    :header-rows: 1
@@ -347,8 +349,8 @@ exclusions above):
      - Lines hit
      - Branches hit
    * - ``tbt_book``
-     - 582 of 582 (100.0%)
-     - 199 of 202 (98.5%)
+     - 614 of 614 (100.0%)
+     - 217 of 220 (98.6%)
    * - ``tbt_ctrl``
      - 227 of 229 (99.1%)
      - 79 of 80 (98.8%)
@@ -363,10 +365,10 @@ exclusions above):
      - 143 of 146 (97.9%)
    * - ``tbt_order``
      - 880 of 886 (99.3%)
-     - 262 of 266 (98.5%)
+     - 261 of 266 (98.1%)
    * - ``tbt_pair_lane``
-     - 946 of 978 (96.7%)
-     - 213 of 218 (97.7%)
+     - 942 of 971 (97.0%)
+     - 222 of 226 (98.2%)
    * - ``tbt_ram``
      - 18 of 18 (100.0%)
      - 12 of 12 (100.0%)
@@ -377,7 +379,7 @@ exclusions above):
      - 5 of 5 (100.0%)
      - 2 of 2 (100.0%)
    * - ``tbt_risk``
-     - 696 of 700 (99.4%)
+     - 726 of 730 (99.5%)
      - 157 of 160 (98.1%)
    * - ``tbt_rx_mac``
      - 453 of 479 (94.6%)
@@ -389,8 +391,8 @@ exclusions above):
      - 14 of 14 (100.0%)
      - 0 of 0
    * - Block
-     - 5,758 of 5,845 (98.5%)
-     - 1,568 of 1,600 (98.0%)
+     - 5,816 of 5,900 (98.6%)
+     - 1,594 of 1,626 (98.0%)
 
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
@@ -400,7 +402,9 @@ the merged data (``tests/coverage/merged.dat``), the same data in lcov format (`
 the annotated sources (``annotated/``). With ``JOBS=3 COVERAGE_BUILD_JOBS=2`` on a shared
 eight-core machine (load average 25 to 33 from other work) the whole target took 31 minutes, of
 which the top testbench's compile took about 25, with the unit tests running beside it. Unit
-builds that had not changed since the previous run were reused in that measurement.
+builds that had not changed since the previous run were reused in that measurement. In a run of
+``make ci`` from a clean clone on eight cores, with little other work, the target took about 12.5
+minutes.
 
 Tests
 -----
