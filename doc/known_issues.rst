@@ -15,7 +15,10 @@ Features not yet built
   machine). Routing, the router's DRC count, setup and hold slack at the WC and BC corners, the
   report check on real reports and the equivalence of the routed netlist were therefore not
   reached. The synthesized netlist of the same sizes passes ``top_one_pair`` and leaves reset with
-  every control output known (``make pnr-gate-one-pair``, ``make pnr-gate-reset``).
+  every control output known (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), on the RTL
+  before the last timing changes of the book, the lanes and the risk gate. Neither was repeated
+  since. The settings ``GPL_TIMING_DRIVEN = 0`` and ``TNS_END_PERCENT = 5`` were set to bound the
+  flow's memory and run time, and should go once the block fits.
 - Two of the five formal properties are not proved in full. Delivery once and in order is proved
   to a depth of 10 cycles only, without gaps, host writes or wrap. State after a bad frame equal to
   the state before it has no closed proof: the order builder's part does not close and the book,
