@@ -88,7 +88,7 @@ eqcheck --config job.yaml > run.log 2>&1
 status=$?
 tail -n 20 run.log
 if [ $status -eq 0 ]; then
-    echo "PASS equivalence: $netlist equals $top at $parameters"
+    echo "PASS equivalence: $netlist equals $top at ${parameters:-its default parameters}"
     echo "1 passed, 0 failed"
     exit 0
 fi

@@ -31,3 +31,6 @@ EQUIV_RUN := tools/equiv_routed.sh
 
 # Gate-level simulation: from unknown values, with the cell models and no timing
 GATE_SIM_RUN := $(POPPY) sim --timescale 1ns/1ps -nospecify
+
+# Lines of a synthesis log that the layout steps print as their summary
+SYNTH_SUMMARY_LINES := '^Note: \[FLOW-040\]|^wns|^tns|Chip area'
