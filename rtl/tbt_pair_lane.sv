@@ -41,6 +41,7 @@ module tbt_pair_lane
   localparam int unsigned PARAM_ENTRY_W = $bits(tbt_lane_param_entry_t);
   localparam int unsigned MIRROR_W = $bits(tbt_lane_mirror_t);
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned DROP_COUNT_W = 5;
 
   // Per-row flops, and per leg the mirror's committed pointer, flag and open writer
   logic [    NUM_ROWS-1:0][1:0]              mirror_committed;
@@ -142,7 +143,7 @@ module tbt_pair_lane
   logic                  [  DEADLINE_W-1:0] host_timeout;
   logic                  [             7:0] status_slot;
   logic                  [     COUNT_W-1:0] parity_errors;
-  logic                  [     COUNT_W-1:0] event_drops;
+  logic                  [DROP_COUNT_W-1:0] event_drops;
   logic                                     status_flag;
   logic                  [             1:0] host_limit_valid;
 
@@ -362,8 +363,10 @@ module tbt_pair_lane
   assign lane_risk_pos_rd = '{valid: ctx_pipe[10].valid, row: ctx_pipe[10].row};
 
   // Leg remap marks
-  tbt_lane_refresh_t refresh_c7;
-  logic              remap_s12;
+  tbt_lane_refresh_t                refresh_c7;
+  logic                             remap_s12;
+  tbt_emask_t        [NUM_ROWS-1:0] fsm_remap_mask;
+  logic              [         2:0] host_remap_status;
 
   assign refresh_c7 = '{
           valid: msg_take && book_lane_msg.refresh,
@@ -379,7 +382,13 @@ module tbt_pair_lane
       .book_lane_remap     (book_lane_remap),
       .lane_remap_refresh  (refresh_c7),
       .ctx_row_s11         (ctx_pipe[11].row),
-      .remap_fsm_marked_s12(remap_s12)
+      .arb_all_verdict     (arb_all_verdict),
+      .fsm_remap_mask      (fsm_remap_mask),
+      .mirror_flag         (mirror_flag),
+      .mirror_writer       (mirror_writer),
+      .host_remap_row      (host_row),
+      .remap_fsm_marked_s12(remap_s12),
+      .remap_host_status   (host_remap_status)
   );
 
   // Cooldown and timeout ride beside the context up to cycle 19
@@ -481,6 +490,7 @@ module tbt_pair_lane
       .lane_host_mirror_written(host_mirror_written),
       .lane_host_parity_errors (parity_errors),
       .lane_host_event_drops   (event_drops),
+      .lane_host_remap_status  (host_remap_status),
       .lane_host_ram_write     (ram_write),
       .host_lane_param_read    (host_param_read),
       .host_lane_param_write   (host_param_write),
@@ -546,6 +556,7 @@ module tbt_pair_lane
       .host_fsm_status_row     (host_row),
       .fsm_host_status         (status_slot),
       .fsm_host_status_flag    (status_flag),
+      .fsm_remap_mask          (fsm_remap_mask),
       .lane_risk_action        (lane_risk_action),
       .fsm_evt_valid           (fsm_evt_valid),
       .fsm_evt                 (fsm_evt),

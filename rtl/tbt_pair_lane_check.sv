@@ -172,45 +172,15 @@ module tbt_pair_lane_check
     end
   end
 
-  // Position sample, cycle 19, one total per side kept in carry-save form until the headroom
-  // adds it up. Queued buys (positive) go into the buy total, queued sells into the sell total.
-  // The position and the 16 queue terms are added in a tree of 3:2 compressors, six levels deep,
-  // since a chain of 16 was the longest path of the lane.
+  // Position sample, cycle 19, one total per side. Queued buys (positive) go into the buy total,
+  // queued sells into the sell total, and the position and the 16 queue terms are one sum.
   localparam int unsigned NUM_TERMS = ORDER_QUEUE_DEPTH + 1;
 
   typedef logic [WIDE_W-1:0] wide_t;
 
-  function automatic void compress(input wide_t terms[NUM_TERMS], output wide_t sum,
-                                   output wide_t carry);
-    wide_t level[NUM_TERMS];
-    wide_t next [NUM_TERMS];
-    int    count;
-    int    kept;
-    level = terms;
-    count = NUM_TERMS;
-    while (count > 2) begin
-      kept = 0;
-      for (int first = 0; first + 2 < count; first += 3) begin
-        next[kept] = level[first] ^ level[first+1] ^ level[first+2];
-        next[kept+1] = ((level[first] & level[first+1]) | (level[first] & level[first+2])
-            | (level[first+1] & level[first+2])) << 1;
-        kept += 2;
-      end
-      for (int left = count - count % 3; left < count; left++) begin
-        next[kept] = level[left];
-        kept++;
-      end
-      level = next;
-      count = kept;
-    end
-    sum   = level[0];
-    carry = level[1];
-  endfunction
-
   logic [1:0][INST_W-1:0] leg_instrument;
   logic [1:0][POS_W-1:0] leg_position;
-  logic [1:0][1:0][WIDE_W-1:0] total_sum_s12;
-  logic [1:0][1:0][WIDE_W-1:0] total_carry_s12;
+  logic [1:0][1:0][WIDE_W-1:0] total_s12;
   logic [POS_W-1:0] max_position_s12[2];
 
   assign leg_instrument = {ctx_instrument_b_s11, ctx_instrument_a_s11};
@@ -220,8 +190,7 @@ module tbt_pair_lane_check
     for (int leg = 0; leg < 2; leg++) begin
       for (int side = 0; side < 2; side++) begin
         wide_t terms [NUM_TERMS];
-        wide_t sum;
-        wide_t carry;
+        wide_t total;
         terms[ORDER_QUEUE_DEPTH] = WIDE_W'($signed(leg_position[leg]));
         for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
           terms[entry] = '0;
@@ -231,9 +200,11 @@ module tbt_pair_lane_check
             terms[entry] = WIDE_W'(ord_all_queue[entry].qty);
           end
         end
-        compress(terms, sum, carry);
-        total_sum_s12[leg][side]   <= sum;
-        total_carry_s12[leg][side] <= carry;
+        total = terms[ORDER_QUEUE_DEPTH];
+        for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
+          total = total + terms[entry];
+        end
+        total_s12[leg][side] <= total;
       end
       max_position_s12[leg] <= limits_delay[LIMIT_DELAY-1][leg].max_position;
     end
@@ -245,12 +216,10 @@ module tbt_pair_lane_check
       for (int side = 0; side < 2; side++) begin
         logic signed [WIDE_W-1:0] headroom;
         logic signed [WIDE_W-1:0] limit;
-        logic signed [WIDE_W-1:0] sum;
-        logic signed [WIDE_W-1:0] carry;
+        logic signed [WIDE_W-1:0] total;
         limit = WIDE_W'({1'b0, max_position_s12[leg]});
-        sum = total_sum_s12[leg][side];
-        carry = total_carry_s12[leg][side];
-        headroom = (side == int'(ORDER_BUY)) ? limit - sum - carry : limit + sum + carry;
+        total = total_s12[leg][side];
+        headroom = (side == int'(ORDER_BUY)) ? limit - total : limit + total;
         if (headroom > HEADROOM_MAX) begin
           check_fsm_headroom_s12[leg][side] = {1'b0, {(HEADROOM_W - 1) {1'b1}}};
         end else if (headroom < HEADROOM_MIN) begin

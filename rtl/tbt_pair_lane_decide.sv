@@ -84,8 +84,8 @@ module tbt_pair_lane_decide
   tbt_order_side_e side_b;
 
   // The decision depends on the message's mask and on the version it read. A mask can name a
-  // third frame only after a leg moved to another channel with frames open, and a decision that
-  // would need a third version then does nothing.
+  // third frame only if a moved leg's pair were not held until its old frames closed, and a
+  // decision that would need a third version then does nothing.
   assign dep_now = (ctx_s12.dep & ~arb_all_verdict.good) | view_mask;
   assign live_now = ctx_s12.valid && ((ctx_s12.dep & arb_all_verdict.bad) == '0);
   assign valid_now = live_now && !((view_index == 2'd2) && (dep_now != view_mask));

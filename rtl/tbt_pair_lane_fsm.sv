@@ -36,6 +36,7 @@ module tbt_pair_lane_fsm
     input  logic               [       ROW_W-1:0]                      host_fsm_status_row,
     output logic               [             7:0]                      fsm_host_status,
     output logic                                                       fsm_host_status_flag,
+    output tbt_emask_t         [    NUM_ROWS-1:0]                      fsm_remap_mask,
     output tbt_lane_action_t                                           lane_risk_action,
     output logic                                                       fsm_evt_valid,
     output tbt_event_t                                                 fsm_evt,
@@ -528,6 +529,18 @@ module tbt_pair_lane_fsm
       for (int k = 1; k < NUM_VERSIONS; k++) begin
         if (k == int'(decide_newest) + 1) begin
           source_s11[k] = version_source(source_s11, decide_newest);
+        end
+      end
+    end
+  end
+
+  // Every open frame that a pair's trigger state depends on, which is the newest version's mask
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      fsm_remap_mask[r] = '0;
+      for (int k = 1; k < NUM_VERSIONS; k++) begin
+        if (pair_ver[r].count >= 2'(k)) begin
+          fsm_remap_mask[r] |= pair_ver[r].mask[k];
         end
       end
     end

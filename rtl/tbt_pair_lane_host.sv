@@ -21,7 +21,8 @@ module tbt_pair_lane_host
     input  logic                  [             1:0]      lane_host_limit_valid,
     input  logic                                          lane_host_mirror_written,
     input  logic                  [             7:0]      lane_host_parity_errors,
-    input  logic                  [             7:0]      lane_host_event_drops,
+    input  logic                  [             4:0]      lane_host_event_drops,
+    input  logic                  [             2:0]      lane_host_remap_status,
     input  logic                  [    NUM_PERR-1:0]      lane_host_ram_write,
     output logic                                          host_lane_param_read,
     output logic                                          host_lane_param_write,
@@ -179,6 +180,7 @@ module tbt_pair_lane_host
                   host_rsp.error <= host_index != REG_CONTROL;
                 end else if (host_index == REG_STATUS) begin
                   host_rsp.rdata <= {
+                    lane_host_remap_status,
                     lane_host_event_drops,
                     lane_host_parity_errors,
                     lane_host_limit_valid,

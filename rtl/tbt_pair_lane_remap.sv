@@ -2,18 +2,27 @@
 // while either leg is marked. The refresh that follows clears the mark in its cycle 20, so every
 // message ahead of it decides while the mark is set. A refresh that a later remap of its leg
 // overtakes clears nothing, since it may carry the instrument that the leg has just left.
+// While a leg is marked we also collect the open frames that the pair's versions and the leg's
+// mirror writer depend on, and the pair stays held until all of them have had their verdicts, so
+// that a frame of the leg's old channel never meets one of its new channel in a decision.
 module tbt_pair_lane_remap
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
 #(
     parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  tbt_remap_t                    book_lane_remap,
-    input  tbt_lane_refresh_t             lane_remap_refresh,
-    input  logic              [ROW_W-1:0] ctx_row_s11,
-    output logic                          remap_fsm_marked_s12
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  tbt_remap_t                                         book_lane_remap,
+    input  tbt_lane_refresh_t                                  lane_remap_refresh,
+    input  logic              [   ROW_W-1:0]                   ctx_row_s11,
+    input  tbt_verdict_t                                       arb_all_verdict,
+    input  tbt_emask_t        [NUM_ROWS-1:0]                   fsm_remap_mask,
+    input  logic              [NUM_ROWS-1:0][1:0]              mirror_flag,
+    input  logic              [NUM_ROWS-1:0][1:0][EPOCH_W-1:0] mirror_writer,
+    input  logic              [   ROW_W-1:0]                   host_remap_row,
+    output logic                                               remap_fsm_marked_s12,
+    output logic              [         2:0]                   remap_host_status
 );
 
   localparam int unsigned REFRESH_STAGES = LAT_LANE - 1;
@@ -74,6 +83,55 @@ module tbt_pair_lane_remap
     end
   end
 
+  // A marked leg whose refresh has written the mirror holds the new instrument's writer from then
+  // on, which the wait below leaves out
+  logic [NUM_ROWS-1:0][1:0] refreshed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refreshed <= '0;
+    end else begin
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        for (int leg = 0; leg < 2; leg++) begin
+          if (remap_hits(book_lane_remap, ROW_W'(r), tbt_leg_e'(leg))) begin
+            refreshed[r][leg] <= 1'b0;
+          end else if (refresh_pipe[1].valid && (refresh_pipe[1].row == ROW_W'(r))
+                       && (refresh_pipe[1].leg == tbt_leg_e'(leg))) begin
+            refreshed[r][leg] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Open frames of a marked row, each dropped at its verdict
+  tbt_emask_t [NUM_ROWS-1:0] remap_wait;
+  tbt_emask_t [NUM_ROWS-1:0] remap_wait_next;
+
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      tbt_emask_t found;
+      found = '0;
+      if (remap_mark[r] != '0) begin
+        found = fsm_remap_mask[r];
+        for (int leg = 0; leg < 2; leg++) begin
+          if (remap_mark[r][leg] && !refreshed[r][leg] && mirror_flag[r][leg]) begin
+            found[mirror_writer[r][leg]] = 1'b1;
+          end
+        end
+      end
+      remap_wait_next[r] = (remap_wait[r] | found) & ~(arb_all_verdict.good | arb_all_verdict.bad);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remap_wait <= '0;
+    end else begin
+      remap_wait <= remap_wait_next;
+    end
+  end
+
   // The next decision's row, looked up one cycle early
   logic marked_next_s11;
 
@@ -81,7 +139,17 @@ module tbt_pair_lane_remap
     marked_next_s11 = 1'b0;
     for (int r = 0; r < NUM_ROWS; r++) begin
       if (ctx_row_s11 == ROW_W'(r)) begin
-        marked_next_s11 = remap_mark_next[r] != '0;
+        marked_next_s11 = (remap_mark_next[r] != '0) || (remap_wait_next[r] != '0);
+      end
+    end
+  end
+
+  // Host status: still waiting, then the marks of leg B and leg A
+  always_comb begin
+    remap_host_status = '0;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      if (host_remap_row == ROW_W'(r)) begin
+        remap_host_status = {remap_wait[r] != '0, remap_mark[r][1], remap_mark[r][0]};
       end
     end
   end

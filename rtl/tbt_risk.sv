@@ -1,16 +1,17 @@
 // Pre-trade risk gate. The lanes' actions of one cycle are resolved in lane
 // order in two cycles. Cycle 21 sums what the lanes' samples could not see and
-// what each lower lane would take. Cycle 22 adds what the actions just ahead
-// passed, which is only known then, checks every set of lower lanes that could
-// pass and picks the real set lane by lane. Passing legs go to the order queue
-// in cycle 23, in lane order, leg A first. Every held action and pushed leg
-// applies the verdict masks in the cycle they are shown, but the masks only
-// select among results formed from registers, because they arrive late.
+// what every set of lower lanes would take, and registers what is left. Cycle
+// 22 compares that with what each subset of the actions just ahead takes, and
+// picks the real subset and set lane by lane once their passes are known.
+// Passing legs go to the order queue in cycle 23, in lane order, leg A first.
+// Every held action and pushed leg applies the verdict masks in the cycle they
+// are shown.
 module tbt_risk
   import tbt_pkg::*;
   import tbt_risk_pkg::*;
 #(
     parameter int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter int unsigned NUM_PAIRS       = tbt_pkg::NUM_PAIRS,
     parameter int unsigned NUM_LANES       = tbt_pkg::NUM_LANES
 ) (
     input  logic                                     clk,
@@ -38,7 +39,7 @@ module tbt_risk
 );
 
   localparam int unsigned NUM_LEGS = 2 * NUM_LANES;
-  localparam int unsigned NUM_SETS = 1 << NUM_LANES;
+  localparam int unsigned NUM_LOWER = (1 << NUM_LANES) - 1;
   localparam int unsigned NUM_RECENT = HISTORY * NUM_LEGS;
 
   // State from the host section
@@ -50,10 +51,8 @@ module tbt_risk
   logic [PAIR_LEVEL_W-1:0] pair_level[NUM_PAIRS];
   logic [NUM_PAIRS-1:0] pair_row_bad;
 
-  // Pushes of the last cycles, for the sums of cycle 21 and 22
+  // Pushes of the last cycles, for the sums of cycle 21
   tbt_risk_recent_t [NUM_RECENT-1:0] recent;
-  logic [NUM_RECENT-1:0] recent_gone;
-  logic [HISTORY-1:0][NUM_LEGS-1:0][QTY_W-1:0] recent_prev_qty;
 
   // ---------------------------------------------------------------------------
   // Cycle 21: everything but the actions just ahead
@@ -61,52 +60,42 @@ module tbt_risk
   tbt_lane_action_t [NUM_LANES-1:0] b_action;
   logic [NUM_LANES-1:0] b_active;
   logic [NUM_LANES-1:0][LEGS_W-1:0] b_legs;
-  logic [NUM_LANES-1:0][1:0][1:0][SUM_W-1:0] b_room;
-  logic [NUM_LANES-1:0][1:0][NUM_LANES-1:0][SUM_W-1:0] b_lower_qty;
+  logic signed [1:0][NUM_LOWER-1:0][SUM_W-1:0] b_room_left;
   logic [NUM_LANES-1:0][1:0][NUM_LANES-1:0][SUM_W-1:0] b_ahead_qty;
-  logic [NUM_LANES-1:0][NUM_SETS-1:0][LEGS_W-1:0] b_set_legs;
-  logic signed [NUM_LANES-1:0][TOKEN_W-1:0] b_pair_free;
-  logic [NUM_LANES-1:0] b_same_pair;
+  logic signed [NUM_LOWER-1:0][TOKEN_W:0] b_global_left;
+  logic signed [NUM_LOWER-1:0][SLOT_W:0] b_queue_left;
+  logic [NUM_LANES-1:0] b_pair_short;
+  logic [NUM_LANES-1:0] b_pair_short_behind;
   logic [NUM_LANES-1:0] b_inhibit;
   tbt_risk_reason_t [NUM_LANES-1:0] b_precheck;
-  logic signed [TOKEN_W-1:0] b_global_free;
-  logic signed [SLOT_W-1:0] b_queue_free;
-  logic [NUM_LANES-1:0][1:0][NUM_RECENT-1:0] b_gone;
-  logic [NUM_LANES-1:0][LEGS_W-1:0] b_gone_pair;
-  logic [LEGS_W-1:0] b_gone_legs;
 
   tbt_risk_sum #(
+      .NUM_PAIRS(NUM_PAIRS),
       .NUM_LANES(NUM_LANES)
   ) u_sum (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .arb_all_verdict (arb_all_verdict),
-      .lane_risk_action(lane_risk_action),
-      .ord_all_queue   (ord_all_queue),
-      .ord_risk_free   (ord_risk_free),
-      .recent          (recent),
-      .recent_gone     (recent_gone),
-      .global_inhibit  (global_inhibit),
-      .pair_inhibit    (pair_inhibit),
-      .pair_row_bad    (pair_row_bad),
-      .global_level    (global_level),
-      .pair_level      (pair_level),
-      .b_action        (b_action),
-      .b_active        (b_active),
-      .b_legs          (b_legs),
-      .b_room          (b_room),
-      .b_lower_qty     (b_lower_qty),
-      .b_ahead_qty     (b_ahead_qty),
-      .b_set_legs      (b_set_legs),
-      .b_pair_free     (b_pair_free),
-      .b_same_pair     (b_same_pair),
-      .b_inhibit       (b_inhibit),
-      .b_precheck      (b_precheck),
-      .b_global_free   (b_global_free),
-      .b_queue_free    (b_queue_free),
-      .b_gone          (b_gone),
-      .b_gone_pair     (b_gone_pair),
-      .b_gone_legs     (b_gone_legs)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arb_all_verdict    (arb_all_verdict),
+      .lane_risk_action   (lane_risk_action),
+      .ord_all_queue      (ord_all_queue),
+      .ord_risk_free      (ord_risk_free),
+      .recent             (recent),
+      .global_inhibit     (global_inhibit),
+      .pair_inhibit       (pair_inhibit),
+      .pair_row_bad       (pair_row_bad),
+      .global_level       (global_level),
+      .pair_level         (pair_level),
+      .b_action           (b_action),
+      .b_active           (b_active),
+      .b_legs             (b_legs),
+      .b_room_left        (b_room_left),
+      .b_ahead_qty        (b_ahead_qty),
+      .b_global_left      (b_global_left),
+      .b_queue_left       (b_queue_left),
+      .b_pair_short       (b_pair_short),
+      .b_pair_short_behind(b_pair_short_behind),
+      .b_inhibit          (b_inhibit),
+      .b_precheck         (b_precheck)
   );
 
   // ---------------------------------------------------------------------------
@@ -120,32 +109,26 @@ module tbt_risk
   tbt_risk_check #(
       .NUM_LANES(NUM_LANES)
   ) u_check (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_all_verdict(arb_all_verdict),
-      .kill_switch    (kill_switch),
-      .heartbeat_lapse(heartbeat_lapse),
-      .b_action       (b_action),
-      .b_active       (b_active),
-      .b_legs         (b_legs),
-      .b_room         (b_room),
-      .b_lower_qty    (b_lower_qty),
-      .b_ahead_qty    (b_ahead_qty),
-      .b_set_legs     (b_set_legs),
-      .b_pair_free    (b_pair_free),
-      .b_same_pair    (b_same_pair),
-      .b_inhibit      (b_inhibit),
-      .b_precheck     (b_precheck),
-      .b_global_free  (b_global_free),
-      .b_queue_free   (b_queue_free),
-      .b_gone         (b_gone),
-      .b_gone_pair    (b_gone_pair),
-      .b_gone_legs    (b_gone_legs),
-      .recent_prev_qty(recent_prev_qty),
-      .b_live         (b_live),
-      .b_dep          (b_dep),
-      .b_pass         (b_pass),
-      .b_reason       (b_reason)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arb_all_verdict    (arb_all_verdict),
+      .kill_switch        (kill_switch),
+      .heartbeat_lapse    (heartbeat_lapse),
+      .b_action           (b_action),
+      .b_active           (b_active),
+      .b_legs             (b_legs),
+      .b_room_left        (b_room_left),
+      .b_ahead_qty        (b_ahead_qty),
+      .b_global_left      (b_global_left),
+      .b_queue_left       (b_queue_left),
+      .b_pair_short       (b_pair_short),
+      .b_pair_short_behind(b_pair_short_behind),
+      .b_inhibit          (b_inhibit),
+      .b_precheck         (b_precheck),
+      .b_live             (b_live),
+      .b_dep              (b_dep),
+      .b_pass             (b_pass),
+      .b_reason           (b_reason)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,9 +148,7 @@ module tbt_risk
       .b_reason           (b_reason),
       .risk_lane_result   (risk_lane_result),
       .risk_ord_push      (risk_ord_push),
-      .recent             (recent),
-      .recent_gone        (recent_gone),
-      .recent_prev_qty    (recent_prev_qty)
+      .recent             (recent)
   );
 
   // ---------------------------------------------------------------------------
@@ -191,6 +172,7 @@ module tbt_risk
 
   tbt_risk_host #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_PAIRS      (NUM_PAIRS),
       .NUM_LANES      (NUM_LANES)
   ) u_host (
       .clk                (clk),

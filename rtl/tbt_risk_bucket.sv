@@ -7,6 +7,7 @@ module tbt_risk_bucket
   import tbt_pkg::*;
 #(
     parameter  int unsigned NUM_PAIRS_P    = tbt_pkg::NUM_PAIRS,
+    localparam int unsigned PAIR_INDEX_W   = (NUM_PAIRS_P > 1) ? $clog2(NUM_PAIRS_P) : 1,
     localparam int unsigned PAIR_LEVEL_W   = 8,
     localparam int unsigned PAIR_PERIOD_W  = 16,
     localparam int unsigned GLOBAL_LEVEL_W = 16,
@@ -16,7 +17,7 @@ module tbt_risk_bucket
     input  logic                      rst_n,
     // Pair table writes from the host window
     input  logic                      table_we,
-    input  logic [        PAIR_W-1:0] table_pair,
+    input  logic [  PAIR_INDEX_W-1:0] table_pair,
     input  logic [  PAIR_LEVEL_W-1:0] table_depth,
     input  logic [ PAIR_PERIOD_W-1:0] table_period,
     input  logic                      table_inject,
@@ -97,7 +98,7 @@ module tbt_risk_bucket
     assign depth   = pair_row[pair][ROW_PARITY-1-:PAIR_LEVEL_W];
     assign period  = pair_row[pair][PAIR_PERIOD_W-1:0];
     assign refill  = pair_tick && (period != '0) && (count >= period - 1'b1);
-    assign written = table_we && table_pair == PAIR_W'(pair);
+    assign written = table_we && table_pair == PAIR_INDEX_W'(pair);
     assign charged = charge && charge_pair == PAIR_W'(pair);
 
     always_ff @(posedge clk or negedge rst_n) begin

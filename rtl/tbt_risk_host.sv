@@ -4,6 +4,7 @@ module tbt_risk_host
   import tbt_pkg::*;
 #(
     parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter  int unsigned NUM_PAIRS       = tbt_pkg::NUM_PAIRS,
     parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
     localparam int unsigned PAIR_LEVEL_W    = 8,
     localparam int unsigned GLOBAL_LEVEL_W  = 16
@@ -32,6 +33,7 @@ module tbt_risk_host
 );
 
   localparam int unsigned ADDR_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam int unsigned PAIR_INDEX_W = (NUM_PAIRS > 1) ? $clog2(NUM_PAIRS) : 1;
   localparam int unsigned PAIR_PERIOD_W = 16;
   localparam int unsigned PAIR_ROW_W = 1 + PAIR_LEVEL_W + PAIR_PERIOD_W;
 
@@ -60,6 +62,7 @@ module tbt_risk_host
   // PARITY_INJECT bits
   localparam int unsigned INJECT_PAIR_TABLE = 3;
   localparam int unsigned INJECT_GLOBAL = 4;
+  localparam int unsigned INJECT_SLOT_COPY = 5;
 
   // Operation kinds of the position stage
   localparam logic [1:0] OP_ADD = 2'd0;
@@ -107,14 +110,18 @@ module tbt_risk_host
   logic signed    [    POS_W-1:0] op_pos;
   tbt_pair_slot_t [NUM_LANES-1:0] op_slots_read;
   logic                           inject_write;
-  logic           [          2:0] pos_inject;
+  logic           [          3:0] pos_inject;
+  logic           [          3:0] pos_inject_set;
   logic                           pos_parity_error;
   logic                           slot_parity_error;
 
   assign inject_write = host_write && host_req.addr == PARITY_INJECT;
+  assign pos_inject_set = inject_write
+      ? {host_req.wdata[INJECT_SLOT_COPY], host_req.wdata[2:0]} : '0;
 
   tbt_risk_pos #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_PAIRS      (NUM_PAIRS),
       .NUM_LANES      (NUM_LANES)
   ) u_pos (
       .clk                (clk),
@@ -133,7 +140,7 @@ module tbt_risk_host
       .host_op_error      (op_error),
       .host_op_pos        (op_pos),
       .host_op_slots_read (op_slots_read),
-      .inject_set         (inject_write ? host_req.wdata[2:0] : 3'b000),
+      .inject_set         (pos_inject_set),
       .inject             (pos_inject),
       .pair_inhibit       (pair_inhibit),
       .parity_error       (pos_parity_error),
@@ -143,11 +150,11 @@ module tbt_risk_host
   // ---------------------------------------------------------------------------
   // Token buckets
 
-  logic                  table_write;
-  logic [    PAIR_W-1:0] table_pair;
-  logic [PAIR_ROW_W-1:0] pair_row    [NUM_PAIRS];
+  logic                    table_write;
+  logic [PAIR_INDEX_W-1:0] table_pair;
+  logic [  PAIR_ROW_W-1:0] pair_row    [NUM_PAIRS];
 
-  assign table_pair = host_req.addr[PAIR_W+1:2];
+  assign table_pair = host_req.addr[PAIR_INDEX_W+1:2];
   assign table_write = host_write && host_req.addr >= PAIR_TABLE_BASE
       && host_req.addr < PAIR_TABLE_BASE + 16'(4 * NUM_PAIRS);
 
@@ -180,11 +187,11 @@ module tbt_risk_host
   // ---------------------------------------------------------------------------
   // Register reads
 
-  logic              read_hit;
-  logic [      31:0] read_data;
-  logic [PAIR_W-1:0] read_pair;
+  logic                    read_hit;
+  logic [            31:0] read_data;
+  logic [PAIR_INDEX_W-1:0] read_pair;
 
-  assign read_pair = host_req.addr[PAIR_W+1:2];
+  assign read_pair = host_req.addr[PAIR_INDEX_W+1:2];
 
   always_comb begin
     read_hit  = 1'b1;
@@ -209,7 +216,8 @@ module tbt_risk_host
         PARITY_FAULT:
         read_data = {28'd0, |pair_row_bad, |pair_inhibit, global_table_bad, slot_fault};
         HEARTBEAT_WINDOW: read_data = heartbeat_window;
-        PARITY_INJECT: read_data = 32'({inject_global, inject_pair_table, pos_inject});
+        PARITY_INJECT:
+        read_data = 32'({pos_inject[3], inject_global, inject_pair_table, pos_inject[2:0]});
         GLOBAL_DEPTH: read_data = 32'(global_depth);
         GLOBAL_PERIOD: read_data = global_period;
         GLOBAL_LEVEL: read_data = 32'(global_level);
@@ -394,7 +402,7 @@ module tbt_risk_host
 
   assign global_table_bad = ^{global_parity, global_depth, global_period};
 
-  // A slot row names the pairs to stop, so a bad one stops them all
+  // A slot row with both copies bad cannot name the pairs to stop, so it stops them all
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_fault <= 1'b0;

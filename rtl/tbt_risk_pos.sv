@@ -4,11 +4,13 @@
 // or set). Lane reads forward the update stage so that an order leaves the
 // queue and enters the position in the same cycle as the lane sees it. A word
 // found with bad parity is written back still bad, so its fault stays until a
-// position set or a new slot row replaces it.
+// position set or a new slot row replaces it. Slot rows are stored twice, so a
+// row with one bad copy still names the pairs to stop.
 module tbt_risk_pos
   import tbt_pkg::*;
 #(
     parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter  int unsigned NUM_PAIRS       = tbt_pkg::NUM_PAIRS,
     parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
     localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
 ) (
@@ -30,14 +32,15 @@ module tbt_risk_pos
     output logic signed     [    POS_W-1:0] host_op_pos,
     output tbt_pair_slot_t  [NUM_LANES-1:0] host_op_slots_read,
     // Parity
-    input  logic            [          2:0] inject_set,
-    output logic            [          2:0] inject,
+    input  logic            [          3:0] inject_set,
+    output logic            [          3:0] inject,
     output logic            [NUM_PAIRS-1:0] pair_inhibit,
     output logic                            parity_error,
     output logic                            slot_parity_error
 );
 
-  localparam int unsigned ROWS = 2 ** ROW_W;
+  localparam int unsigned ROWS = (NUM_PAIRS + NUM_LANES - 1) / NUM_LANES;
+  localparam int unsigned ROW_ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // Operation kinds
   localparam logic [1:0] OP_ADD = 2'd0;
@@ -49,10 +52,16 @@ module tbt_risk_pos
   localparam int unsigned INJECT_POSITION = 0;
   localparam int unsigned INJECT_SLOT = 1;
   localparam int unsigned INJECT_MIRROR = 2;
+  localparam int unsigned INJECT_SLOT_COPY = 3;
 
   typedef struct packed {
     logic                           parity;
     tbt_pair_slot_t [NUM_LANES-1:0] slots;
+  } slot_copy_t;
+
+  typedef struct packed {
+    slot_copy_t first;
+    slot_copy_t second;
   } slot_word_t;
 
   typedef struct packed {
@@ -80,15 +89,21 @@ module tbt_risk_pos
     logic signed [POS_W-1:0]        pos;
     logic                           poison;
     logic                           slot_poison;
+    logic                           slot_fixed;
     tbt_pair_slot_t [NUM_LANES-1:0] slots;
   } upd_t;
+
+  // A slot row past the pair count has no mirror row
+  function automatic logic row_known(input logic [ROW_W-1:0] row);
+    return 32'(row) < ROWS;
+  endfunction
 
   // The update writes the lane's mirror row named by the slot
   function automatic logic upd_hits(input logic valid, input logic [1:0] kind,
                                     input logic slot_poison, input tbt_pair_slot_t slot,
                                     input logic [ROW_W-1:0] row, input tbt_leg_e leg);
-    return valid && (kind != OP_READ) && !slot_poison && slot.valid && (slot.row == row)
-        && (slot.leg == leg);
+    return valid && (kind != OP_READ) && !slot_poison && slot.valid && row_known(slot.row) &&
+        (slot.row == row) && (slot.leg == leg);
   endfunction
 
   function automatic logic writes_pos(input logic [1:0] kind);
@@ -173,13 +188,19 @@ module tbt_risk_pos
   logic       slot_we;
   logic       mirror_we_any;
   logic       u2_slot_parity;
+  logic       inject_second;
 
-  assign pos_we            = u2.valid && writes_pos(u2.kind);
-  assign slot_we           = u2.valid && u2.kind == OP_REMAP;
-  assign pos_wdata.pos     = u2.pos;
-  assign pos_wdata.parity  = parity_of(512'(u2.pos)) ^ u2.poison ^ inject[INJECT_POSITION];
-  assign slot_wdata.slots  = u2.slots;
-  assign slot_wdata.parity = u2_slot_parity ^ inject[INJECT_SLOT];
+  assign pos_we                   = u2.valid && writes_pos(u2.kind);
+  assign slot_we                  = u2.valid && u2.kind == OP_REMAP;
+  assign pos_wdata.pos            = u2.pos;
+  assign pos_wdata.parity         = parity_of(512'(u2.pos)) ^ u2.poison ^ inject[INJECT_POSITION];
+  assign slot_wdata.first.slots   = u2.slots;
+  assign slot_wdata.first.parity  = u2_slot_parity ^ inject[INJECT_SLOT];
+  assign slot_wdata.second.slots  = u2.slots;
+  assign slot_wdata.second.parity = u2_slot_parity ^ inject_second;
+
+  // The slot inject bit spoils both copies and the copy bit only the second one
+  assign inject_second            = inject[INJECT_SLOT] || inject[INJECT_SLOT_COPY];
 
   tbt_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
@@ -212,7 +233,7 @@ module tbt_risk_pos
     if (!rst_n) begin
       inject <= '0;
     end else begin
-      inject <= (inject | inject_set) & ~{mirror_we_any, slot_we, pos_we};
+      inject <= (inject | inject_set) & ~{slot_we, mirror_we_any, slot_we, pos_we};
     end
   end
 
@@ -253,7 +274,11 @@ module tbt_risk_pos
   end
 
   logic                           u1_pos_bad;
+  logic                           u1_first_bad;
+  logic                           u1_second_bad;
   logic                           u1_slot_bad;
+  logic                           u1_slot_fixed;
+  tbt_pair_slot_t [NUM_LANES-1:0] u1_ram_slots;
   logic                           u1_poison;
   logic                           u1_slot_poison;
   logic signed    [    POS_W-1:0] u1_old_pos;
@@ -284,9 +309,13 @@ module tbt_risk_pos
   assign u1_pos_bad = !u1_pos_from_u2 && !u1_pos_from_last && u1_pos_valid && (parity_of(
       512'(pos_rdata.pos)
   ) != pos_rdata.parity);
-  assign u1_slot_bad = !u1_slot_from_u2 && !u1_slot_from_last && u1_slot_valid && (parity_of(
-      512'(slot_rdata.slots)
-  ) != slot_rdata.parity);
+  assign u1_first_bad = parity_of(512'(slot_rdata.first.slots)) != slot_rdata.first.parity;
+  assign u1_second_bad = parity_of(512'(slot_rdata.second.slots)) != slot_rdata.second.parity;
+  assign u1_slot_bad = !u1_slot_from_u2 && !u1_slot_from_last && u1_slot_valid && u1_first_bad
+      && u1_second_bad;
+  assign u1_slot_fixed = !u1_slot_from_u2 && !u1_slot_from_last && u1_slot_valid
+      && (u1_first_bad != u1_second_bad);
+  assign u1_ram_slots = u1_first_bad ? slot_rdata.second.slots : slot_rdata.first.slots;
 
   always_comb begin
     if (u1_pos_from_u2) begin
@@ -306,7 +335,7 @@ module tbt_risk_pos
       u1_old_slots   = last_slots;
       u1_slot_poison = last_slot_poison;
     end else begin
-      u1_old_slots   = u1_slot_valid ? slot_rdata.slots : '0;
+      u1_old_slots   = u1_slot_valid ? u1_ram_slots : '0;
       u1_slot_poison = u1_slot_bad;
     end
 
@@ -329,6 +358,7 @@ module tbt_risk_pos
     endcase
     u1_upd.slots       = (u1.kind == OP_REMAP) ? u1.slots : u1_old_slots;
     u1_upd.slot_poison = (u1.kind == OP_REMAP) ? 1'b0 : u1_slot_poison;
+    u1_upd.slot_fixed  = (u1.kind == OP_REMAP) ? 1'b0 : u1_slot_fixed;
   end
 
   logic           [NUM_LANES-1:0][1:0] mirror_bad;
@@ -349,7 +379,7 @@ module tbt_risk_pos
     end else begin
       u2_valid <= u1.valid;
       last_valid <= u2.valid;
-      parity_error <= (u1.valid && (u1_pos_bad || u1_slot_bad)) || (|mirror_bad);
+      parity_error <= (u1.valid && (u1_pos_bad || u1_slot_bad || u1_slot_fixed)) || (|mirror_bad);
       slot_parity_error <= u1.valid && u1_slot_bad;
       host_op_done <= u1.valid && u1.host;
       host_op_error       <= u1.valid && u1.host && (u1_slot_poison
@@ -398,23 +428,38 @@ module tbt_risk_pos
   // Lane mirrors, one RAM per leg, and the parity faults of their rows
 
   logic [NUM_LANES-1:0] mirror_we_lane;
+  logic [NUM_PAIRS-1:0] slot_stopped;
   assign mirror_we_any = |mirror_we_lane;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
 
-    logic      [      1:0][ROWS-1:0] mirror_valid;
-    logic      [      1:0][ROWS-1:0] fault;
-    logic      [ROW_W-1:0]           read_row;
-    pos_word_t                       mirror_wdata;
-    pos_word_t [      1:0]           mirror_rdata;
-    logic                            removed;
+    logic      [           1:0][ROWS-1:0] mirror_valid;
+    logic      [           1:0][ROWS-1:0] fault;
+    logic      [           1:0][ROWS-1:0] slot_stop;
+    logic                                 stop_set;
+    logic      [     ROW_W-1:0]           read_row;
+    logic      [ROW_ADDR_W-1:0]           read_index;
+    logic                                 read_known;
+    logic      [ROW_ADDR_W-1:0]           write_index;
+    logic      [ROW_ADDR_W-1:0]           removed_index;
+    pos_word_t                            mirror_wdata;
+    pos_word_t [           1:0]           mirror_rdata;
+    logic                                 removed;
 
+    assign read_index = ROW_ADDR_W'(read_row);
+    assign read_known = row_known(read_row);
+    assign write_index = ROW_ADDR_W'(u2.slots[lane].row);
+    assign removed_index = ROW_ADDR_W'(u2_old_slots[lane].row);
     assign mirror_we_lane[lane] = u2.valid && (u2.kind != OP_READ) && !u2.slot_poison
-        && u2.slots[lane].valid;
+        && u2.slots[lane].valid && row_known(
+        u2.slots[lane].row
+    );
     assign mirror_wdata.pos = u2.pos;
     assign mirror_wdata.parity = parity_of(512'(u2.pos)) ^ u2.poison ^ inject[INJECT_MIRROR];
     assign removed = u2.valid && u2.kind == OP_REMAP && !u2_old_slot_poison
-        && u2_old_slots[lane].valid;
+        && u2_old_slots[lane].valid && row_known(
+        u2_old_slots[lane].row
+    );
 
     for (genvar leg = 0; leg < 2; leg++) begin : g_leg
 
@@ -424,10 +469,10 @@ module tbt_risk_pos
       ) u_mirror_ram (
           .clk  (clk),
           .we   (mirror_we_lane[lane] && u2.slots[lane].leg == tbt_leg_e'(leg)),
-          .waddr(u2.slots[lane].row),
+          .waddr(write_index),
           .wdata(mirror_wdata),
           .re   (lane_risk_pos_rd[lane].valid),
-          .raddr(lane_risk_pos_rd[lane].row),
+          .raddr(ROW_ADDR_W'(lane_risk_pos_rd[lane].row)),
           .rdata(mirror_rdata[leg])
       );
 
@@ -438,10 +483,10 @@ module tbt_risk_pos
         mirror_valid <= '0;
       end else begin
         if (removed) begin
-          mirror_valid[u2_old_slots[lane].leg][u2_old_slots[lane].row] <= 1'b0;
+          mirror_valid[u2_old_slots[lane].leg][removed_index] <= 1'b0;
         end
         if (mirror_we_lane[lane]) begin
-          mirror_valid[u2.slots[lane].leg][u2.slots[lane].row] <= 1'b1;
+          mirror_valid[u2.slots[lane].leg][write_index] <= 1'b1;
         end
       end
     end
@@ -477,7 +522,8 @@ module tbt_risk_pos
           read_row,
           tbt_leg_e'(leg)
       );
-      assign mirror_bad[lane][leg] = read_valid && !forwarded[leg] && mirror_valid[leg][read_row]
+      assign mirror_bad[lane][leg] = read_valid && read_known && !forwarded[leg]
+          && mirror_valid[leg][read_index]
           && (parity_of(
           512'(mirror_rdata[leg].pos)
       ) != mirror_rdata[leg].parity);
@@ -489,24 +535,54 @@ module tbt_risk_pos
         fault <= '0;
       end else begin
         if (removed) begin
-          fault[u2_old_slots[lane].leg][u2_old_slots[lane].row] <= 1'b0;
+          fault[u2_old_slots[lane].leg][removed_index] <= 1'b0;
         end
         if (mirror_we_lane[lane]) begin
-          fault[u2.slots[lane].leg][u2.slots[lane].row] <= u2.poison;
+          fault[u2.slots[lane].leg][write_index] <= u2.poison;
         end else if (u2.valid && u2.kind == OP_READ && u2.poison && !u2.slot_poison
-            && u2.slots[lane].valid) begin
-          fault[u2.slots[lane].leg][u2.slots[lane].row] <= 1'b1;
+            && u2.slots[lane].valid && row_known(
+                u2.slots[lane].row
+            )) begin
+          fault[u2.slots[lane].leg][write_index] <= 1'b1;
         end
         for (int leg = 0; leg < 2; leg++) begin
           if (mirror_bad[lane][leg]) begin
-            fault[leg][read_row] <= 1'b1;
+            fault[leg][read_index] <= 1'b1;
           end
         end
       end
     end
 
+    // A slot row found with one bad copy stops the pairs it names until the
+    // book writes the row again
+    assign stop_set = u2.valid && u2.slot_fixed && u2.slots[lane].valid && row_known(
+        u2.slots[lane].row
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_stop <= '0;
+      end else begin
+        if (removed) begin
+          slot_stop[u2_old_slots[lane].leg][removed_index] <= 1'b0;
+        end
+        if (mirror_we_lane[lane] && u2.kind == OP_REMAP) begin
+          slot_stop[u2.slots[lane].leg][write_index] <= 1'b0;
+        end else if (stop_set) begin
+          slot_stop[u2.slots[lane].leg][write_index] <= 1'b1;
+        end
+      end
+    end
+
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign pair_inhibit[row*NUM_LANES+lane] = fault[0][row] || fault[1][row];
+      if (row * NUM_LANES + lane < NUM_PAIRS) begin : g_pair
+        assign slot_stopped[row*NUM_LANES+lane] = slot_stop[0][row] || slot_stop[1][row];
+        assign pair_inhibit[row*NUM_LANES+lane] = fault[0][row] || fault[1][row]
+            || slot_stopped[row*NUM_LANES+lane];
+      end else begin : g_spare
+        logic unused_ok;
+        assign unused_ok = fault[0][row] ^ fault[1][row] ^ slot_stop[0][row] ^ slot_stop[1][row];
+      end
     end
 
     // Read data, newest update first
@@ -514,7 +590,7 @@ module tbt_risk_pos
 
     always_comb begin
       for (int leg = 0; leg < 2; leg++) begin
-        leg_pos[leg] = mirror_valid[leg][read_row] ? mirror_rdata[leg].pos : '0;
+        leg_pos[leg] = (read_known && mirror_valid[leg][read_index]) ? mirror_rdata[leg].pos : '0;
         if (upd_hits(
                 last_valid, last_kind, last_slot_poison, last_slots[lane], read_row, tbt_leg_e'(leg)
             )) begin

@@ -8,20 +8,18 @@ module tbt_risk_push
     localparam int unsigned NUM_LEGS   = 2 * NUM_LANES,
     localparam int unsigned NUM_RECENT = HISTORY * NUM_LEGS
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  tbt_verdict_t                                                 arb_all_verdict,
-    input  tbt_chan_status_t [NUM_CHANNELS-1:0]                          arb_all_chan_status,
-    input  tbt_lane_action_t [   NUM_LANES-1:0]                          b_action,
-    input  logic             [   NUM_LANES-1:0]                          b_live,
-    input  tbt_emask_t       [   NUM_LANES-1:0]                          b_dep,
-    input  logic             [   NUM_LANES-1:0]                          b_pass,
-    input  tbt_risk_reason_t [   NUM_LANES-1:0]                          b_reason,
-    output tbt_risk_result_t [   NUM_LANES-1:0]                          risk_lane_result,
-    output tbt_order_entry_t [    NUM_LEGS-1:0]                          risk_ord_push,
-    output tbt_risk_recent_t [  NUM_RECENT-1:0]                          recent,
-    output logic             [  NUM_RECENT-1:0]                          recent_gone,
-    output logic             [     HISTORY-1:0][NUM_LEGS-1:0][QTY_W-1:0] recent_prev_qty
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  tbt_verdict_t                        arb_all_verdict,
+    input  tbt_chan_status_t [NUM_CHANNELS-1:0] arb_all_chan_status,
+    input  tbt_lane_action_t [   NUM_LANES-1:0] b_action,
+    input  logic             [   NUM_LANES-1:0] b_live,
+    input  tbt_emask_t       [   NUM_LANES-1:0] b_dep,
+    input  logic             [   NUM_LANES-1:0] b_pass,
+    input  tbt_risk_reason_t [   NUM_LANES-1:0] b_reason,
+    output tbt_risk_result_t [   NUM_LANES-1:0] risk_lane_result,
+    output tbt_order_entry_t [    NUM_LEGS-1:0] risk_ord_push,
+    output tbt_risk_recent_t [  NUM_RECENT-1:0] recent
 );
 
   // Verdict masks of this cycle
@@ -93,11 +91,10 @@ module tbt_risk_push
     end
   end
 
-  // Recent pushes with their side and size kept apart: [0] is on risk_ord_push
-  // now. The body is kept one cycle longer for the sizes given back in cycle 22.
+  // Recent pushes with their side and size kept apart: [0] is on risk_ord_push now
   logic    [HISTORY-1:0][NUM_LEGS-1:0] recent_valid;
   logic    [HISTORY-1:0][NUM_LEGS-1:0] recent_live;
-  tbt_risk_recent_t [HISTORY:0][NUM_LEGS-1:0] recent_body;
+  tbt_risk_recent_t [HISTORY-1:0][NUM_LEGS-1:0] recent_body;
 
   always_comb begin
     for (int age = 0; age < HISTORY; age++) begin
@@ -133,7 +130,7 @@ module tbt_risk_push
         recent_body[0][2*lane+leg].pair       <= b_action[lane].pair;
       end
     end
-    for (int age = 1; age <= HISTORY; age++) begin
+    for (int age = 1; age < HISTORY; age++) begin
       recent_body[age] <= recent_body[age-1];
       for (int slot = 0; slot < NUM_LEGS; slot++) begin
         recent_body[age][slot].dep <= cleared(recent_body[age-1][slot].dep);
@@ -146,16 +143,6 @@ module tbt_risk_push
       for (int slot = 0; slot < NUM_LEGS; slot++) begin
         recent[age*NUM_LEGS+slot]       = recent_body[age][slot];
         recent[age*NUM_LEGS+slot].valid = recent_valid[age][slot];
-        recent_gone[age*NUM_LEGS+slot]  = recent_valid[age][slot] && !recent_live[age][slot];
-      end
-    end
-  end
-
-  // Sizes of the pushes that cycle 21 summed, for cycle 22
-  always_comb begin
-    for (int age = 0; age < HISTORY; age++) begin
-      for (int slot = 0; slot < NUM_LEGS; slot++) begin
-        recent_prev_qty[age][slot] = recent_body[age+1][slot].qty;
       end
     end
   end

@@ -360,6 +360,7 @@ module tbt_top
 
   tbt_risk #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
+      .NUM_PAIRS      (NUM_PAIRS_P),
       .NUM_LANES      (NUM_LANES_P)
   ) u_risk (
       .clk                (clk),

@@ -27,7 +27,8 @@ module tbt_pair_lane_chk
     input tbt_lane_ctx_t                              ctx_s12,
     input tbt_lane_update_t                           decision_update,
     input logic               [                  3:0] update_hit,
-    input tbt_lane_chain_t    [                  2:0] update_result
+    input tbt_lane_chain_t    [                  2:0] update_result,
+    input logic               [     NUM_CHANNELS-1:0] chan_blocked_s12
 );
 
   function automatic logic queue_holds(input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue,
@@ -214,18 +215,23 @@ module tbt_pair_lane_chk
   // decisions of exactly the next cycle and is never missed.
   logic [NUM_CHANNELS-1:0] gap_now;
   logic [NUM_CHANNELS-1:0] gap_q;
+  logic [NUM_CHANNELS-1:0] blocked_now;
+  logic [NUM_CHANNELS-1:0] blocked_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      gap_now[c] = arb_all_chan_status[c].gap;
+      gap_now[c]     = arb_all_chan_status[c].gap;
+      blocked_now[c] = arb_all_chan_status[c].stale || arb_all_chan_status[c].gap;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q <= '0;
+      gap_q     <= '0;
+      blocked_q <= '0;
     end else begin
-      gap_q <= gap_now;
+      gap_q     <= gap_now;
+      blocked_q <= blocked_now;
     end
   end
 
@@ -236,6 +242,11 @@ module tbt_pair_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_s12.valid && (decision_update.op.kind == OP_ACT) |-> !gap_q[ctx_s12.channel_a]
           && !gap_q[ctx_s12.channel_b]);
+
+  // The decision sees the status of exactly the cycle before and nothing older, so a one-cycle
+  // gap holds back the decisions of the next cycle only and is released in the cycle after
+  decision_status_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_blocked_s12 == blocked_q);
 
 endmodule
 
@@ -264,5 +275,6 @@ bind tbt_pair_lane tbt_pair_lane_chk #(
     .ctx_s12            (u_fsm.ctx_s12),
     .decision_update    (u_fsm.decision_update),
     .update_hit         (u_fsm.update_hit),
-    .update_result      (u_fsm.update_result)
+    .update_result      (u_fsm.update_result),
+    .chan_blocked_s12   (u_fsm.u_decide.chan_blocked_s12)
 );

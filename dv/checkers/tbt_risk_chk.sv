@@ -2,7 +2,9 @@
 module tbt_risk_chk
   import tbt_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = tbt_pkg::NUM_LANES
+    parameter int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter int unsigned NUM_PAIRS       = tbt_pkg::NUM_PAIRS,
+    parameter int unsigned NUM_LANES       = tbt_pkg::NUM_LANES
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -25,7 +27,8 @@ module tbt_risk_chk
     input logic             [           15:0] global_depth,
     input logic                               host_write,
     input logic                               lapse_event,
-    input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue
+    input tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] ord_all_queue,
+    input logic             [    NUM_PAIRS-1:0] slot_stopped
 );
 
   logic [2*NUM_LANES-1:0] push_valid;
@@ -264,10 +267,30 @@ module tbt_risk_chk
       {evt_valid, host_rsp.ready, push_valid, risk_ord_kill}
   ));
 
+  // A slot update lifts the slot row stop of every pair its new slots name
+  logic [NUM_PAIRS-1:0] slot_named;
+  logic                 slot_in_range;
+
+  always_ff @(posedge clk) begin
+    if (book_risk_slot_upd.valid) begin
+      slot_in_range <= 32'(book_risk_slot_upd.instrument) < NUM_INSTRUMENTS;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        slot_named[pair] <= book_risk_slot_upd.slots[pair%NUM_LANES].valid
+            && 32'(book_risk_slot_upd.slots[pair%NUM_LANES].row) == pair / NUM_LANES;
+      end
+    end
+  end
+
+  slot_update_lifts_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      risk_book_slot_done && slot_in_range |-> (slot_named & slot_stopped) == '0);
+
 endmodule
 
 bind tbt_risk tbt_risk_chk #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+    .NUM_PAIRS      (NUM_PAIRS),
+    .NUM_LANES      (NUM_LANES)
 ) u_tbt_risk_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -290,5 +313,88 @@ bind tbt_risk tbt_risk_chk #(
     .global_depth       (u_host.global_depth),
     .host_write         (u_host.host_write),
     .lapse_event        (u_host.lapse_event),
-    .ord_all_queue      (ord_all_queue)
+    .ord_all_queue      (ord_all_queue),
+    .slot_stopped       (u_host.u_pos.slot_stopped)
+);
+
+// Rollback: a done order that was aborted, or no done at all, takes no token and writes no
+// position, slot row or lane mirror, so a bad frame's orders leave the gate's state alone
+module tbt_risk_rollback_chk
+  import tbt_pkg::*;
+#(
+    parameter int unsigned NUM_PAIRS_P = tbt_pkg::NUM_PAIRS
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input tbt_host_req_t         host_req,
+    input tbt_order_done_t       ord_risk_done,
+    input tbt_slot_upd_t         book_risk_slot_upd,
+    input logic           [15:0] global_level,
+    input logic           [15:0] global_depth,
+    input logic           [ 7:0] pair_level      [NUM_PAIRS_P],
+    input logic           [24:0] pair_row        [NUM_PAIRS_P],
+    input logic                  host_idle,
+    input logic                  slot_pending,
+    input logic                  update_valid,
+    input logic                  write_valid,
+    input logic                  table_write
+);
+
+  logic done_kept;
+  logic quiet;
+  logic stage_idle;
+  logic [7:0] pair_level_q[NUM_PAIRS_P];
+  logic pair_fell;
+
+  assign done_kept = ord_risk_done.valid && !ord_risk_done.aborted;
+  assign quiet = !done_kept && !host_req.valid && !book_risk_slot_upd.valid;
+  assign stage_idle = host_idle && !slot_pending && !update_valid && !write_valid;
+
+  // A pair level below its value a cycle ago and not at the pair's depth
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < NUM_PAIRS_P; pair++) begin
+      pair_level_q[pair] <= pair_level[pair];
+    end
+  end
+
+  always_comb begin
+    pair_fell = 1'b0;
+    for (int pair = 0; pair < NUM_PAIRS_P; pair++) begin
+      pair_fell |= pair_level[pair] < pair_level_q[pair]
+          && pair_level[pair] != pair_row[pair][23:16];
+    end
+  end
+
+  rollback_global_no_charge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !done_kept |=> global_level >= $past(global_level) || global_level == global_depth);
+
+  rollback_pair_no_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_kept |=> !pair_fell);
+
+  rollback_stage_stays_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_idle && quiet |=> stage_idle);
+
+  rollback_no_table_write :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_idle |-> !table_write);
+
+endmodule
+
+bind tbt_risk_host tbt_risk_rollback_chk #(
+    .NUM_PAIRS_P(NUM_PAIRS)
+) u_tbt_risk_rollback_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .host_req          (host_req),
+    .ord_risk_done     (ord_risk_done),
+    .book_risk_slot_upd(book_risk_slot_upd),
+    .global_level      (global_level),
+    .global_depth      (global_depth),
+    .pair_level        (pair_level),
+    .pair_row          (u_bucket.pair_row),
+    .host_idle         (state == HOST_IDLE),
+    .slot_pending      (u_pos.slot_pending),
+    .update_valid      (u_pos.u1_valid),
+    .write_valid       (u_pos.u2_valid),
+    .table_write       (u_pos.pos_we || u_pos.slot_we || u_pos.mirror_we_any)
 );

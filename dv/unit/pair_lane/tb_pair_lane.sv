@@ -197,6 +197,9 @@ module tb_pair_lane;
     return !closed_ids[epoch];
   endfunction
 
+  // Channel of each row's legs, 0 unless a test moves them
+  logic [CHANNEL_W-1:0] leg_channel[NUM_ROWS][2];
+
   // Messages
   task automatic send(input int row, input tbt_leg_e leg, input logic [31:0] bid,
                       input logic [31:0] ask, input logic [EPOCH_W-1:0] epoch, input logic inhibit);
@@ -204,6 +207,7 @@ module tb_pair_lane;
     book_lane_msg.valid               = 1'b1;
     book_lane_msg.epoch               = epoch;
     book_lane_msg.open                = id_open(epoch);
+    book_lane_msg.channel             = leg_channel[row][leg];
     book_lane_msg.stamp               = 16'(tick);
     book_lane_msg.instrument          = INST_W'(row * 2 + int'(leg));
     book_lane_msg.session             = SESSION_W'(leg);
@@ -2563,6 +2567,230 @@ module tb_pair_lane;
     end
   end
 
+  // A leg B moved to an instrument of channel 2 while frames X (id 1, channel 0) and Y (id 2,
+  // channel 1) are open and the pair holds versions with masks 0100 and 0110. Without the hold, a crossing
+  // of frame Z (id 3) on the new instrument would need all three ids.
+  localparam logic [INST_W-1:0] HOLD_INSTRUMENT = INST_W'(60);
+
+  task automatic send_moved_leg_b(input logic [31:0] bid, input logic [31:0] ask,
+                                  input logic [EPOCH_W-1:0] epoch, input logic open,
+                                  input logic refresh);
+    book_lane_msg                     = '0;
+    book_lane_msg.valid               = 1'b1;
+    book_lane_msg.refresh             = refresh;
+    book_lane_msg.epoch               = epoch;
+    book_lane_msg.open                = open;
+    book_lane_msg.channel             = CHANNEL_W'(2);
+    book_lane_msg.stamp               = 16'(tick);
+    book_lane_msg.instrument          = HOLD_INSTRUMENT;
+    book_lane_msg.session             = SESSION_W'(3);
+    book_lane_msg.slot.valid          = 1'b1;
+    book_lane_msg.slot.row            = ROW_W'(ROW);
+    book_lane_msg.slot.leg            = LEG_B;
+    book_lane_msg.top.bid_price       = bid;
+    book_lane_msg.top.ask_price       = ask;
+    book_lane_msg.committed.bid_price = bid;
+    book_lane_msg.committed.ask_price = ask;
+    @(negedge clk);
+    book_lane_msg = '0;
+  endtask
+
+  task automatic expect_remap_status(input logic [2:0] bits, input string where);
+    logic [31:0] status;
+    read_status(ROW, status);
+    if (status[31:29] != bits) begin
+      fail($sformatf("%s: remap status %b, expected %b", where, status[31:29], bits));
+    end
+  endtask
+
+  task automatic run_remap_hold();
+    int unsigned sent;
+    int          actions_before;
+
+    live_setup(ROW, MODE_BOTH_LEGS);
+    expect_remap_status(3'b000, "after reset");
+
+    // Y writes leg B and X arms the pair reading it, in a version with mask 0110
+    send_live(ROW, LEG_B, BASE, BASE + 2, 2'd2, 1'b1, 1'b0);
+    send_live(ROW, LEG_A, BASE, BASE + 2, 2'd1, 1'b1, 1'b0);
+    repeat (LAT_LANE + 2) @(negedge clk);
+    expect_versions(ROW, 2, 4'b0100, 4'b0110, "armed in Y, then in X and Y");
+
+    // The move marks leg B and collects X and Y in the cycle after
+    remap(ROW, LEG_B);
+    @(negedge clk);
+    expect_remap_status(3'b110, "leg B marked");
+    set_limits(ROW, LEG_B, wide_limits());
+    send_moved_leg_b(BASE, BASE + 2, '0, 1'b0, 1'b1);
+    repeat (LAT_LANE + 2) @(negedge clk);
+    expect_remap_status(3'b100, "refreshed, X and Y still open");
+
+    // Z crossing on the new instrument while X and Y are open, then after Y alone has closed
+    actions_before = action_log.size();
+    sent = tick;
+    send_moved_leg_b(BASE - 1, BASE + 1, 2'd3, 1'b1, 1'b0);
+    repeat (4) @(negedge clk);
+    verdict(2'd2, 1'b1);
+    expect_quiet(sent, "crossing while X and Y are open");
+    expect_remap_status(3'b100, "Y closed, X still open");
+    sent = tick;
+    send_moved_leg_b(BASE - 1, BASE + 1, 2'd3, 1'b1, 1'b0);
+    expect_quiet(sent, "crossing while X is open");
+    if (action_log.size() != actions_before) fail("action during the hold");
+
+    // X closes: the hold ends and the next crossing enters on Z alone
+    verdict(2'd1, 1'b1);
+    expect_remap_status(3'b000, "X and Y closed");
+    sent = tick;
+    send_moved_leg_b(BASE - 1, BASE + 1, 2'd3, 1'b1, 1'b0);
+    expect_action(sent, ACT_ENTER_SHORT, 1'b1, "crossing after the hold");
+    expect_dep(4'b1000, "crossing after the hold");
+    if (action_log[action_log.size()-1].leg[1].instrument != HOLD_INSTRUMENT) begin
+      fail("crossing after the hold: leg B instrument");
+    end
+    repeat (3) @(negedge clk);
+    verdict(2'd3, 1'b1);
+    command(ROW, HCMD_REJECT, PAIR_FLAT);
+    $display("PASS remap_hold: %0d actions", action_log.size());
+  endtask
+
+  // Channel gaps. The status shown in cycle N holds back the decisions of cycle N + 1, which is
+  // cycle 19 of a message sent in cycle N - 11, on the pairs with a leg on the channel only.
+  localparam logic [CHANNEL_W-1:0] GAP_CHANNEL = 1;
+  localparam int GAP_BOTH = 3;
+  localparam int GAP_LEG_B = 4;
+  localparam int GAP_OTHER = 5;
+  localparam int GAP_AFTER = 6;
+  localparam int GAP_LEG_A = 7;
+  localparam int GAP_ROWS[5] = '{GAP_BOTH, GAP_LEG_B, GAP_OTHER, GAP_AFTER, GAP_LEG_A};
+
+  function automatic logic acted_at(input int row, input int unsigned at);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < action_tick.size(); k++) begin
+      found |= (action_tick[k] == at) && (action_log[k].pair == PAIR_W'(row * NUM_LANES + LANE));
+    end
+    return found;
+  endfunction
+
+  task automatic expect_gap_action(input int row, input int unsigned sent, input logic act,
+                                   input string where);
+    for (int unsigned at = sent; at < sent + LAT_LANE + 6; at++) begin
+      if (acted_at(row, at) && !(act && (at == sent + LAT_LANE))) begin
+        fail($sformatf("%s: row %0d acted in cycle %0d", where, row, at));
+      end
+    end
+    if (act && !acted_at(row, sent + LAT_LANE)) begin
+      fail($sformatf("%s: row %0d did not act in cycle %0d", where, row, sent + LAT_LANE));
+    end
+  endtask
+
+  task automatic gap_cross(input int row);
+    send(row, LEG_A, BASE + 1, BASE + 3, base_epoch, 1'b0);
+  endtask
+
+  // Every gap pair back to FLAT and armed
+  task automatic gap_rearm();
+    repeat (4) @(negedge clk);
+    foreach (GAP_ROWS[k]) command(GAP_ROWS[k], HCMD_REJECT, PAIR_FLAT);
+    foreach (GAP_ROWS[k]) send(GAP_ROWS[k], LEG_A, BASE, BASE + 2, base_epoch, 1'b0);
+    repeat (LAT_LANE + 2) @(negedge clk);
+  endtask
+
+  task automatic gap_show(input logic [CHANNEL_W-1:0] channel, input int unsigned from,
+                          input int unsigned cycles);
+    while (tick < from) @(negedge clk);
+    if (tick != from) fail("gap shown late");
+    arb_all_chan_status[channel].gap = 1'b1;
+    repeat (cycles) @(negedge clk);
+    arb_all_chan_status[channel].gap = 1'b0;
+  endtask
+
+  task automatic run_gap();
+    int unsigned first;
+    int unsigned later;
+
+    leg_channel[GAP_BOTH]  = '{GAP_CHANNEL, GAP_CHANNEL};
+    leg_channel[GAP_LEG_B] = '{CHANNEL_W'(0), GAP_CHANNEL};
+    leg_channel[GAP_OTHER] = '{CHANNEL_W'(2), CHANNEL_W'(2)};
+    leg_channel[GAP_AFTER] = '{GAP_CHANNEL, GAP_CHANNEL};
+    leg_channel[GAP_LEG_A] = '{GAP_CHANNEL, CHANNEL_W'(3)};
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    foreach (GAP_ROWS[k]) pair_setup(GAP_ROWS[k], fsm_params(MODE_BOTH_LEGS));
+    foreach (GAP_ROWS[k]) send(GAP_ROWS[k], LEG_B, BASE, BASE + 2, base_epoch, 1'b0);
+    gap_rearm();
+
+    // A one-cycle gap holds back exactly the decisions of the next cycle, through leg B
+    first = tick;
+    fork
+      begin
+        gap_cross(GAP_BOTH);
+        gap_cross(GAP_LEG_B);
+        gap_cross(GAP_AFTER);
+      end
+      gap_show(GAP_CHANNEL, first + 12, 1);
+    join
+    repeat (LAT_LANE + 8) @(negedge clk);
+    expect_gap_action(GAP_BOTH, first, 1'b1, "decision before a gap pulse");
+    expect_gap_action(GAP_LEG_B, first + 1, 1'b0, "leg B in a gap pulse");
+    expect_gap_action(GAP_AFTER, first + 2, 1'b1, "decision after a gap pulse");
+    later = tick;
+    gap_cross(GAP_LEG_B);
+    repeat (LAT_LANE + 6) @(negedge clk);
+    expect_gap_action(GAP_LEG_B, later, 1'b1, "leg B after a gap pulse");
+    gap_rearm();
+
+    // The same through leg A
+    first = tick;
+    fork
+      begin
+        gap_cross(GAP_AFTER);
+        gap_cross(GAP_LEG_A);
+        gap_cross(GAP_BOTH);
+      end
+      gap_show(GAP_CHANNEL, first + 12, 1);
+    join
+    repeat (LAT_LANE + 8) @(negedge clk);
+    expect_gap_action(GAP_AFTER, first, 1'b1, "decision before a gap pulse");
+    expect_gap_action(GAP_LEG_A, first + 1, 1'b0, "leg A in a gap pulse");
+    expect_gap_action(GAP_BOTH, first + 2, 1'b1, "decision after a gap pulse");
+    gap_rearm();
+
+    // A gap of four cycles holds back four cycles of decisions on the channel, while a pair on
+    // another channel decides inside them
+    first = tick;
+    fork
+      begin
+        gap_cross(GAP_BOTH);
+        gap_cross(GAP_LEG_B);
+        gap_cross(GAP_OTHER);
+        gap_cross(GAP_LEG_A);
+        gap_cross(GAP_AFTER);
+        gap_cross(GAP_LEG_B);
+      end
+      gap_show(GAP_CHANNEL, first + 12, 4);
+    join
+    repeat (LAT_LANE + 8) @(negedge clk);
+    expect_gap_action(GAP_BOTH, first, 1'b1, "decision before a gap");
+    expect_gap_action(GAP_OTHER, first + 2, 1'b1, "other channel inside a gap");
+    expect_gap_action(GAP_LEG_A, first + 3, 1'b0, "leg A inside a gap");
+    expect_gap_action(GAP_AFTER, first + 4, 1'b0, "last cycle of a gap");
+    expect_gap_action(GAP_LEG_B, first + 5, 1'b1, "decision after a gap");
+    for (int unsigned at = first + 1; at <= first + 1 + LAT_LANE; at++) begin
+      if (acted_at(GAP_LEG_B, at)) fail($sformatf("leg B acted inside a gap in cycle %0d", at));
+    end
+    later = tick;
+    gap_cross(GAP_LEG_A);
+    gap_cross(GAP_AFTER);
+    repeat (LAT_LANE + 6) @(negedge clk);
+    expect_gap_action(GAP_LEG_A, later, 1'b1, "leg A after a gap");
+    expect_gap_action(GAP_AFTER, later + 1, 1'b1, "row after a gap");
+    gap_rearm();
+    foreach (GAP_ROWS[k]) leg_channel[GAP_ROWS[k]] = '{'0, '0};
+    $display("PASS gap: %0d actions", action_log.size());
+  endtask
+
   // Reset between tests, with a host access right behind it
   task automatic reset_lane();
     rst_n = 1'b0;
@@ -2600,6 +2828,7 @@ module tb_pair_lane;
     result_due          = '0;
     result_dep          = '{'0, '0};
     for (int r = 0; r < NUM_ROWS; r++) position_table[r] = '0;
+    for (int r = 0; r < NUM_ROWS; r++) leg_channel[r] = '{'0, '0};
     random_actions = 0;
     random_done    = 1'b0;
     position_read  = '0;
@@ -2628,9 +2857,12 @@ module tb_pair_lane;
     if (test_name == "live_versions") run_live_versions();
     if (test_name == "live_early") run_live_early();
     if (test_name == "live_random") run_live_random();
+    if (test_name == "gap") run_gap();
+    if (test_name == "remap_hold") run_remap_hold();
     if (!(test_name inside {"math", "all", "fsm", "precheck", "random", "host", "queue_confirm",
                             "queue_kill", "verdict", "deadline", "queue_credit", "remap", "inject",
-                            "collar", "live_s12", "live_s15", "live_versions", "live_early", "live_random"})) begin
+                            "collar", "live_s12", "live_s15", "live_versions", "live_early", "live_random",
+                            "gap", "remap_hold"})) begin
       fail($sformatf("unknown test %s", test_name));
     end
 

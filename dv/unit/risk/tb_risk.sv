@@ -1276,24 +1276,64 @@ module tb_risk;
     message(row_two_actions(8'd5));
     idle(4);
 
-    // Slot table: a bad row cannot name its pairs, so every pair stops until
-    // the row is copied again and the host clears the fault
-    host_write(PARITY_INJECT, 32'h2);
+    // Slot table: a row with one bad copy still names its pairs, so only those
+    // stop, with an event on every update that reads it, until the book writes
+    // the row again. The update itself goes through with the good copy.
+    host_write(PARITY_INJECT, 32'h20);
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'h20) fail($sformatf("PARITY_INJECT %h before its use", data));
     slots = '0;
     slots[3] = '{valid: 1'b1, row: 6'd2, leg: LEG_A};
+    map_slots(152, slots);
+    events = parity_events;
+    adjust(152, 1);
+    idle(4);
+    if (parity_events == events) fail("no parity event for a slot row copy");
+    host_read(PARITY_FAULT, data);
+    if (data[0]) fail("a slot row with one bad copy stopped every pair");
+    if (!data[2]) fail("slot row stop not shown in PARITY_FAULT");
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 11), data);
+    if (!data[16]) fail("pair 11 not inhibited by its leg's slot row");
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 10), data);
+    if (pair_faulted(data)) fail("pair 10 inhibited by another instrument's slot row");
+    model.pair_fault[11] = 1;
+    message(row_two_actions(8'd6));
+    idle(4);
+    @(negedge clk);
+    lane_risk_pos_rd[3] = '{valid: 1'b1, row: 6'd2};
+    @(negedge clk);
+    lane_risk_pos_rd = '0;
+    idle(2);
+    events = parity_events;
+    adjust(152, 2);
+    idle(4);
+    if (parity_events == events) fail("no parity event for a later update of the slot row");
+    message(row_two_actions(8'd6));
+    idle(4);
+    map_slots(152, slots);
+    idle(2);
+    model.pair_fault[11] = 0;
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 11), data);
+    if (pair_faulted(data)) fail("pair 11 still inhibited after its slot row was written");
+    message(row_two_actions(8'd6));
+    idle(4);
+
+    // Slot table, both copies bad: the row cannot name its pairs, so every
+    // pair stops until the row is copied again and the host clears the fault
+    host_write(PARITY_INJECT, 32'h2);
     map_slots(152, slots);
     adjust_error(152, 1);
     idle(4);
     model.slot_fault = 1;
     host_read(PARITY_FAULT, data);
     if (!data[0]) fail("slot row error not shown");
-    message(row_two_actions(8'd6));
+    message(row_two_actions(8'd7));
     idle(4);
     map_slots(152, slots);
     host_write(PARITY_FAULT, 32'h1);
     idle(2);
     model.slot_fault = 0;
-    message(row_two_actions(8'd6));
+    message(row_two_actions(8'd7));
     idle(4);
     host_read(STATUS, data);
     if (data[2]) fail($sformatf("parity fault still in STATUS %h", data));
