@@ -4,7 +4,8 @@
 // is decided against that cycle's verdict. Sizes come on their own port and go
 // through a second array of the same shape, which only the host reads. A leg
 // remap sends its refresh down the price pipeline as a read that merges
-// nothing and writes nothing.
+// nothing and writes nothing, in a cycle without a token or in place of a
+// buffer token, which is then held back.
 module tbt_book
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -49,11 +50,13 @@ module tbt_book
   logic           [      HIGH_ROWS-1:0]                host_inst_whigh;
   tbt_book_inst_t                                      host_inst_wdata;
   logic                                                host_refresh;
+  logic                                                host_table_wait;
   logic           [      NUM_LANES-1:0]                host_refresh_lanes;
   logic                                                inject_price_parity;
   logic                                                inject_size_parity;
   logic                                                inject_limit_parity;
   logic                                                inject_route_parity;
+  logic                                                inject_copy_parity;
 
   // Per-row state of both arrays
   logic           [NUM_INSTRUMENTS-1:0]                price_valid;
@@ -79,16 +82,115 @@ module tbt_book
       for (int entry = 0; entry < NUM_INSTRUMENTS; entry++) begin
         if (host_inst_wlow[entry&(LOW_ROWS-1)] && host_inst_whigh[entry>>LOW_W]) begin
           inst_valid[entry]   <= 1'b1;
-          inst_channel[entry] <= host_inst_wdata.channel;
+          inst_channel[entry] <= host_inst_wdata.route.channel;
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Cycle 6: buffer tokens held for the host
+
+  // An instrument table read or a refresh may take the cycle of a
+  // buffer-context token. The book holds that token and sends it down the
+  // pipeline in a later cycle that shows no live-context token, so buffer
+  // tokens keep their order and no live token ever moves. Two places cover
+  // the table read and the refresh of one slot commit, because a run of
+  // tokens in every cycle never lets the held ones drain.
+  localparam int unsigned HOLD_DEPTH = 2;
+
+  logic                            input_buffer;
+  logic                            input_live;
+  logic                            table_free;
+  logic                            host_take;
+  logic                            hold_take;
+  logic                            hold_release;
+  logic                            token_in_range;
+  logic           [HOLD_DEPTH-1:0] hold_valid;
+  tbt_msg_token_t [HOLD_DEPTH-1:0] hold_body;
+  logic           [HOLD_DEPTH-1:0] hold_next_valid;
+  tbt_msg_token_t [HOLD_DEPTH-1:0] hold_next;
+  tbt_msg_token_t [  HOLD_DEPTH:0] hold_queue;
+  tbt_msg_token_t                  in_token;
+
+  assign input_buffer = ext_book_token.valid && (ext_book_token.ctx == CTX_W'(CTX_BUF));
+  assign input_live = ext_book_token.valid && !input_buffer;
+  assign table_free = !ext_book_token.valid || (input_buffer && !hold_valid[HOLD_DEPTH-1]);
+  assign host_take = host_inst_re || host_refresh;
+  assign hold_release = hold_valid[0] && !input_live && !host_take;
+  assign hold_take = input_buffer && token_in_range && (host_take || hold_valid[0]);
+
+  // The held tokens take each cycle's verdict like a pipeline stage, and
+  // close up behind a released or squashed one
+  always_comb begin
+    for (int place = 0; place < HOLD_DEPTH; place++) begin
+      hold_queue[place]       = hold_body[place];
+      hold_queue[place].valid = hold_valid[place] && !(place == 0 && hold_release);
+    end
+    hold_queue[HOLD_DEPTH]       = ext_book_token;
+    hold_queue[HOLD_DEPTH].valid = hold_take;
+    for (int place = 0; place <= HOLD_DEPTH; place++) begin
+      if (hold_queue[place].open && arb_all_verdict.bad[hold_queue[place].epoch]) begin
+        hold_queue[place].valid = 1'b0;
+      end
+      if (hold_queue[place].open && arb_all_verdict.good[hold_queue[place].epoch]) begin
+        hold_queue[place].open = 1'b0;
+      end
+    end
+
+    hold_next = hold_body;
+    hold_next_valid = '0;
+    for (int place = HOLD_DEPTH; place >= 0; place--) begin
+      if (hold_queue[place].valid) begin
+        hold_next       = {hold_next[HOLD_DEPTH-2:0], hold_queue[place]};
+        hold_next_valid = {hold_next_valid[HOLD_DEPTH-2:0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= '0;
+    end else begin
+      hold_valid <= hold_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_take || hold_valid[0]) begin
+      hold_body <= hold_next;
+    end
+  end
+
+  // RAM read addresses. The port's instrument goes to the RAMs unless its
+  // token is a buffer token that gives way, which two context bits and flops
+  // decide. The held token and the host are chosen apart from the port.
+  logic              port_yields;
+  logic              port_read;
+  logic [ADDR_W-1:0] inst_other_raddr;
+  logic [ADDR_W-1:0] price_other_raddr;
+
+  assign port_yields = input_buffer && (host_table_wait || hold_valid[0]);
+  assign port_read = ext_book_token.valid && !port_yields;
+  assign inst_other_raddr = (host_take || !hold_valid[0]) ? host_inst_raddr
+      : ADDR_W'(hold_body[0].instrument);
+  assign price_other_raddr = (host_take || !hold_valid[0]) ? host_book_raddr
+      : ADDR_W'(hold_body[0].instrument);
+
+  always_comb begin
+    in_token = ext_book_token;
+    if (host_take) begin
+      in_token = '0;
+    end
+    if (hold_release) begin
+      in_token       = hold_body[0];
+      in_token.valid = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Cycle 6: table reads of a price token
 
-  logic                             token_in_range;
   logic                             token_squash;
   logic                             token_take;
   logic                             token_open;
@@ -96,15 +198,17 @@ module tbt_book
   logic                [ADDR_W-1:0] inst_raddr;
   tbt_book_inst_word_t              inst_rdata;
 
+  // A held token was in range when it was taken, so the compare looks at the
+  // port alone and stays off the select of the held token
   assign token_in_range = {1'b0, ext_book_token.instrument} < (INST_W + 1)'(NUM_INSTRUMENTS);
-  assign token_squash = ext_book_token.open && arb_all_verdict.bad[ext_book_token.epoch];
-  assign token_open = ext_book_token.open && !arb_all_verdict.good[ext_book_token.epoch];
-  assign token_take = ext_book_token.valid && token_in_range && !token_squash;
+  assign token_squash = in_token.open && arb_all_verdict.bad[in_token.epoch];
+  assign token_open = in_token.open && !arb_all_verdict.good[in_token.epoch];
+  assign token_take = in_token.valid && (hold_release || token_in_range) && !token_squash;
 
-  // The host reads only in a cycle without a token, so the address follows
-  // the token's valid bit and the verdict stays off the RAM address
+  // The host reads only in a cycle without a token entering, and the verdict
+  // stays off the RAM address
   assign inst_re = token_take || host_inst_re;
-  assign inst_raddr = ext_book_token.valid ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
+  assign inst_raddr = port_read ? ADDR_W'(ext_book_token.instrument) : inst_other_raddr;
 
   // A refresh enters as a token that carries no price, so the merge leaves
   // the row as it is
@@ -115,16 +219,16 @@ module tbt_book
 
   assign read_take   = token_take || host_refresh;
   assign price_re    = read_take || host_book_re;
-  assign price_raddr = ext_book_token.valid ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
+  assign price_raddr = port_read ? ADDR_W'(ext_book_token.instrument) : price_other_raddr;
 
   // The forwarding compares get an address of their own, which the select on
   // the taken token keeps apart from the heavily loaded RAM address
   logic [ADDR_W-1:0] read_addr;
 
-  assign read_addr = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
+  assign read_addr = token_take ? ADDR_W'(in_token.instrument) : host_book_raddr;
 
   always_comb begin
-    read_token      = ext_book_token;
+    read_token      = in_token;
     read_token.open = token_open;
     if (!token_take) begin
       read_token            = '0;
@@ -136,11 +240,13 @@ module tbt_book
 
   assign host_inst_wword.entry = host_inst_wdata;
   assign host_inst_wword.route_parity = parity_of(
-      512'({host_inst_wdata.channel, host_inst_wdata.session, host_inst_wdata.slot})
+      512'(host_inst_wdata.route)
   ) ^ inject_route_parity;
   assign host_inst_wword.limit_parity = parity_of(
       512'({host_inst_wdata.band_low, host_inst_wdata.band_high, host_inst_wdata.limits})
   ) ^ inject_limit_parity;
+  assign host_inst_wword.route_copy = host_inst_wdata.route;
+  assign host_inst_wword.copy_parity = parity_of(512'(host_inst_wdata.route)) ^ inject_copy_parity;
 
   tbt_ram_1r1w #(
       .DEPTH(NUM_INSTRUMENTS),
@@ -207,19 +313,36 @@ module tbt_book
     end
   end
 
-  logic           s1_inst_forwarded;
-  tbt_book_inst_t s1_inst;
-  logic           s1_route_error;
-  logic           s1_limit_parity;
-  logic           s1_limit_error;
-  logic           s1_foreign;
-  logic           s1_inst_ok;
+  logic            s1_inst_forwarded;
+  tbt_book_inst_t  s1_inst;
+  tbt_book_route_t s1_route;
+  logic            s1_route_checked;
+  logic            s1_first_bad;
+  logic            s1_copy_bad;
+  logic            s1_route_error;
+  logic            s1_route_fault;
+  logic            s1_limit_parity;
+  logic            s1_limit_error;
+  logic            s1_foreign;
+  logic            s1_inst_ok;
 
+  // Route part from whichever copy has good parity. Both copies failing
+  // leaves no trusted channel or slots, so the token is dropped.
   assign s1_inst_forwarded = inst_fwd_valid && (inst_fwd_addr == s1_addr);
-  assign s1_inst = s1_inst_forwarded ? inst_fwd_entry : inst_rdata.entry;
-  assign s1_route_error = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
-      512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
-  ) != inst_rdata.route_parity);
+  assign s1_route_checked = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr];
+  assign s1_first_bad = parity_of(512'(inst_rdata.entry.route)) != inst_rdata.route_parity;
+  assign s1_copy_bad = parity_of(512'(inst_rdata.route_copy)) != inst_rdata.copy_parity;
+  assign s1_route_error = s1_route_checked && s1_first_bad && s1_copy_bad;
+  assign s1_route = s1_first_bad ? inst_rdata.route_copy : inst_rdata.entry.route;
+
+  always_comb begin
+    s1_inst = inst_rdata.entry;
+    s1_inst.route = s1_route;
+    if (s1_inst_forwarded) begin
+      s1_inst = inst_fwd_entry;
+    end
+  end
+
   assign s1_limit_parity = s1_token.valid && !s1_inst_forwarded && inst_valid[s1_addr] && (parity_of(
       512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
   ) != inst_rdata.limit_parity);
@@ -227,8 +350,9 @@ module tbt_book
   // A token of another channel is dropped before the row is looked at. Only
   // the parity over the channel itself goes ahead of it.
   assign s1_foreign = s1_token.valid && inst_valid[s1_addr] && !s1_route_error
-      && (s1_inst.channel != s1_token.channel);
+      && (s1_inst.route.channel != s1_token.channel);
   assign s1_limit_error = s1_limit_parity && !s1_foreign;
+  assign s1_route_fault = s1_route_checked && (s1_first_bad != s1_copy_bad) && !s1_foreign;
   assign s1_inst_ok = inst_valid[s1_addr] && !s1_route_error && !s1_limit_error && !s1_foreign;
 
   // Epoch of the token after this cycle's verdict
@@ -345,9 +469,10 @@ module tbt_book
   end
 
   // A refresh takes the entry the host is committing, not the table
-  assign s1_msg_channel = s1_refresh ? host_inst_wdata.channel : s1_inst.channel;
-  assign s1_msg_session = s1_refresh ? host_inst_wdata.session : s1_inst.session;
-  assign s1_msg_slot    = s1_refresh ? host_inst_wdata.slot : s1_inst.slot;
+  assign s1_msg_channel = s1_refresh ? host_inst_wdata.route.channel : s1_inst.route.channel;
+  assign s1_msg_session = s1_refresh ? host_inst_wdata.route.session : s1_inst.route.session;
+  assign s1_msg_slot = s1_refresh ? host_inst_wdata.route.slot[NUM_LANES-1:0]
+      : s1_inst.route.slot[NUM_LANES-1:0];
 
   always_ff @(posedge clk) begin
     if (s1_token.valid || s1_refresh) begin
@@ -362,7 +487,8 @@ module tbt_book
         msg_body[lane].instrument <= s1_token.instrument;
         msg_body[lane].session <= s1_msg_session;
         msg_body[lane].slot <= s1_msg_slot[lane];
-        msg_body[lane].inhibit <= s1_crossed || s1_parity_inhibit || s1_limit_error;
+        msg_body[lane].inhibit <= s1_crossed || s1_parity_inhibit || s1_limit_error
+            || s1_route_fault;
         msg_body[lane].refresh <= s1_refresh;
         msg_body[lane].speculative <= s1_refresh && s1_price_base.flagged;
         msg_body[lane].top <= s1_top;
@@ -421,7 +547,9 @@ module tbt_book
   logic       [3:0] s1_event_flags;
   logic       [7:0] s1_event_epoch;
 
-  assign s1_event_flags = {1'b0, s1_route_error, s1_limit_error, s1_price_parity_error};
+  assign s1_event_flags = {
+    1'b0, s1_route_error || s1_route_fault, s1_limit_error, s1_price_parity_error
+  };
   assign s1_event_epoch = {4'd0, s1_token.early, s1_open, s1_token.epoch};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -429,7 +557,7 @@ module tbt_book
       s2_event_valid <= 1'b0;
     end else begin
       s2_event_valid <= (s1_live && (s1_route_error || s1_foreign || s1_limit_error
-                                     || s1_price_parity_error
+                                     || s1_route_fault || s1_price_parity_error
                                      || (s1_inst_ok && (s1_band_fail || s1_newly_crossed))))
           || (s1_refresh && s1_price_parity_error);
     end
@@ -450,7 +578,7 @@ module tbt_book
       end else if (s1_foreign) begin
         s2_event.code  <= EVT_CHANNEL_MISMATCH;
         s2_event.flags <= '0;
-        s2_event.data0 <= {30'd0, s1_token.channel, 30'd0, s1_inst.channel};
+        s2_event.data0 <= {30'd0, s1_token.channel, 30'd0, s1_inst.route.channel};
         s2_event.data1 <= {s1_token.bid_price, s1_token.ask_price};
       end else if (s1_event_flags != '0) begin
         s2_event.code  <= EVT_PARITY;
@@ -500,9 +628,10 @@ module tbt_book
       .rst_n               (rst_n),
       .host_req            (host_req),
       .host_rsp            (host_rsp),
-      .token_busy          (ext_book_token.valid),
+      .token_busy          (ext_book_token.valid || hold_valid[0]),
+      .table_free          (table_free),
       .size_busy           (ext_book_size.valid),
-      .pipe_busy           (s1_token.valid || price_busy || size_busy),
+      .pipe_busy           (hold_valid[0] || s1_token.valid || price_busy || size_busy),
       .host_inst_re        (host_inst_re),
       .host_inst_raddr     (host_inst_raddr),
       .host_book_re        (host_book_re),
@@ -529,6 +658,7 @@ module tbt_book
       .host_inst_whigh     (host_inst_whigh),
       .host_inst_wdata     (host_inst_wdata),
       .host_refresh        (host_refresh),
+      .host_table_wait     (host_table_wait),
       .host_refresh_lanes  (host_refresh_lanes),
       .book_lane_limit     (book_lane_limit),
       .book_lane_remap     (book_lane_remap),
@@ -540,6 +670,7 @@ module tbt_book
       .inject_size_parity  (inject_size_parity),
       .inject_limit_parity (inject_limit_parity),
       .inject_route_parity (inject_route_parity),
+      .inject_copy_parity  (inject_copy_parity),
       .count_band          (count_band),
       .count_crossed       (count_crossed),
       .count_parity        (count_parity)

@@ -1,7 +1,7 @@
 // Host window of the book: instrument staging and commit, row read-back and
-// clear of both arrays, counters. Table reads take the RAM read port only in a cycle with no
-// token, and row reads and clears also wait for an empty pipeline, so the
-// datapath always goes first. A commit that selects the slots also runs the
+// clear of both arrays, counters. Table reads and refreshes take the RAM read
+// port only in a cycle with no live-context token, and row reads and clears
+// also wait for an empty pipeline, so a live token always goes first. A commit that selects the slots also runs the
 // leg remap: marks to the lanes, the slot copy to the risk gate, the limit
 // fan-out and one refresh read through the token pipeline.
 module tbt_book_host
@@ -20,6 +20,7 @@ module tbt_book_host
     input  tbt_host_req_t                                          host_req,
     output tbt_host_rsp_t                                          host_rsp,
     input  logic                                                   token_busy,
+    input  logic                                                   table_free,
     input  logic                                                   size_busy,
     input  logic                                                   pipe_busy,
     output logic                                                   host_inst_re,
@@ -48,6 +49,7 @@ module tbt_book_host
     output logic                [      HIGH_ROWS-1:0]              host_inst_whigh,
     output tbt_book_inst_t                                         host_inst_wdata,
     output logic                                                   host_refresh,
+    output logic                                                   host_table_wait,
     output logic                [      NUM_LANES-1:0]              host_refresh_lanes,
     output tbt_limit_upd_t      [      NUM_LANES-1:0]              book_lane_limit,
     output tbt_remap_t          [      NUM_LANES-1:0]              book_lane_remap,
@@ -59,6 +61,7 @@ module tbt_book_host
     output logic                                                   inject_size_parity,
     output logic                                                   inject_limit_parity,
     output logic                                                   inject_route_parity,
+    output logic                                                   inject_copy_parity,
     input  logic                                                   count_band,
     input  logic                                                   count_crossed,
     input  logic                                                   count_parity
@@ -133,7 +136,7 @@ module tbt_book_host
   logic                  [         31:0] band_count;
   logic                  [         31:0] crossed_count;
   logic                  [         31:0] parity_count;
-  logic                  [          3:0] parity_inject;
+  logic                  [          4:0] parity_inject;
   tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
   assign target_in_range = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
@@ -190,7 +193,7 @@ module tbt_book_host
   end
 
   // Table accesses
-  assign host_inst_re = (state == HOST_INST_WAIT) && !token_busy;
+  assign host_inst_re = (state == HOST_INST_WAIT) && table_free;
   assign host_inst_raddr = inst_row;
   assign host_book_re = (state == HOST_BOOK_WAIT) && !token_busy && !size_busy && !pipe_busy;
   assign host_book_raddr = book_row;
@@ -205,32 +208,48 @@ module tbt_book_host
     end
   end
 
-  // Commit merge
-  logic           inst_old_bad;
-  tbt_book_inst_t inst_old;
+  // Commit merge. The route part comes from whichever copy has good parity,
+  // and only a fault in both copies leaves it untrusted.
+  logic            inst_old_bad;
+  tbt_book_inst_t  inst_old;
+  tbt_book_route_t inst_old_route;
+  logic            inst_old_first_bad;
+  logic            inst_old_copy_bad;
+  logic            inst_old_route_bad;
+  logic            inst_old_limit_bad;
 
-  logic           inst_old_route_bad;
-  logic           inst_old_limit_bad;
-
-  assign inst_old_route_bad = target_valid && (parity_of(
-      512'({inst_rdata.entry.channel, inst_rdata.entry.session, inst_rdata.entry.slot})
+  assign inst_old_first_bad = target_valid && (parity_of(
+      512'(inst_rdata.entry.route)
   ) != inst_rdata.route_parity);
+  assign inst_old_copy_bad = target_valid && (parity_of(
+      512'(inst_rdata.route_copy)
+  ) != inst_rdata.copy_parity);
+  assign inst_old_route_bad = inst_old_first_bad && inst_old_copy_bad;
   assign inst_old_limit_bad = target_valid && (parity_of(
       512'({inst_rdata.entry.band_low, inst_rdata.entry.band_high, inst_rdata.entry.limits})
   ) != inst_rdata.limit_parity);
-  assign inst_old_bad = inst_old_route_bad || inst_old_limit_bad;
+  assign inst_old_bad = inst_old_first_bad || inst_old_copy_bad || inst_old_limit_bad;
+  assign inst_old_route = inst_old_first_bad ? inst_rdata.route_copy : inst_rdata.entry.route;
 
   tbt_book_inst_t merged;
 
   always_comb begin
-    inst_old = (target_valid && !inst_old_bad) ? inst_rdata.entry : '0;
-    merged   = inst_old;
+    inst_old = '0;
+    if (target_valid && !inst_old_route_bad) begin
+      inst_old.route = inst_old_route;
+    end
+    if (target_valid && !inst_old_limit_bad) begin
+      inst_old.band_low  = inst_rdata.entry.band_low;
+      inst_old.band_high = inst_rdata.entry.band_high;
+      inst_old.limits    = inst_rdata.entry.limits;
+    end
+    merged = inst_old;
     if (mask.channel) begin
-      merged.channel = staging.channel;
-      merged.session = staging.session;
+      merged.route.channel = staging.route.channel;
+      merged.route.session = staging.route.session;
     end
     if (mask.slots) begin
-      merged.slot = staging.slot;
+      merged.route.slot = staging.route.slot;
     end
     if (mask.band) begin
       merged.band_low  = staging.band_low;
@@ -259,7 +278,7 @@ module tbt_book_host
   always_ff @(posedge clk) begin
     if (state == HOST_INST_DATA) begin
       host_inst_wdata <= merged;
-      old_slots       <= (target_valid && !inst_old_route_bad) ? inst_rdata.entry.slot : '0;
+      old_slots       <= inst_old.route.slot[NUM_LANES-1:0];
     end
   end
 
@@ -278,7 +297,7 @@ module tbt_book_host
       .old_slots          (old_slots),
       .host_inst_we       (host_inst_we),
       .host_inst_waddr    (write_row),
-      .new_slots          (host_inst_wdata.slot),
+      .new_slots          (host_inst_wdata.route.slot),
       .new_limits         (host_inst_wdata.limits),
       .host_refresh_lanes (host_refresh_lanes),
       .book_lane_remap    (book_lane_remap),
@@ -287,27 +306,32 @@ module tbt_book_host
       .book_lane_limit    (book_lane_limit)
   );
 
-  // Refresh read, in the first cycle without a token
-  assign host_refresh = (state == HOST_REFRESH_WAIT) && !token_busy;
+  // A table read or refresh waiting for its cycle, from the state alone
+  assign host_table_wait = (state == HOST_INST_WAIT) || (state == HOST_REFRESH_WAIT);
+
+  // Refresh read, in the first cycle without a live-context token
+  assign host_refresh = (state == HOST_REFRESH_WAIT) && table_free;
 
   // Error injection
   assign inject_price_parity = parity_inject[0];
   assign inject_limit_parity = parity_inject[1];
   assign inject_route_parity = parity_inject[2];
   assign inject_size_parity = parity_inject[3];
+  assign inject_copy_parity = parity_inject[4];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_inject <= '0;
     end else if (state == HOST_IDLE && host_req.valid && host_req.write
                  && host_req.addr == PARITY_INJECT) begin
-      parity_inject <= host_req.wdata[3:0];
+      parity_inject <= host_req.wdata[4:0];
     end else begin
       if (price_we) begin
         parity_inject[0] <= 1'b0;
       end
       if (host_inst_we) begin
         parity_inject[2:1] <= 2'b00;
+        parity_inject[4]   <= 1'b0;
       end
       if (size_we) begin
         parity_inject[3] <= 1'b0;
@@ -362,8 +386,8 @@ module tbt_book_host
     read_hit  = 1'b1;
     read_data = '0;
     case (host_req.addr)
-      INST_CHANNEL: read_data = 32'({staging.session, 2'b00, staging.channel});
-      INST_SLOTS: read_data = slot_bits(staging.slot);
+      INST_CHANNEL: read_data = 32'({staging.route.session, 2'b00, staging.route.channel});
+      INST_SLOTS: read_data = slot_bits(staging.route.slot[NUM_LANES-1:0]);
       INST_BAND_LOW: read_data = staging.band_low;
       INST_BAND_HIGH: read_data = staging.band_high;
       INST_MAX_QTY: read_data = staging.limits.max_qty;
@@ -514,12 +538,12 @@ module tbt_book_host
     end else if (state == HOST_IDLE && host_req.valid && host_req.write) begin
       case (host_req.addr)
         INST_CHANNEL: begin
-          staging.channel <= host_req.wdata[CHANNEL_W-1:0];
-          staging.session <= host_req.wdata[4+:SESSION_W];
+          staging.route.channel <= host_req.wdata[CHANNEL_W-1:0];
+          staging.route.session <= host_req.wdata[4+:SESSION_W];
         end
         INST_SLOTS: begin
           for (int lane = 0; lane < NUM_LANES; lane++) begin
-            staging.slot[lane] <= host_req.wdata[8*lane+:8];
+            staging.route.slot[lane] <= host_req.wdata[8*lane+:8];
           end
         end
         INST_BAND_LOW: staging.band_low <= host_req.wdata;

@@ -3,23 +3,31 @@ package tbt_book_pkg;
 
   import tbt_pkg::*;
 
-  // Instrument table entry
+  // Channel, session and slots of an instrument entry, the part that names
+  // its pairs
   typedef struct packed {
     logic [CHANNEL_W-1:0]           channel;
     logic [SESSION_W-1:0]           session;
     tbt_pair_slot_t [NUM_LANES-1:0] slot;
-    logic [PRICE_W-1:0]             band_low;
-    logic [PRICE_W-1:0]             band_high;
-    tbt_limits_t                    limits;
+  } tbt_book_route_t;
+
+  // Instrument table entry
+  typedef struct packed {
+    tbt_book_route_t    route;
+    logic [PRICE_W-1:0] band_low;
+    logic [PRICE_W-1:0] band_high;
+    tbt_limits_t        limits;
   } tbt_book_inst_t;
 
-  // Two parity bits, so a fault in the band or limits still leaves the slots
-  // trusted and the lanes can be told. Route covers channel, session and
-  // slots, limit covers the band and the limits.
+  // The route part is stored twice, each copy with its own parity bit, so a
+  // single-bit fault still leaves one copy that names the pairs to inhibit.
+  // The band and limits have a parity bit of their own.
   typedef struct packed {
-    logic           route_parity;
-    logic           limit_parity;
-    tbt_book_inst_t entry;
+    logic            route_parity;
+    logic            limit_parity;
+    tbt_book_inst_t  entry;
+    logic            copy_parity;
+    tbt_book_route_t route_copy;
   } tbt_book_inst_word_t;
 
   // Sizes of one top of book

@@ -9,23 +9,23 @@ module tbt_book_remap
     parameter  int unsigned NUM_LANES       = tbt_pkg::NUM_LANES,
     localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           mark_old,
-    input  logic                           mark_new,
-    input  logic                           slot_wait,
-    input  logic                           commit_slots,
-    input  logic                           commit_limits,
-    input  tbt_pair_slot_t [NUM_LANES-1:0] old_slots,
-    input  logic                           host_inst_we,
-    input  logic           [   ADDR_W-1:0] host_inst_waddr,
-    input  tbt_pair_slot_t [NUM_LANES-1:0] new_slots,
-    input  tbt_limits_t                    new_limits,
-    output logic           [NUM_LANES-1:0] host_refresh_lanes,
-    output tbt_remap_t     [NUM_LANES-1:0] book_lane_remap,
-    output tbt_slot_upd_t                  book_risk_slot_upd,
-    input  logic                           risk_book_slot_done,
-    output tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    mark_old,
+    input  logic                                    mark_new,
+    input  logic                                    slot_wait,
+    input  logic                                    commit_slots,
+    input  logic                                    commit_limits,
+    input  tbt_pair_slot_t [         NUM_LANES-1:0] old_slots,
+    input  logic                                    host_inst_we,
+    input  logic           [            ADDR_W-1:0] host_inst_waddr,
+    input  tbt_pair_slot_t [tbt_pkg::NUM_LANES-1:0] new_slots,
+    input  tbt_limits_t                             new_limits,
+    output logic           [         NUM_LANES-1:0] host_refresh_lanes,
+    output tbt_remap_t     [         NUM_LANES-1:0] book_lane_remap,
+    output tbt_slot_upd_t                           book_risk_slot_upd,
+    input  logic                                    risk_book_slot_done,
+    output tbt_limit_upd_t [         NUM_LANES-1:0] book_lane_limit
 );
 
   // Lanes whose slot the commit moves

@@ -40,6 +40,15 @@ module tbt_line_arb
     output tbt_arb_stat_t    arb_time_stat
 );
 
+  // Frames name channels below NUM_CHANNELS, so an index reads only the low bits of a channel
+  localparam int unsigned CHAN_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CHAN_INDEX_W-1:0] channel_index(input logic [CHANNEL_W-1:0] channel);
+    return CHAN_INDEX_W'(channel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   localparam int unsigned SLOT_W = (REPLAY_FRAMES > 1) ? $clog2(REPLAY_FRAMES) : 1;
   localparam int unsigned NUM_PAGES = REPLAY_BYTES / 256;
   localparam int unsigned PAGE_COUNT_W = $clog2(NUM_PAGES + 1);
@@ -197,7 +206,7 @@ module tbt_line_arb
     // channel, and the landings keep at most one of them
     chan_occupied = '0;
     for (int x = 0; x < NUM_CTX; x++) begin
-      if (ctx_carries[x]) chan_occupied[ctx_channel[x]] = 1'b1;
+      if (ctx_carries[x]) chan_occupied[channel_index(ctx_channel[x])] = 1'b1;
     end
     id_held = '0;
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -406,7 +415,7 @@ module tbt_line_arb
     count_replay = '0;
     event_all = event_valid;
     if (buf_first_shown) begin
-      count_replay[buf_channel] = 1'b1;
+      count_replay[channel_index(buf_channel)] = 1'b1;
       event_all[EVT_REPLAY_SRC] = 1'b1;
     end
     for (int l = 0; l < NUM_LINES; l++) begin

@@ -43,6 +43,15 @@ module tbt_line_arb_gap
     output logic [NUM_CHANNELS-1:0] silence_expired
 );
 
+  // Frames name channels below NUM_CHANNELS, so an index reads only the low bits of a channel
+  localparam int unsigned CHAN_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CHAN_INDEX_W-1:0] channel_index(input logic [CHANNEL_W-1:0] channel);
+    return CHAN_INDEX_W'(channel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   localparam int unsigned SCAN_W = $clog2(NUM_DESC);
 
   logic [31:0] gap_timer_q[NUM_CHANNELS];
@@ -66,7 +75,7 @@ module tbt_line_arb_gap
   always_comb begin
     held_any = '0;
     for (int d = 0; d < NUM_DESC; d++) begin
-      if (desc_held[d]) held_any[desc_channel[d]] = 1'b1;
+      if (desc_held[d]) held_any[channel_index(desc_channel[d])] = 1'b1;
     end
     gap_running = ~chan_busy_q & held_any & ~gap_expired_q;
   end
@@ -82,7 +91,8 @@ module tbt_line_arb_gap
     for (int l = 0; l < NUM_LINES; l++) begin
       for (int s = 0; s < REPLAY_FRAMES; s++) begin
         ahead[s] = desc_held[l*REPLAY_FRAMES+s]
-            && (desc_seq[l*REPLAY_FRAMES+s] != chan_expected[desc_channel[l*REPLAY_FRAMES+s]]);
+            && (desc_seq[l*REPLAY_FRAMES+s] != chan_expected[channel_index(
+            desc_channel[l*REPLAY_FRAMES+s])]);
       end
       early_found[l] = 1'b0;
       early_chan[l]  = '0;
@@ -108,7 +118,9 @@ module tbt_line_arb_gap
       for (int l = 0; l < NUM_LINES; l++) early_pending_chan_q[l] <= '0;
     end else begin
       for (int l = 0; l < NUM_LINES; l++) begin
-        early_pending_q[l] <= early_request[l] && early_found[l] && !gap_expired_q[early_chan[l]];
+        early_pending_q[l] <= early_request[l] && early_found[l] && !gap_expired_q[channel_index(
+            early_chan[l]
+        )];
         early_pending_chan_q[l] <= early_chan[l];
       end
     end
@@ -117,7 +129,7 @@ module tbt_line_arb_gap
   always_comb begin
     early_hit = '0;
     for (int l = 0; l < NUM_LINES; l++) begin
-      if (early_pending_q[l]) early_hit[early_pending_chan_q[l]] = 1'b1;
+      if (early_pending_q[l]) early_hit[channel_index(early_pending_chan_q[l])] = 1'b1;
     end
     early_hit = early_hit & early_allowed;
   end
@@ -176,13 +188,13 @@ module tbt_line_arb_gap
     end
   end
 
-  assign move_valid = move_pending_q && gap_expired_q[move_channel_q];
+  assign move_valid = move_pending_q && gap_expired_q[channel_index(move_channel_q)];
   assign move_channel = move_channel_q;
   assign move_line = move_index_q[SCAN_W-1];
   assign move_slot = SLOT_W'(move_index_q);
   assign move_from = move_from_q;
   assign move_to = move_to_q;
-  assign move_early = gap_early_q[move_channel_q];
+  assign move_early = gap_early_q[channel_index(move_channel_q)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +210,7 @@ module tbt_line_arb_gap
       scan_chan_q <= scan_start_chan;
       scan_index_q <= '0;
       scan_found_q <= 1'b0;
-      scan_expected_q <= chan_expected[scan_start_chan];
+      scan_expected_q <= chan_expected[channel_index(scan_start_chan)];
     end else begin
       scan_active_q <= !scan_last;
       scan_index_q <= scan_index_q + 1'b1;
@@ -250,7 +262,7 @@ module tbt_line_arb_gap
   always_comb begin
     activity = '0;
     for (int l = 0; l < NUM_LINES; l++) begin
-      if (frame_start[l]) activity[start_channel[l]] = 1'b1;
+      if (frame_start[l]) activity[channel_index(start_channel[l])] = 1'b1;
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       silence_expired[c] = !activity[c] && (cfg_silence_window[c] != '0) && !silence_fired_q[c]

@@ -58,6 +58,15 @@ module tbt_line_arb_regs
     output tbt_arb_stat_t arb_time_stat
 );
 
+  // Frames name channels below NUM_CHANNELS, so an index reads only the low bits of a channel
+  localparam int unsigned CHAN_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CHAN_INDEX_W-1:0] channel_index(input logic [CHANNEL_W-1:0] channel);
+    return CHAN_INDEX_W'(channel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   localparam logic [31:0] GAP_WINDOW_RESET = 32'h0000_0700;
   localparam logic [15:0] CHAN_BASE = 16'h0100;
   localparam logic [15:0] CHAN_STRIDE = 16'h0020;
@@ -79,7 +88,7 @@ module tbt_line_arb_regs
   // Address decode
   logic accept;
   logic is_chan;
-  logic [CHANNEL_W-1:0] chan_index;
+  logic [CHAN_INDEX_W-1:0] chan_index;
   logic [4:0] chan_reg;
   logic [15:0] chan_offset;
   logic [31:0] read_value;
@@ -89,7 +98,7 @@ module tbt_line_arb_regs
   always_comb begin
     accept = host_req.valid && !rsp_q.ready;
     chan_offset = host_req.addr - CHAN_BASE;
-    chan_index = CHANNEL_W'(chan_offset >> 5);
+    chan_index = CHAN_INDEX_W'(chan_offset >> 5);
     chan_reg = chan_offset[4:0];
     is_chan = (host_req.addr >= CHAN_BASE) && (chan_offset < 16'(NUM_CHANNELS * CHAN_STRIDE));
     read_value = '0;

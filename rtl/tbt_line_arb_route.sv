@@ -104,6 +104,18 @@ module tbt_line_arb_route
     output logic [    NUM_LINES-1:0] early_request
 );
 
+  // Frames name channels below NUM_CHANNELS, so an index reads only the low bits of a channel
+  localparam int unsigned CHAN_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CHAN_INDEX_W-1:0] channel_index(input logic [CHANNEL_W-1:0] channel);
+    return CHAN_INDEX_W'(channel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [CHAN_INDEX_W-1:0] move_index;
+  assign move_index = channel_index(move_channel);
+
   typedef struct packed {
     logic                 active;
     logic                 landed;
@@ -213,7 +225,7 @@ module tbt_line_arb_route
     end
 
     // The re-sort candidate comes from the table; its request is taken now
-    if (resort_found) chan_a[resort_chan].resort = 1'b0;
+    if (resort_found) chan_a[channel_index(resort_chan)].resort = 1'b0;
 
     // Verdicts, and descriptors lost to a full buffer, which count as bad
     for (int l = 0; l < NUM_LINES; l++) begin
@@ -244,12 +256,22 @@ module tbt_line_arb_route
         end
         if (line_d[l].landed && (line_d[l].route == ROUTE_LIVE)) begin
           channel = line_d[l].channel;
-          if (chan_q[channel].busy && !chan_q[channel].buffered
-              && (chan_q[channel].line == 1'(l))) begin
-            chan_a[channel].busy   = 1'b0;
-            chan_a[channel].resort = 1'b1;
-            if (verdict_good && (chan_q[channel].expected == chan_q[channel].flight_seq)) begin
-              chan_a[channel].expected = chan_q[channel].expected + 1'b1;
+          if (chan_q[channel_index(
+                  channel
+              )].busy && !chan_q[channel_index(
+                  channel
+              )].buffered && (chan_q[channel_index(
+                  channel
+              )].line == 1'(l))) begin
+            chan_a[channel_index(channel)].busy   = 1'b0;
+            chan_a[channel_index(channel)].resort = 1'b1;
+            if (verdict_good && (chan_q[channel_index(
+                    channel
+                )].expected == chan_q[channel_index(
+                    channel
+                )].flight_seq)) begin
+              chan_a[channel_index(channel)].expected = chan_q[channel_index(channel)].expected +
+                  1'b1;
             end
           end
         end else if (line_d[l].has_slot) begin
@@ -285,10 +307,17 @@ module tbt_line_arb_route
             desc_a[l][apply_slot].state = SLOT_FREE;
             free_a[l][apply_slot] = 1'b1;
           end
-          if (!apply_good && chan_q[channel].busy && chan_q[channel].buffered
-              && (chan_q[channel].line == 1'(l)) && (chan_q[channel].slot == apply_slot)) begin
-            chan_a[channel].busy   = 1'b0;
-            chan_a[channel].resort = 1'b1;
+          if (!apply_good && chan_q[channel_index(
+                  channel
+              )].busy && chan_q[channel_index(
+                  channel
+              )].buffered && (chan_q[channel_index(
+                  channel
+              )].line == 1'(l)) && (chan_q[channel_index(
+                  channel
+              )].slot == apply_slot)) begin
+            chan_a[channel_index(channel)].busy   = 1'b0;
+            chan_a[channel_index(channel)].resort = 1'b1;
           end
         end
       end
@@ -319,8 +348,9 @@ module tbt_line_arb_route
             verdict_seen: 1'b0,
             good: 1'b0
         };
-        start_offer[l] = !chan_occupied[beat[l].channel] && !chan_q[beat[l].channel].busy
-            && !chan_q[beat[l].channel].resort && !ctx_busy[l];
+        start_offer[l] = !chan_occupied[channel_index(beat[l].channel)] &&
+            !chan_q[channel_index(beat[l].channel)].busy &&
+            !chan_q[channel_index(beat[l].channel)].resort && !ctx_busy[l];
         if (slot_found[l] && page_avail[l]) begin
           desc_a[l][slot_free[l]] = '{
               state: SLOT_PROV,
@@ -346,20 +376,20 @@ module tbt_line_arb_route
         line_d[l].landed = 1'b1;
         line_d[l].channel = channel;
         line_d[l].seq = seq_value;
-        diff = seq_value - chan_q[channel].expected;
+        diff = seq_value - chan_q[channel_index(channel)].expected;
         other_copy = ((l == 1) && first_store && (first_channel == channel)
                       && (first_seq == seq_value)) || other_held[l];
         // A pending re-sort may take the flight this cycle, and so may line A. A context still
         // carrying the channel holds the winner back, unless it is this frame's own.
-        busy = chan_q[channel].busy || chan_q[channel].resort
-            || ((l == 1) && first_flight && (first_channel == channel))
-            || (chan_occupied[channel] && !line_d[l].live);
+        busy = chan_q[channel_index(channel)].busy || chan_q[channel_index(channel)].resort ||
+            ((l == 1) && first_flight && (first_channel == channel)) ||
+            (chan_occupied[channel_index(channel)] && !line_d[l].live);
         make_flight = 1'b0;
         if (line_d[l].verdict_seen && !line_d[l].good) begin
           route = ROUTE_DROP;
         end else if (diff[SEQ_W-1]) begin
           route = ROUTE_DROP;
-          count_duplicate[channel] = count_duplicate[channel] + 2'd1;
+          count_duplicate[channel_index(channel)] = count_duplicate[channel_index(channel)] + 2'd1;
           count_line_duplicate[l] = 1'b1;
         end else if ((diff == '0) && !busy) begin
           make_flight = 1'b1;
@@ -375,7 +405,7 @@ module tbt_line_arb_route
           end
         end else if (dup_held[l]) begin
           route = ROUTE_DROP;
-          count_duplicate[channel] = count_duplicate[channel] + 2'd1;
+          count_duplicate[channel_index(channel)] = count_duplicate[channel_index(channel)] + 2'd1;
           count_line_duplicate[l] = 1'b1;
         end else if (line_d[l].has_slot) begin
           route = ROUTE_STORE;
@@ -385,7 +415,8 @@ module tbt_line_arb_route
           early_request[l] = 1'b1;
         end
         line_d[l].route = route;
-        if ((diff == '0) && (route == ROUTE_STORE) && !make_flight) chan_a[channel].resort = 1'b1;
+        if ((diff == '0) && (route == ROUTE_STORE) && !make_flight)
+          chan_a[channel_index(channel)].resort = 1'b1;
 
         // Not the winner after all: the frame leaves its live context
         if (route != ROUTE_LIVE) begin
@@ -409,11 +440,11 @@ module tbt_line_arb_route
           desc_a[l][line_d[l].slot].second = other_copy;
         end
         if (make_flight) begin
-          chan_a[channel].busy = 1'b1;
-          chan_a[channel].buffered = (route == ROUTE_STORE);
-          chan_a[channel].line = 1'(l);
-          chan_a[channel].slot = line_d[l].slot;
-          chan_a[channel].flight_seq = seq_value;
+          chan_a[channel_index(channel)].busy = 1'b1;
+          chan_a[channel_index(channel)].buffered = (route == ROUTE_STORE);
+          chan_a[channel_index(channel)].line = 1'(l);
+          chan_a[channel_index(channel)].slot = line_d[l].slot;
+          chan_a[channel_index(channel)].flight_seq = seq_value;
         end
         if (l == 0) begin
           first_flight  = make_flight;
@@ -424,14 +455,18 @@ module tbt_line_arb_route
       end
     end
 
-    // Live starts, line A first. A landing of this cycle on the other line may have taken the
-    // channel's flight.
+    // Live starts. A landing of this cycle on the other line may have taken the channel's flight.
+    // Both lines may start a tentative frame of one channel in the same cycle, as in any other
+    // cycle, and their landings keep at most one.
     for (int l = 0; l < NUM_LINES; l++) begin
       channel = beat[l].channel;
-      if (start_offer[l] && !landed_now[l] && (chan_a[channel].busy || chan_a[channel].resort)) begin
+      if (start_offer[l] && !landed_now[l] && (chan_a[channel_index(
+              channel
+          )].busy || chan_a[channel_index(
+              channel
+          )].resort)) begin
         start_offer[l] = 1'b0;
       end
-      if ((l == 1) && start_ready[0] && (beat[0].channel == channel)) start_offer[l] = 1'b0;
       start_ready[l] = start_offer[l];
       if (start_offer[l]) line_d[l].live = 1'b1;
     end
@@ -450,13 +485,13 @@ module tbt_line_arb_route
     if (resort_take) begin
       if (desc_a[pick_line][pick_slot].state == SLOT_HELD) begin
         desc_a[pick_line][pick_slot].state = SLOT_FLIGHT;
-        chan_a[resort_chan].busy = 1'b1;
-        chan_a[resort_chan].buffered = 1'b1;
-        chan_a[resort_chan].line = pick_line;
-        chan_a[resort_chan].slot = pick_slot;
-        chan_a[resort_chan].flight_seq = chan_q[resort_chan].expected;
+        chan_a[channel_index(resort_chan)].busy = 1'b1;
+        chan_a[channel_index(resort_chan)].buffered = 1'b1;
+        chan_a[channel_index(resort_chan)].line = pick_line;
+        chan_a[channel_index(resort_chan)].slot = pick_slot;
+        chan_a[channel_index(resort_chan)].flight_seq = chan_q[channel_index(resort_chan)].expected;
       end else begin
-        chan_a[resort_chan].resort = 1'b1;
+        chan_a[channel_index(resort_chan)].resort = 1'b1;
       end
     end
 
@@ -492,8 +527,8 @@ module tbt_line_arb_route
     // A resolved gap moves the expected number to a held frame known good. It stands back for a
     // cycle in which a landing on its channel, or a verdict or frame start on the frame's line,
     // could change what it relies on, and the walk then offers it again.
-    if (move_valid && !chan_q[move_channel].busy && !chan_q[move_channel].resort
-        && (chan_q[move_channel].expected == move_from)
+    if (move_valid && !chan_q[move_index].busy && !chan_q[move_index].resort
+        && (chan_q[move_index].expected == move_from)
         && (desc_q[move_line][move_slot].state == SLOT_HELD)
         && (desc_q[move_line][move_slot].seq == move_to)
         && desc_q[move_line][move_slot].known && desc_q[move_line][move_slot].good
@@ -503,10 +538,10 @@ module tbt_line_arb_route
         && !(beat[move_line].valid && beat[move_line].sof)) begin
       move_taken = 1'b1;
       event_valid[EVT_GAP_SRC] = 1'b1;
-      count_gap[move_channel] = 1'b1;
-      chan_a[move_channel].expected = move_to;
-      chan_a[move_channel].stale = 1'b1;
-      chan_a[move_channel].resort = 1'b1;
+      count_gap[move_index] = 1'b1;
+      chan_a[move_index].expected = move_to;
+      chan_a[move_index].stale = 1'b1;
+      chan_a[move_index].resort = 1'b1;
     end
 
     // Silence windows
@@ -526,12 +561,24 @@ module tbt_line_arb_route
 
     // A replay that closes good advances its channel and frees its descriptor
     if (buf_close) begin
-      if (chan_q[buf_channel].busy && chan_q[buf_channel].buffered
-          && (chan_q[buf_channel].line == buf_line) && (chan_q[buf_channel].slot == buf_slot)) begin
-        chan_d[buf_channel].busy   = 1'b0;
-        chan_d[buf_channel].resort = 1'b1;
-        if (chan_q[buf_channel].expected == chan_q[buf_channel].flight_seq) begin
-          chan_d[buf_channel].expected = chan_q[buf_channel].expected + 1'b1;
+      if (chan_q[channel_index(
+              buf_channel
+          )].busy && chan_q[channel_index(
+              buf_channel
+          )].buffered && (chan_q[channel_index(
+              buf_channel
+          )].line == buf_line) && (chan_q[channel_index(
+              buf_channel
+          )].slot == buf_slot)) begin
+        chan_d[channel_index(buf_channel)].busy   = 1'b0;
+        chan_d[channel_index(buf_channel)].resort = 1'b1;
+        if (chan_q[channel_index(
+                buf_channel
+            )].expected == chan_q[channel_index(
+                buf_channel
+            )].flight_seq) begin
+          chan_d[channel_index(buf_channel)].expected =
+              chan_q[channel_index(buf_channel)].expected + 1'b1;
         end
       end
     end

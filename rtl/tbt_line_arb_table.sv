@@ -54,6 +54,15 @@ module tbt_line_arb_table
     output logic [    SEQ_W-1:0] desc_seq    [NUM_DESC]
 );
 
+  // Frames name channels below NUM_CHANNELS, so an index reads only the low bits of a channel
+  localparam int unsigned CHAN_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CHAN_INDEX_W-1:0] channel_index(input logic [CHANNEL_W-1:0] channel);
+    return CHAN_INDEX_W'(channel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Re-sort candidate: copies now behind, and the first-arrived copy of the expected number
   always_comb begin
     logic pick_found;
@@ -78,7 +87,7 @@ module tbt_line_arb_table
       for (int s = 0; s < REPLAY_FRAMES; s++) begin
         if (resort_found && (desc_q[l][s].state == SLOT_HELD)
             && (desc_q[l][s].channel == resort_chan)) begin
-          diff = desc_q[l][s].seq - chan_expected_q[resort_chan];
+          diff = desc_q[l][s].seq - chan_expected_q[channel_index(resort_chan)];
           if (diff[SEQ_W-1]) begin
             resort_behind[l][s] = 1'b1;
           end else if ((diff == '0) && (!pick_found || (pick_second && !desc_q[l][s].second))) begin
@@ -90,7 +99,7 @@ module tbt_line_arb_table
         end
       end
     end
-    resort_take = resort_found && pick_found && !chan_busy_q[resort_chan];
+    resort_take = resort_found && pick_found && !chan_busy_q[channel_index(resort_chan)];
   end
 
   // Lowest channel whose frame in flight waits in a buffer and that no context carries
@@ -153,12 +162,12 @@ module tbt_line_arb_table
     for (int l = 0; l < NUM_LINES; l++) begin
       for (int s = 0; s < REPLAY_FRAMES; s++) begin
         if ((desc_q[l][s].state == SLOT_HELD) || (desc_q[l][s].state == SLOT_FLIGHT)) begin
-          distance = desc_q[l][s].seq - chan_expected_q[desc_q[l][s].channel];
+          distance = desc_q[l][s].seq - chan_expected_q[channel_index(desc_q[l][s].channel)];
           if (distance == '0) begin
-            expected_held[desc_q[l][s].channel] = 1'b1;
+            expected_held[channel_index(desc_q[l][s].channel)] = 1'b1;
           end else if (!distance[SEQ_W-1] && (desc_q[l][s].state == SLOT_HELD)
                        && desc_q[l][s].known && desc_q[l][s].good) begin
-            good_ahead[desc_q[l][s].channel] = 1'b1;
+            good_ahead[channel_index(desc_q[l][s].channel)] = 1'b1;
           end
         end
       end

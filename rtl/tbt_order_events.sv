@@ -1,8 +1,10 @@
 // Standing orders, pair halts and the unit's events. An order whose last FCS byte left while its
-// dep was not empty waits in a small table with what is left of its dep. Good verdicts clear bits
-// and retire the entries that empty, and a bad one halts the pair and reports an unverified send,
-// one pair a cycle. Every event source has a one-entry holding register in front of the output
-// register, and an event that finds its register full is dropped.
+// dep was not empty waits in a small table with what is left of its dep. When the table is full,
+// the order is kept by its pair instead: each pair has a mask of the ids its spilled orders still
+// wait for, so nothing ever waits for room. Good verdicts clear bits and retire the entries that
+// empty, and a bad one halts the pair and reports an unverified send, one pair a cycle. Every
+// event source has a one-entry holding register in front of the output register, and an event
+// that finds its register full is dropped.
 module tbt_order_events
   import tbt_pkg::*;
   import tbt_order_pkg::*;
@@ -11,20 +13,19 @@ module tbt_order_events
     input logic         rst_n,
     input tbt_verdict_t arb_all_verdict,
 
-    input  logic                       build_events_end,
-    input  logic                       build_events_order,
-    input  logic                       build_events_aborted,
-    input  tbt_abort_e                 build_events_reason,
-    input  logic       [   PAIR_W-1:0] build_events_pair,
-    input  logic       [   INST_W-1:0] build_events_instrument,
-    input  logic       [  EPOCH_W-1:0] build_events_epoch,
-    input  tbt_emask_t                 build_events_dep,
-    input  logic       [  STAMP_W-1:0] build_events_stamp,
-    input  logic       [SESSION_W-1:0] build_events_session,
-    input  logic       [         31:0] build_events_order_id,
-    input  logic       [   TIME_W-1:0] build_events_tod,
-    input  logic       [  STAMP_W-1:0] build_events_latency,
-    output logic                       events_queue_room,
+    input logic                       build_events_end,
+    input logic                       build_events_order,
+    input logic                       build_events_aborted,
+    input tbt_abort_e                 build_events_reason,
+    input logic       [   PAIR_W-1:0] build_events_pair,
+    input logic       [   INST_W-1:0] build_events_instrument,
+    input logic       [  EPOCH_W-1:0] build_events_epoch,
+    input tbt_emask_t                 build_events_dep,
+    input logic       [  STAMP_W-1:0] build_events_stamp,
+    input logic       [SESSION_W-1:0] build_events_session,
+    input logic       [         31:0] build_events_order_id,
+    input logic       [   TIME_W-1:0] build_events_tod,
+    input logic       [  STAMP_W-1:0] build_events_latency,
 
     input logic                   store_events_drop,
     input logic [  SESSION_W-1:0] store_events_drop_session,
@@ -46,6 +47,7 @@ module tbt_order_events
   localparam int unsigned SRC_UNVERIFIED = 3;
 
   localparam int unsigned SLOT_W = $clog2(STANDING_SLOTS);
+  localparam int unsigned PAIRS = 1 << PAIR_W;
 
   typedef struct packed {
     logic                 valid;
@@ -59,17 +61,27 @@ module tbt_order_events
   } standing_t;
 
   standing_t  [STANDING_SLOTS-1:0] slot_q;
+  tbt_emask_t [         PAIRS-1:0] pair_dep_q;
+  logic       [         PAIRS-1:0] pair_halt_q;
   tbt_event_t [       SOURCES-1:0] held_q;
   logic       [       SOURCES-1:0] held_valid_q;
 
   logic                            record;
+  logic                            record_slot;
+  logic                            record_pair;
   logic                            sent_unverified;
   logic                            record_bad;
   tbt_emask_t                      record_dep;
   logic       [          SLOT_W:0] free_count;
   logic       [        SLOT_W-1:0] free_index;
   logic                            drain;
+  logic                            drain_open;
+  logic                            slot_halt;
+  logic                            slot_drain;
   logic       [        SLOT_W-1:0] drain_index;
+  logic                            pair_halt;
+  logic                            pair_drain;
+  logic       [        PAIR_W-1:0] pair_drain_index;
   logic                            parity_abort;
   logic       [       SOURCES-1:0] arrive;
   tbt_event_t [       SOURCES-1:0] arriving;
@@ -91,32 +103,53 @@ module tbt_order_events
   always_comb begin
     free_count  = '0;
     free_index  = '0;
-    drain       = 1'b0;
+    slot_halt   = 1'b0;
     drain_index = '0;
     for (int i = STANDING_SLOTS - 1; i >= 0; i--) begin
       if (!slot_q[i].valid) begin
         free_index = SLOT_W'(i);
       end
       if (slot_q[i].valid && slot_q[i].halt) begin
-        drain = 1'b1;
+        slot_halt   = 1'b1;
         drain_index = SLOT_W'(i);
       end
     end
     for (int i = 0; i < STANDING_SLOTS; i++) begin
       free_count = free_count + (SLOT_W + 1)'(!slot_q[i].valid);
     end
-    // A parity halt has the port this cycle, and the drain needs its event register free
-    if (parity_abort && build_events_order) begin
-      drain = 1'b0;
-    end
-    if (held_valid_q[SRC_UNVERIFIED] && !take[SRC_UNVERIFIED]) begin
-      drain = 1'b0;
+  end
+
+  always_comb begin
+    pair_halt = 1'b0;
+    pair_drain_index = '0;
+    for (int p = PAIRS - 1; p >= 0; p--) begin
+      if (pair_halt_q[p]) begin
+        pair_halt = 1'b1;
+        pair_drain_index = PAIR_W'(p);
+      end
     end
   end
 
-  // A cut-through order with a dep starts only while two entries are free, one for the order
-  // that may still be recording and one for itself, so a record always finds a free entry
-  assign events_queue_room = free_count >= (SLOT_W + 1)'(2);
+  // Table entries drain ahead of spilled pairs. A parity halt has the port this cycle, and the
+  // drain needs its event register free.
+  always_comb begin
+    drain_open = 1'b1;
+    if (parity_abort && build_events_order) begin
+      drain_open = 1'b0;
+    end
+    if (held_valid_q[SRC_UNVERIFIED] && !take[SRC_UNVERIFIED]) begin
+      drain_open = 1'b0;
+    end
+  end
+
+  assign slot_drain = slot_halt && drain_open;
+  assign pair_drain = pair_halt && !slot_halt && drain_open;
+  assign drain = slot_drain || pair_drain;
+
+  // A standing order takes a table entry while one is free at the start of its cycle, and
+  // otherwise joins its pair's mask
+  assign record_slot = record && (free_count != '0);
+  assign record_pair = record && (free_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,11 +167,11 @@ module tbt_order_events
           end
         end
       end
-      if (drain) begin
+      if (slot_drain) begin
         slot_q[drain_index].valid <= 1'b0;
         slot_q[drain_index].halt  <= 1'b0;
       end
-      if (record) begin
+      if (record_slot) begin
         slot_q[free_index].valid <= 1'b1;
         slot_q[free_index].halt <= record_bad;
         slot_q[free_index].dep <= record_bad ? build_events_dep : record_dep;
@@ -147,6 +180,37 @@ module tbt_order_events
         slot_q[free_index].session <= build_events_session;
         slot_q[free_index].instrument <= build_events_instrument;
         slot_q[free_index].order_id <= build_events_order_id;
+      end
+    end
+  end
+
+  // Orders kept by pair
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_dep_q  <= '0;
+      pair_halt_q <= '0;
+    end else begin
+      // A halt raised in the cycle of its pair's drain is a new one and stays set
+      if (pair_drain) begin
+        pair_halt_q[pair_drain_index] <= 1'b0;
+      end
+      for (int p = 0; p < PAIRS; p++) begin
+        if ((pair_dep_q[p] & arb_all_verdict.bad) != '0) begin
+          pair_dep_q[p]  <= '0;
+          pair_halt_q[p] <= 1'b1;
+        end else begin
+          pair_dep_q[p] <= pair_dep_q[p] & ~arb_all_verdict.good;
+        end
+      end
+      if (record_pair) begin
+        if (record_bad) begin
+          pair_halt_q[build_events_pair] <= 1'b1;
+        end else if ((pair_dep_q[build_events_pair] & arb_all_verdict.bad) != '0) begin
+          pair_dep_q[build_events_pair] <= record_dep;
+        end else begin
+          pair_dep_q[build_events_pair] <= (pair_dep_q[build_events_pair]
+              & ~arb_all_verdict.good) | record_dep;
+        end
       end
     end
   end
@@ -162,8 +226,10 @@ module tbt_order_events
       events_host_unverified <= drain;
       if (parity_abort && build_events_order) begin
         ord_lane_halt_pair <= build_events_pair;
-      end else if (drain) begin
+      end else if (slot_drain) begin
         ord_lane_halt_pair <= slot_q[drain_index].pair;
+      end else if (pair_drain) begin
+        ord_lane_halt_pair <= pair_drain_index;
       end
     end
   end
@@ -205,18 +271,23 @@ module tbt_order_events
 
     arrive[SRC_UNVERIFIED] = drain;
     arriving[SRC_UNVERIFIED].code = EVT_UNVERIFIED_SEND;
-    arriving[SRC_UNVERIFIED].id = slot_q[drain_index].order_id[15:0];
-    arriving[SRC_UNVERIFIED].aux = {
-      6'd0,
-      slot_q[drain_index].instrument,
-      6'd0,
-      slot_q[drain_index].session,
-      slot_q[drain_index].pair
-    };
-    arriving[SRC_UNVERIFIED].data0 = {
-      48'd0, 8'(slot_q[drain_index].dep), 8'(slot_q[drain_index].epoch)
-    };
-    arriving[SRC_UNVERIFIED].data1 = 64'(slot_q[drain_index].order_id);
+    if (slot_drain) begin
+      arriving[SRC_UNVERIFIED].id = slot_q[drain_index].order_id[15:0];
+      arriving[SRC_UNVERIFIED].aux = {
+        6'd0,
+        slot_q[drain_index].instrument,
+        6'd0,
+        slot_q[drain_index].session,
+        slot_q[drain_index].pair
+      };
+      arriving[SRC_UNVERIFIED].data0 = {
+        48'd0, 8'(slot_q[drain_index].dep), 8'(slot_q[drain_index].epoch)
+      };
+      arriving[SRC_UNVERIFIED].data1 = 64'(slot_q[drain_index].order_id);
+    end else begin
+      arriving[SRC_UNVERIFIED].flags = 4'd1;
+      arriving[SRC_UNVERIFIED].aux   = 32'(pair_drain_index);
+    end
   end
 
   // Output register, lowest source first

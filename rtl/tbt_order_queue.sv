@@ -16,7 +16,6 @@ module tbt_order_queue
     input  tbt_order_entry_t [2*NUM_LANES_P-1:0] risk_ord_push,
     input  logic                                 risk_ord_kill,
     input  tbt_verdict_t                         arb_all_verdict,
-    input  logic                                 events_queue_room,
     input  logic                                 build_queue_start,
     input  logic                                 build_queue_remove,
     output tbt_order_entry_t [        DEPTH-1:0] ord_all_queue,
@@ -70,7 +69,7 @@ module tbt_order_queue
       squashed = (queue_q[i].dep & arb_all_verdict.bad) != '0;
       waits = (queue_q[i].dep & ~arb_all_verdict.good) != '0;
       ready[i] = queue_q[i].valid && !queue_q[i].started && !queue_q[i].early && !risk_ord_kill
-          && !squashed && (!waits || (!queue_q[i].verify && events_queue_room));
+          && !squashed && (!waits || !queue_q[i].verify);
       partner_open[i] = partner_q[i] && queue_q[i].valid && !queue_q[i].started;
     end
     candidate = (partner_open != '0) ? (ready & partner_open) : ready;

@@ -101,7 +101,6 @@ module tbt_order_tx
   logic [31:0] build_events_order_id;
   logic [TIME_W-1:0] build_events_tod;
   logic [STAMP_W-1:0] build_events_latency;
-  logic events_queue_room;
   logic events_host_unverified;
   logic end_parity;
   logic end_order_sent;
@@ -117,7 +116,6 @@ module tbt_order_tx
       .risk_ord_push           (risk_ord_push),
       .risk_ord_kill           (risk_ord_kill),
       .arb_all_verdict         (arb_all_verdict),
-      .events_queue_room       (events_queue_room),
       .build_queue_start       (build_queue_start),
       .build_queue_remove      (build_queue_remove),
       .ord_all_queue           (ord_all_queue),
@@ -288,7 +286,6 @@ module tbt_order_tx
       .build_events_order_id    (build_events_order_id),
       .build_events_tod         (build_events_tod),
       .build_events_latency     (build_events_latency),
-      .events_queue_room        (events_queue_room),
       .store_events_drop        (store_events_drop),
       .store_events_drop_session(store_events_drop_session),
       .store_events_drop_bytes  (store_events_drop_bytes),

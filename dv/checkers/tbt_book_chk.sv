@@ -14,6 +14,8 @@ module tbt_book_chk
     input logic                            evt_valid,
     input logic                            evt_ready,
     input tbt_msg_token_t                  ext_book_token,
+    input tbt_msg_token_t                  in_token,
+    input logic                            hold_valid,
     input tbt_size_token_t                 ext_book_size,
     input tbt_verdict_t                    arb_all_verdict,
     input tbt_book_lane_t  [NUM_LANES-1:0] book_lane_msg,
@@ -34,17 +36,27 @@ module tbt_book_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (arb_all_verdict.good & arb_all_verdict.bad) == '0);
 
+  // A live-context token enters the pipeline in the cycle it is shown. Only
+  // a buffer token can be held back.
+  live_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ext_book_token.valid && ext_book_token.ctx != CTX_W'(CTX_BUF) |-> in_token == ext_book_token);
+
+  held_is_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_token.valid && in_token != ext_book_token |-> in_token.ctx == CTX_W'(CTX_BUF));
+
   // Budget: a lane message shows the token read exactly LAT_BOOK cycles before
   message_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
       book_lane_msg[0].valid && !book_lane_msg[0].refresh |-> $past(
-      ext_book_token.valid, LAT_BOOK
+      in_token.valid, LAT_BOOK
   ) && book_lane_msg[0].instrument == $past(
-      ext_book_token.instrument, LAT_BOOK
+      in_token.instrument, LAT_BOOK
   ) && book_lane_msg[0].epoch == $past(
-      ext_book_token.epoch, LAT_BOOK
+      in_token.epoch, LAT_BOOK
   ) && book_lane_msg[0].early == $past(
-      ext_book_token.early, LAT_BOOK
+      in_token.early, LAT_BOOK
   ));
 
   // A message carries its token's open bit after the two verdicts it met in
@@ -57,11 +69,11 @@ module tbt_book_chk
   logic               token_bad_2;
 
   always_ff @(posedge clk) begin
-    token_epoch_1 <= ext_book_token.epoch;
+    token_epoch_1 <= in_token.epoch;
     token_epoch_2 <= token_epoch_1;
-    token_open_1 <= ext_book_token.open && !arb_all_verdict.good[ext_book_token.epoch];
+    token_open_1 <= in_token.open && !arb_all_verdict.good[in_token.epoch];
     token_open_2 <= token_open_1 && !arb_all_verdict.good[token_epoch_1];
-    token_bad_1 <= ext_book_token.open && arb_all_verdict.bad[ext_book_token.epoch];
+    token_bad_1 <= in_token.open && arb_all_verdict.bad[in_token.epoch];
     token_bad_2 <= token_bad_1 || (token_open_1 && arb_all_verdict.bad[token_epoch_1]);
   end
 
@@ -84,7 +96,7 @@ module tbt_book_chk
     refresh_in_free_cycle :
     assert property (@(posedge clk) disable iff (!rst_n)
         book_lane_msg[lane].valid && book_lane_msg[lane].refresh |-> !$past(
-        ext_book_token.valid, LAT_BOOK
+        in_token.valid, LAT_BOOK
     ) && book_lane_msg[lane].slot.valid && !book_lane_msg[lane].early
         && book_lane_msg[lane].open == book_lane_msg[lane].speculative);
 
@@ -99,7 +111,7 @@ module tbt_book_chk
   host_row_access_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_book_re || host_book_clear |-> !price_busy && !size_busy && !ext_book_token.valid
-      && !ext_book_size.valid);
+      && !hold_valid && !ext_book_size.valid);
 
   // One slot copy open at a time, and the gate answers only an open one
   logic slot_open;
@@ -263,6 +275,8 @@ bind tbt_book tbt_book_chk #(
     .evt_valid          (evt_valid),
     .evt_ready          (evt_ready),
     .ext_book_token     (ext_book_token),
+    .in_token           (in_token),
+    .hold_valid         (hold_valid[0]),
     .ext_book_size      (ext_book_size),
     .arb_all_verdict    (arb_all_verdict),
     .book_lane_msg      (book_lane_msg),
@@ -297,4 +311,67 @@ bind tbt_book_array tbt_book_array_chk #(
     .host_clear     (host_clear),
     .host_clear_addr(host_clear_addr),
     .ram_we         (ram_we)
+);
+
+// Rollback: an open write keeps the committed copy its read saw, and a bad verdict on a flagged
+// row's writer drops the flag and keeps the pointer, so the row reads as before the frame
+module tbt_book_rollback_chk
+  import tbt_pkg::*;
+  import tbt_book_pkg::*;
+#(
+    parameter  int unsigned NUM_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    localparam int unsigned ADDR_W          = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input tbt_verdict_t                                    verdict,
+    input logic         [NUM_INSTRUMENTS-1:0]              row_pointer,
+    input logic         [NUM_INSTRUMENTS-1:0]              row_flag,
+    input logic         [NUM_INSTRUMENTS-1:0][EPOCH_W-1:0] row_epoch,
+    input logic                                            s1_valid,
+    input logic         [    BOOK_HALF_W-1:0]              s1_committed,
+    input logic                                            s2_write,
+    input logic         [         ADDR_W-1:0]              s2_addr,
+    input logic                                            s2_open,
+    input logic         [        EPOCH_W-1:0]              s2_open_epoch,
+    input logic         [    BOOK_HALF_W-1:0]              s2_committed
+);
+
+  logic [NUM_INSTRUMENTS-1:0] bad_rows;
+
+  always_comb begin
+    for (int row = 0; row < NUM_INSTRUMENTS; row++) begin
+      bad_rows[row] = row_flag[row] && verdict.bad[row_epoch[row]]
+          && !(s2_write && s2_addr == ADDR_W'(row));
+    end
+  end
+
+  rollback_open_write_keeps_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_write && s2_open && !verdict.good[s2_open_epoch] |-> $past(s1_valid)
+      && s2_committed == $past(s1_committed));
+
+  rollback_bad_keeps_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bad_rows != '0 |=> (row_flag & $past(bad_rows)) == '0
+      && ((row_pointer ^ $past(row_pointer)) & $past(bad_rows)) == '0);
+
+endmodule
+
+bind tbt_book_array tbt_book_rollback_chk #(
+    .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+) u_tbt_book_rollback_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .verdict      (verdict),
+    .row_pointer  (row_pointer),
+    .row_flag     (row_flag),
+    .row_epoch    (row_epoch),
+    .s1_valid     (s1_valid),
+    .s1_committed (s1_base.committed),
+    .s2_write     (s2_write),
+    .s2_addr      (s2_addr),
+    .s2_open      (s2_open),
+    .s2_open_epoch(s2_open_epoch),
+    .s2_committed (s2_after.committed)
 );

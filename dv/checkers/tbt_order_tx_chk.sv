@@ -26,10 +26,12 @@ module tbt_order_tx_chk
     input logic                                           build_start_order,
     input logic                                           build_start_host,
     input logic                                           build_abort,
-    input logic                                           events_room,
     input logic             [ORDER_QUEUE_DEPTH-1:0]       queue_select,
     input logic                                           standing_record,
     input logic             [                  7:0]       standing_free,
+    input logic             [           PAIR_W-1:0]       standing_pair,
+    input tbt_emask_t       [      (1<<PAIR_W)-1:0]       standing_pair_dep,
+    input logic             [      (1<<PAIR_W)-1:0]       standing_pair_halt,
     input logic                                           mac_in_frame,
     input logic             [   NUM_SESSIONS_P-1:0][31:0] snd_nxt,
     input logic                                           snd_commit,
@@ -78,7 +80,7 @@ module tbt_order_tx_chk
   always_comb begin
     logic may_start;
     may_start = ((risk_ord_push[0].dep & ~arb_all_verdict.good) == '0)
-        || (!risk_ord_push[0].verify && events_room);
+        || !risk_ord_push[0].verify;
     idle_push = risk_ord_push[0].valid && may_start
         && (ord_risk_free == (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH)) && !build_busy && !build_live
         && !build_start_host && calm;
@@ -188,7 +190,7 @@ module tbt_order_tx_chk
       ready[i] = ord_all_queue[i].valid && !ord_all_queue[i].started && !ord_all_queue[i].early
           && !risk_ord_kill && ((ord_all_queue[i].dep & arb_all_verdict.bad) == '0)
           && (((ord_all_queue[i].dep & ~arb_all_verdict.good) == '0)
-              || (!ord_all_queue[i].verify && events_room));
+              || !ord_all_queue[i].verify);
     end
     partner_listed = 1'b0;
     partner_index  = 0;
@@ -273,9 +275,14 @@ module tbt_order_tx_chk
   done_entry_gone_next :
   assert property (@(posedge clk) disable iff (!rst_n) started == started_expect_q);
 
-  // A standing order always finds a free entry
+  // A standing order that finds the table full is kept by its pair
+  logic [PAIR_W-1:0] standing_pair_q;
+  always_ff @(posedge clk) standing_pair_q <= standing_pair;
+
   standing_recorded :
-  assert property (@(posedge clk) disable iff (!rst_n) standing_record |-> standing_free != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      standing_record && (standing_free == '0) |=> standing_pair_halt[standing_pair_q]
+      || (standing_pair_dep[standing_pair_q] != '0));
 
   // Every frame ends, with its FCS or an abort
   frame_ends :
@@ -412,10 +419,12 @@ bind tbt_order_tx tbt_order_tx_chk #(
     .build_start_order (u_build.start_order),
     .build_start_host  (u_build.start_host),
     .build_abort       (u_build.abort_now),
-    .events_room       (u_events.events_queue_room),
     .queue_select      (u_queue.select),
     .standing_record   (u_events.record),
     .standing_free     (8'(u_events.free_count)),
+    .standing_pair     (u_events.build_events_pair),
+    .standing_pair_dep (u_events.pair_dep_q),
+    .standing_pair_halt(u_events.pair_halt_q),
     .mac_in_frame      (u_mac.in_frame_q),
     .snd_nxt           (u_host.snd_nxt_q),
     .snd_commit        (u_build.build_host_snd_commit),

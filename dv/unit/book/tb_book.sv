@@ -31,6 +31,9 @@ module tb_book #(
   localparam logic [15:0] CROSSED_COUNT = 16'h0084;
   localparam logic [15:0] PARITY_COUNT = 16'h0088;
 
+  // Width of the route copy at the bottom of an instrument table word
+  localparam int unsigned ROUTE_W = $bits(tbt_book_pkg::tbt_book_route_t);
+
   logic                           clk;
   logic                           rst_n;
   tbt_host_req_t                  host_req;
@@ -121,6 +124,14 @@ module tb_book #(
   int            refresh_speculative;
   int            remap_seen;
 
+  // Buffer token the book holds back for a refresh, and the longest wait of
+  // a refresh after the gate's answer
+  tbt_msg_token_t hold_tokens[$];
+  bit            table_read_pending;
+  bit            host_request_seen;
+  int            holds_taken;
+  longint        refresh_wait_max;
+
   // Model of the risk gate's answer to a slot copy
   int            gate_delay;
   longint        gate_done_cycle;
@@ -137,6 +148,9 @@ module tb_book #(
     seq_refresh_read = -1;
     seq_done_cycle = -1;
     gate_done_cycle = -1;
+    hold_tokens = {};
+    table_read_pending = 0;
+    host_request_seen = 0;
   endfunction
 
   always @(negedge clk) begin
@@ -335,13 +349,59 @@ module tb_book #(
         seq_answer_due = cycle + 2;
       end
 
-      // The refresh reads in the first cycle without a token after the limits
-      if (seq_active && seq_refresh_pending && seq_done_cycle >= 0 && cycle > seq_done_cycle
-          && !ext_book_token.valid) begin
-        seq_refresh_pending = 0;
-        seq_refresh_read = cycle;
+      // The instrument table read of INST_COMMIT or INST_READ, and the
+      // refresh after the limits, take the first cycle that shows no token,
+      // or a buffer token while none is held. A buffer token in that cycle
+      // is held, and a held one enters in the next cycle without a
+      // live-context token.
+      begin
+        bit input_buffer;
+        bit input_live;
+        bit free_now;
+        bit table_now;
+        bit refresh_now;
+        bit release_now;
+        bit hold_now;
+        input_buffer = ext_book_token.valid && ext_book_token.ctx == CTX_W'(CTX_BUF);
+        input_live = ext_book_token.valid && !input_buffer;
+        free_now = !ext_book_token.valid || (input_buffer && hold_tokens.size() < 2);
+        refresh_now = seq_active && seq_refresh_pending && seq_done_cycle >= 0
+            && cycle > seq_done_cycle && free_now;
+        table_now = table_read_pending && free_now;
+        if (table_now) table_read_pending = 0;
+        if (host_req.valid && host_req.write && !host_request_seen
+            && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ)
+            && int'(host_req.wdata[INST_W-1:0]) < int'(BOOK_INSTRUMENTS)) begin
+          table_read_pending = 1;
+        end
+        host_request_seen = host_req.valid && !host_rsp.ready;
+        release_now = hold_tokens.size() != 0 && !input_live && !refresh_now && !table_now;
+        if (refresh_now) begin
+          seq_refresh_pending = 0;
+          seq_refresh_read = cycle;
+          refresh_wait_max = (cycle - seq_done_cycle > refresh_wait_max)
+              ? cycle - seq_done_cycle : refresh_wait_max;
+        end
+        pending_token = (refresh_now || table_now) ? '0 : ext_book_token;
+        hold_now = input_buffer && int'(ext_book_token.instrument) < int'(BOOK_INSTRUMENTS)
+            && (refresh_now || table_now || hold_tokens.size() != 0);
+        if (release_now) begin
+          pending_token = hold_tokens.pop_front();
+          pending_token.valid = 1;
+        end
+        if (hold_now) begin
+          hold_tokens.push_back(ext_book_token);
+          if (refresh_now || table_now) holds_taken++;
+        end
+        if (hold_tokens.size() > 2) fail("more than two buffer tokens held");
+        for (int place = hold_tokens.size() - 1; place >= 0; place--) begin
+          if (hold_tokens[place].open && arb_all_verdict.bad[hold_tokens[place].epoch]) begin
+            hold_tokens.delete(place);
+          end else if (hold_tokens[place].open && arb_all_verdict.good[hold_tokens[place].epoch]) begin
+            hold_tokens[place].open = 0;
+          end
+        end
       end
-      pending_token = ext_book_token;
       pending_size = ext_book_size;
       model.finish_cycle(arb_all_verdict);
     end
@@ -396,13 +456,13 @@ module tb_book #(
   endfunction
 
   // A commit that selects the slots runs the remap sequence. The old slots
-  // are zero when the entry was never written or fails parity.
+  // are zero when the entry was never written or both copies of its slots
+  // fail parity.
   function automatic void expect_slot_commit(input int instrument, input model_inst_t entry,
                                              input int corrupt = 0);
     expected_seq_t item;
     item.instrument = instrument;
-    item.old_entry = (model.inst.exists(instrument)
-                      && !(model.inst_corrupt.exists(instrument) && model.inst_corrupt[instrument] == 2))
+    item.old_entry = (model.inst.exists(instrument) && !model.route_lost(instrument))
         ? model.inst[instrument] : '0;
     item.entry = entry;
     item.corrupt = corrupt;
@@ -877,8 +937,8 @@ module tb_book #(
     idle(3);
     check_row(2);
 
-    // Instrument table
-    dut.u_inst_ram.g_flops.mem[2][5] = !dut.u_inst_ram.g_flops.mem[2][5];
+    // Instrument table, a bit of the limits above the route copy
+    dut.u_inst_ram.g_flops.mem[2][ROUTE_W+6] = !dut.u_inst_ram.g_flops.mem[2][ROUTE_W+6];
     model.inst_corrupt[2] = 1;
     send(make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2000, 0));
     idle(3);
@@ -1202,6 +1262,33 @@ module tb_book #(
     if (stat_count[3] != model.counts[3] || stat_count[3] != 6) begin
       fail($sformatf("foreign pulses %0d, model %0d", stat_count[3], model.counts[3]));
     end
+
+    // A price and a size mismatch shown in one cycle pulse foreign in that
+    // token's cycles 9 and 10
+    begin
+      logic [7:0] pulses;
+      epoch++;
+      tok = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2400, 0);
+      tok.channel = 2'd2;
+      size = make_size(1, epoch, 1, 1, 70, 0, 0);
+      size.channel = 2'd3;
+      pulses = '0;
+      @(negedge clk);
+      ext_book_token = tok;
+      ext_book_size = size;
+      for (int offset = 1; offset <= 8; offset++) begin
+        @(negedge clk);
+        ext_book_token = '0;
+        ext_book_size = '0;
+        pulses[offset-1] = book_time_stat.foreign;
+      end
+      checks++;
+      if (pulses !== 8'b0000_1100) begin
+        fail($sformatf("foreign pulses %b after a price and a size mismatch, expected 00001100",
+                       pulses));
+      end
+      verdict(epoch, 1'b1);
+    end
   endtask
 
   // Sizes land before and after their message's price, the frame goes good
@@ -1422,10 +1509,11 @@ module tb_book #(
     return entry;
   endfunction
 
-  task automatic commit_slots(input int instrument, input model_inst_t entry, input int corrupt = 0);
+  task automatic commit_slots(input int instrument, input model_inst_t entry, input int corrupt = 0,
+                              input bit expect_error = 0);
     host_write(INST_SLOTS, slot_bits(entry));
     expect_slot_commit(instrument, entry, corrupt);
-    host_write(INST_COMMIT, 32'h0002_0000 | 32'(instrument));
+    host_write(INST_COMMIT, 32'h0002_0000 | 32'(instrument), expect_error);
   endtask
 
   // Slot commits while tokens on the instrument and on others run, with a
@@ -1690,11 +1778,11 @@ module tb_book #(
     send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2180));
     idle(3);
 
-    // Channel, session and slots: tokens are dropped, because the lanes
-    // cannot be found
-    host_write(PARITY_INJECT, 32'd4);
+    // Both copies of channel, session and slots: tokens are dropped,
+    // because the lanes cannot be found
+    host_write(PARITY_INJECT, 32'h14);
     entry.slot[0] = '{valid: 1'b1, row: 6'd51, leg: LEG_B};
-    commit_instrument(1, entry, 1'b0, 2);
+    commit_instrument(1, entry, 1'b0, 6);
     send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
     send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2075, 0));
     idle(3);
@@ -1726,6 +1814,171 @@ module tb_book #(
     end
   endtask
 
+  // One copy of an entry's channel, session and slots fails parity. Tokens
+  // on the instrument still merge, reach its own pairs with inhibit set and
+  // raise EVT_PARITY, other instruments trade on, and the next commit trusts
+  // the good copy's slots and clears the fault.
+  task automatic test_route_copy();
+    logic [31:0] data;
+    model_inst_t entry;
+    tbt_msg_token_t tok;
+    tbt_size_token_t size;
+    setup_instruments(4);
+    epoch = 2;
+    for (int copy = 0; copy < 2; copy++) begin
+      host_write(PARITY_INJECT, copy == 0 ? 32'h04 : 32'h10);
+      entry = model.inst[1];
+      entry.slot[1] = '{valid: 1'b1, row: 6'(20 + copy), leg: LEG_A};
+      entry.slot[2] = '{valid: 1'b1, row: 6'(30 + copy), leg: LEG_B};
+      commit_instrument(1, entry, 1'b0, copy == 0 ? 2 : 4);
+      host_read(PARITY_INJECT, data);
+      if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the commit", data));
+
+      // Inhibited messages on instrument 1, normal ones on 2, back to back
+      send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 3000 + copy, 3100));
+      @(negedge clk);
+      ext_book_token = make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 3000, 0);
+      @(negedge clk);
+      ext_book_token = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 3050);
+      @(negedge clk);
+      ext_book_token = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 3010, 0);
+      @(negedge clk);
+      ext_book_token = '0;
+
+      // A band failure still raises the parity event, and the channel is
+      // trusted, so a token of another channel is a mismatch
+      send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 9500, 0));
+      tok = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 3020, 0);
+      tok.channel = CHANNEL_W'(model.inst[1].channel + 1);
+      send(tok);
+
+      // Sizes check the same channel
+      send_size(make_size(1, epoch, 1, 1, 40 + copy, 1, 41));
+      size = make_size(1, epoch, 1, 1, 45, 1, 46);
+      size.channel = CHANNEL_W'(model.inst[1].channel + 1);
+      send_size(size);
+      verdict(epoch, 1'b1);
+      epoch++;
+      idle(3);
+      check_row(1);
+      host_write(INST_READ, 32'd1, 1'b1);
+
+      // The next commit marks the old slots it moves and clears the fault
+      entry.slot[1].valid = 1'b0;
+      entry.slot[2].row = 6'(40 + copy);
+      commit_instrument(1, entry, 1'b1);
+      send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 3030, 0));
+      verdict(epoch, 1'b1);
+      epoch++;
+      idle(3);
+    end
+
+    // A slots-only commit keeps the good copy's channel and session
+    host_write(PARITY_INJECT, 32'h04);
+    entry = model.inst[3];
+    commit_instrument(3, entry, 1'b0, 2);
+    entry.slot[0] = '{valid: 1'b1, row: 6'd7, leg: LEG_B};
+    commit_slots(3, entry, 0, 1'b1);
+    send(make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 3200));
+    verdict(epoch, 1'b1);
+    idle(3);
+    host_read(PARITY_COUNT, data);
+    if (data != model.counts[0]) begin
+      fail($sformatf("parity count %0d, model %0d", data, model.counts[0]));
+    end
+  endtask
+
+  // Slot commits under a token in every cycle: line A's and line B's live
+  // tokens on channels 0 and 1 in runs of 1 to 8, each run followed by a
+  // token of a replay on channel 2 from the buffer context. The table read
+  // and the refresh must each take a buffer token's cycle, so the refresh
+  // waits at most one run after the gate's answer. The run stops when the
+  // host write answers, and the held tokens drain in the gap.
+  task automatic test_refresh_bound();
+    int                 rounds;
+    int                 max_run;
+    logic [EPOCH_W-1:0] buffer_epoch;
+    int                 step;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    setup_instruments(8);
+    max_run = 8;
+    refresh_wait_max = 0;
+    buffer_epoch = 2;
+    step = 0;
+    for (int round = 0; round < rounds; round++) begin
+      bit          done;
+      int          instrument;
+      model_inst_t entry;
+      instrument = $urandom_range(0, 7);
+      entry = moved_entry(model.inst[instrument]);
+      gate_delay = $urandom_range(1, 6);
+      done = 0;
+      fork
+        begin
+          idle($urandom_range(0, 3));
+          commit_slots(instrument, entry);
+          done = 1;
+        end
+        begin
+          int run_left;
+          run_left = $urandom_range(1, max_run);
+          while (!done) begin
+            tbt_msg_token_t tok;
+            int             target;
+            arb_all_verdict = '0;
+            if (run_left == 0) begin
+              // Replay token
+              target = 2 + 4 * $urandom_range(0, 1);
+              tok = make_token(target, buffer_epoch, 1, tbt_token_kind_e'($urandom_range(0, 1)),
+                               tbt_side_e'($urandom), $urandom_range(1000, 9000),
+                               $urandom_range(1000, 9000));
+              tok.ctx = CTX_W'(CTX_BUF);
+              tok.replay = 1'b1;
+              run_left = $urandom_range(1, max_run);
+            end else begin
+              // Both lines at full rate: A and B in turn, A early when they
+              // decide together
+              target = (step % 2) + 4 * $urandom_range(0, 1);
+              tok = make_token(target, EPOCH_W'(step % 2), 1,
+                               tbt_token_kind_e'($urandom_range(0, 1)), tbt_side_e'($urandom),
+                               $urandom_range(1000, 9000), $urandom_range(1000, 9000));
+              tok.ctx = CTX_W'((step % 2 == 0) ? CTX_LIVE_A : CTX_LIVE_B);
+              tok.early = (step % 2 == 0) && $urandom_range(0, 1);
+              run_left--;
+            end
+            ext_book_token = tok;
+            // The replayed frame fails now and then, sometimes while a token
+            // of it is held
+            if (step % 100 == 99) begin
+              arb_all_verdict = one_verdict(buffer_epoch, 1'b0);
+            end else if (step % 100 == 49) begin
+              arb_all_verdict = one_verdict(buffer_epoch, 1'b1);
+            end
+            ext_book_size = $urandom_range(0, 1) ? make_size(target, tok.epoch, 1, 1'($urandom),
+                                                              $urandom_range(1, 99), 1'($urandom),
+                                                              $urandom_range(1, 99)) : '0;
+            step++;
+            @(negedge clk);
+          end
+          ext_book_token  = '0;
+          ext_book_size   = '0;
+          arb_all_verdict = '0;
+        end
+      join
+      idle(3);
+      if (hold_tokens.size() != 0) fail($sformatf("%0d held tokens left", hold_tokens.size()));
+    end
+    verdict_masks(4'b0111, '0);
+    idle(3);
+    for (int i = 0; i < 8; i++) check_row(i);
+    if (holds_taken == 0) fail("no buffer token was held for the host");
+    if (refresh_wait_max > max_run + 1) begin
+      fail($sformatf("a refresh waited %0d cycles after the gate's answer", refresh_wait_max));
+    end
+    $display("refresh wait at most %0d cycles, %0d buffer tokens held", refresh_wait_max,
+             holds_taken);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
 
@@ -1738,6 +1991,8 @@ module tb_book #(
     refresh_speculative = 0;
     remap_seen = 0;
     gate_delay = 1;
+    holds_taken = 0;
+    refresh_wait_max = 0;
     seq_reset();
     stat_count = '{0, 0, 0, 0};
     cycle = 0;
@@ -1776,6 +2031,8 @@ module tb_book #(
       "remap_directed": test_remap_directed();
       "remap_reset": test_remap_reset();
       "parity_inject": test_parity_inject();
+      "route_copy": test_route_copy();
+      "refresh_bound": test_refresh_bound();
       "clear_timing": test_clear_timing();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -111,7 +111,8 @@ package tb_book_model_pkg;
   class book_model;
 
     model_inst_t inst[int];
-    // 1 = band or limits fail parity, 2 = channel, session or slots fail
+    // Faults of an entry: bit 0 band or limits, bit 1 the first copy of
+    // channel, session and slots, bit 2 the second copy
     int          inst_corrupt[int];
     bit          parity_inhibit[int];
     book_array   prices;
@@ -128,6 +129,19 @@ package tb_book_model_pkg;
       sizes = new();
       last_verdict = '0;
       counts = '{0, 0, 0, 0};
+    endfunction
+
+    // Both copies of the route part fail, so nothing names the pairs
+    function automatic bit route_lost(int i);
+      return inst_corrupt.exists(i) && (inst_corrupt[i] & 6) == 6;
+    endfunction
+
+    function automatic bit route_fault(int i);
+      return inst_corrupt.exists(i) && (inst_corrupt[i] & 6) != 0 && !route_lost(i);
+    endfunction
+
+    function automatic bit limit_fault(int i);
+      return inst_corrupt.exists(i) && inst_corrupt[i][0];
     endfunction
 
     function automatic bit crossed(logic [63:0] quote);
@@ -200,7 +214,7 @@ package tb_book_model_pkg;
       open = tok.open && !last_verdict.good[tok.epoch] && !v.good[tok.epoch];
       i = tok.instrument;
       if (!inst.exists(i)) return;
-      if (inst_corrupt.exists(i) && inst_corrupt[i] == 2) begin
+      if (route_lost(i)) begin
         e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0100, data0: 0, data1: 0};
         event_push(e, 0);
         return;
@@ -230,9 +244,9 @@ package tb_book_model_pkg;
       m.slots = inst[i].slot;
 
       // Band or limits lost: no merge and no write, but the lanes are told
-      if (inst_corrupt.exists(i)) begin
-        e = '{code: EVT_PARITY, id: 16'(i), flags: book_parity ? 4'b0011 : 4'b0010, data0: 0,
-              data1: 0};
+      if (limit_fault(i)) begin
+        e = '{code: EVT_PARITY, id: 16'(i), flags: {1'b0, route_fault(i), 1'b1, book_parity},
+              data0: 0, data1: 0};
         event_push(e, 0);
         if (book_parity) parity_inhibit[i] = 1;
         m.msg.inhibit = 1;
@@ -250,10 +264,11 @@ package tb_book_model_pkg;
       next = base;
       next.view = prices.merge(base.view, mask, {tok.bid_price, tok.ask_price});
 
-      if (book_parity) begin
-        e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b0001, data0: 0, data1: 0};
+      if (book_parity || route_fault(i)) begin
+        e = '{code: EVT_PARITY, id: 16'(i), flags: {1'b0, route_fault(i), 1'b0, book_parity},
+              data0: 0, data1: 0};
         event_push(e, 0);
-        parity_inhibit[i] = 1;
+        if (book_parity) parity_inhibit[i] = 1;
       end else if (band_fail) begin
         e = '{code: EVT_BAND, id: 16'(i), flags: 4'b0000,
               data0: {tok.bid_price, tok.ask_price}, data1: {inst[i].band_low, inst[i].band_high}};
@@ -265,7 +280,7 @@ package tb_book_model_pkg;
       if (band_fail) return;
 
       next = prices.write(i, base, open, tok.epoch, mask, {tok.bid_price, tok.ask_price});
-      m.msg.inhibit = crossed(next.view) || parity_inhibit.exists(i);
+      m.msg.inhibit = crossed(next.view) || parity_inhibit.exists(i) || route_fault(i);
       m.msg.top = next.view;
       m.msg.committed = next.committed;
       msgs.push_back(m);

@@ -78,6 +78,7 @@ module tb_line_arb;
   logic [31:0] phase_two[$];
   int early_gap_events;
   int expect_ctx[logic [33:0]];
+  bit expect_live[logic [33:0]];
   int stale_events[NUM_CHANNELS];
   int cycle;
   bit running;
@@ -449,6 +450,61 @@ module tb_line_arb;
     end
   end
 
+  // The tail of a replay that has caught up with its writer: with E the cycle of the frame's eof
+  // beat and n its words, the last part is taken in E+d, d = 5, 6, 4, 5 for n mod 4 = 0 to 3, when
+  // the room is two words from E+1 on and every part is taken. A replay has caught up when by E it
+  // has shown every word that the replay timing rules let it show, n-6, n-5, n-6 or n-7 words.
+  int tail_eof_cycle[2];
+  int tail_words[2];
+  int tail_count[2];
+  int tail_shown;
+  int tail_shown_at_eof;
+  int tail_full_room_since;
+  int tail_checked;
+  int tail_expect[4] = '{5, 6, 4, 5};
+  int tail_lag[4] = '{6, 5, 6, 7};
+  always @(posedge clk) begin
+    int l;
+    int d;
+    if (!rst_n) begin
+      tail_checked = 0;
+      tail_shown = 0;
+      tail_shown_at_eof = 0;
+      tail_full_room_since = 0;
+    end else if (cycle >= 0) begin
+      l = int'(u_dut.u_buffer.line);
+      if (u_dut.buf_space != 2'd2) tail_full_room_since = cycle + 1;
+      if (merged[CTX_BUF].valid && ext_ready && (merged[CTX_BUF].keep != '0)) begin
+        if (merged[CTX_BUF].sof) tail_shown = 0;
+        tail_shown += (merged[CTX_BUF].keep[15:8] != '0) ? 2 : 1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (beat_in[k].valid) begin
+          if (beat_in[k].sof) tail_count[k] = 0;
+          tail_count[k]++;
+          if (beat_in[k].eof) begin
+            tail_eof_cycle[k] = cycle;
+            tail_words[k] = tail_count[k];
+            if (u_dut.u_buffer.busy && (k == l)) tail_shown_at_eof = tail_shown;
+          end
+        end
+      end
+      if (merged[CTX_BUF].valid && merged[CTX_BUF].eof && (merged[CTX_BUF].keep != '0)
+          && ext_ready && (scenario == "trailing_standby")) begin
+        d = cycle - tail_eof_cycle[l];
+        if ((tail_shown_at_eof == tail_words[l] - tail_lag[tail_words[l]%4])
+            && (tail_full_room_since <= tail_eof_cycle[l] + 1)) begin
+          tail_checked++;
+          if (d != tail_expect[tail_words[l]%4]) begin
+            fail($sformatf("replay of %0d words taken %0d cycles after its eof, expected %0d",
+                           tail_words[l], d, tail_expect[tail_words[l]%4]));
+          end
+        end
+        tail_shown_at_eof = -1;
+      end
+    end
+  end
+
   // Stimulus
   always @(negedge clk) begin
     for (int l = 0; l < 2; l++) begin
@@ -704,6 +760,59 @@ module tb_line_arb;
           t += (1400 + FRAME_OVERHEAD + 7) / 8;
         end
       end
+      "first_word": begin
+        // A's N is live and B has lost it. B's N+1 starts d cycles after N's close in cycle c,
+        // its sequence field landing in its first word (lane 0) or its second (lane 4). It starts
+        // live only from c+2, and a lane-4 start in c+1 wins at its landing from the buffer.
+        for (int d = -2; d <= 3; d++) begin
+          for (int lane4 = 0; lane4 < 2; lane4++) begin
+            int close;
+            published[0].push_back(seq[0]);
+            published[0].push_back(seq[0] + 1);
+            place(0, 0, seq[0], 300, t, 1'b1, 1'b0, 1'b0);
+            close = t + (300 + 3 + 2) / 8 - 1;
+            place(1, 0, seq[0] + 1, 200, close + d, 1'b1, 1'b0, lane4 == 1);
+            expect_ctx[key(0, seq[0])] = CTX_LIVE_A;
+            expect_ctx[key(0, seq[0]+1)] = (d >= 2) ? CTX_LIVE_B : CTX_BUF;
+            seq[0] += 2;
+            t += 400;
+          end
+        end
+        // B leads by a frame, so A's late copy of N starts in the same cycle as B's N+1, in
+        // every pair of start lanes. B's N+1 must start live beside A's duplicate.
+        for (int lanes = 0; lanes < 4; lanes++) begin
+          int next;
+          published[0].push_back(seq[0]);
+          published[0].push_back(seq[0] + 1);
+          place(1, 0, seq[0], 200, t, 1'b1, 1'b0, lanes[0]);
+          next = line_free[1];
+          place(1, 0, seq[0] + 1, 200, next, 1'b1, 1'b0, lanes[1]);
+          place(0, 0, seq[0], 200, next, 1'b1, 1'b0, lanes[0]);
+          expect_ctx[key(0, seq[0])] = CTX_LIVE_B;
+          expect_ctx[key(0, seq[0]+1)] = CTX_LIVE_B;
+          seq[0] += 2;
+          t += 400;
+        end
+      end
+      "first_word_clean": begin
+        // Every frame good on both lines in order, one line a fixed 0 to 60 cycles behind, back
+        // to back at full rate in either start lane. Every frame must start live.
+        int lag_a;
+        skew = int'($urandom % 61);
+        lag_a = int'($urandom % 2);
+        for (int n = 0; n < 150; n++) begin
+          int len;
+          len = 24 + int'($urandom % 600);
+          published[n%2].push_back(seq[n%2]);
+          place(0, n % 2, seq[n%2], len, t + ((lag_a == 1) ? skew : 0), 1'b1, 1'b0,
+                1'($urandom % 2));
+          place(1, n % 2, seq[n%2], len, t + ((lag_a == 1) ? 0 : skew), 1'b1, 1'b0,
+                1'($urandom % 2));
+          expect_live[key(n % 2, seq[n%2])] = 1'b1;
+          seq[n%2]++;
+          t += (len + FRAME_OVERHEAD + 7) / 8;
+        end
+      end
       "overlap", "a12": begin
         // A 1,500-byte frame of one channel on one line, and 10 cycles later the first copy of
         // another channel's next frame on the other line, which must go live at once. In the a12
@@ -902,6 +1011,10 @@ module tb_line_arb;
     logic [31:0] expected[$];
     int expected_gaps;
     bit missing;
+    $display("replay tails checked: %0d", tail_checked);
+    if ((scenario == "trailing_standby") && (tail_checked < 8)) begin
+      fail($sformatf("only %0d caught-up replay tails checked", tail_checked));
+    end
     if (scenario == "reset") begin
       // Frames before the reset form an unbroken run, and every frame after it arrives
       foreach (delivered[0][i]) begin
@@ -1138,6 +1251,10 @@ module tb_line_arb;
         fail("unexpected stale event");
     end
     // Directed expectations of the shared stream
+    foreach (expect_live[k]) begin
+      if (!delivered_ctx.exists(k)) fail($sformatf("frame %09x not delivered", k));
+      else if (delivered_ctx[k] == CTX_BUF) fail($sformatf("frame %09x not live", k));
+    end
     foreach (expect_ctx[k]) begin
       if (!delivered_ctx.exists(k)) fail($sformatf("frame %09x not delivered", k));
       else if (delivered_ctx[k] != expect_ctx[k]) begin

@@ -1353,49 +1353,87 @@ task automatic test_bad_dep();
   wait_idle();
 endtask
 
-// The table of standing orders holds STANDING_SLOTS entries. A cut-through order with a dep
-// waits while fewer than two are free; orders with an empty dep pass it.
+// The table of standing orders holds STANDING_SLOTS entries. Orders that stand while it is full
+// are kept by pair, so a cut-through order never waits for room, and a bad verdict halts the
+// table's pairs first and then the spilled pairs, lowest pair first.
 task automatic test_standing_full();
   tbt_order_entry_t entry;
   int unsigned push_cycle;
   int unsigned start_cycle;
   int unsigned starts_before;
   int unsigned done_before;
+  int unsigned halts_before;
+  int unsigned unverified_before;
   int unsigned verdict_cycle;
+  int unsigned spill_pairs[$];
+  int unsigned flagged;
   string order;
+  string halted;
   wait_idle();
   done_before = dones.size();
+  halts_before = halts.size();
+  unverified_before = count_events(EVT_UNVERIFIED_SEND);
+  spill_pairs = '{231, 230, 231, 232};
   order = "";
-  for (int i = 0; i < STANDING_SLOTS - 1; i++) begin
+
+  // Every order starts on time, whatever the table holds
+  for (int i = 0; i < STANDING_SLOTS + 4; i++) begin
+    int unsigned pair;
+    pair = (i < STANDING_SLOTS) ? 210 + i : spill_pairs[i-STANDING_SLOTS];
     entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), 2'd1, 1'b0,
-                       210 + i);
+                       pair);
     void'(add_expect(entry, "sent"));
+    starts_before = starts.size();
     push_one(entry, push_cycle);
-    order = {order, $sformatf("%0d ", 210 + i)};
+    wait_start(starts_before, start_cycle);
+    if (start_cycle != push_cycle + LAT_ORDER_TX) fail("cut-through order waited for the table");
+    order = {order, $sformatf("%0d ", pair)};
+    wait_idle();
   end
-  wait_idle();
-  if (dut.u_events.free_count != 1) fail("standing orders not kept");
+  if (done_pairs(done_before) != order) fail({"completions ", done_pairs(done_before)});
+  if (dut.u_events.free_count != 0) fail("standing orders not kept in the table");
+  for (int p = 230; p <= 232; p++) begin
+    if (dut.u_events.pair_dep_q[p] != id_mask(2'd1)) fail($sformatf("pair %0d not kept", p));
+  end
+
+  // A spilled order whose only id turns good leaves nothing behind
+  entry = make_entry(0, 0, random_qty(), $urandom(), 2'd2, 1'b0, 233);
+  void'(add_expect(entry, "sent"));
   starts_before = starts.size();
-  entry = make_entry(0, 0, random_qty(), $urandom(), 2'd1, 1'b0, 180);
-  void'(add_expect(entry, "sent"));
-  push_one(entry, push_cycle);
-  expect_no_start(starts_before, 10, "cut-through order with one standing entry free");
-  entry = make_entry(1, 1, random_qty(), $urandom(), 2'd2, 1'b0, 181);
-  entry.dep = '0;
-  void'(add_expect(entry, "sent"));
   push_one(entry, push_cycle);
   wait_start(starts_before, start_cycle);
-  if (start_cycle != push_cycle + LAT_ORDER_TX) fail("order with an empty dep held back");
-  while (dones.size() < done_before + STANDING_SLOTS) @(negedge clk);
-  expect_no_start(starts_before + 1, 10, "cut-through order with one standing entry free");
-  show_verdict(id_mask(2'd1), '0, verdict_cycle);
-  wait_start(starts_before + 1, start_cycle);
-  if (start_cycle != verdict_cycle + LAT_ORDER_TX - 1) fail("waiting order late after its verdict");
   wait_idle();
-  if (done_pairs(done_before) != {order, "181 180 "}) begin
-    fail({"completions ", done_pairs(done_before)});
+  if (dut.u_events.pair_dep_q[233] != id_mask(2'd2)) fail("pair 233 not kept");
+  show_verdict(id_mask(2'd2), '0, verdict_cycle);
+  if (dut.u_events.pair_dep_q[233] != '0) fail("spilled order not retired by its good verdict");
+  repeat (5) @(negedge clk);
+  if (halts.size() != halts_before) fail("pair halted before any bad verdict");
+
+  // The bad verdict halts the sixteen table pairs, then pairs 230 to 232 once each
+  show_verdict('0, id_mask(2'd1), verdict_cycle);
+  repeat (STANDING_SLOTS + 3 + 10) @(negedge clk);
+  halted = "";
+  for (int i = halts_before; i < halts.size(); i++) halted = {halted, $sformatf("%0d ", halts[i])};
+  order = "";
+  for (int i = 0; i < STANDING_SLOTS; i++) order = {order, $sformatf("%0d ", 210 + i)};
+  order = {order, "230 231 232 "};
+  if (halted != order) fail({"halted pairs ", halted});
+  if (count_events(EVT_UNVERIFIED_SEND) != unverified_before + STANDING_SLOTS + 3) begin
+    fail("unverified send events do not match the halts");
   end
-  if (count_events(EVT_UNVERIFIED_SEND) != 0) fail("unverified send without a bad verdict");
+  flagged = 0;
+  foreach (events[i]) begin
+    if (events[i].code == EVT_UNVERIFIED_SEND && events[i].flags[0]) begin
+      flagged++;
+      if (events[i].aux != 32'(230 + flagged - 1) || events[i].id != '0
+          || events[i].data0 != '0 || events[i].data1 != '0) begin
+        fail("spilled pair's unverified send event fields wrong");
+      end
+    end
+  end
+  if (flagged != 3) fail($sformatf("%0d spilled pairs reported", flagged));
+  if (dut.u_events.free_count != STANDING_SLOTS) fail("table not empty after the halts");
+  if (dut.u_events.pair_halt_q != '0 || dut.u_events.pair_dep_q != '0) fail("spilled pairs left");
 endtask
 
 // Two verdicts in one cycle: a good and a bad id, then two good ids
