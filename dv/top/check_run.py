@@ -218,8 +218,9 @@ def register_writes(run_dir):
 
 RISK_CONTROL = 0x70000
 RISK_HEARTBEAT = 0x7000C
-# Kill or lapse in cycle k stops every start decision from k + 1, and a start word follows its
-# decision by three cycles
+# A kill that the gate takes in cycle w lets an order start in w + 1 at the latest, with its start
+# word two cycles later. The bound is counted from the cycle before the write's answer, which is
+# not earlier than w, and a lapse from the cycle after the window ran out.
 STOP_TO_LAST_START = 3
 
 
@@ -259,6 +260,20 @@ def stop_bound(report, run_dir, case, frames):
               f"bound {STOP_TO_LAST_START:+d}")
 
 
+def answer_bounds(report, run_dir, case):
+    """Register writes that must answer within a number of cycles of their scripted cycle."""
+    writes = register_writes(run_dir)
+    for bound in case.config.get("answer_bounds", []):
+        answers = [w[0] + 1 for w in writes
+                   if w[1] == bound["address"] and w[0] + 1 >= bound["issued"]]
+        if not report.check(answers, f"{bound['name']} answered in the register log"):
+            continue
+        cycles = answers[0] - bound["issued"]
+        print(f"MEASURED {bound['name']}: answered {cycles} cycles after its scripted cycle")
+        report.check(cycles <= bound["within"], f"{bound['name']} answers within "
+                     f"{bound['within']} cycles (seen {cycles})")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("run_dir", type=pathlib.Path)
@@ -289,6 +304,7 @@ def main():
     compare_orders(report, expected.orders, frames, covers)
     compare_events(report, expected.events, read_events(run_dir / "events.txt"), case)
     stop_bound(report, run_dir, case, frames)
+    answer_bounds(report, run_dir, case)
     for note in expected.model_notes:
         print(f"NOTE {note}")
 

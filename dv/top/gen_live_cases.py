@@ -18,7 +18,7 @@ import check_run  # noqa: E402
 import gen_cases as base  # noqa: E402
 import gen_flow_cases as flow_cases  # noqa: E402
 import gen_risk_cases as riskgen  # noqa: E402
-from tbt_model import engine, feed, flow, pcapio, regprog, risk, scenario, xgmii  # noqa: E402
+from tbt_model import engine, feed, flow, pcapio, regprog, risk, rx, scenario, xgmii  # noqa: E402
 
 GENERATOR = "dv/top/gen_live_cases.py"
 CASES = base.CASES
@@ -35,6 +35,8 @@ LEG_B_DOWN = 12
 LEG_A_UP = 4
 # Traffic start of the case with 24 pairs, once their tables are loaded
 FULL_LOAD_START = 17000
+# Datagram offset of the sequence field in the case with starts in one cycle on both lines
+SAME_START_SEQ_OFFSET = 10
 # Orders of one two-leg action occupy the port this long
 ACTION_SPAN = 2 * engine.ORDER_SPACING
 
@@ -602,6 +604,47 @@ def case_live_wait_queue():
     return case
 
 
+def case_live_same_start():
+    """Copies of one frame start on both lines in the same cycle, line A's in lane 4 and line B's
+    in lane 0. The sequence field is programmed at datagram offset 10, so B's lands a word before
+    A's. Both start live, B's copy wins at its landing and A's is withdrawn, so the order of B's
+    first price starts in cycle 26."""
+    config = live_config(channels=(X,))
+    config["extract"]["seq"] = [SAME_START_SEQ_OFFSET, 4, True]
+    add_pair(config, 0, 10, 11, X, X, mode=engine.MODE_LEAD_LEG)
+    case = scenario.Scenario("live_same_start", GENERATOR, config)
+    rng = random.Random(251)
+
+    def frame(seq, quotes):
+        # The sequence number sits in the middle of the header's time field
+        datagram = feed.Datagram(X, seq, quotes, send_time=seq << 16)
+        return feed.build_frame(CHANNELS[X], datagram)
+
+    def put(line, cycle, lane, seq, quotes, tag):
+        transfer = xgmii.Transfer(line, cycle, lane, frame(seq, quotes), tag=tag)
+        case.transfers.append(transfer)
+        return transfer
+
+    load = base.load_book(1000, [10], [11]).messages
+    put(0, TRAFFIC_START, 0, 1000, load, "book_a")
+    put(1, TRAFFIC_START + base.SKEW, 0, 1000, load, "book_b")
+    cycle = TRAFFIC_START + 400
+    quotes = [feed.Quote(10, side=0, price=BID_A + STEP, size=50)] + fillers(2, rng)
+    received = [rx.receive(xgmii.Transfer(line, cycle, lane, frame(1001, quotes)),
+                           config["channels"], config["extract"]["seq"], config["max_frame"])
+                for line, lane in ((0, 4), (1, 0))]
+    expect(received[0].first_payload_cycle == received[1].first_payload_cycle,
+           "first payload words in different cycles")
+    expect(received[1].seq_cycle < received[0].seq_cycle, "line B's sequence field lands later")
+    put(0, cycle, 4, 1001, quotes, "same_a_")
+    on_b = put(1, cycle, 0, 1001, quotes, "same_b_")
+    case.config["covers"] = ["live_same_start_both_lines"]
+    case, model, expected = finish(case, cycle + 600)
+    expect_start(expected, "pair 0 leg a", price_cycle(on_b, 0) + TICK_TO_TRADE,
+                 "line B's copy of a same-cycle start")
+    return case
+
+
 def case_live_full_load():
     """Both lines at full rate, line A with channel X's datagrams and line B with channel Y's,
     back to back with B 28 bytes behind, so that many prices of the two lines land in one cycle.
@@ -743,6 +786,7 @@ CASE_BUILDERS = {
     "live_buffer_full": case_live_buffer_full,
     "live_wait_queue": case_live_wait_queue,
     "live_full_load": case_live_full_load,
+    "live_same_start": case_live_same_start,
     "live_versions": case_live_versions,
 }
 

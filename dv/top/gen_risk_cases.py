@@ -29,7 +29,7 @@ WINDOW_RISK = engine.UNIT["RISK"]
 WINDOW_ORDER = engine.UNIT["ORDER"]
 
 # Book PARITY_INJECT bits of the instrument entry's two parts
-BOOK_INJECT = {"limits": 2, "slots": 4}
+BOOK_INJECT = {"limits": 2, "slots": 4, "slots_copy": 16, "slots_both": 20}
 
 CMD_CONFIRM_FILL = risk.CMD_CONFIRM_FILL
 CMD_REJECT = risk.CMD_REJECT
@@ -853,6 +853,36 @@ def case_parity_book():
     return finish(case, host, cycle + 100)
 
 
+def case_book_route_copy():
+    """The instrument entry holds its channel, session and slots twice. A parity fault in the
+    first copy (leg A of pair 0) or the second (leg A of pair 1) leaves the other in use, so a
+    quote on the instrument is merged and sent with inhibit and raises EVT_PARITY with flag bit 2,
+    while a fault in both copies (leg A of pair 2) drops the quote. After the repair commits, a
+    quote that leaves leg A's prices as they are clears the inhibit, and pairs 0 and 1 trade on
+    the merged bid while pair 2 finds its row as loaded. Pair 3 trades throughout."""
+    case = scenario.Scenario("book_route_copy", GENERATOR, risk_config(num_pairs=4))
+    host = Host(case)
+    base.book_for(case, 1000, TRAFFIC_START, range(4))
+    t = TRAFFIC_START
+    up = BID_A + STEP
+    faults = ((0, "slots"), (1, "slots_copy"), (2, "slots_both"))
+    for index, (pair, inject) in enumerate(faults):
+        host.instrument(t + 200 * (index + 1), leg_a(pair), regprog.INST_COMMIT_ALL, inject=inject)
+    datagrams = [(t + 900, [quote(leg_a(p), up) for p in range(4)], "faulty")]
+    for index, (pair, _) in enumerate(faults):
+        host.instrument(t + 1100 + 200 * index, leg_a(pair), regprog.INST_COMMIT_ALL, error=True)
+    datagrams.append((t + 1800, [quote(leg_a(p), base.ASK_A, side=1) for p, _ in faults],
+                      "repaired"))
+    seq = 1001
+    for cycle0, quotes, tag in datagrams:
+        send(case, seq, quotes, cycle0, tag=tag)
+        seq += 1
+    cycle = host.read(t + 2100, "PARITY_COUNT", lambda m: m.parity_count(), window=WINDOW_BOOK)
+    host.counts(cycle)
+    case.config["covers"] = ["parity_book_route_copy"]
+    return finish(case, host, cycle + 100)
+
+
 def case_parity_lane():
     """A parameter bank, a mirror leg and a limit entry with parity injected, one pair each: the
     pair's messages raise EVT_PARITY and do not act, the others trade, and a rewrite repairs it."""
@@ -1077,6 +1107,68 @@ def case_remap():
     return finish(case, host, cycle + 100)
 
 
+# A 16-byte message, so a replay at 16 bytes a cycle shows a token in every cycle
+SHORT_MESSAGE = feed.Template(msg_type=0x04, length=16, instrument=feed.Field(4, 2),
+                              side=feed.Field(3, 1), price=feed.Field(8, 4),
+                              size=feed.Field(12, 4))
+# The slot commit's answer, counted from its scripted cycle, without a wait for the buffer tokens
+REFRESH_ANSWER_BOUND = 40
+
+
+def case_remap_refresh():
+    """Leg A of pair 0 moves from instrument 10 to instrument 30, and 30's commit is written while
+    a stored datagram of 50 16-byte messages replays at 16 bytes a cycle, one buffer token in every
+    cycle. The old-entry read and the refresh take cycles of buffer tokens, holding them back, so
+    the commit answers within its bound instead of after the run. The pair then trades on 30."""
+    config = risk_config(num_pairs=4)
+    base.add_instrument(config, 30, 0)
+    short = {"type": SHORT_MESSAGE.msg_type, "bid_code": 0, "ask_code": 1}
+    for name in ("instrument", "side", "price", "size"):
+        spec = getattr(SHORT_MESSAGE, name)
+        short[name] = [spec.offset, spec.width, spec.big_endian]
+    config["extract"]["templates"].append(short)
+    case = scenario.Scenario("remap_refresh", GENERATOR, config)
+    host = Host(case)
+    rng = random.Random(257)
+    base.both_lines(case, 0, base.load_book(1000, [leg_a(p) for p in range(4)] + [30],
+                                            [leg_b(p) for p in range(4)]), TRAFFIC_START,
+                    tag="book")
+    t = TRAFFIC_START
+    old_slots = regprog.slot_word(config, leg_a(0)) & ~0xFF
+    first = t + 300
+    cycle = host.write(first, "INST_SLOTS", old_slots)
+    cycle = host.write(cycle, "INST_COMMIT", (1 << 17) | leg_a(0))
+    host.write(cycle + 40, "INST_SLOTS", 0x80)
+
+    # 1001 on line A for about 190 cycles, and 1002 of short messages on line B beside it, held
+    # as an ahead frame and replayed once 1001 closes good
+    start = t + 600
+    long_frame = send(case, 1001, base.filler(60, rng), start, tag="long", b_copy=False)
+    run = [feed.Quote(200 + rng.randrange(40), side=rng.randrange(2), price=5000 + index,
+                      size=10, layout=SHORT_MESSAGE) for index in range(50)]
+    frame = feed.build_frame(base.CHANNELS[0], feed.Datagram(0, 1002, run))
+    case.transfers.append(xgmii.Transfer(1, start + 10, 0, frame, tag="run"))
+    replay = long_frame.end_cycle() + 1
+    commit = replay + 12
+    host.write(commit, "INST_COMMIT", (1 << 17) | 30)
+    done = commit + risk.STORE_LANDING
+    case.config["remaps"] = [{"begin": first, "cycle": done, "pair": 0, "leg": "a",
+                              "instrument": 30}]
+    case.config["timeline"].append({"cycle": done, "op": "remap", "pair": 0, "leg": "a",
+                                    "instrument": 30})
+    address = regprog.Programmer(case).address("INST_COMMIT", 0, None)
+    case.config["answer_bounds"] = [{"name": "INST_COMMIT of 30", "address": address,
+                                     "issued": commit, "within": REFRESH_ANSWER_BOUND}]
+
+    # After the remap, 30's bid up moves z to 2.5
+    after = done + 300
+    send(case, 1003, [quote(30, BID_A + STEP)], after, tag="remapped")
+    cycle = host.position(after + 300, 30)
+    host.counts(cycle)
+    case.config["covers"] = ["refresh_beside_buffer_tokens"]
+    return finish(case, host, cycle + 100)
+
+
 # Pending timeouts
 
 def case_pending_timeout():
@@ -1253,6 +1345,8 @@ CASE_BUILDERS = {
     "risk_parity_size": case_parity_size,
     "risk_adjust_race": case_adjust_race,
     "risk_dr21_channels": case_dr21_channels,
+    "book_route_copy": case_book_route_copy,
+    "remap_refresh": case_remap_refresh,
 }
 
 

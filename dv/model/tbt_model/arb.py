@@ -14,6 +14,9 @@ LIVE_TAIL = 2
 REPLAY_START = 5
 # A resolved gap walks every descriptor of both lines
 GAP_WALK = 32
+# Where the model moves a gap status edge at a verdict, a re-sort or a walk rather than at a
+# landing, the edge may lie this many cycles either side
+GAP_EDGE_SLACK = 40
 
 
 @dataclass
@@ -37,28 +40,45 @@ class Delivery:
         return self.epoch is not None
 
 
+def first_part_cycle(delivery):
+    """Cycle in which the delivery's first part is shown, and whether the model times it. A live
+    frame, kept or withdrawn, shows its first part in the cycle after its sof beat. The model
+    does not time a replay's first part."""
+    frame = delivery.frame
+    if delivery.source in ("live", "withdrawn") and getattr(frame, "sof_cycle", None) is not None:
+        return frame.sof_cycle + 1, True
+    return delivery.open_cycle, False
+
+
 def assign_epochs(deliveries):
-    """Lowest free id of the pool at each delivery's first part. An id shown in a verdict in
-    cycle V is free again from V+1. A frame whose verdict is known before it opens takes none.
-    The model opens a frame when its sequence field lands, a few cycles after its first part, so
-    an id is marked unsure when another frame opens or an id frees up within EPOCH_SLACK cycles."""
-    free_from = [0] * NUM_EPOCHS
+    """Lowest free id of the pool at each delivery's first part, line A's start before line B's
+    before the buffer's in one cycle. An id shown in a verdict in cycle V is free again from V+1.
+    A frame whose verdict is known before it opens takes none. An id is marked unsure when a frame
+    or a release the model does not time comes within EPOCH_SLACK cycles of the choice."""
     ordered = sorted(deliveries, key=lambda d: (d.open_cycle, d.context))
     for index, delivery in enumerate(ordered):
         delivery.index = index
+    starts = {id(d): first_part_cycle(d) for d in deliveries}
+    free_from = [(0, True)] * NUM_EPOCHS
+    by_start = sorted(deliveries, key=lambda d: (starts[id(d)][0], d.context))
+    for delivery in by_start:
+        shown, timed = starts[id(delivery)]
         if delivery.source == "replay" and delivery.frame.verdict_cycle <= delivery.open_cycle \
                 and delivery.good:
             delivery.epoch = None
             continue
-        ids = [i for i in range(NUM_EPOCHS) if free_from[i] <= delivery.open_cycle]
+        ids = [i for i in range(NUM_EPOCHS) if free_from[i][0] <= shown]
         if not ids:
-            raise RuntimeError(f"no free epoch id in cycle {delivery.open_cycle}")
-        near = [d for d in ordered if d is not delivery
-                and abs(d.open_cycle - delivery.open_cycle) <= EPOCH_SLACK]
+            raise RuntimeError(f"no free epoch id in cycle {shown}")
+        near = [d for d in deliveries if d is not delivery
+                and abs(starts[id(d)][0] - shown) <= EPOCH_SLACK
+                and not (timed and starts[id(d)][1])]
         delivery.epoch_sure = not near and not any(
-            abs(cycle - delivery.open_cycle) <= EPOCH_SLACK for cycle in free_from if cycle)
+            abs(cycle - shown) <= EPOCH_SLACK for cycle, exact in free_from
+            if cycle and not (timed and exact))
         delivery.epoch = ids[0]
-        free_from[ids[0]] = delivery.close_cycle + 1
+        exact = timed and delivery.source in ("live", "withdrawn")
+        free_from[ids[0]] = (delivery.close_cycle + 1, exact)
     return deliveries
 
 
@@ -92,6 +112,7 @@ class Arbiter:
         self.status_changes = []
         self.line_free = [0, 0]
         self.live_starts = {}
+        self.gap_spans = {}
 
     # A winner goes live in its own line's context and never waits. The buffer context carries one
     # stored frame at a time.
@@ -131,15 +152,15 @@ class Arbiter:
 
     def _sof(self, channel, state, frame, cycle):
         """Whether a frame starts live is decided at its first payload beat, before its
-        sequence field lands. Line A goes first when both lines start the channel in one cycle."""
+        sequence field lands. Frames of one channel that start in one cycle on both lines both
+        start live, and their landings keep at most one."""
         frame.sof_cycle = cycle
         carried = any(d.frame.channel == channel and d.source == "replay"
                       and d.open_cycle <= cycle < d.close_cycle for d in self.deliveries)
         frame.tentative = (state.in_flight is None and not carried
-                           and self.line_free[frame.line] <= cycle
-                           and self.live_starts.get((cycle, channel)) is None)
+                           and self.line_free[frame.line] <= cycle)
         if frame.tentative:
-            self.live_starts[(cycle, channel)] = frame
+            self.live_starts.setdefault((cycle, channel), []).append(frame)
             landing = frame.seq_cycle + LANDING_DELAY
             self.line_free[frame.line] = max(frame.verdict_cycle, landing + 1)
 
@@ -231,12 +252,12 @@ class Arbiter:
     def _landed_in_flight(self, channel, frame, cycle):
         """A landing that puts a frame in flight keeps a frame of the channel whose first beat
         is in the same cycle from starting live."""
-        other = self.live_starts.get((cycle, channel))
-        if other is not None and other is not frame and getattr(other, "tentative", False) \
-                and other.seq_cycle + LANDING_DELAY != cycle:
-            other.tentative = False
-            self.live_starts[(cycle, channel)] = None
-            self.line_free[other.line] = cycle
+        for other in self.live_starts.get((cycle, channel), []):
+            if other is not frame and getattr(other, "tentative", False) \
+                    and other.seq_cycle + LANDING_DELAY != cycle:
+                other.tentative = False
+                self.line_free[other.line] = cycle
+        self.live_starts[(cycle, channel)] = []
 
     def run(self, frames):
         """frames: matched RxFrames of both lines. Events are taken in cycle order."""
@@ -256,8 +277,33 @@ class Arbiter:
                 self._seq_landed(frame.channel, state, frame, cycle)
             else:
                 self._verdict(frame.channel, state, frame, cycle)
+            self.note_gaps(cycle, kind == "seq")
         self._expire_gaps(None)
+        self.note_gaps(None, False)
         return assign_epochs(self.deliveries)
+
+    def note_gaps(self, cycle, exact):
+        """Gap status spans per channel, as [first, last, first slack, last slack] in the cycles
+        the status shows. The status follows the held frames of the cycle before, so a frame held
+        at its landing in cycle L shows the gap from L+1, and a winner landing in cycle L clears
+        it from L+1. Edges moved by anything but a landing carry GAP_EDGE_SLACK."""
+        slack = 0 if exact else GAP_EDGE_SLACK
+        for channel, state in enumerate(self.channels):
+            running = cycle is not None and state.in_flight is None and bool(state.held)
+            spans = self.gap_spans.setdefault(channel, [])
+            if running and not (spans and spans[-1][1] is None):
+                spans.append([cycle + 1, None, slack, 0])
+            elif not running and spans and spans[-1][1] is None:
+                if cycle is None:
+                    spans[-1][1] = 1 << 62
+                    continue
+                spans[-1][1] = cycle
+                spans[-1][3] = slack
+                if spans[-1][1] < spans[-1][0]:
+                    spans.pop()
+
+    def gap_shown(self, channel, cycle):
+        return any(first <= cycle <= last for first, last, _, _ in self.gap_spans.get(channel, []))
 
     def _expire_gaps(self, cycle):
         """Gaps whose window has run out by `cycle` (all of them when None) are resolved."""

@@ -52,11 +52,17 @@ ORDER_START = START_WORD
 VERIFY_START = START_TO_WORD
 # A verdict this close to a read of another frame's state leaves the read open
 READ_GUARD = 2
+# The lanes use the channel status shown this many cycles after cycle 0 (TRIGGER_READ after the
+# token is shown), and a buffered token's decision may come this much after the model's estimate
+STATUS_SAMPLE = 19
+UNTIMED_DECISION_REACH = 300
 # A replay whose frame's verdict is this close to its start may or may not take an id
 REPLAY_EPOCH_MARGIN = 8
 ORDER_FCS_WORD = 16
 ORDER_SPACING = 18
 ABORT_GAP = 4
+ABORT_NO_HEADER = 4
+QUEUE_SLOTS = 16
 CANCEL_WINDOW = 2
 # Margins where the model does not know the port's timing
 HOST_MARGIN = 16
@@ -693,7 +699,36 @@ class Model:
                 reasons.add("collar")
             if headroom < leg["qty"]:
                 reasons.add("position")
+        if gate is not None and self.queue_short(gate - 1, len(orders)):
+            reasons.add("queue_full")
         return not reasons, reasons
+
+    def queue_listed(self, sample, push_by):
+        """Entries pushed up to cycle `push_by` and still listed in `sample`. An entry is listed
+        from the cycle after its push up to its ord_risk_done, or until the cycle of the bad
+        verdict, kill or lapse that drops it before its start."""
+        self.advance_orders(sample)
+        listed = 0
+        for entry in self.entries:
+            if entry.outcome == "refused" or entry.push is None or entry.push > push_by:
+                continue
+            if getattr(entry, "dropped_at", None) is not None and entry.dropped_at < sample:
+                continue
+            if entry.ends is not None and entry.ends < sample:
+                continue
+            listed += 1
+        return listed
+
+    def queue_short(self, sample, legs):
+        """The gate's queue check of an action sampled in its cycle 21: the free slots then, less
+        the pushes shown in cycles 21 and 22 and those of lower lanes in the action's own cycle,
+        must hold its legs. A departure within a cycle of the sample that would change the answer
+        is refused."""
+        answers = {self.queue_listed(at, sample + 2) > QUEUE_SLOTS - legs
+                   for at in (sample - 1, sample, sample + 1)}
+        if len(answers) > 1:
+            raise ModelError(f"queue check in cycle {sample} meets an order's departure")
+        return answers.pop()
 
     def build(self, leg, session, order_id):
         cfg = self.sessions[session]
@@ -1011,6 +1046,8 @@ class Model:
         inhibited = any(self.market.is_crossed(i) for i in (cfg["leg_a"], cfg["leg_b"])) or any(
             self.stale_from.get(self.instruments[i]["channel"], 1 << 62) <= now
             for i in (cfg["leg_a"], cfg["leg_b"]))
+        channels = {self.instruments[i]["channel"] for i in (cfg["leg_a"], cfg["leg_b"])}
+        inhibited = self.gap_held(channels, token, now) or inhibited
         self.pair_now = (pair, token, dep, late_squash)
         action, z40 = self.decide(cfg, pstate, now, inhibited)
         self.expected.decisions.append((pair, message.index, action, z40))
@@ -1019,6 +1056,40 @@ class Model:
             self.act(token, pair, cfg, pstate, action, z40, dep, late_squash, cycle0, now)
         if trigger_fields(pstate) != before_fields:
             self.market.trigger_write(pair, pstate, dep)
+
+    # Channel status as the lane samples it for the decision
+    def stale_at(self, channel, sample):
+        return self.stale_from.get(channel, 1 << 62) <= sample - STATUS_SAMPLE
+
+    def gap_held(self, channels, token, now):
+        """Whether a gap on one of `channels` holds back the decision of `token`. The lane samples
+        the status in cycle 19 of a live token, one cycle before its decision, which a token that
+        waited in the extractor makes later. A buffered token's decision comes somewhere after
+        the model's estimate, so a status edge within that reach, or within the slack of an edge
+        the model does not time, is refused unless a stale flag covers it."""
+        spans = [(channel, span) for channel in channels
+                 for span in getattr(self.arbiter, "gap_spans", {}).get(channel, [])]
+        if not spans:
+            return False
+        timed = token.delivery.timed
+        low = token.shown + TRIGGER_READ if timed else now + STATUS_SAMPLE
+        high = low if timed else low + UNTIMED_DECISION_REACH
+        reach = 0
+        for _, (first, last, first_slack, last_slack) in spans:
+            for edge, slack in ((first, first_slack), (last + 1, last_slack)):
+                if edge - slack <= high and edge + slack > low:
+                    reach = max(reach, slack, 1)
+        sample = range(low - reach, high + reach + 1) if reach else (low,)
+
+        def held(cycle):
+            return any(self.arbiter.gap_shown(channel, cycle) or self.stale_at(channel, cycle)
+                       for channel in channels)
+
+        seen = {held(cycle) for cycle in sample}
+        if len(seen) > 1:
+            raise ModelError(f"decision of message {token.message.index} sampled near cycle {low} "
+                             f"meets a gap status edge of channels {sorted(channels)}")
+        return any(self.arbiter.gap_shown(channel, low) for channel in channels)
 
     def act(self, token, pair, cfg, pstate, action, z40, dep, late_squash, cycle0, now):
         delivery = token.delivery
@@ -1038,9 +1109,12 @@ class Model:
         self.gate_cycle = None
         if not ok:
             quantities = [leg_order["qty"] for leg_order in legs] + [0]
+            data1 = (quantities[1] << 32) | quantities[0]
+            if len(legs) == 1:
+                # The leg B quantity of an action that carries leg A only is not specified
+                data1 = (data1, 0xFFFFFFFF)
             self.event("RISK_FAIL", "RISK", pair, flags=action,
-                       data0=sum(RISK_REASON_BITS[r] for r in reason),
-                       data1=(quantities[1] << 32) | quantities[0])
+                       data0=sum(RISK_REASON_BITS[r] for r in reason), data1=data1)
             return
         pstate.state = self.next_state(pstate, action, filled=False)
         if late_squash:
@@ -1061,7 +1135,7 @@ class Model:
                 hold=EARLY_HOLD if token.early else 0, dep=frozenset(dep), verify=verify,
                 action=self.actions, last_leg=index == len(legs) - 1,
                 epoch=delivery.epoch or 0, delivery=delivery, cycle0=cycle0, now=now,
-                known=token.live)
+                known=delivery.timed)
             if not delivery.timed:
                 entry.push = delivery.open_cycle + UNKNOWN_START - START_WORD
             if not self.push_allowed(entry):
@@ -1190,6 +1264,10 @@ class Model:
             entry.outcome = "stopped"
             self.order_done(entry)
             return
+        if check is None and session not in self.sessions:
+            # A session whose header was never committed cancels the order at its start check,
+            # as a parity error does, but without EVT_PARITY or a halt
+            check = (ABORT_NO_HEADER, None, None)
         order_id = self.order_id
         self.order_id += 1
         entry.order_id = order_id
@@ -1198,15 +1276,17 @@ class Model:
         if check is not None:
             # Cancelled at the start check, before the start word
             flags, ident, parity_flags = check
-            self.take_ip_id(session)
+            if session in self.session_state:
+                self.take_ip_id(session)
             entry.ends = start
             entry.outcome = "cancelled"
             entry.live = False
             self.expected.counters["ORDERS_ABORTED"] += 1
             self.order_event(start, "ORDER_ABORT", order_id & 0xFFFF, flags=flags, aux=aux,
                              data0=0, data1=(order_id, 0xFFFFFFFF))
-            self.order_event(start, "PARITY", ident, flags=parity_flags, aux=aux, data0=0,
-                             data1=0)
+            if parity_flags is not None:
+                self.order_event(start, "PARITY", ident, flags=parity_flags, aux=aux, data0=0,
+                                 data1=0)
             self.port_free = start + START_TO_WORD
             self.order_done(entry)
             return
@@ -1254,8 +1334,8 @@ class Model:
             self.order_done(entry)
             return
 
-        latency_from = entry.cycle0 if known and not entry.verify and start == (
-            entry.cycle0 + TICK_TO_TRADE) else None
+        latency_from = entry.cycle0 if known and not entry.verify and entry.cycle0 is not None \
+            and start == entry.cycle0 + TICK_TO_TRADE else None
         expected = ExpectedOrder(entry.label, frame, session,
                                  start_cycle=start if known else None,
                                  latency_from=latency_from, epoch=entry.epoch,

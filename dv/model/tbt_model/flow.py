@@ -90,7 +90,9 @@ class FlowArbiter(arb.Arbiter):
                     self._plan_cut(frame, cycle)
             else:
                 self._verdict(frame.channel, state, frame, cycle)
+            self.note_gaps(cycle, kind == "seq")
         self._expire_gaps(None)
+        self.note_gaps(None, False)
         return arb.assign_epochs(self.deliveries)
 
     def gaps_open(self):
@@ -361,6 +363,9 @@ class FlowModel(engine.Model):
 
     def is_stale(self, channel, cycle):
         return any(start <= cycle < end for start, end in self.stale.get(channel, []))
+
+    def stale_at(self, channel, sample):
+        return self.is_stale(channel, sample + 1)
 
     def expected_at(self, channel, cycle):
         """The channel's expected number after the frames that closed good before `cycle`."""

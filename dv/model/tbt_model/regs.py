@@ -6,6 +6,8 @@ from dataclasses import dataclass
 
 DOC_DIR = pathlib.Path(__file__).resolve().parents[3] / "doc" / "interface"
 WINDOW_SHIFT = 16
+# Tables of one entry per pair are sized at the default pair count, as the block is tested
+NUM_PAIRS = 256
 
 
 @dataclass(frozen=True)
@@ -78,9 +80,13 @@ def load(doc_dir=DOC_DIR):
                 stride = 0
                 count = 1
                 found = re.search(r"(\d+) entries, stride (0x[0-9A-Fa-f]+)", row[4])
+                per_pair = re.search(r"One entry per pair, stride (0x[0-9A-Fa-f]+)", row[4])
                 if found:
                     count = int(found.group(1))
                     stride = int(found.group(2), 16)
+                elif per_pair:
+                    count = NUM_PAIRS
+                    stride = int(per_pair.group(1), 16)
                 for index, window in enumerate(windows):
                     key = name if len(windows) == 1 else f"{name}@{window:X}"
                     registers[key] = Register(window, offset, name, _plain(row[2]), reset, stride,

@@ -340,9 +340,26 @@ class RiskModel(engine.Model):
         self.message_cycles.append((now, instrument))
         # Only the price token of a message reports an entry fault
         entry_fault = self.store_bad("inst_commit", instrument, now + 5, f"token on {instrument}")
-        if entry_fault == "slots":
+        if entry_fault == "slots_both":
             self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
             return None
+        if entry_fault in ("slots", "slots_copy"):
+            # One copy of the route part fails: the other is used, and the token is merged and
+            # sent with inhibit, its EVT_PARITY in place of EVT_BAND or EVT_CROSSED
+            events = len(self.expected.events)
+            top = self.apply_trusted(message, state, now)
+            book = {engine.CODE["BAND"], engine.CODE["CROSSED"]}
+            self.expected.events[events:] = [e for e in self.expected.events[events:]
+                                             if e.code not in book]
+            self.event("PARITY", "BOOK", instrument, flags=4, data0=0, data1=0)
+            if top is not None:
+                self.entry_inhibit.add(instrument)
+                state["crossed"].add(instrument)
+            return top
+        return self.apply_trusted(message, state, now, entry_fault)
+
+    def apply_trusted(self, message, state, now, entry_fault=None):
+        instrument = message.instrument
         if entry_fault == "limits":
             # Not merged: the lanes get the row's view as it was, with inhibit set
             self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
