@@ -117,32 +117,58 @@ module tbt_order_tx_fv
     end
   end
 
-  // Frame monitor
+  // Frame monitor. It runs the CRC over every port byte that it takes as data, and at the /T/ it
+  // takes the four bytes before the /T/ as the FCS, so a word whose last lanes turn out to hold
+  // FCS bytes is taken again from the CRC before it.
   logic start_word;
   logic [7:0] term_lanes;
   logic [7:0] error_lanes;
-  logic [7:0] data_lanes;
   logic in_frame_q;
   logic error_seen_q;
   logic [4:0] words_q;
   logic [31:0] crc_q;
+  logic [31:0] crc_prev_q;
+  logic [63:0] prev_q;
   logic [31:0] crc_end;
+  logic [31:0] crc_data;
+  logic [31:0] fcs_port;
+  logic fcs_good;
+
+  // The CRC of a word as the state's share and the data's share, in the form the transmit MAC
+  // uses. The CRC is linear over GF(2), so this equals the byte-serial CRC. We take that identity
+  // as given, because the solvers do not prove it for 96 free bits within the time budget.
+  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [63:0] data,
+                                           input logic [7:0] keep);
+    return crc32_bytes(crc, 64'd0, keep) ^ crc32_bytes(32'd0, data, keep);
+  endfunction
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
       term_lanes[b]  = ord_txc[b] && (ord_txd[8*b+:8] == XGMII_TERM);
       error_lanes[b] = ord_txc[b] && (ord_txd[8*b+:8] == XGMII_ERROR);
     end
-    data_lanes = ~ord_txc;
-    for (int b = 7; b >= 0; b--) begin
-      if (term_lanes[b] || error_lanes[b]) begin
-        data_lanes = data_lanes & ((8'd1 << b) - 8'd1);
-      end
-    end
   end
 
   assign start_word = (ord_txc == 8'h01) && (ord_txd[7:0] == XGMII_START);
-  assign crc_end = crc32_bytes(crc_q, ord_txd, data_lanes);
+  assign crc_end = crc_word(crc_q, ord_txd, 8'hFF);
+
+  // FCS check at the /T/ in lane k
+  always_comb begin
+    crc_data = '0;
+    fcs_port = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (term_lanes[k] && (term_lanes & 8'((1 << k) - 1)) == '0) begin
+        if (k >= 4) begin
+          crc_data = crc_word(crc_q, ord_txd, 8'((1 << (k - 4)) - 1));
+          fcs_port = ord_txd[8*(k-4)+:32];
+        end else begin
+          crc_data = crc_word(crc_prev_q, prev_q, 8'((1 << (k + 4)) - 1));
+          fcs_port = 32'({ord_txd, prev_q} >> (64 + 8 * k - 32));
+        end
+      end
+    end
+    fcs_good = fcs_port == ~crc_data;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,16 +176,22 @@ module tbt_order_tx_fv
       error_seen_q <= 1'b0;
       words_q <= '0;
       crc_q <= '1;
+      crc_prev_q <= '1;
+      prev_q <= '0;
     end else if (start_word && !in_frame_q) begin
       in_frame_q <= 1'b1;
       error_seen_q <= 1'b0;
       words_q <= '0;
       crc_q <= '1;
+      crc_prev_q <= '1;
+      prev_q <= '0;
     end else if (in_frame_q) begin
       in_frame_q <= term_lanes == '0;
       error_seen_q <= error_seen_q || (error_lanes != '0);
       words_q <= (words_q == '1) ? words_q : words_q + 5'd1;
       crc_q <= crc_end;
+      crc_prev_q <= crc_q;
+      prev_q <= ord_txd;
     end
   end
 
@@ -184,20 +216,22 @@ module tbt_order_tx_fv
   end
 
   // The port monitor follows the MAC: open while the MAC held a frame a cycle ago, and its CRC
-  // equals the MAC's, plus the FCS bytes already on the port
+  // equals the MAC's running CRC word by word. The last data word holds 6 data bytes and the
+  // first two FCS bytes, and the tail word the other two.
   logic mac_open_q;
-  logic [31:0] mac_crc_fcs;
+  logic [31:0] mac_crc;
+  logic [31:0] mac_fcs;
 
   always_ff @(posedge clk) mac_open_q <= rst_n && u_dut.u_mac.in_frame_q;
 
-  assign mac_crc_fcs = crc32_bytes(u_dut.u_mac.crc_q, {48'd0, u_dut.u_mac.fcs_q[15:0]}, 8'h03);
+  assign mac_crc = u_dut.u_mac.crc_q;
+  assign mac_fcs = u_dut.u_mac.fcs_q;
 
   always_comb begin
     if (rst_n && PROOF == 4) begin
       monitor_open : assert (in_frame_q == mac_open_q);
       mac_pending : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.pending_q == 3'd2);
-      if (CHECK_FCS)
-        mac_fcs : assert (u_dut.u_mac.pending_q == '0 || u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
+      if (CHECK_FCS) mac_fcs_held : assert (u_dut.u_mac.pending_q == '0 || mac_fcs == ~mac_crc);
       mac_tail :
       assert (u_dut.u_mac.pending_q == '0
               || (u_dut.u_build.build_mac_word.kind == WORD_TAIL
@@ -223,13 +257,20 @@ module tbt_order_tx_fv
           ));
       end
       if (in_frame_q && u_dut.u_mac.in_frame_q) begin
-        if (CHECK_FCS)
-          crc_data : assert (u_dut.u_mac.pending_q != '0 || crc_end == u_dut.u_mac.crc_q);
-        if (CHECK_FCS) crc_last : assert (u_dut.u_mac.pending_q == '0 || crc_end == mac_crc_fcs);
+        if (CHECK_FCS) begin
+          crc_full : assert (u_dut.u_mac.pending_q != '0 || crc_end == mac_crc);
+          crc_last :
+          assert (u_dut.u_mac.pending_q == '0
+                  || (crc_word(crc_q, ord_txd, 8'h3F) == mac_crc
+                      && ord_txd[63:48] == mac_fcs[15:0] && ord_txc == '0));
+        end
         words_data : assert (ord_txc != '0 || words_q + 5'd3 == 5'(u_dut.u_build.word_q));
       end
       if (CHECK_FCS && in_frame_q && !u_dut.u_mac.in_frame_q && error_lanes == '0) begin
-        crc_tail : assert (crc_q == mac_crc_fcs && u_dut.u_mac.fcs_q == ~u_dut.u_mac.crc_q);
+        crc_tail :
+        assert (crc_word(crc_prev_q, prev_q, 8'h3F) == mac_crc && mac_fcs == ~mac_crc
+                && prev_q[63:48] == mac_fcs[15:0]);
+        tail_word : assert (term_lanes == 8'h04 && ord_txd[15:0] == mac_fcs[31:16]);
       end
     end
   end
@@ -239,8 +280,7 @@ module tbt_order_tx_fv
       frame_words : assert (words_q < 5'(FRAME_WORDS));
       frame_word_shape : assert (ord_txc == '0 || term_lanes != '0 || error_lanes != '0);
       if (term_lanes != '0) begin
-        if (CHECK_FCS)
-          frame_end_good : assert (crc_end == CRC32_RESIDUE || error_seen_q || error_lanes != '0);
+        if (CHECK_FCS) frame_end_good : assert (fcs_good || error_seen_q || error_lanes != '0);
       end
     end
   end
@@ -260,6 +300,7 @@ module tbt_order_tx_fv
   logic [EPOCH_W-1:0] id_q;
   logic [NUM_SESSIONS_P-1:0][31:0] snd_nxt_before_q;
   logic standing_q;
+  logic standing;
   logic [NUM_SESSIONS_P-1:0][31:0] snd_nxt;
   logic opening;
   logic in_window;
@@ -271,6 +312,9 @@ module tbt_order_tx_fv
   assign in_window = opening || roll_q == ROLL_OPEN;
   assign id = opening ? frame_id : id_q;
   assign bad_seen = arb_all_verdict.bad[id];
+
+  // An order whose FCS has left commits snd_nxt in the cycle that ord_risk_done shows it
+  assign standing = standing_q || (ord_risk_done.valid && !ord_risk_done.aborted);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -288,8 +332,14 @@ module tbt_order_tx_fv
         standing_q <= (standing_q && !opening) || (ord_risk_done.valid && !ord_risk_done.aborted);
       end
       case (roll_q)
-        ROLL_IDLE: roll_q <= frame_open ? (bad_seen ? ROLL_CHECK : ROLL_OPEN) : ROLL_IDLE;
-        ROLL_OPEN: roll_q <= bad_seen ? ROLL_CHECK : ROLL_OPEN;
+        ROLL_IDLE: begin
+          roll_q <= frame_open ? (bad_seen ? ROLL_CHECK : ROLL_OPEN) : ROLL_IDLE;
+          check_age_q <= '0;
+        end
+        ROLL_OPEN: begin
+          roll_q <= bad_seen ? ROLL_CHECK : ROLL_OPEN;
+          check_age_q <= '0;
+        end
         ROLL_CHECK: begin
           check_age_q <= check_age_q + 2'd1;
           if (check_age_q == 2'd1) begin
@@ -313,8 +363,12 @@ module tbt_order_tx_fv
         return found;
       endfunction
 
+      // At 2 pairs only lanes 0 and 1 act, so only their four push slots are used
       always_comb begin
         if (rst_n) begin
+          for (int p = 4; p < 2 * NUM_LANES_P; p++) begin
+            assume (!risk_ord_push[p].valid);
+          end
           if (opening) begin
             assume (ord_risk_free == (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
           end
@@ -347,6 +401,9 @@ module tbt_order_tx_fv
 
       always_comb begin
         if (rst_n) begin
+          check_age :
+          assert (roll_q == ROLL_DONE
+                  || (roll_q == ROLL_CHECK ? check_age_q <= 2'd1 : check_age_q == '0));
           one_started : assert (started_count <= 1);
           started_owned :
           assert (started_count == '0 || ord_risk_done.valid
@@ -379,7 +436,7 @@ module tbt_order_tx_fv
           window_builder :
           assert (!(u_dut.u_build.live_q && u_dut.u_build.ctx_order_q)
                   || u_dut.u_build.ctx_dep_q[id_q]);
-          window_snd_nxt : assert (standing_q || snd_nxt == snd_nxt_before_q);
+          window_snd_nxt : assert (standing || snd_nxt == snd_nxt_before_q);
         end
       end
 
@@ -389,7 +446,7 @@ module tbt_order_tx_fv
         if (rst_n && roll_q == ROLL_CHECK && check_age_q == 2'd1) begin
           after_queue : assert (ord_risk_free == (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH));
           after_listed : assert (ord_all_queue[0].valid == 1'b0);
-          after_snd_nxt : assert (standing_q || snd_nxt == snd_nxt_before_q);
+          after_snd_nxt : assert (standing || snd_nxt == snd_nxt_before_q);
         end
       end
     end

@@ -24,7 +24,7 @@ module tbt_risk_order_fv
 );
 
   localparam int unsigned KILL_START_BOUND = 2;
-  localparam int unsigned KILL_WORD_BOUND = 5;
+  localparam int unsigned KILL_WORD_BOUND = 4;
   localparam int unsigned OUT_W = 6;
 
   logic rst_n;
@@ -61,6 +61,7 @@ module tbt_risk_order_fv
 
   tbt_risk #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
+      .NUM_PAIRS      (NUM_PAIRS_P),
       .NUM_LANES      (NUM_LANES_P)
   ) u_risk (
       .clk                (clk),
@@ -296,7 +297,7 @@ module tbt_risk_order_fv
         end
       end
 
-      // Stop bounds: no order start from w+2 (h+W+3), no order start word from w+5 (h+W+6)
+      // Stop bounds: no order start from w+2 (h+W+3), no order start word from w+4 (h+W+5)
       always_comb begin
         if (rst_n) begin
           kill_no_start :
@@ -308,7 +309,7 @@ module tbt_risk_order_fv
           lapse_no_start :
           assert (!(lapse_q && lapse_age_q >= 4'd1 && u_order.u_build.start_order));
           lapse_no_start_word :
-          assert (!(lapse_q && lapse_age_q >= 4'd4 && start_word && order_start_2q));
+          assert (!(lapse_q && lapse_age_q >= 4'd3 && start_word && order_start_2q));
         end
       end
     end

@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 8
+depth 5
 
 [engines]
 smtbmc yices
@@ -12,6 +12,8 @@ proc
 flatten
 cutpoint w:u_dut.u_store.ram_rdata
 cutpoint w:u_dut.u_host.ram_rdata
+cutpoint w:u_dut.events_queue_room
+cutpoint w:u_dut.host_build_bank
 prep -top tbt_order_tx_fv
 
 [files]
