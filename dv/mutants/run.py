@@ -148,15 +148,18 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--proof-timeout", type=int, default=3600)
     parser.add_argument("--proof-jobs", type=int, default=1, help="eqy jobs for each proof")
+    parser.add_argument("--table", default=str(TABLE),
+                        help="table of rows; waivers apply to the mutant table only")
     args = parser.parse_args()
 
-    rows = [row for row in read_tsv(TABLE) if (not args.unit or row["unit"] in args.unit)
+    table = pathlib.Path(args.table).resolve()
+    rows = [row for row in read_tsv(table) if (not args.unit or row["unit"] in args.unit)
             and (not args.id or row["id"] in args.id)]
     if not rows:
         print("mutants: the table has no rows to run")
         print("0 passed, 1 failed")
         return 1
-    waivers = {row["id"]: row["reason"] for row in read_tsv(WAIVERS)}
+    waivers = {row["id"]: row["reason"] for row in read_tsv(WAIVERS)} if table == TABLE else {}
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
