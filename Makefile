@@ -59,7 +59,7 @@ SYNTH_TOP ?= tbt_top
 SYNTH_LIST ?= rtl/tbt_top.f
 SYNTH_SDC ?= syn/tbt_top.sdc
 
-.PHONY: all lint test elab model synth ci tools-check clean mutants header
+.PHONY: all lint test elab model synth ci tools-check clean mutants header inhibit-bugs
 
 all: ci
 
@@ -129,7 +129,7 @@ ci:
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/tests $(BUILD)/synth $(BUILD)/ci $(BUILD)/formal \
-		$(BUILD)/mutants $(BUILD)/pnr $(BUILD)/coverage
+		$(BUILD)/mutants $(BUILD)/pnr $(BUILD)/coverage $(BUILD)/inhibit-bugs
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree
 MUTANT_JOBS ?= 4
@@ -141,6 +141,13 @@ mutants:
 		--proof-jobs $(MUTANT_PROOF_JOBS) \
 		$(foreach unit,$(MUTANT_UNITS),--unit $(unit)) $(foreach id,$(MUTANT_IDS),--id $(id))
 
+# Deliberate test bugs that each remove one inhibit cause, run against the top-level case that
+# must catch it. Outside CI, because every row runs a whole top-level case.
+INHIBIT_BUG_IDS ?=
+inhibit-bugs:
+	@$(PYTHON) dv/mutants/run.py --table dv/mutants/inhibit.tsv --sim $(SIM) -j $(MUTANT_JOBS) \
+		--build $(abspath $(BUILD))/inhibit-bugs $(foreach id,$(INHIBIT_BUG_IDS),--id $(id))
+
 # The register header must match the register tables of the specification
 header:
 	@mkdir -p $(BUILD)/header
@@ -150,10 +157,10 @@ header:
 	else echo "FAIL header: run python3 sw/gen_regs.py"; echo "0 passed, 1 failed"; exit 1; fi
 
 # ---------------------------------------------------------------------------
-# Layout of tbt_top at the reduced sizes of syn/config_reduced.mk: synthesis,
-# gate-level tests of the synthesized netlist, the stock OpenROAD flow with its
-# report check, and the equivalence of the routed netlist with the RTL.
-# Work folders go under $(BUILD)/pnr.
+# Layout at the reduced sizes of syn/config_reduced.mk: synthesis of tbt_top and
+# its gate-level tests, then for each block of LAYOUT_UNITS its own synthesis, the
+# stock OpenROAD flow, the report check and the equivalence of the routed netlist
+# with the RTL. Work folders go under $(BUILD)/pnr, one per block.
 
 PNR_CONFIG := syn/config_reduced.mk
 PNR_DIR = $(abspath $(BUILD))/pnr
@@ -163,12 +170,22 @@ PNR_EQUIV_WALL_S ?= 3600
 # The clock period of the requirements, in ps
 PNR_PERIOD_PS := 2560
 PNR_CORNERS := WC BC
-# VERILOG_TOP_PARAMS of the flow settings, read once when first used
-PNR_PARAMS = $(eval PNR_PARAMS := $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f $(PNR_CONFIG) \
-	--eval 'print-params: ; @echo $$(VERILOG_TOP_PARAMS)' print-params))$(PNR_PARAMS)
-PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/tbt_top/base
-PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/tbt_top/base
-PNR_LOGS = $(PNR_DIR)/flow/logs/asap7/tbt_top/base
+
+# A variable of the flow settings
+pnr_setting = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f $(PNR_CONFIG) \
+	--eval 'print-setting: ; @echo $$($(1))' print-setting)
+
+# Each read once when first used
+PNR_PARAMS = $(eval PNR_PARAMS := $(call pnr_setting,VERILOG_TOP_PARAMS))$(PNR_PARAMS)
+PNR_UNITS = $(eval PNR_UNITS := $(call pnr_setting,LAYOUT_UNITS))$(PNR_UNITS)
+
+# One block of LAYOUT_UNITS, as UNIT=name
+UNIT ?= tbt_ctrl
+PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
+PNR_UNIT_PARAMS = $(eval PNR_UNIT_PARAMS := $(call pnr_setting,UNIT_PARAMS_$(UNIT)))$(PNR_UNIT_PARAMS)
+PNR_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(UNIT)/base
+PNR_REPORTS = $(PNR_UNIT_DIR)/flow/reports/asap7/$(UNIT)/base
+PNR_LOGS = $(PNR_UNIT_DIR)/flow/logs/asap7/$(UNIT)/base
 
 # Cell models for gate-level simulation, without timing
 ASAP7_CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -176,40 +193,62 @@ ASAP7_CELL_MODELS := $(wildcard $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) \
 	$(ASAP7_CELL_MODEL_DIR)/empty.v
 GATE_NETLIST_FILES = $(PNR_DIR)/synth/tbt_top.v $(ASAP7_CELL_MODELS) -f $(MACRO_MODELS)
 
+# Step times and counts, of make pnr or of one block's run
+PNR_RECORD_DIR ?= $(PNR_DIR)
+
 # Each step ends with a "N passed, N failed" line or counts as one failure
 define pnr_step
 	@echo "=== $(1)"; \
 	start=$$(date +%s); \
+	mkdir -p $$(dirname $(PNR_DIR)/$(1).log); \
 	( $(2) ) 2>&1 | tee $(PNR_DIR)/$(1).log; \
 	status=$${PIPESTATUS[0]}; \
-	echo "$(1) took $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(PNR_DIR)/steps.txt; \
+	echo "$(1) took $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(PNR_RECORD_DIR)/steps.txt; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PNR_DIR)/$(1).log | tail -n 1); \
 	if [ -z "$$line" ] || { [ $$status -ne 0 ] && [ "$${line#*, }" = "0 failed" ]; }; then \
 		line="0 passed, 1 failed"; \
 	fi; \
-	echo "$(1): $$line" >> $(PNR_DIR)/counts.txt
+	echo "$(1): $$line" >> $(PNR_RECORD_DIR)/counts.txt
 endef
 
-.PHONY: pnr pnr-synth pnr-gate pnr-flow pnr-check pnr-equiv
-
-pnr:
-	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR); echo "sizes: $(PNR_PARAMS)"
-	$(call pnr_step,synth,$(MAKE) --no-print-directory pnr-synth)
-	$(call pnr_step,gate_one_pair,$(MAKE) --no-print-directory pnr-gate-one-pair)
-	$(call pnr_step,gate_reset,$(MAKE) --no-print-directory pnr-gate-reset)
-	$(call pnr_step,flow,$(MAKE) --no-print-directory pnr-flow)
-	$(call pnr_step,check,$(MAKE) --no-print-directory pnr-check)
-	$(call pnr_step,equiv,$(MAKE) --no-print-directory pnr-equiv)
-	@cat $(PNR_DIR)/steps.txt $(PNR_DIR)/counts.txt; \
+# Sum of the step counts
+define pnr_summary
+	@cat $(PNR_RECORD_DIR)/steps.txt $(PNR_RECORD_DIR)/counts.txt; \
 	passed=0; failed=0; \
 	while read -r step count rest; do \
 		step_passed=$${count}; step_failed=$${rest#passed, }; step_failed=$${step_failed%% failed}; \
 		passed=$$((passed + step_passed)); failed=$$((failed + step_failed)); \
-	done < $(PNR_DIR)/counts.txt; \
+	done < $(PNR_RECORD_DIR)/counts.txt; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+endef
 
-# Synthesis at the slow corner, timing data pins only
+.PHONY: pnr pnr-unit pnr-unit-steps pnr-synth pnr-gate-one-pair pnr-gate-reset \
+	pnr-unit-synth pnr-flow pnr-check pnr-equiv
+
+pnr:
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR); echo "sizes: $(PNR_PARAMS)"; echo "blocks: $(PNR_UNITS)"
+	$(call pnr_step,synth,$(MAKE) --no-print-directory pnr-synth)
+	$(call pnr_step,gate_one_pair,$(MAKE) --no-print-directory pnr-gate-one-pair)
+	$(call pnr_step,gate_reset,$(MAKE) --no-print-directory pnr-gate-reset)
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit-steps UNIT=$$unit; done
+	$(pnr_summary)
+
+# One block alone, as UNIT=name, with its own step record
+pnr-unit: PNR_RECORD_DIR = $(PNR_DIR)/record-$(UNIT)
+pnr-unit:
+	@rm -rf $(PNR_RECORD_DIR); mkdir -p $(PNR_RECORD_DIR)
+	@$(MAKE) --no-print-directory pnr-unit-steps UNIT=$(UNIT) PNR_RECORD_DIR=$(PNR_RECORD_DIR)
+	$(pnr_summary)
+
+pnr-unit-steps:
+	@rm -rf $(PNR_UNIT_DIR); mkdir -p $(PNR_UNIT_DIR); echo "$(UNIT): $(PNR_UNIT_PARAMS)"
+	$(call pnr_step,$(UNIT)/synth,$(MAKE) --no-print-directory pnr-unit-synth UNIT=$(UNIT))
+	$(call pnr_step,$(UNIT)/flow,$(MAKE) --no-print-directory pnr-flow UNIT=$(UNIT))
+	$(call pnr_step,$(UNIT)/check,$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT))
+	$(call pnr_step,$(UNIT)/equiv,$(MAKE) --no-print-directory pnr-equiv UNIT=$(UNIT))
+
+# Synthesis of tbt_top for the gate-level tests, at the slow corner, timing data pins only
 pnr-synth:
 	@mkdir -p $(PNR_DIR)/synth
 	@$(PYTHON) dv/run_tests.py flatten rtl/tbt_top.f $(PNR_DIR)/synth/files.f
@@ -217,7 +256,7 @@ pnr-synth:
 		$(PNR_DIR)/synth '$(ASAP7_DONT_USE)' '$(PNR_PARAMS)' $(PNR_SYNTH_THREADS) \
 		$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) > $(PNR_DIR)/synth/synth.log 2>&1 \
 		&& [ -s $(PNR_DIR)/synth/tbt_top.v ]; \
-	then grep -E '^Note: \[FLOW-040\]|^wns|^tns|Chip area' $(PNR_DIR)/synth/synth.log; \
+	then grep -E $(SYNTH_SUMMARY_LINES) $(PNR_DIR)/synth/synth.log; \
 		echo "1 passed, 0 failed"; \
 	else tail -n 20 $(PNR_DIR)/synth/synth.log; echo "FAIL synthesis"; echo "0 passed, 1 failed"; exit 1; fi
 
@@ -240,22 +279,36 @@ pnr-gate-reset:
 	else tail -n 30 $(PNR_DIR)/gate/reset.log; echo "FAIL gate-level reset"; \
 		echo "0 passed, 1 failed"; exit 1; fi
 
-# The stock flow from the synthesized netlist to the final report
+# Synthesis of one block with the stages that guide the equivalence check
+pnr-unit-synth:
+	@mkdir -p $(PNR_UNIT_DIR)/synth
+	@$(PYTHON) dv/run_tests.py flatten rtl/tbt_top.f $(PNR_UNIT_DIR)/synth/files.f
+	@if $(LAYOUT_SYNTH_RUN) $(UNIT) $(PNR_UNIT_DIR)/synth/files.f 'syn/tbt_top.sdc syn/time_data_pins.tcl' \
+		$(PNR_UNIT_DIR)/synth '$(ASAP7_DONT_USE)' '$(PNR_UNIT_PARAMS)' $(PNR_SYNTH_THREADS) \
+		$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1 \
+		&& [ -s $(PNR_UNIT_DIR)/synth/$(UNIT).v ]; \
+	then grep -E $(SYNTH_SUMMARY_LINES) $(PNR_UNIT_DIR)/synth/synth.log; \
+		echo "1 passed, 0 failed"; \
+	else tail -n 20 $(PNR_UNIT_DIR)/synth/synth.log; echo "FAIL synthesis of $(UNIT)"; \
+		echo "0 passed, 1 failed"; exit 1; fi
+
+# The stock flow from the block's netlist to the final report
 pnr-flow:
-	@rm -rf $(PNR_DIR)/flow; mkdir -p $(PNR_DIR)/flow
-	@if $(LAYOUT_FLOW_RUN) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_DIR)/flow \
-		SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/tbt_top.v NUM_CORES=$(PNR_CORES) \
-		> $(PNR_DIR)/flow/flow.log 2>&1; \
+	@rm -rf $(PNR_UNIT_DIR)/flow; mkdir -p $(PNR_UNIT_DIR)/flow
+	@if $(LAYOUT_FLOW_RUN) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(UNIT) \
+		WORK_HOME=$(PNR_UNIT_DIR)/flow SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/synth/$(UNIT).v \
+		NUM_CORES=$(PNR_CORES) > $(PNR_UNIT_DIR)/flow/flow.log 2>&1; \
 	then echo "1 passed, 0 failed"; \
-	else tail -n 30 $(PNR_DIR)/flow/flow.log; echo "FAIL layout flow"; echo "0 passed, 1 failed"; exit 1; fi
+	else tail -n 30 $(PNR_UNIT_DIR)/flow/flow.log; echo "FAIL layout flow of $(UNIT)"; \
+		echo "0 passed, 1 failed"; exit 1; fi
 
 pnr-check:
 	@$(PYTHON) syn/check_reports.py --reports $(PNR_REPORTS) --results $(PNR_RESULTS) \
 		--logs $(PNR_LOGS) --corners $(PNR_CORNERS) --period $(PNR_PERIOD_PS)
 
 pnr-equiv:
-	@$(EQUIV_RUN) tbt_top $(PNR_DIR)/synth/files.f $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages \
-		$(PNR_DIR)/equiv '$(PNR_PARAMS)' $(PNR_EQUIV_WALL_S) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+	@$(EQUIV_RUN) $(UNIT) $(PNR_UNIT_DIR)/synth/files.f $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/synth/stages \
+		$(PNR_UNIT_DIR)/equiv '$(PNR_UNIT_PARAMS)' $(PNR_EQUIV_WALL_S) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 
 # Formal proofs at the proof sizes, one sby run each (dv/formal/*.sby)
 FORMAL_JOBS ?= 8

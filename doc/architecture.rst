@@ -123,11 +123,18 @@ top, the committed top and the instrument's pair slot in that lane. An instrumen
 one pair per lane, so a message reaches at most four pairs and each lane handles at most one pair
 per message.
 
+The host shares the book's RAM read ports with the tokens and has no ready towards the extractor.
+A live token always goes first, and a host table read or slot refresh takes a cycle without a token
+or the cycle of a buffer token, which the book holds back and sends on in the next cycle free of live
+tokens. The instrument table keeps each entry's channel, session and slots twice, each copy with its
+own parity bit, so a single fault still tells the book which pairs to inhibit.
+
 A lane keeps its own copy of both legs' prices for each pair, written at one fixed stage, so it needs
 no second read port on the book. It forms each leg's price in half ticks and computes
 r = P_A * 2^24 - beta * P_B - mu in 66 bits and z = r * (1/sigma) in 98 bits, exactly. Each
-multiplier forms its 16x16 partial products in one stage, folds them with a tree of 3:2 counters in
-the next and splits the final add over the stages that remain (three for r, two for z). The
+multiplier forms its 16x16 partial products in one stage and adds them, with the addends, as one sum
+in the next, which synthesis builds as an adder tree with a carry network timed for the path. The
+stages that remain only delay the result (three for r, two for z). The
 thresholds are compared with the exact z, so every decision is exact. Only the z reported in events
 is rounded to Q8.16.
 
@@ -135,6 +142,9 @@ During the math the lane also pre-checks every order it could send against its l
 samples the committed positions and the queued orders. The risk gate then has two cycles to settle
 what the lanes share. It resolves the lanes of one message in lane order, so a failing lane never
 delays the one above it, and it subtracts the orders it passed after a lane took its position sample.
+In the first cycle it registers, for every set of lower lanes that could pass, what each leg's
+position, the buckets and the queue have left. The second cycle then holds one sum and compare per
+result ahead of the choice by the passes of the message just ahead and the lane-order muxes.
 
 Order path
 ----------
@@ -150,7 +160,9 @@ from the AXI4-Stream port are patched to follow the orders.
 
 When a bad verdict arrives while its order is on the wire, the rest of the frame is replaced by an
 /E/ word and a corrupted FCS, and snd_nxt is not advanced. An order whose last FCS byte has already
-left stands. Its pair is halted and an event reports the unverified send.
+left stands. We keep up to 16 standing orders whole in a table, with their order IDs for the
+event, and beyond that only a mask of open ids per pair, so a standing order never has to wait for
+room. A bad verdict halts every pair that depends on it and an event reports each unverified send.
 
 Control
 -------

@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by working concrete cases through it: operations
 meeting on one piece of state, full queues, errors and resets in mid-operation, and the budgets. A
 second pass over the plan and the requirements added cases R-1 to R-6, and a review of the change
-that carries both lines at once added DR-17 to DR-21. Each row gives the failing
+that carries both lines at once added DR-17 to DR-21. DR-22 and DR-23 were added later, for a
+weakness found by reasoning and a case found by a unit test. Each row gives the failing
 case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -234,3 +235,22 @@ test does not exist yet says so.
        ``top_risk_dr21_channels`` (the sell cut by a bad FCS, the buy on another channel),
        ``top_review_dr21`` (the sell and the buy in frames of two channels, with a bad FCS and with
        a parity abort)
+   * - DR-22
+     - A long frame is delivered from a replay buffer while both lines are busy, so its id stays
+       open for thousands of cycles. Cut-through orders that depend on it leave every 18 cycles and
+       stand, the 16-entry table of standing orders fills, and the next such order waits and misses
+       cycle 26.
+     - high
+     - Orders that stand while the table is full are kept by pair, as a mask of the ids each pair
+       still waits for. A bad verdict halts those pairs after the table's, so no order waits for
+       room.
+     - ``tbt_order_tx_standing_full`` (20 orders on one open id, all started on time, 16 table
+       halts and three pair halts)
+   * - DR-23
+     - Line B leads by a frame. A's late copy of N and B's N+1 of the same channel start in the same
+       cycle, both with the sequence field in their second word. A went first, so B's N+1 was
+       stored, won at its landing and was replayed, missing cycle 26.
+     - medium
+     - Both lines start tentative frames of one channel in the same cycle, as they already did one
+       cycle apart, and the landings keep at most one.
+     - ``tbt_line_arb_start_at_first_word``, ``tbt_line_arb_all_live_clean_lines``

@@ -73,6 +73,18 @@ field. For other bad live frames that event may or may not come. The deadline in
 EVT_PENDING_TIMEOUT is counted in the lanes' cycle count, which is 0 in cycle r+2 when ``rst_n`` is
 high from cycle r, and the scan's visit may come up to 63 cycles after it.
 
+The inhibit cases are written by ``dv/top/gen_inhibit_cases.py`` and the cases for the risk gate's
+and order builder's rarer outcomes by ``dv/top/gen_cover_cases.py``. Both are checked by
+``dv/top/check_run.py``. The model holds back a pair's decision while either leg's channel shows a
+gap in the cycle the lane samples the status (cycle 19, one cycle before the decision). It takes
+the gap from the arbiter's held frames: a frame held at its landing in cycle L shows the gap from
+L+1, and the landing that puts the expected frame in flight clears it from L+1. Where an edge moves
+at a verdict, a re-sort or a gap walk instead, the model does not time it, and it refuses a case
+whose decision falls near such an edge unless a stale mark covers it. A token of a live frame that
+waited in the extractor has its orders timed from the cycle it is shown. The gate's queue check
+counts the entries listed in cycle 21 and the pushes of cycles 21 and 22, and a case in which a
+departure within a cycle of that sample would change the answer is refused.
+
 The flow tests (throughput, feed health, the event queue, resets and error counters) are written by
 ``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
 ``tbt_model.flow``, adds to the block model what these tests need: each line's 16 descriptor slots
@@ -131,6 +143,10 @@ that hit each point in the last measured run, with the top-level tests first.
      - A pair holds its committed trigger state and two speculative versions.
      - live_verify_mixed, live_versions; unit: tbt_pair_lane_live_random, tbt_pair_lane_live_s12 and
        more
+   * - ``pair_remap_held``
+     - A pair stays held after its refresh cleared the remap mark, because frames that were open at
+       the move have not closed yet.
+     - unit: tbt_pair_lane_remap_hold
    * - ``replay_beside_live_lines``
      - A replayed beat goes to the extractor beside parts of both live lines.
      - live_replay
@@ -187,8 +203,8 @@ that hit each point in the last measured run, with the top-level tests first.
      - fcs_after, live_cross_pair, live_two_verdicts; unit: tbt_order_tx_abort_on_wire,
        tbt_order_tx_bad_dep and more
    * - ``standing_table_near_full``
-     - Fewer than two free entries in the table of standing orders, so cut-through orders with a
-       ``dep`` wait.
+     - Fewer than two free entries in the table of standing orders, so the next orders that
+       stand are kept by pair.
      - unit: tbt_order_tx_standing_full
    * - ``kill_on_wire``, ``heartbeat_lapse_on_wire``
      - EVT_KILL or EVT_HEARTBEAT_LAPSE taken while an order is on the port.
@@ -230,6 +246,13 @@ that hit each point in the last measured run, with the top-level tests first.
      - A register access, a host frame beat or a feed frame start in the first cycle after reset
        ends.
      - both_legs, error_counts, event_queue, fcs_after and more
+
+The top-level cases risk_fail_price, queue_full and abort_no_header are written to reach
+``risk_fail_price``, ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at
+the top level. Their post-checks see the RISK_FAIL and ORDER_ABORT events that these points watch,
+but they have not been part of a measured coverage run yet, so the table above still names the
+unit tests alone for them. ``standing_table_near_full`` and ``parity_order_host_store`` are still
+reached in unit tests only.
 
 The other points are outcomes that only the reference model can tell, such as a latency measured
 from a frame's start lane or a decision exactly on a threshold. The post-check writes the ones a
@@ -297,6 +320,21 @@ run reached to ``cover.txt`` in its run folder, and ``make coverage`` does not r
    * - ``gap_early_pages``
      - A held frame finds no free page and is cut off, and the gap is declared at once.
      - gap_pages
+   * - ``gap_inhibit_edges``
+     - A pair with a leg on a channel in a gap is held back exactly while the lane samples the gap,
+       one cycle either side of both edges, while a pair on another channel trades.
+     - inhibit_gap
+   * - ``crossed_inhibit``
+     - A crossed book holds back the two pairs with a leg on the instrument until the message that
+       uncrosses it, on which both trade.
+     - inhibit_crossed
+   * - ``band_drop_no_decision``
+     - Quotes outside the band leave the row's prices as they were and make no decision.
+     - inhibit_band
+   * - ``wait_queue_order_timed``
+     - Orders of tokens that waited in the extractor start in the cycle their shown cycle gives,
+       alone and one cycle behind a live token of the other line.
+     - wait_start
 
 Coverage
 --------
@@ -630,6 +668,61 @@ Tests
    * - load_skew_1 to load_skew_4
      - Both lines at full load with different channel interleavings and a random skew per seed.
      - Every order of a live frame at 26 cycles, with the distribution printed
+   * - inhibit_gap
+     - Channel X loses frame 1001 and holds 1002 until 1001 arrives late. Five pairs with leg A on X
+       are triggered through leg B on channels Y and Z, with their decisions sampling the status in
+       the cycle of each edge and the cycle after it, and one in the middle, where a pair on Y
+       trades as well. CHAN_STATUS is read in the gap and after it.
+     - Orders of the pairs sampling before the rise and after the fall, at 26 cycles, none from
+       the three sampling the gap, GAP bit of CHAN_STATUS
+   * - inhibit_crossed
+     - Instrument 10, leg A of pair 0 and leg B of pair 1, is crossed by a bid up to its ask, then
+       pair 0's other leg, pair 1's other leg and a second crossed bid arrive, and the ask moving
+       up uncrosses it. Pair 2 trades in the crossing datagram.
+     - One EVT_CROSSED with the prices before and after, CROSSED_COUNT 1, no order from pairs 0
+       and 1 before the uncrossing message and both on it, the row read back
+   * - inhibit_band
+     - A two-sided quote with its ask one above the band and its bid inside it, and a bid one below
+       the band, both on a pair's leg, beside a trigger of another pair. The next quote inside the
+       band moves the leg.
+     - Two EVT_BAND with their fields, BAND_COUNT 2, no order from the band quotes, the pair's
+       order from the next quote priced on the row as loaded, the row's prices read back
+   * - inhibit_band_sizes
+     - The same band quotes alone after the book load.
+     - The row's sizes read back as loaded
+   * - risk_fail_price
+     - Leg A quoted at a bid of 1, then a trigger that sells it at the bid less an aggression of 1.
+     - EVT_RISK_FAIL with the price bit alone, the other pair's order at 26 cycles
+   * - queue_full
+     - One datagram triggers ten two-leg pairs and four one-leg pairs three cycles apart.
+     - EVT_RISK_FAIL with the queue_full bit for the actions the full queue refuses, every other
+       order in its cycle
+   * - abort_no_header
+     - A pair whose leg A belongs to a session with no committed header triggers, then another
+       pair.
+     - EVT_ORDER_ABORT with reason 4 and no EVT_PARITY, nothing on the port, ORDERS_ABORTED 1, the
+       next order with the following order ID
+   * - book_route_copy
+     - Parity injected into the first copy of an instrument entry's channel, session and slots,
+       into the second copy of another's, and into both copies of a third's, then a quote on each
+       and on a fourth pair's leg, repair commits, and a quote that leaves each leg's prices as
+       they are.
+     - EVT_PARITY with flag bit 2 for each faulty entry, the quotes of the one-copy faults merged
+       under inhibit, so their pairs trade on the merged bid after the repair, the both-copy
+       fault's quote dropped, the fourth pair's order at 26 cycles
+   * - remap_refresh
+     - Leg A of pair 0 moves to instrument 30, and 30's slot commit is written while a stored
+       datagram of 50 16-byte messages replays at 16 bytes a cycle, one buffer token in every cycle.
+     - The commit answers within 40 cycles of its scripted cycle (the refresh does not wait for the
+       run of buffer tokens, which lasts about 50 cycles), then the pair trades on 30
+   * - live_same_start
+     - Copies of one frame start in one cycle on both lines, line B's sequence field (programmed
+       at datagram offset 10) landing a word before line A's.
+     - Line B's copy goes live and wins, its order at 26 cycles
+   * - wait_start
+     - A token of a template whose price ends at offset 11, alone on an idle port, and then one
+       decided in the same cycle as a live price of line B.
+     - Each order's start cycle, the second one cycle later than the first relative to its cycle 0
 
 Results
 -------
@@ -709,6 +802,19 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - pass
      - 93 of 93 orders at 26 cycles, with skews of 44 to 115 cycles
+   * - inhibit_gap, inhibit_crossed, inhibit_band, risk_fail_price, queue_full, abort_no_header,
+       wait_start, book_route_copy, live_same_start, remap_refresh
+     - pass
+     - not run
+     - The gap held back the decisions that sampled its first and last shown cycles, and not those
+       that sampled the cycle before it or the cycle after it. The slot commit of remap_refresh
+       answered 17 cycles after its scripted cycle. The Verilator build of these cases did not
+       finish in the time given to this run, so they have no Verilator result yet
+   * - inhibit_band_sizes
+     - fail (known)
+     - not run
+     - The bid size reads 555 where the model expects the loaded 100, because the book still
+       writes the size token of a quote whose price the band drops (see the known issues)
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass
@@ -716,6 +822,90 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - Each timeout's deadline exact (the forced one within its 13 cycles) and its visit 0 to 63
        cycles later. 27 adjusts landing from 16 cycles before to 32 cycles after a start word. Six
        blanked overruns, with one and two beats blanked
+
+Deliberate test bugs of the lane
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Two faults were applied by hand to a copy of the tree, never to the product, to show that the
+lane's newer unit tests catch them. They are deliberate test bugs and are not rows of the mutant
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Fault
+     - Test
+     - Result
+   * - The decision ignores the channel status register (the two ``chan_blocked_s12`` terms
+       removed from the inhibit)
+     - tbt_pair_lane_gap
+     - Fails in both simulators. In the simulator the testbench reports the pairs that act inside
+       a one-cycle gap and the checker's ``gap_holds_decision`` fails, and Verilator stops at that
+       assertion.
+   * - The pair is not held after a remap for the collected frames (the wait term removed from
+       the lookup of the next decision's row)
+     - tbt_pair_lane_remap_hold
+     - Fails in the simulator (Verilator was not run on it): the crossing of Z acts while X and Y are open,
+       and no action comes from the crossing after the hold, since the pair is still in flight.
+
+Deliberate test bugs of the inhibit causes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every cause that the specification says inhibits only the pairs it touches has a top-level case
+that fails when the inhibit is taken out. ``dv/mutants/inhibit.tsv`` holds one deliberate test bug
+per cause, each a one-line change in the style of the mutant table, and ``make inhibit-bugs``
+applies each to a copy of the tree (never to the product) and runs its case there. A row passes
+only when its case fails. The target runs outside CI, because each row runs a whole top-level
+case. Its last run, on the RTL of the tree with these rows, in the simulator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 26 20
+
+   * - Row
+     - Inhibit taken out
+     - Case
+     - Result
+   * - I1
+     - A channel's gap no longer blocks its pairs' decisions in the lane
+     - ``top_inhibit_gap``
+     - fails (caught)
+   * - I2
+     - A stale channel no longer blocks its pairs' decisions in the lane
+     - ``top_silence``
+     - fails (caught)
+   * - I3
+     - A crossed book no longer sets the message's inhibit bit
+     - ``top_inhibit_crossed``
+     - fails (caught)
+   * - I4
+     - A quote outside the band is merged and decided on
+     - ``top_inhibit_band``
+     - fails (caught)
+   * - I5
+     - A book row's parity fault no longer sets the message's inhibit bit
+     - ``top_risk_parity_book``
+     - fails (caught)
+   * - I6
+     - A fault in one copy of an instrument entry's route part no longer sets the inhibit bit
+     - ``top_book_route_copy``
+     - fails (caught)
+   * - I7
+     - A lane table's parity fault no longer inhibits the decision
+     - ``top_risk_parity_lane``
+     - fails (caught)
+   * - I8
+     - A bad slot row of the risk gate no longer stops the pairs
+     - ``top_risk_parity_risk``
+     - fails (caught)
+   * - I9
+     - A pending timeout no longer halts its pair
+     - ``top_risk_pending_timeout``
+     - fails (caught)
+
+The risk gate's newer rule, that a fault in one copy of a slot row stops only the pairs that row
+names, has a unit test (``tbt_risk_parity``) but no top-level case yet, so it has no row here.
 
 Formal proofs
 -------------
@@ -738,10 +928,11 @@ matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Two close by k-induction, whose length is given, and one by property-directed
-reachability (``abc pdr``). Where the units' own state does not make the property inductive, the
-harness asserts the needed invariants as well, and they are proved with it. Cut points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only
-widens what the proof covers, so a proof with cut points also holds for the real design.
+given with it under Delivery proof. Four close by k-induction, whose length is given, and one by
+property-directed reachability (``abc pdr``). Where the units' own state does not make the property
+inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
+points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
+the proof covers, so a proof with cut points also holds for the real design.
 
 .. list-table::
    :header-rows: 1
@@ -757,14 +948,14 @@ widens what the proof covers, so a proof with cut points also holds for the real
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 78 s (smtbmc, yices)
+     - 236 s (smtbmc, yices)
    * - ``risk_order_stop``
-     - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+5, where w is the
+     - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
-       same bounds hold from h+W+3 and h+W+6.
+       same bounds hold from h+W+3 and h+W+5.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 93 s (smtbmc, yices)
+     - 222 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
@@ -772,12 +963,32 @@ widens what the proof covers, so a proof with cut points also holds for the real
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
      - 335 s (abc pdr)
+   * - ``book_rollback``
+     - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
+       committed copy is as before the frame, and every checked read from V+2 on merges into
+       exactly that state (view and committed copy)
+     - ``tbt_book_array`` (the price and the size rows)
+     - 5 steps
+     - 296 s (smtbmc, yices)
+   * - ``risk_rollback``
+     - While a bad frame is open and up to its rollback, no write reaches the risk gate's position
+       table, slot table or lane mirrors, and no bucket level falls other than to its depth
+     - ``tbt_risk_host`` (tables and buckets of the risk gate)
+     - 3 steps
+     - 7 s (smtbmc, yices)
 
 The run times were measured with ``make formal FORMAL_JOBS=1``, one proof at a time on a shared
 machine with a load of about 28, which passed all three in 8.5 minutes. A later run with
 ``FORMAL_JOBS=2`` passed them in 6 minutes (49 s, 78 s and 342 s). With the default of one job a
 proof the target takes as long as its longest proof. Much of each run is the elaboration through
-``read_slang``.
+``read_slang``. After the frame monitor, the stop bound and the risk gate's pair count changed, six
+proofs were run again with ``make formal
+FORMAL='^(book_rollback|risk_rollback|risk_rollback_cover|book_rollback_cover|order_frame|risk_order_stop)$'
+FORMAL_JOBS=2``, which passed all six in 9 minutes on the shared machine at a load of about 45:
+``order_frame`` 236 s, ``risk_order_stop`` 222 s, ``book_rollback`` 296 s, ``risk_rollback`` 7 s
+and the two covers 6 s and 7 s. The table gives these figures for the proofs run then. The whole
+target was not run again after them, and ``risk_order_pass`` and the delivery proofs keep their
+earlier figures.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -793,7 +1004,14 @@ The same properties in simulation are these bound checker assertions:
        ``abort_keeps_snd_nxt``
    * - ``tbt_risk_chk``
      - ``kill_stop_bound``, ``lapse_stop_bound``, ``one_pending_pair``, and the existing
-       ``push_with_pass`` and ``no_push_when_killed``
+       ``push_with_pass`` and ``no_push_when_killed``. Its ``tbt_risk_rollback_chk``, bound to
+       ``tbt_risk_host``, adds ``rollback_global_no_charge``, ``rollback_pair_no_charge``,
+       ``rollback_stage_stays_idle`` and ``rollback_no_table_write``.
+   * - ``tbt_book_chk``
+     - ``verdict_clears_flags`` and ``good_swaps_pointer``, and its ``tbt_book_rollback_chk``,
+       bound to ``tbt_book_array``, adds ``rollback_open_write_keeps_committed`` and
+       ``rollback_bad_keeps_pointer``. These are the two rules the book proof rests on. The
+       committed copy as a read sees it is compared in the proof only.
 
 Harnesses and assumptions
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -810,9 +1028,9 @@ builder's context is an order of 15 data words, that the start word waits in the
 register only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
 
 ``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``.
-The risk gate has no pair-count parameter, so it keeps its tables for 256 pairs, and the harness
-uses pairs 0 and 1 only. The lanes' actions are free values for the lane's own pairs (pair ``p`` on lane ``p mod 4``, so lanes
-2 and 3 stay idle at 2 pairs), with instruments and sessions that exist. At most one slot update is
+The risk gate is built for 2 pairs with its pair-count parameter. The lanes' actions are free
+values for the lane's own pairs (pair ``p`` on lane ``p mod 4``, so lanes 2 and 3 stay idle at 2
+pairs), with instruments and sessions that exist. At most one slot update is
 outstanding, a host request holds until it is answered, and host frames are held off. For the stop
 bounds the gate's pushes and results are cut points, because the queue drops every push while
 ``risk_ord_kill`` is high and the rest of the gate does not bear on the bound. The kill and
@@ -831,9 +1049,39 @@ pipeline holds only actions it has seen, that at most one listed entry is starte
 on the wire and every ``ord_risk_done`` are listed as started, and the builder invariants of
 ``order_frame``.
 
-The two sections of the specification differ by a cycle here. The order builder's section puts an
-order's /S/ word two cycles after its start, which makes w+3 the last cycle for a new /S/ word, and
-the risk section counts three cycles and gives w+4. The proof checks the risk section's bound.
+``tbt_book_array_fv`` holds one book row array, the unit that keeps both the price and the size
+rows. Its inputs are driven as the book drives them: a token read takes the RAM read of the same
+row, and its take and check come in the next cycle, a take only with a check, an open take never
+with a bad verdict on its epoch, and never with a good one. Row data, masks and epochs are free.
+The harness opens a window at a cycle the solver picks in which the array is idle, no row is
+flagged and no host clear is on its way, and records every row's committed copy as a read would
+see it (zero for an invalid row or one with a parity fault, and the write still on its way to the
+RAM included). Up to the first bad verdict on the frame (V) every take is an open write of the
+frame, no good verdict for it comes, and the host neither reads, clears nor injects a parity
+fault. From V+1 nothing is taken and reads go on. The harness proves with the property that in the
+window a flagged row belongs to the frame and that every write in flight (cycle 2 and both
+forwarding registers) carries the recorded committed copy of its row. The cover proof
+``book_rollback_cover`` reaches a checked read after the rollback of a row the frame wrote, so the
+assertions are not met vacuously.
+
+``tbt_risk_host_fv`` holds the risk gate's host section with its position tables, lane mirrors and
+buckets, which is all the state of the gate that outlives an order. The harness opens a window at
+a cycle the solver picks with the position update stage and the host window idle. In the window
+every ``ord_risk_done`` has ``aborted`` set, which is how the order builder ends every order of a
+bad frame whose FCS had not left, and the host and the book's slot copies are quiet. The
+section is built for 2 pairs with its pair-count parameter. The rest of
+what a check sees after the frame is ``ord_all_queue``, which is the order builder's part of the
+property (see below). The pushes of the last two cycles that the gate's sums hold are not covered.
+The cover proof ``risk_rollback_cover`` reaches an aborted done in the window with tokens in the
+global bucket.
+
+The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
+specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
+from w+2 and the queue offers nothing while it is high, and its start word enters the transmit
+MAC's input register at the start and is on ``ord_txd`` two cycles after it. The proof checks
+both the start bound and the /S/ bound. In simulation ``kill_stop_bound`` (w to
+``risk_ord_kill`` in w+2) and ``kill_no_order_word`` (no new /S/ two cycles or more after
+``risk_ord_kill``) give the same bound together.
 
 Properties without a proof yet
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -845,18 +1093,35 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
 * Delivery once and in order across both lines and replay is proved to a depth of 10 cycles only
   (see Delivery proof), and gaps, host writes of CHAN_EXPECTED, wrap and long frames are outside
   the proof.
-* State after a bad frame equal to the state before it. Only the order builder's part (queue and
-  ``snd_nxt``, ``order_rollback``) has a harness. It opens a window at a cycle the solver picks
-  with the queue empty, lets only the frame's orders in, and checks two cycles after the frame's
-  bad verdict that the queue is empty and ``snd_nxt`` is unchanged unless an order had already
-  left. In a run of 7 minutes the induction step found no proof with up to 7 steps and the base
-  case had not finished, so nothing is claimed for it. The book, the lane mirrors and pair
-  versions and the risk positions and buckets have no harness.
-* A good FCS at the end of every order frame (``order_fcs``, the CRC assertions of
-  ``tbt_order_tx_fv``). The last yices run was stopped after 4 minutes in its induction step,
-  and an ``abc pdr`` run of an earlier version had proved 10 of its 30 assertions after 13
-  minutes, so ``order_frame`` proves the frame's end and length only. The FCS is checked in
-  simulation by ``frame_fcs_or_abort``.
+* State after a bad frame equal to the state before it is proved for the book rows
+  (``book_rollback``) and the risk gate's tables and buckets (``risk_rollback``) only. The order
+  builder's part (queue and ``snd_nxt``, ``order_rollback``) has a harness that opens a window at
+  a cycle the solver picks with the queue empty, lets only the frame's orders in (from lanes 0 and
+  1, the only lanes that act at 2 pairs), and checks two cycles after the frame's bad verdict that
+  the queue is empty and ``snd_nxt`` is unchanged unless an order's FCS had already left. The
+  events unit's room signal and the session header banks are cut points there. Its base case
+  passes at 5 steps, but the induction step was still undecided when ``python3 dv/formal/run.py
+  --open`` stopped it after 15 minutes at 3 steps, and a run at 5 steps was stopped undecided
+  after 6 minutes, so nothing is claimed for it. A smaller harness of the queue alone
+  (``queue_rollback``) takes the builder as its rules: it starts the queue's choice only with no
+  other order started, removes only a started order, and removes the started order in the cycle a
+  bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
+  base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
+  ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps. The lane mirrors and pair versions have no harness.
+* A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
+  before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
+  invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC
+  as the state's share and the data's share, as the MAC does, which equals the byte-serial CRC
+  because the CRC is linear. That identity is taken as given. Its base case passes at 4 steps,
+  but the induction step was still undecided after 4 minutes with yices and 5 minutes with
+  bitwuzla. Each step needs the solver to show that two copies of the CRC network give equal
+  results for equal inputs held in different registers, which the SAT-based engines find hard.
+  ``order_frame`` proves the frame's end and length only, and the FCS is checked in simulation by
+  ``frame_fcs_or_abort``.
+* One pending action a pair is proved (``risk_order_pass``) under the lanes' rule that a lane shows
+  no action of a pair that acted in either of the two cycles before or that ``ord_all_queue``
+  lists. No proof of that rule on ``tbt_pair_lane`` exists yet, so the two halves do not compose
+  into a proof of the whole property.
 
 Delivery proof
 ^^^^^^^^^^^^^^

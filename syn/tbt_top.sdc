@@ -10,8 +10,9 @@ set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
 # The feed verdict is formed in the cycle its FCS word is on the port, so the
-# receive pins must arrive early in the cycle.
-set feed_inputs [get_ports {feed_a_rxd* feed_a_rxc* feed_b_rxd* feed_b_rxc*}]
+# receive pins must arrive early in the cycle. The pattern also finds the receive
+# MAC's own pins when it is laid out alone.
+set feed_inputs [get_ports {feed_*rxd* feed_*rxc*}]
 set_input_delay -clock clk -max [expr {0.08 * $clock_period}] $feed_inputs
 set_input_delay -clock clk -min 20 $feed_inputs
 

@@ -76,7 +76,9 @@ A token shown on ``ext_book_token`` in cycle 6 reads its instrument entry and it
 every lane while the row write is decided. The row flops change at the end of cycle 8 and the RAM
 takes the word in cycle 9. The book keeps no timing of its own beyond one token a cycle, so an
 early token (cycle 5) simply comes out in cycle 7 with ``early`` still set, and line B's token
-behind it follows in cycle 8.
+behind it follows in cycle 8. The one exception is a token of the buffer context (``ctx`` equal to
+CTX_BUF) that the host displaces (see Host cycles). It is held and enters the pipeline in a later
+cycle, and every cycle number of this section then counts from the cycle in which it enters.
 
 A one-sided token takes the price of its side, and a two-sided token takes both. A row that was
 never written, or was cleared by the host, reads as all zeros, and a side with a zero price is
@@ -171,7 +173,8 @@ shares a cycle with a message.
    * - ``slot``
      - The instrument's pair slot for this lane.
    * - ``inhibit``
-     - The new top is crossed, or the row has a parity error (now or since its last clear).
+     - The new top is crossed, the row has a parity error (now or since its last clear), or one
+       copy of the entry's channel, session and slots fails parity.
    * - ``top``
      - The newest view of the prices after the merge.
    * - ``committed``
@@ -181,9 +184,9 @@ shares a cycle with a message.
      - Zero in a message.
 
 No message is sent for a token that is squashed, whose instrument is past the last one, whose
-instrument entry was never committed, fails parity over its slots or names another channel, or whose
-price is outside the band. A token whose entry fails parity only over band and limits sends its
-message unmerged, with ``inhibit`` set (see Checks).
+instrument entry was never committed, fails parity over both copies of its slots or names another
+channel, or whose price is outside the band. A token whose entry fails parity only over band and
+limits sends its message unmerged, with ``inhibit`` set (see Checks).
 
 Size path
 ^^^^^^^^^
@@ -200,17 +203,20 @@ frame's good verdict together with the price, and dropped together with it by a 
 Sizes are not band-checked and send no message. A size token is dropped without an event when its
 instrument is past the last one or its entry was never committed. The channel check compares the
 token with a flop copy of each entry's channel, taken at every commit, because the instrument RAM's
-read port belongs to the price path. A parity fault in the stored entry is therefore not seen by
-size tokens. The host reads the sizes back with BOOK_READ.
+read port belongs to the price path. The price path checks against the same committed channel,
+because a single-bit fault in the stored entry leaves one good copy of it (see Checks). Entry faults
+are reported by price tokens only, and size tokens on such an entry are merged as usual. The host
+reads the sizes back with BOOK_READ.
 
 Channels
 ^^^^^^^^
 
 A price or size token whose ``channel`` differs from its instrument entry's channel is dropped. It
 writes nothing, sends no message, raises EVT_CHANNEL_MISMATCH and pulses ``book_time_stat.foreign``.
-On the price path only a parity error over the entry's channel, session and slots goes ahead of the
-check, because the stored channel cannot be trusted then. A dropped price token does not read its
-row, so it finds no row parity error and raises no other event. A squashed token is not checked.
+On the price path only a parity error over both copies of the entry's channel, session and slots
+goes ahead of the check, because the stored channel cannot be trusted then. A dropped price token
+does not read its row, so it finds no row parity error and raises no other event. A squashed token
+is not checked.
 
 Checks
 ^^^^^^
@@ -223,10 +229,12 @@ The book is crossed when both prices are present and the bid is greater than or 
 A crossed update is applied and sent with ``inhibit`` set. EVT_CROSSED is raised only by an update
 that turns an uncrossed view into a crossed one.
 
-A price row and a size row carry one parity bit each. An instrument entry carries two, one over the
-channel, session and slots and one over the band and limits, so that a fault in the larger part
-still leaves the slots trusted. Parity is generated on write and checked on every read that comes
-from the RAM. A read served by forwarding is not checked. The cases differ in what reaches the lanes:
+A price row and a size row carry one parity bit each. An instrument entry holds its channel, session
+and slots twice, each copy with a parity bit, and one more parity bit over the band and limits. A
+single-bit fault anywhere in the entry therefore leaves a trusted copy of the slots, and the book can
+tell the lanes which pairs to inhibit. The first copy is used unless its parity fails. Parity is
+generated on write and checked on every read that comes from the RAM. A read served by forwarding is
+not checked. The cases differ in what reaches the lanes:
 
 .. list-table::
    :header-rows: 1
@@ -253,14 +261,21 @@ from the RAM. A read served by forwarding is not checked. The cases differ in wh
        the instrument's pairs are inhibited and no other pair is.
      - The next commit of the entry. It takes the unselected fields as zero, so it normally selects
        every field. The next message after it clears the lanes' inhibit bit.
-   * - instrument entry, channel, session or slots
+   * - instrument entry, one copy of channel, session and slots
+     - The other copy is used. A token on the instrument is checked, merged and sent as usual, with
+       ``inhibit`` set, and raises EVT_PARITY with flag bit 2 in place of EVT_BAND or EVT_CROSSED.
+       The instrument's pairs are inhibited and no other pair is.
+     - The next commit of the entry. The next message after it clears the lanes' inhibit bit.
+   * - instrument entry, both copies of channel, session and slots
      - Every price token on the instrument is dropped with EVT_PARITY (flag bit 2) and sends no
        message. The slots cannot be trusted, so the lanes are not told, and they keep the
-       instrument's last prices.
+       instrument's last prices. This takes two faults in one entry.
      - The next commit of the entry, as above.
 
 An instrument entry fault raises EVT_PARITY for a message's price token only, never for its size
-token.
+token. A token that finds faults in more than one part raises one EVT_PARITY with a flag bit for each
+part. A token of another channel is dropped with EVT_CHANNEL_MISMATCH before it looks at any fault
+other than one in both route copies.
 
 A refresh read that finds a price row parity error sets the row's inhibit and raises EVT_PARITY like
 a token, but it writes nothing, so every later read finds the error again until a token rewrites the
@@ -269,7 +284,8 @@ row.
 Error injection
 ^^^^^^^^^^^^^^^
 
-PARITY_INJECT has one bit for each array and one for each parity bit of the instrument table. While
+PARITY_INJECT has one bit for each array and one for each of the three parity bits of the
+instrument table. While
 a bit is set, the next write to that table stores that parity inverted, and the bit then clears
 itself in the cycle of that write. For the arrays that is the next row write of any token (cycle 9),
 and for the instrument table the next commit. BOOK_CLEAR writes no RAM word and does not take the
@@ -287,11 +303,12 @@ The host writes an instrument's four pair slots once, into INST_SLOTS, and commi
 SLOTS bit of INST_COMMIT. The book then runs one sequence that brings every copy over. A lane whose
 slot changes is said to move. A slot moves when its valid bit changes, or when it stays valid and
 its row or leg changes. The old slots are those stored before the commit, taken as invalid when the
-entry was never written or fails parity over its slots. A fault only over band and limits leaves
-them trusted, so the lanes of the old slots still get their marks.
+entry was never written or fails parity over both copies of its slots. The slots of the copy with
+good parity are used otherwise, and a fault only over band and limits leaves them trusted too, so the
+lanes of the old slots still get their marks.
 
-In the table below, cycle C is the cycle in which the commit reads the old entry (the first cycle
-without a price token after the request is taken), D is the cycle of ``risk_book_slot_done``, and R is the
+In the table below, cycle C is the cycle in which the commit reads the old entry, D is the cycle of
+``risk_book_slot_done``, and R is the
 refresh read.
 
 .. list-table::
@@ -301,7 +318,7 @@ refresh read.
    * - Cycle
      - Event
    * - C
-     - The old entry is read.
+     - The old entry is read, in the first host cycle after the request is taken (see Host cycles).
    * - C+3
      - ``book_lane_remap`` marks the old row and leg of every lane that moves from a valid slot.
    * - C+4
@@ -313,8 +330,8 @@ refresh read.
    * - D+1
      - ``book_lane_limit`` carries the limits to every valid new slot, moved or not.
    * - R
-     - The first cycle from D+1 on with no token on ``ext_book_token``. The refresh reads the book
-       row like a token that merges nothing.
+     - The first host cycle from D+1 on (see Host cycles). The refresh reads the book row like a
+       token that merges nothing.
    * - R+2
      - A refresh record goes to every lane that moved to a valid slot.
    * - R+3
@@ -365,10 +382,11 @@ The lane writes both copies of the leg's mirror from the record, makes no decisi
 the mark. A verdict shown in R+2 or later is applied by the lane to the refreshed leg as to any
 message of that epoch.
 
-The refresh has no ready from the extractor and waits for a cycle free of price tokens, as every host table access
-does. Its wait is the run of back-to-back tokens in progress at D+1. The extractor does not bound
-such a run, so neither does the book. The host write answers only after the refresh, so a long run
-delays the answer but never the tokens.
+The table read in C and the refresh in R wait only for tokens of the live contexts. A token of the
+buffer context gives way to them and is held (see Host cycles). When the book holds no token as the
+request is taken, R therefore comes no later than the first cycle from D+1 on that shows no
+live-context token, so a run of buffer tokens never delays the answer and a run of live tokens
+delays it by its own length.
 
 Tokens on the instrument may arrive at any point of the sequence. A token read before C+4 uses the
 old entry and reaches the old slots, which are marked from C+3 on (a token read in C or earlier
@@ -408,7 +426,8 @@ Events
      - {bid_price, ask_price} after the update
      - {bid_price, ask_price} before the update
    * - EVT_PARITY
-     - bit 0 price row, bit 1 band or limits, bit 2 channel, session or slots, bit 3 size row
+     - bit 0 price row, bit 1 band or limits, bit 2 a copy of channel, session and slots, bit 3
+       size row
      - instrument
      - 0
      - 0
@@ -423,29 +442,53 @@ bits [15:14], its template in bits [13:10], its channel in bits [9:8], ``early``
 after the masks of cycles 6 and 7 in bit 2 and the epoch in bits [1:0]. A refresh raises only
 EVT_PARITY, with ``aux`` zero. Events of
 the size path carry the token's channel in bits [9:8], ``open`` in bit 2 and the epoch in bits
-[1:0]. One event at most is raised per token, with entry channel parity first, then the channel
-check, then the other parity errors, band and crossed.
+[1:0]. One event at most is raised per token, with a fault in both copies of the entry's channel
+first, then the channel check, then the other parity errors, band and crossed.
 
 Each path queues its own events, four for prices and two for sizes, and the price queue goes first
 on ``evt`` unless a size event is already shown. An event that finds its queue full is dropped, and
 ``evt_drop`` pulses for one cycle per dropped event.
 
-``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``, ``foreign``). The
-bit pulses in cycle 9 of the token or refresh that raised the event, whether or not the queue takes
-the event, and the BAND_COUNT, CROSSED_COUNT and PARITY_COUNT registers count the same pulses. Both
-paths can raise a parity error or a channel mismatch in one cycle. The second pulse then waits in a
-backlog that drains one a cycle, so the pulses stay one per event. The backlog holds 255 pulses per
-bit, which sustained faults on both ports in every cycle would be needed to exceed. ``evt_drop``
-uses the same backlog.
+``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``, ``foreign``). Each
+bit pulses exactly once for every event of its code, whether or not the queue takes the event, and
+BAND_COUNT, CROSSED_COUNT and PARITY_COUNT count the same pulses. A band or crossed event comes only
+from the price path, and its bit pulses in cycle 9 of its token. Parity errors and channel
+mismatches can come from both paths in one cycle, so ``parity`` and ``foreign`` each have a backlog.
+Such a bit is set in a cycle when an event of its code is raised in that cycle (cycle 9 of its token
+or refresh) or its backlog is not empty, and the events not yet pulsed wait in the backlog. A price
+token and a size token dropped for another channel in the same cycle therefore pulse ``foreign`` in
+two consecutive cycles, and a counter fed by the bit adds two. The backlog holds 255 pulses per bit,
+which sustained faults on both ports in every cycle would be needed to exceed. ``evt_drop`` uses the
+same kind of backlog.
 
 Reset
 ^^^^^
 
-Reset drops every token in flight and any slot commit sequence, clears PARITY_INJECT, and marks
-every row of both arrays and every instrument entry as not written, so the RAM contents left from
-before are never used. Until the host commits an instrument again its tokens are dropped without a
-message, and its first tokens afterwards merge into empty rows. Counters, backlogs and staging
-registers return to zero. The host port answers normally from the first cycle after reset.
+Reset drops every token in flight or held and any slot commit sequence, clears PARITY_INJECT, and
+marks every row of both arrays and every instrument entry as not written, so the RAM contents left
+from before are never used. Until the host commits an instrument again its tokens are dropped
+without a message, and its first tokens afterwards merge into empty rows. Counters, backlogs and
+staging registers return to zero. The host port answers normally from the first cycle after reset.
+
+Host cycles
+^^^^^^^^^^^
+
+The RAM read ports serve one token or one host access a cycle, and a live token always goes first. A
+host cycle is a cycle in which ``ext_book_token`` shows no token, or shows a token of the buffer
+context while the book holds fewer than two tokens. In a host cycle with a buffer token the book
+holds that token. While the book holds a token, every later buffer token is held behind it, in
+order. The oldest held token enters the pipeline in the first cycle that shows no live-context token
+and that the host does not take, and a buffer token shown in that cycle is held in its place. A held
+token applies the verdict masks of every cycle it is held, like a pipeline stage, so it is dropped
+when its epoch goes bad and its ``open`` is cleared when its epoch goes good. Two places cover the
+old-entry read and the refresh of one slot commit. The number of held tokens falls only in a cycle
+without a token on the port that the host does not take, or when a held token is dropped. While the
+book holds two tokens, a host access therefore waits for a cycle without a token.
+
+For example, with line A and line B showing live tokens in turn and a replay on channel 2 showing
+a buffer token after every run of up to 8 live tokens, the refresh of a slot commit reads at the
+latest 9 cycles after D. Its buffer token enters after the next run, in place of the next buffer
+token, and the two held tokens have entered by the end of the second cycle without a token.
 
 Host window
 ^^^^^^^^^^^
@@ -453,13 +496,17 @@ Host window
 An instrument entry is written through the staging registers INST_* and committed by a write to
 INST_COMMIT, whose mask selects the fields taken from staging. The other fields keep their stored
 values, so limits can be changed one at a time. A commit of an entry that was never written takes
-the unselected fields as zero. A commit of an entry with a parity error also takes them as zero,
-writes the entry, and answers with an error. INST_READ loads the staging registers from the table,
-so a read-modify-write by the host starts with it.
+the unselected fields as zero. A commit of an entry with a parity error writes the whole entry, which
+clears the error, and answers with an error. It takes unselected channel, session and slots from
+the copy with good parity, or as zero when both copies fail, and unselected band and limits as zero
+when their parity fails. INST_READ loads the staging registers from the table, so a read-modify-write
+by the host starts with it. An INST_READ that finds any parity error answers with an error and
+leaves the staging registers as they were.
 
-Table accesses, and the refresh of a slot commit, use the RAM read port only in a cycle without a
-price token. BOOK_READ and BOOK_CLEAR act on both arrays. They wait for a cycle with no price or size
-token on the ports and none in either array's pipeline, so they never meet a write in flight. A
+Instrument table reads (INST_READ, and INST_COMMIT's read of the old entry) and the refresh of a slot
+commit take a host cycle (see Host cycles). BOOK_READ and BOOK_CLEAR act on both arrays. They wait
+for a cycle with no price or size token on the ports, none held and none in either array's pipeline,
+so they never meet a write in flight. A
 token that reads an instrument entry in the cycle of a commit sees the new entry, and a token that
 read it earlier uses the old one whole. The commands take the instrument in bits [9:0]. A number
 past the last instrument (only possible with fewer than 1,024 instruments) answers with an error, as
@@ -724,8 +771,12 @@ prices or the sizes) then read as zero.
        that commit.
    * - 2
      - INST_SLOTS
-     - The next instrument entry commit stores inverted parity over channel, session and slots.
-       Clears with that commit.
+     - The next instrument entry commit stores inverted parity over the first copy of channel,
+       session and slots. Clears with that commit.
    * - 3
      - SIZE_ROW
      - The next size row write stores inverted parity. Clears with that write.
+   * - 4
+     - INST_SLOTS_COPY
+     - The next instrument entry commit stores inverted parity over the second copy of channel,
+       session and slots. Clears with that commit.

@@ -72,7 +72,9 @@ Ports
      - Error pulses for time and statistics (``tbt_arb_stat_t``), registered, see Error pulses.
 
 Parameters are ``NUM_CHANNELS`` (at most 4), ``REPLAY_BYTES`` (a multiple of 256, default 16,384) and
-``REPLAY_FRAMES`` (descriptor slots per line, a power of two, default 16).
+``REPLAY_FRAMES`` (descriptor slots per line, a power of two, default 16). Frames must name channels
+below ``NUM_CHANNELS``, because the arbiter reads only the low bits of a frame's channel when it has
+fewer than four.
 
 The RTL is split into the top (``tbt_line_arb``, id allocation and wiring), the sequence tracker
 (``tbt_line_arb_route``: line records, descriptors and channels), one live context per line
@@ -170,7 +172,6 @@ word later. The frame starts live when all of these hold in the cycle of its ``s
 * its channel has no frame in flight and no re-sort pending,
 * no context carries its channel,
 * its own line's live context holds no frame and no id,
-* line A does not start a frame of the same channel in the same cycle (A goes first),
 * if the sequence field lands in the same cycle, the frame is the winner, and otherwise no landing
   of that cycle has just made another copy the channel's frame in flight.
 
@@ -185,7 +186,16 @@ have reached the extractor before a withdrawal, because messages follow the sequ
 bad mask squashes nothing that a message wrote.
 
 A frame that does not start live at its ``sof`` beat never goes live. If it wins at its landing, it is
-stored and replayed as soon as nothing carries its channel. For example, line A carries a 1,500-byte
+stored and replayed as soon as nothing carries its channel. That happens in one case only: the
+channel's previous frame closes in cycle c, the frame's ``sof`` beat comes in c+1, the cycle of the
+channel's re-sort, and its sequence field lands one word later, in c+2. A ``sof`` beat in c+2 or
+later starts live. This does not arise while every frame arrives good on both lines in sequence order
+and nothing of the channel waits in a buffer. The copy that lands first also has its verdict first,
+and a line's next ``sof`` beat comes more than five cycles after the verdict of its previous frame,
+because the preamble and at least 42 header bytes come between them, so the previous frame has
+closed and been re-sorted by then. Frames of one channel that start in the same cycle on both lines
+both start live, and their landings keep at most one. A frame that starts while an earlier frame of
+its channel waits in a buffer is not live in any case (see the allowed delays in the introduction). For example, line A carries a 1,500-byte
 datagram of channel 0, and line B's first copy of the next frame of channel 1 arrives 10 cycles
 later. Channel 1 is idle, so the frame starts in ``CTX_LIVE_B`` and each of its words is on the
 merged stream one cycle after it arrives, beside channel 0's frame.
@@ -270,6 +280,83 @@ start while its frame is still arriving: it never reads a RAM line that is not y
 knows its last word only once the frame's ``eof`` is stored. The first replay part is on the merged
 stream four cycles after the start at the earliest.
 
+Replay timing
+^^^^^^^^^^^^^
+
+The cycle of every replay part follows from the rules below, so a model can place each part, the
+replay's close and with it the next frame of the channel. A stored frame's words are numbered from 0
+in the order they are shown on ``mac_arb_beat``, from its ``sof`` beat to its ``eof`` beat, and word k
+is stored in the cycle it is shown. Four words make a RAM line (line i holds words 4i to 4i+3), and a
+line is written in the cycle its last word (its fourth, or the frame's last) is stored. In cycle c the
+reader knows the words stored before c, and it knows that the frame is complete from the cycle after
+its last word was stored. Let n be the frame's word count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Rule in cycle c
+   * - start
+     - A replay chosen in cycle c (see above) reads from c+1.
+   * - read
+     - The reader reads its next line when that line has been written (all four words known, or the
+       frame complete), the buffer writes no line in c (a write of any frame stored on that feed
+       line), and fewer than two lines are read and not yet sent (a line read in c-1 counts). The
+       line's words can be offered from c+2.
+   * - offer
+     - The reader offers its next beat, words 2b and 2b+1 (one word if 2b+1 is past the end), when
+       its line has been read and either the frame is complete or more than 2b+2 words are known.
+       A line is sent once its last beat is taken.
+   * - take
+     - The buffer context takes the offered beat when its queue would hold at most two words after
+       the words of this cycle's part that the extractor takes leave it. It holds up to four words.
+   * - show
+     - The part shown in c+1 carries the first words of the queue after c's take: two when the room
+       of c+1 is two, at least two are queued and the first is not the frame's last, otherwise one
+       when the room is at least one and a word is queued, and otherwise none.
+   * - hold
+     - A part that the extractor does not take is shown again, formed by the same rule from the same
+       first word.
+
+The room of the buffer part shown in cycle c is two words less one for every live part shown in c
+that holds a frame. A withdrawn live frame's parts hold no room from the one shown in the cycle after
+its landing, and a bad live frame's parts from the one shown in the cycle after its verdict, because
+both carry ``keep`` zero from there on.
+
+A replay that has caught up with its writer reads each line in the first cycle these rules allow.
+With E the cycle of the frame's ``eof`` beat, such a replay has shown all but the last w words by the
+end of cycle E, and its last part is shown and taken in E+d, with w and d from the table below, when
+the room is two words in every cycle from E+1 to E+d and the extractor takes every part. The replay's good verdict has come by then unless the frame carries bytes past its
+UDP length, so the replay closes in E+d+1 and the channel's re-sort runs in E+d+2. The channel's next
+frame starts live at its ``sof`` beat (see Live frames) only if that beat comes in E+d+3 or later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - n mod 4
+     - w
+     - d
+   * - 0
+     - 6
+     - 5
+   * - 1
+     - 5
+     - 6 (the beat before the last waits for the last word to be known)
+   * - 2
+     - 6
+     - 4
+   * - 3
+     - 7
+     - 5
+
+For example, B's standby of a 450-byte datagram that starts in lane 0 has 57 words (n mod 4 = 1). If
+A's copy failed and the replay has caught up, the last part is taken 6 cycles after B's ``eof`` beat,
+the replay closes in E+7 and the re-sort runs in E+8. A copy of the channel's next frame whose
+``sof`` beat comes in E+9 or later starts live. A copy of that frame whose ``sof`` beat came earlier, such
+as A's when A leads, was stored and follows from the buffer.
+
 Gaps and stale channels
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -346,7 +433,8 @@ When requests meet
    * - a live start and a replay on the buffer context
      - The live frame starts, and the buffer part shown in the next cycle has one word less.
    * - frames of one channel start on both lines
-     - Line A's frame starts live and line B's is stored.
+     - Both start live, each with its own id, and the landings keep at most one of them, line A
+       first when both land in one cycle.
    * - verdicts of two frames
      - Both are broadcast in the cycle, one in each mask or both in one.
    * - host write of CHAN_EXPECTED and any change of that channel's number
@@ -573,7 +661,9 @@ In ``tbt_line_arb_standby_replay_trailing_its_copy`` both lines carry back-to-ba
 to 619 bytes, B about 40 cycles behind A, and every second copy on A is bad. Each of B's standbys is
 then replayed while its own copy is still arriving, so the replay catches up with the buffer's writer
 and its last part is read only after the frame's ``eof`` is stored. Since A is always first and no
-frame is lost, ``gap`` must stay low for the whole test. The ``_backpressure`` variant also holds
+frame is lost, ``gap`` must stay low for the whole test. Every replay that has caught up with its
+writer, with room for two words in its tail, must take its last part in the cycle that Replay timing
+gives, and at least 8 such replays must be seen. The ``_backpressure`` variant also holds
 back buffer parts at random.
 
 At the end of every test the ``arb_time_stat`` pulses must add up to CHAN_DUPLICATES and CHAN_GAPS
@@ -617,6 +707,16 @@ The directed tests of both lines live name the context each frame must be delive
    * - ``tbt_line_arb_epoch_ids``
      - Two channels at a time, one first on each line, a quarter of the first copies bad. The id
        checks above run on every new frame, and three ids must be held at once.
+   * - ``tbt_line_arb_start_at_first_word``
+     - A's N is live and B has lost it. B's N+1 starts from two cycles before N's close to three
+       after it, in lane 0 and in lane 4. It must come from ``CTX_LIVE_B`` when its ``sof`` beat is
+       two or more cycles after the close and from the buffer otherwise. Then B leads by a frame,
+       so that A's copy of N starts in the same cycle as B's N+1, in all four pairs of start lanes.
+       B's N and N+1 must both come from ``CTX_LIVE_B``.
+   * - ``tbt_line_arb_all_live_clean_lines``
+     - 150 frames of two channels, good on both lines and in order, back to back at full rate in
+       random start lanes, with one line 0 to 60 cycles behind. Every frame must come from a live
+       context.
    * - ``tbt_line_arb_late_verdict_after_replay``
      - Line B's copies carry bytes past their UDP length, so their verdict comes 30 cycles after
        their last payload word. B's standby is replayed while it arrives and is taken whole before

@@ -178,8 +178,7 @@ ready when all of these hold in the cycle:
 
 * it has not started and its hold is over (an early entry is held for its first cycle in the
   queue),
-* its ``dep`` is empty after this cycle's good mask, or its ``verify`` bit is clear and the table
-  of standing orders has at least two free entries (see Standing orders),
+* its ``dep`` is empty after this cycle's good mask, or its ``verify`` bit is clear,
 * its ``dep`` does not meet this cycle's bad mask, and ``risk_ord_kill`` is low.
 
 In a cycle in which the port is free, the oldest ready entry starts, with one exception: after a
@@ -238,18 +237,27 @@ An order whose last FCS byte leaves (cycle D) while its ``dep`` is not empty, af
 of cycle D, stands. It is kept with its pair, session, instrument, order ID and the remaining
 ``dep`` in a table of 16 standing orders. A good verdict clears its bits, and the entry retires
 when the ``dep`` empties. A bad verdict that meets the remaining ``dep``, in cycle D or later, sets
-the pair HALTED on ``ord_lane_halt`` and raises EVT_UNVERIFIED_SEND, one pair a cycle, and
-UNVERIFIED_SENDS counts it. When the same verdict also aborts the order on the wire, its
-EVT_ORDER_ABORT comes first.
+the pair HALTED on ``ord_lane_halt`` and raises EVT_UNVERIFIED_SEND, and UNVERIFIED_SENDS counts
+it. When the same verdict also aborts the order on the wire, its EVT_ORDER_ABORT comes first.
 
-The table never loses an order. A cut-through order with a non-empty ``dep`` is ready only while
-at least two entries are free: one for the order that may still be recording in the cycle of the
-start, and one for itself. When the table is fuller, such orders wait in the queue as if they were
-in verify mode, and orders with an empty ``dep`` pass them. Good verdicts free the entries. The
-size covers live frames of the default MAX_FRAME_LEN: such a frame is on its line for about 191
-cycles and an order takes 18, so about 11 orders can leave while its verdict is pending. A frame
-that stays open longer, such as a long frame delivered from a replay buffer while both lines are
-busy, can fill the table, and its orders then wait for verdicts.
+An order that stands while all 16 entries are taken at the start of cycle D is kept by its pair
+instead. Each pair has one mask of the ids that its orders kept this way still wait for. The
+order's remaining ``dep`` is ORed into it, good verdicts clear bits, and a bad verdict that meets
+the mask clears it and marks the pair to be halted. A marked pair is halted once, however many of
+its orders were kept by pair and however often it is marked again before its halt leaves. A mark
+in the cycle its halt leaves starts a new one. The EVT_UNVERIFIED_SEND of such a halt has bit 0 of
+``flags`` set, ``id`` 0, the pair in ``aux`` [7:0] and zero in the other fields, and it counts once
+in UNVERIFIED_SENDS. A pair can have orders in the table and a mask at once, and it is then halted
+once for each table entry and once for its mask.
+
+The halts leave on ``ord_lane_halt`` one a cycle: a parity halt first, then the table's halted
+entries, lowest entry first, then the marked pairs, lowest pair first. A halt waits while the event
+register of unverified sends is still full. So nothing waits for room, and a cut-through order
+starts as soon as it is the oldest ready entry, however long its frames stay open. For example, with
+one id open for 400 cycles, 20 cut-through orders that depend on it, each pushed to an idle port,
+start one cycle after their push (start word in t+3). The first 16 take the table and the other 4
+are kept by pair. The bad verdict then halts the 16 table pairs and after them each marked pair
+once.
 
 Bad verdict and abort
 ^^^^^^^^^^^^^^^^^^^^^
@@ -283,7 +291,11 @@ A parity error in the body word or in the session header bank, or a session with
 header, is found in S-1, the cycle in which the body word arrives and the start word waits in the
 MAC's input register. The start word is held back, so the port shows nothing of the frame.
 ``ord_risk_done`` shows the order with ``aborted = 1`` in S, two cycles after the start. For a
-parity error the pair is halted and EVT_PARITY is raised after EVT_ORDER_ABORT. A cancelled order
+parity error the pair is halted and EVT_PARITY is raised after EVT_ORDER_ABORT. The
+EVT_ORDER_ABORT of such an order carries the order's own ``epoch`` as pushed in [39:32] and in
+[47:40] its ``dep`` with the good verdicts up to cycle S-1 cleared, the same ``dep`` that
+``ord_risk_done`` shows. A bad verdict that meets the ``dep`` in S-1 takes precedence, so the
+abort then has reason 1 and the parity error is not reported. A cancelled order
 has taken its session's IP_ID and its ORDER_ID, so the next order carries the following values,
 but it leaves ``snd_nxt`` unchanged. A parity error in a host frame's store word aborts that frame
 with the abort word in place of the word.
@@ -547,7 +559,7 @@ in bits [9:8] and instrument in bits [25:16].
      - time of day at the start word, 0 if it never left
      - order ID in [31:0], epoch in [39:32], ``dep`` in [47:40]
    * - EVT_UNVERIFIED_SEND
-     - 0
+     - bit 0: pair kept by mask
      - order ID [15:0]
      - pair, session, instrument
      - epoch in [7:0], ``dep`` at the bad verdict in [15:8]

@@ -242,8 +242,8 @@ superset of the older one. The newest version is the pair's view.
      - The decision reads the newest version, so its mask contains that version's mask. When the
        two masks are equal, the write replaces the newest version. When the decision's mask is
        larger, the write adds a version with that mask. A mask has two ids at most, so a third
-       speculative version is never needed. If one would be (a leg moved to another channel while
-       frames were open), the message neither acts nor arms.
+       speculative version is never needed. A leg moved to another channel holds its pair until
+       the frames it depended on have closed (see Leg remaps), so no decision meets a third id.
    * - Bad verdict
      - Every version whose mask holds a bad id is dropped.
    * - Good verdict
@@ -269,7 +269,7 @@ of these holds:
 
 * the message is valid and its mask meets no bad id, and z is valid (both legs present, the active
   bank committed and its parity good, no parity error in the message, neither leg marked by a
-  remap),
+  remap and the pair not held after one),
 * neither leg's inhibit bit is set (crossed or parity error in the book),
 * neither leg's channel is stale or in a gap on ``arb_all_chan_status`` in cycle 19,
 * the mode is not off, no action is in flight and the pair is not halted,
@@ -481,8 +481,8 @@ pair until all of it has been copied for the new instrument. The book drives the
    the instrument.
 
 No leg is marked after reset. A decision in cycle 20 finds the pair marked when either leg was
-marked at the start of the cycle, and a z taken while marked is not valid. The pair then neither
-acts nor arms. The trigger state is not touched.
+marked at the start of the cycle or the pair was held (see below), and a z taken while marked is
+not valid. The pair then neither acts nor arms. The trigger state is not touched.
 
 The refresh takes the 13-cycle path of a message and occupies its own slot only. In cycle 9 it
 writes its leg into the mirror:
@@ -517,11 +517,28 @@ therefore send a refresh after the last remap of a leg, and every refresh must c
 instrument that the slot names when the refresh is sent. It may send one refresh after every
 remap, and then the refresh that follows the last remap clears the mark.
 
+While a leg is marked, the lane also collects the open frames that its pair depends on: every id
+in the masks of the pair's speculative versions, and the open writer of the marked leg's mirror
+entry up to the cycle in which the leg's refresh writes the mirror. Each collected id leaves at its
+verdict, good or bad. The pair is held, as if marked, from the second cycle after the remap until
+the refresh has cleared the mark and every collected id has had its verdict. A frame of the leg's
+old channel therefore never meets a frame of its new channel in one decision, and no mask needs a
+third id. A marked pair writes no version, so the set only grows by the leg's writers up to the
+refresh, and the hold ends when the last of them has had its verdict. The writer of the refresh
+itself and the frames of the new instrument behind it are not collected.
+
+For example, leg A is on channel 0 and leg B on channel 1, frames X (id 1) and Y (id 2) are open,
+and the pair holds a version with mask 0110. The host moves leg B to an instrument of channel 2.
+After the refresh, a message of frame Z (id 3) on the new instrument crosses the entry level, and
+its mask would be 1110. The pair is held, so it neither acts nor arms. Once both X and Y have their
+verdicts the hold ends, and the next such message enters with the mask 1000.
+
 An action decided before the leg was marked goes on. It keeps the old instrument, takes its risk
 result in cycle 23, and its orders hold the pair through the queue as usual. A pair in a pending
 state stays there until its fill, reject or timeout, so the host usually remaps a leg while its pair
 is flat. The host should also remap a leg only while no frame of its old or new channel is open.
-Otherwise the leg can see a second open writer, whose data the first writer's verdict then decides.
+The hold keeps the decisions to two ids, but the leg's mirror entry can still see a second open
+writer, whose data the first writer's verdict then decides.
 
 Parameters
 ^^^^^^^^^^
@@ -835,9 +852,18 @@ lane 0.
    * - [23:16]
      - PARITY_ERRORS
      - Messages of this lane that met a parity error, saturating.
-   * - [31:24]
+   * - [28:24]
      - EVENT_DROPS
-     - Events this lane dropped, saturating.
+     - Events this lane dropped, saturating at 31.
+   * - [29]
+     - REMAP_A
+     - Leg A is marked by a remap.
+   * - [30]
+     - REMAP_B
+     - Leg B is marked by a remap.
+   * - [31]
+     - REMAP_WAIT
+     - The pair is held after a remap until the frames it depended on have their verdicts.
 
 Events
 ^^^^^^
@@ -1001,6 +1027,17 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        overtaken by a second remap that clears nothing, speculative refreshes whose epoch turns bad
        (committed top left) and closes good (view kept), and an action decided before the remap
        that takes its risk result. No event is raised.
+   * - tbt_pair_lane_remap_hold
+     - The example under Leg remaps: leg B moved to channel 2 while X and Y are open, with the
+       pair's versions at 0100 and 0110. REMAP_B and REMAP_WAIT are read back, a crossing of Z is
+       held after the refresh while X and Y are open and while X alone is, and once both have
+       closed good the next crossing enters with the mask 1000 on the new instrument.
+   * - tbt_pair_lane_gap
+     - Pairs with leg A, leg B or both on channel 1 and one pair on channel 2. A gap on channel 1
+       shown for one cycle holds back the decision of the next cycle only, through either leg,
+       while the decisions one cycle before and after it act and the held pair acts on its next
+       message. A gap shown for four cycles holds back four cycles of decisions on the channel,
+       while the pair on channel 2 decides and acts inside them.
    * - tbt_pair_lane_parity_inject
      - PARITY_INJECT for the limits, a parameter bank and the mirror: read-back and self-clearing,
        EVT_PARITY with its RAM bit for every message on the pair, the PARITY_ERRORS count and one
@@ -1044,8 +1081,10 @@ of the pair's row, at most two ids in an action's mask, versions nested (at most
 an empty mask, the older mask strictly inside the newer), verdict masks that share no bit, and the
 host and event handshakes. It also asserts that every update writing a cooldown deadline leaves its
 version disarmed, which the cooldown compare taken one cycle early relies on, that the gap bits of
-``arb_all_chan_status`` are known in every cycle, and that no decision acts on a pair whose leg's
-channel showed a gap in the cycle before.
+``arb_all_chan_status`` are known in every cycle, that no decision acts on a pair whose leg's
+channel showed a gap in the cycle before, and that the status register the decision uses holds the
+stale and gap bits of exactly the cycle before, so that a one-cycle gap holds back the decisions of
+one cycle.
 
 In every test the testbench also checks that the cooldown compare taken one cycle early equals the
 compare of the version the decision reads, whenever that version is armed and has a deadline

@@ -83,7 +83,8 @@ rest of this section cycles are those of an action that is not early.
    * - Reason bit
      - The action fails when
    * - inhibit
-     - a leg's lane reported it, or a parity fault in cycle 21 covers the pair (see Parity).
+     - a leg's lane reported it, a parity fault in cycle 21 covers the pair (see Parity), or the
+       pair number is ``NUM_PAIRS`` or more.
    * - price, qty, notional, collar
      - a leg's lane reported it in ``precheck_fail``.
    * - position
@@ -130,18 +131,17 @@ Each pushed entry is filled in as follows.
      - Zero.
 
 Everything an action needs is sampled in cycle 21 except what the actions just ahead passed,
-which is only known at the end of that cycle. Cycle 21 therefore works out each leg's room and
-what each lower lane and each lane of the actions ahead would take of it. Cycle 22 checks every set
-of lower lanes that could pass, with the legs that the actions just ahead pushed, and picks the
-real set lane by lane. The passes of one cycle thus reach the next cycle's decisions through one
-select and the lane-order muxes.
+which is only known at the end of that cycle. Cycle 21 therefore works out, for every set of lower
+lanes that could pass, each leg's room and the free tokens and queue slots that would be left, and
+also what each lane of the actions just ahead would take of each leg's room. Cycle 22 compares
+these with what every subset of the actions just ahead takes, and picks the real subset and set
+lane by lane. The passes of one cycle thus reach the next cycle's decisions through one select and
+the lane-order muxes.
 
-The verdict masks come late in the cycle, so the gate keeps them away from its sums. Cycle 21 sums
-the pushes of cycles 19 to 21 as they stood before that cycle's masks, and marks each one that the
-bad mask of cycle 21 drops. Cycle 22 gives the marked pushes back from registers. It also makes
-every check once for each subset of the actions just ahead, and the bad mask of cycle 22 only
-selects the results of the subset whose pushes survive it. The outcome is the same as if every
-record applied the masks before its sums, as described under Verdicts.
+Cycle 21 leaves out of its sums the pushes that its own bad mask drops. The bad mask of cycle 22
+only selects the results of the subset of the actions just ahead whose pushes survive it. The
+outcome is the same as if every record applied the masks before its sums, as described under
+Verdicts.
 
 Verdicts
 ^^^^^^^^
@@ -274,22 +274,22 @@ whose cycle 22 comes after the change fails with the kill or heartbeat bit.
 Let ``w`` be the cycle in which the gate's window takes a write that sets the kill bit (the first
 cycle of the request on ``host_req``). The switch is set from ``w+1``, the last push is shown in
 ``w+1`` and ``risk_ord_kill`` is high from ``w+2``. The order builder starts an order at the
-latest in ``w+1``, and its start word (/S/) is on ``ord_txd`` three cycles after its start, so the
-last /S/ word of a new order is on ``ord_txd`` no later than cycle ``w+4``. For the heartbeat let
-``h`` be the cycle in which the last HEARTBEAT write was taken and W the window. The lapse shows
-from cycle ``h+W+2`` (STATUS bit 1), the last push is in that cycle, ``risk_ord_kill`` is high from
-``h+W+3``, and the last /S/ word of a new order is no later than ``h+W+5``. The order already on the
-wire finishes. The push and ``risk_ord_kill`` cycles are measured in the unit testbench
-(``tbt_risk_stop_bound``). The three cycles from a start to /S/ are taken from the order builder's
-specification and are not measured here.
+latest in ``w+1``, and its start word (/S/) is on ``ord_txd`` two cycles after its start (see Order
+timing in the order builder's section), so the last /S/ word of a new order is on ``ord_txd`` no
+later than cycle ``w+3``. For the heartbeat let ``h`` be the cycle in which the last HEARTBEAT write
+was taken and W the window. The lapse shows from cycle ``h+W+2`` (STATUS bit 1), the last push is
+in that cycle, ``risk_ord_kill`` is high from ``h+W+3``, and the last /S/ word of a new order is no
+later than ``h+W+4``. The order already on the wire finishes. The push and ``risk_ord_kill`` cycles
+are measured in the unit testbench (``tbt_risk_stop_bound``). The two cycles from a start to /S/
+are taken from the order builder's specification and are not measured here.
 
 Positions
 ^^^^^^^^^
 
 The gate keeps the committed position of every instrument, a copy of each instrument's four pair
 slots (the same values as in the book's instrument table), and for each lane a mirror holding the
-position of both legs of each of its 64 rows. Positions change only through one update stage,
-which takes one operation a cycle:
+position of both legs of each of its rows (64 at 256 pairs). Positions change only through one
+update stage, which takes one operation a cycle:
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +321,8 @@ all the same. The book then copies the
 instrument's limits and prices into the pair rows and lifts the pair's remap inhibit. To move a
 pair's leg to another instrument, the book sends the old instrument's slots with that slot cleared
 and then the new instrument's slots. Until then the mirror row holds the old instrument's
-position.
+position. A slot with a row past the lane's last one (only possible with fewer than 256
+pairs) writes no mirror row, and a lane read of such a row answers zero.
 
 ``lane_risk_pos_rd`` in cycle ``t`` asks for both legs of a row, and ``risk_lane_pos`` shows them in
 ``t+1``. An order done shown in cycle ``d`` is in the position read in cycle ``d`` (shown in ``d+1``)
@@ -354,16 +355,32 @@ inhibit bit, until the entry is written again. Every other pair keeps trading.
    * - global bucket
      - continuously
      - Every pair, until GLOBAL_DEPTH or GLOBAL_PERIOD is written.
-   * - slots
+   * - slots, one copy
+     - by every update of the instrument
+     - The pairs the good copy names, until the book's next slot update of the instrument.
+   * - slots, both copies
      - by every update of the instrument
      - Every pair, until the host clears PARITY_FAULT bit 0.
 
 A position read with bad parity is used as read, and the update writes the result back with its
 parity still wrong, into the position table and into every mirror row it writes. The entry and its
 rows therefore stay faulty however many orders are done on it, and each pair they name stays
-stopped. A slot row with bad parity cannot say which pairs it names, so the update writes no mirror
-row and every pair stops. The book's next slot update of that instrument writes the row again, and
-the host then clears the fault.
+stopped.
+
+Each slot row is stored twice, each copy with its own parity bit, so a single-bit fault leaves one
+good copy. When an update finds one copy bad it raises EVT_PARITY, goes on with the good copy
+(positions and mirror rows change as for a healthy row, and a host operation answers without
+error) and stops each pair that the row names. The pairs stay stopped, and every later update of
+the instrument reports the row again, until the book's next slot update of the instrument writes
+the row. That update lifts the stop of every pair that the old row or the new row names. For
+example, instrument 152 is leg A of pair 11 (lane 3, row 2). An order done on 152 finds the first
+copy of its slot row bad. From the cycle after that update, every action of pair 11 fails with the
+inhibit bit and PAIR_LEVEL of pair 11 shows bit 16, while pairs 8 to 10 keep trading. When the book
+sends the slots of 152 again, pair 11 trades from the cycle ``risk_book_slot_done`` pulses.
+
+When both copies are bad the row cannot say which pairs it names, so the update writes no mirror
+row and every pair stops (PARITY_FAULT bit 0). The book's next slot update of that instrument
+writes the row again, and the host then clears the fault.
 
 POS_SET takes the instrument in bits [9:0] and writes ADJUST_QTY as the position, with good
 parity, into the table and the mirror rows the slots name, which lifts the stop. It applies only to
@@ -375,7 +392,8 @@ host should set the position once those have gone (the pairs' orders are at most
 entries) from its own record of fills.
 
 PARITY_INJECT tests the checks. While one of its bits is set, the next write to that table stores
-its parity inverted, and the bit then clears itself. A position write is an update of any
+its parity inverted, and the bit then clears itself. Bit 1 inverts the parity of both copies of a
+slot row, and bit 5 that of the second copy only. A position write is an update of any
 instrument, a slot write is the next slot update from the book, a mirror write is the next update
 that writes mirror rows (all rows it writes are inverted), and the pair table and global bucket
 are written by the host.
@@ -444,7 +462,8 @@ Host window
 ADJUST_COMMIT, POS_SET and POS_READ take the instrument in bits [9:0] and answer when the update
 stage has done the operation. They answer with an error for an instrument past the last one (only
 possible with fewer than 1,024 instruments) and when an entry they read has a parity error, except
-that POS_SET answers with an error when the position has none. Any offset not listed answers with
+that POS_SET answers with an error when the position has none. A slot row with one good copy
+counts as healthy here. Any offset not listed answers with
 an error.
 
 .. list-table:: Risk window (0x7)
@@ -471,8 +490,9 @@ an error.
      - PARITY_FAULT
      - W1C
      - 0x00000000
-     - Faults by table. Bit 0 slot row (write one to clear), bit 1 global bucket, bit 2 some pair
-       stopped by a position or mirror, bit 3 some pair table row.
+     - Faults by table. Bit 0 slot row with both copies bad (write one to clear), bit 1 global
+       bucket, bit 2 some pair stopped by a position, mirror or slot row, bit 3 some pair table
+       row.
    * - 0x000C
      - HEARTBEAT
      - WO
@@ -487,8 +507,9 @@ an error.
      - PARITY_INJECT
      - RW
      - 0x00000000
-     - Inverts the parity of the next write of a table. Bit 0 positions, bit 1 slots, bit 2
-       mirrors, bit 3 pair table, bit 4 global bucket. Each bit clears when used.
+     - Inverts the parity of the next write of a table. Bit 0 positions, bit 1 slots (both
+       copies), bit 2 mirrors, bit 3 pair table, bit 4 global bucket, bit 5 slots (second copy
+       only). Each bit clears when used.
    * - 0x0020
      - GLOBAL_DEPTH
      - RW
@@ -553,14 +574,15 @@ an error.
      - PAIR_LEVEL
      - RO
      - 0x00000000
-     - Committed tokens of each pair in bits [7:0], bit 16 stopped by a position or mirror, bit 17
-       its table row has a parity error. 256 entries, stride 0x4.
+     - Committed tokens of each pair in bits [7:0], bit 16 stopped by a position, mirror or slot
+       row, bit 17 its table row has a parity error. One entry per pair, so 256 entries, stride 0x4
+       at the default size.
    * - 0x0800
      - PAIR_TABLE
      - RW
      - 0x00000000
-     - Each pair's PERIOD in pair ticks in bits [15:0] and DEPTH in bits [23:16]. 256 entries,
-       stride 0x4.
+     - Each pair's PERIOD in pair ticks in bits [15:0] and DEPTH in bits [23:16]. One entry per
+       pair, so 256 entries, stride 0x4 at the default size.
 
 .. list-table:: SLOT_DATA fields (lane ``l`` in bits [8l+7:8l])
    :header-rows: 1

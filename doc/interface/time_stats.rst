@@ -131,8 +131,9 @@ a write therefore gives the counts since the previous one, and no error is lost 
    * - TIME_ERR_CHANNEL_MISMATCH
      - ``book_time_stat.foreign``
      - A price or size token dropped because its instrument belongs to another channel (an
-       EVT_CHANNEL_MISMATCH). The input is one bit, so a price token and a size token dropped in
-       the same cycle add one.
+       EVT_CHANNEL_MISMATCH). The book pulses the bit once for each such event and spreads a
+       price and a size token dropped in one cycle over two cycles, so each dropped token adds
+       one.
 
 A frame with several reasons adds one to each counter whose reason bits it has, and one only, so a
 frame with both ``fcs`` and ``xgmii_error`` adds one to TIME_ERR_FCS_A. Verdicts with no reason bit
