@@ -14,8 +14,8 @@ Features not yet built
   the order builder about 67,000) it stays several times what one run of the flow takes on this
   machine. The risk gate at the reduced pair count, the order builder and the message extractor
   were laid out on this tree, and the line arbiter, book, lane 0, receive line A, time and
-  statistics and control unit on the RTL before this round of changes (the lane's multipliers,
-  the book and the line arbiter have changed since), each with every net routed, no router DRC
+  statistics and control unit on earlier RTL (the lane's multipliers, the book and the line
+  arbiter have changed since), each with every net routed, no router DRC
   violation, no negative setup or hold slack at WC and BC and its routed netlist proved equal to
   its RTL (figures in the README).
   Each unit's ports carry the SDC's budget of 30% of the period, so the layout does not time the
@@ -23,8 +23,8 @@ Features not yet built
   stand for the repeated units, and the reset synchronizer (two flops) is not laid out alone.
   ``make pnr`` has not been run as one call.
 - The gate-level ``top_one_pair`` and the reset check from unknown values passed on the netlist of
-  the RTL before this round of changes (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and
-  were not repeated on the landed RTL, because the reduced ``tbt_top`` took about 90 minutes to
+  earlier RTL (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and were not repeated on this
+  tree, because the reduced ``tbt_top`` took about 90 minutes to
   synthesize on the loaded machine.
 - Two of the five formal properties are not proved in full, and a third only under an unproved
   rule. Delivery once and in order is proved to a depth of 10 cycles only, without gaps, host
@@ -48,7 +48,7 @@ Targets not yet met or measured
   products. Taking the bad mask off cycle 21's sums again (summing from registers and selecting by
   the mask) and registering ``risk_lane_pos`` before the lane's total are the next steps.
   Synthesis relaxes the whole clock when one path is out of reach, so the other figures are not
-  final. One full-size attempt was made on the rewritten arithmetic, where two were asked for.
+  final. Full-size synthesis was run only once on the rewritten arithmetic.
 - The risk gate alone (``make synth SYNTH_TOP=tbt_risk SYNTH_LIST=rtl/tbt_risk.f``) misses by
   223 ps in cycle 21, from ``lane_risk_action`` and ``arb_all_verdict`` to the registered room of
   each set. At the unit level these inputs carry the SDC's input budget of 30% of the period,
@@ -59,8 +59,11 @@ Targets not yet met or measured
   from the token's instrument to the instrument RAM's read address), down from +138 ps since a
   host access can take a buffer token's cycle. It is well inside the 0.4 ns that results varied by
   between runs of nearly the same RTL.
-- The Verilator results of the new top-level cases come from ``make coverage`` only. Their
-  Verilator builds did not finish during development on the loaded machine.
+- The Verilator results of the top-level cases ``inhibit_gap``, ``inhibit_crossed``,
+  ``inhibit_band``, ``inhibit_band_sizes``, ``risk_fail_price``, ``queue_full``,
+  ``abort_no_header``, ``wait_start``, ``book_route_copy``, ``live_same_start`` and
+  ``remap_refresh`` come from ``make coverage`` only. They have no result from
+  ``make test SIM=verilator``, whose build of the top did not finish for them.
 - The sequence field must end within the first two payload words for a live frame's landing. A
   later field sends the winner through the replay buffer.
 
@@ -98,7 +101,7 @@ Weaknesses found by reasoning
 - The remap hold can last longer than needed, because it also waits for the frames of the pair's
   other leg and for frames written to the moved leg before its refresh. A leg's mirror entry can
   still see a second open writer if the host remaps while frames are open. EVENT_DROPS in
-  PAIR_STATUS now has five bits and saturates at 31, to make room for the remap bits.
+  PAIR_STATUS has five bits and saturates at 31, to make room for the remap bits.
 - The line arbiter decides at a frame's first word whether it starts live. A frame whose ``sof``
   beat comes in the cycle of its channel's re-sort, with its sequence field in its second word,
   wins at its landing and is replayed, so its orders miss cycle 26. This needs the previous frame
@@ -146,7 +149,7 @@ Verification gaps
   earlier than the cycle the risk window takes the write, and no placing reaches the last allowed
   start word (w+3), so they check a looser bound than the specification's.
 - The deliberate test bugs M43 and M52, drawn in the new logic, left the table because their lines
-  were rewritten; each was equivalent. M32 left the table because the risk gate's carry-save
+  were rewritten, and each was equivalent. M32 left the table because the risk gate's carry-save
   function it pointed at is gone. M13 and M20 are proved equivalent by eqy in ``make mutants``, so
   no waiver is in use.
 - The Murphi models were not run again after the RTL of both lines live was written, and their
@@ -156,8 +159,7 @@ Verification gaps
 - Two cover points are reached only by unit tests, not at the top level: ``standing_table_near_full``
   (live frames alone allow about 11 standing orders, so a stalled replay is needed) and
   ``parity_order_host_store`` (the order window's PARITY_INJECT has no bit for the host frame
-  store). ``unit_event_queue_full`` is a unit's point by design. The new ``pair_remap_held`` point of
-  the lane is not in the cover point list.
+  store). ``unit_event_queue_full`` is a unit's point by design.
 - The cover points of latency, rollback, replay, forwarding and the other outcomes that only the
   model can judge are still written by the post-checks to ``cover.txt`` and are not covergroups.
   ``kill_on_wire`` and ``heartbeat_lapse_on_wire`` are taken at the cycle the event is taken, not
@@ -168,12 +170,12 @@ Verification gaps
   tokens and the epoch ids of replays unchecked.
 - A bad verdict that arrives while the last beat of a good replay still waits for the extractor is
   broadcast at once, and that beat is taken after it. No test covers this case.
-- These specification changes have unit tests but no top-level case yet: the risk gate's slot row
-  with one bad copy, orders kept by pair past a full standing-order table (and their
+- These rules of the specification have unit tests but no top-level case yet: the risk gate's slot
+  row with one bad copy, orders kept by pair past a full standing-order table (and their
   EVT_UNVERIFIED_SEND with flags bit 0), the remap hold and its PAIR_STATUS bits, and the fields of
   an ORDER_ABORT for an order cancelled by a parity error.
-- ``tbt_pair_lane_exact_math`` does not check r's latency on its own; a build with both multipliers
-  a cycle short failed only on z.
+- ``tbt_pair_lane_exact_math`` does not check r's latency on its own. A build with both
+  multipliers a cycle short failed only on z.
 
 Open questions of the specification
 -----------------------------------

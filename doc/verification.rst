@@ -374,10 +374,11 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 ``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
-The figures of the last full run of ``make coverage`` (every test, unit and top level, with the
-exclusions above, over 393 passing runs; a second seed of ``top_one_pair`` failed in that run on the
-control checker's reset check at the first clock edge, which has since been changed, so its data
-was not counted):
+The figures below are of an earlier full run of ``make coverage``, over 393 passing runs of every
+test then listed, unit and top level, with the exclusions above. A second seed of ``top_one_pair``
+failed in that run on the control checker's reset check at the first clock edge, which was changed
+after it, and its data was not counted. The block figures in the README's Measured results come
+from a later run over 418 passing runs, whose figures per unit are not given here.
 
 .. list-table::
    :header-rows: 1
@@ -808,8 +809,9 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - not run
      - The gap held back the decisions that sampled its first and last shown cycles, and not those
        that sampled the cycle before it or the cycle after it. The slot commit of remap_refresh
-       answered 17 cycles after its scripted cycle. The Verilator build of these cases did not
-       finish in the time given to this run, so they have no Verilator result yet
+       answered 17 cycles after its scripted cycle. The Verilator build of the top did not finish
+       for these cases, so they have no result from ``make test SIM=verilator`` (see the known
+       issues)
    * - inhibit_band_sizes
      - fail (known)
      - not run
@@ -826,9 +828,9 @@ the test runner and from Verilator 5.052 with the same options and random initia
 Deliberate test bugs of the lane
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Two faults were applied by hand to a copy of the tree, never to the product, to show that the
-lane's newer unit tests catch them. They are deliberate test bugs and are not rows of the mutant
-table.
+Two faults were applied to a copy of the tree, never to the product, to show that the lane's unit
+tests ``tbt_pair_lane_gap`` and ``tbt_pair_lane_remap_hold`` catch them. They are deliberate test
+bugs but not rows of the mutant table, so no make target runs them again.
 
 .. list-table::
    :header-rows: 1
@@ -846,8 +848,9 @@ table.
    * - The pair is not held after a remap for the collected frames (the wait term removed from
        the lookup of the next decision's row)
      - tbt_pair_lane_remap_hold
-     - Fails in the simulator (Verilator was not run on it): the crossing of Z acts while X and Y are open,
-       and no action comes from the crossing after the hold, since the pair is still in flight.
+     - Fails in the simulator, where the crossing of Z acts while X and Y are open and no action
+       comes from the crossing after the hold, because the pair is still in flight. Verilator was
+       not run on it.
 
 Deliberate test bugs of the inhibit causes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -904,7 +907,7 @@ case. Its last run, on the RTL of the tree with these rows, in the simulator:
      - ``top_risk_pending_timeout``
      - fails (caught)
 
-The risk gate's newer rule, that a fault in one copy of a slot row stops only the pairs that row
+The risk gate's rule that a fault in one copy of a slot row stops only the pairs that row
 names, has a unit test (``tbt_risk_parity``) but no top-level case yet, so it has no row here.
 
 Formal proofs

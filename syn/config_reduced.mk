@@ -1,4 +1,4 @@
-# Layout flow settings of tbt_top at the reduced sizes of make pnr
+# Layout flow settings at the reduced sizes of make pnr
 
 # Reduced sizes, in powers of two, large enough for the top-level one-pair case
 REDUCED_INSTRUMENTS = 16
