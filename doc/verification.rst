@@ -932,7 +932,7 @@ matches.
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
 given with it under Delivery proof. Four close by k-induction, whose length is given, and one by
-property-directed reachability (``abc pdr``). Where the units' own state does not make the property
+property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
 the proof covers, so a proof with cut points also holds for the real design.
@@ -951,47 +951,43 @@ the proof covers, so a proof with cut points also holds for the real design.
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 236 s (smtbmc, yices)
+     - 49 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
        same bounds hold from h+W+3 and h+W+5.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 222 s (smtbmc, yices)
+     - 75 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
        ``ord_all_queue`` and on ``risk_ord_push`` together
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
-     - 335 s (abc pdr)
+     - 218 s (abc pdr, one output)
    * - ``book_rollback``
      - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
        committed copy is as before the frame, and every checked read from V+2 on merges into
        exactly that state (view and committed copy)
      - ``tbt_book_array`` (the price and the size rows)
      - 5 steps
-     - 296 s (smtbmc, yices)
+     - 78 s (smtbmc, yices)
    * - ``risk_rollback``
      - While a bad frame is open and up to its rollback, no write reaches the risk gate's position
        table, slot table or lane mirrors, and no bucket level falls other than to its depth
      - ``tbt_risk_host`` (tables and buckets of the risk gate)
      - 3 steps
-     - 7 s (smtbmc, yices)
+     - 2 s (smtbmc, yices)
 
-The run times were measured with ``make formal FORMAL_JOBS=1``, one proof at a time on a shared
-machine with a load of about 28, which passed all three in 8.5 minutes. A later run with
-``FORMAL_JOBS=2`` passed them in 6 minutes (49 s, 78 s and 342 s). With the default of one job a
-proof the target takes as long as its longest proof. Much of each run is the elaboration through
-``read_slang``. After the frame monitor, the stop bound and the risk gate's pair count changed, six
-proofs were run again with ``make formal
-FORMAL='^(book_rollback|risk_rollback|risk_rollback_cover|book_rollback_cover|order_frame|risk_order_stop)$'
-FORMAL_JOBS=2``, which passed all six in 9 minutes on the shared machine at a load of about 45:
-``order_frame`` 236 s, ``risk_order_stop`` 222 s, ``book_rollback`` 296 s, ``risk_rollback`` 7 s
-and the two covers 6 s and 7 s. The table gives these figures for the proofs run then. The whole
-target was not run again after them, and ``risk_order_pass`` and the delivery proofs keep their
-earlier figures.
+The run times were measured with ``make formal`` (eight jobs) on an eight-core machine that was
+running other work at the same time, which passed all nine runs in 4 minutes. ``risk_order_pass``
+was then run again alone with ``make formal FORMAL='^risk_order_pass$'`` at a load of about 14,
+after its engine was given one output for all its assertions (ABC's ``orpos`` ahead of ``pdr``).
+It took 218 s, of which 50 s were the reachability search and the rest the elaboration. With one
+output per assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its
+run time followed the machine's load, and one run of the whole target in CI timed out at 900 s.
+Much of each run is the elaboration through ``read_slang``.
 
 The same properties in simulation are these bound checker assertions:
 

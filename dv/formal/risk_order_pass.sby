@@ -1,8 +1,10 @@
 [options]
 mode prove
 
+# One output for all assertions, so the run does not depend on the per-output time-outs
+# of the anytime schedule
 [engines]
-abc pdr
+abc orpos; pdr
 
 [script]
 read_slang tbt_pkg.sv tbt_ram_1rw.sv tbt_ram_1rw_tiles.sv tbt_ram_1r1w.sv tbt_ram_1r1w_tiles.sv tbt_reset_sync.sv tbt_fifo.sv tbt_risk_pkg.sv tbt_risk_pos.sv tbt_risk_bucket.sv tbt_risk_host.sv tbt_risk_sum.sv tbt_risk_check.sv tbt_risk_push.sv tbt_risk_evt.sv tbt_risk.sv tbt_order_pkg.sv tbt_order_queue.sv tbt_order_store.sv tbt_order_host.sv tbt_order_build.sv tbt_order_mac.sv tbt_order_events.sv tbt_order_tx.sv tbt_risk_order_fv.sv --top tbt_risk_order_fv -G PROOF=3
