@@ -8,6 +8,13 @@ package tb_risk_model_pkg;
     tbt_risk_result_t [NUM_LANES-1:0]   result;
   } gate_out_t;
 
+  // Side and quantity of each pushed leg, kept apart from its entry because the
+  // entry's signed quantity cannot hold a buy of 2^31 or more
+  typedef struct packed {
+    tbt_order_side_e  side;
+    logic [QTY_W-1:0] qty;
+  } push_size_t;
+
   class risk_model;
 
     // Configuration as the host wrote it
@@ -46,6 +53,7 @@ package tb_risk_model_pkg;
     longint                           stage_a_unseen[NUM_LANES][2];
     // Pushes shown on risk_ord_push, by cycle, with the verdicts since applied
     tbt_order_entry_t [2*NUM_LANES-1:0] pushes[longint];
+    push_size_t [2*NUM_LANES-1:0]       push_sizes[longint];
 
     // Positions: per instrument, and the slots of each instrument
     longint         position[int];
@@ -113,9 +121,8 @@ package tb_risk_model_pkg;
       if (pushes.exists(cycle)) begin
         for (int slot = 0; slot < 2 * NUM_LANES; slot++) begin
           if (pushes[cycle][slot].valid && pushes[cycle][slot].instrument == leg.instrument
-              && (($signed(pushes[cycle][slot].qty) < 0) == (leg.side == ORDER_SELL))) begin
-            sum += (leg.side == ORDER_BUY) ? longint'($signed(pushes[cycle][slot].qty))
-                                           : -longint'($signed(pushes[cycle][slot].qty));
+              && push_sizes[cycle][slot].side == leg.side) begin
+            sum += longint'(push_sizes[cycle][slot].qty);
           end
         end
       end
@@ -163,14 +170,16 @@ package tb_risk_model_pkg;
     function gate_out_t step(longint c, tbt_lane_action_t [NUM_LANES-1:0] actions, tbt_verdict_t verdict,
                              tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] queue, int free_slots,
                              tbt_order_done_t done, tbt_chan_status_t [NUM_CHANNELS-1:0] status);
-      gate_out_t out;
-      int        used_legs;
-      int        ahead_legs;
-      bit        global_tick;
-      bit        pair_tick;
-      bit        charge;
+      gate_out_t                    out;
+      push_size_t [2*NUM_LANES-1:0] sizes;
+      int                           used_legs;
+      int                           ahead_legs;
+      bit                           global_tick;
+      bit                           pair_tick;
+      bit                           charge;
 
       out = '{default: '0};
+      sizes = '0;
       used_legs = 0;
       apply_verdict(verdict);
       // Legs pushed by the actions just ahead, shown now and not dropped
@@ -243,12 +252,17 @@ package tb_risk_model_pkg;
               entry.session = act.leg[leg].session;
               entry.stamp = act.stamp;
               out.push[2*lane+leg] = entry;
+              sizes[2*lane+leg] = '{side: act.leg[leg].side, qty: act.leg[leg].qty};
             end
           end
         end
       end
       pushes[c+1] = out.push;
-      if (pushes.exists(c - 8)) pushes.delete(c - 8);
+      push_sizes[c+1] = sizes;
+      if (pushes.exists(c - 8)) begin
+        pushes.delete(c - 8);
+        push_sizes.delete(c - 8);
+      end
 
       // Actions of cycle c enter: buckets, queue, faults and the pushes of cycles 19 to 21
       // are sampled now
