@@ -58,6 +58,7 @@ module tb_risk;
   int     slot_dones;
   tbt_verdict_t verdict_last;
   tbt_risk_result_t last_result[NUM_LANES];
+  tbt_risk_result_t model_result[NUM_LANES];
   longint last_push_cycle;
   longint control_cycle;
   longint kill_cycle;
@@ -149,6 +150,7 @@ module tb_risk;
 
       // Gate outputs of this cycle
       for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (expected.result[lane].valid) model_result[lane] = expected.result[lane];
         if (risk_lane_result[lane].valid !== expected.result[lane].valid
             || (expected.result[lane].valid && risk_lane_result[lane] !== expected.result[lane])) begin
           fail($sformatf("lane %0d result %h, expected %h", lane, risk_lane_result[lane],
@@ -1402,6 +1404,449 @@ module tb_risk;
     return '{good: ids & good, bad: ids & ~good};
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Widest sums
+
+  localparam longint QTY_MAX = (longint'(1) << QTY_W) - 1;
+  localparam longint QTY_HALF = longint'(1) << (QTY_W - 1);
+  localparam longint ROOM_MAX = (longint'(1) << POS_W) - 1;
+  localparam longint ROOM_MIN = -(longint'(1) << POS_W);
+
+  // Prices at the ends of their field: buys at 2^32 - 1, sells at 1
+  function automatic tbt_leg_order_t wide_leg(input int instrument, input tbt_order_side_e side,
+                                              input longint qty, input longint headroom);
+    tbt_leg_order_t leg;
+    leg = make_leg(instrument, side, 0, headroom);
+    leg.qty = QTY_W'(qty);
+    leg.price = (side == ORDER_BUY) ? '1 : 32'd1;
+    return leg;
+  endfunction
+
+  function automatic tbt_order_side_e other_side(input tbt_order_side_e side);
+    return (side == ORDER_BUY) ? ORDER_SELL : ORDER_BUY;
+  endfunction
+
+  // The stimulus below is built to land on one side of a flip. These checks
+  // catch stimulus that missed it, against the model's result.
+  task automatic expect_model(input int lane, input bit pass, input string what);
+    if (model_result[lane].pass != pass) begin
+      fail($sformatf("%s: lane %0d %s in the model, built to %s", what, lane,
+                     model_result[lane].pass ? "passes" : "fails", pass ? "pass" : "fail"));
+    end
+  endtask
+
+  // One leg against headrooms at the ends of their range and next to its quantity
+  task automatic widest_headroom();
+    longint qtys[5];
+    longint rooms[7];
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    int count;
+    qtys = '{0, 1, QTY_HALF - 1, QTY_HALF, QTY_MAX};
+    count = 0;
+    for (int side = 0; side < 2; side++) begin
+      foreach (qtys[q]) begin
+        rooms = '{ROOM_MIN, -1, 0, qtys[q] - 1, qtys[q], ROOM_MAX - 1, ROOM_MAX};
+        foreach (rooms[r]) begin
+          int lane;
+          lane = count % NUM_LANES;
+          acts = '0;
+          acts[lane] = make_action(lane, 1, 2'd1, wide_leg(200, tbt_order_side_e'(side), qtys[q], rooms[r]), '0);
+          message(acts);
+          idle(4);
+          expect_model(lane, qtys[q] <= rooms[r], $sformatf("qty %0d, headroom %0d", qtys[q], rooms[r]));
+          count++;
+        end
+      end
+    end
+  endtask
+
+  // Two legs of 2^32 - 1 on one side of one instrument pass together, since a
+  // leg does not count its own action's other leg. Behind them, in the same
+  // cycle and 1 to 5 cycles later, the sums reach 2^33 - 1, 2^33 and
+  // 3 * 2^32 - 3, where a sum cut to 32 or 33 bits would wrap under the headroom.
+  task automatic widest_wrap();
+    tbt_lane_action_t [NUM_LANES-1:0] first;
+    tbt_lane_action_t [NUM_LANES-1:0] probes;
+    for (int side = 0; side < 2; side++) begin
+      tbt_order_side_e buy_sell;
+      buy_sell = tbt_order_side_e'(side);
+      for (int gap = 0; gap <= 5; gap++) begin
+        first = '0;
+        first[0] = make_action(0, 2, 2'd1, wide_leg(210, buy_sell, QTY_MAX, ROOM_MAX),
+                               wide_leg(210, buy_sell, QTY_MAX, ROOM_MAX));
+        probes = '0;
+        probes[1] = make_action(1, 2, 2'd1, wide_leg(210, buy_sell, 1, ROOM_MAX),
+                                wide_leg(210, buy_sell, 2, ROOM_MAX));
+        probes[2] = make_action(2, 2, 2'd1, wide_leg(210, buy_sell, QTY_MAX, ROOM_MAX), '0);
+        probes[3] = make_action(3, 2, 2'd1, wide_leg(210, other_side(buy_sell), QTY_MAX, ROOM_MAX),
+                                wide_leg(211, buy_sell, QTY_MAX, ROOM_MAX));
+        if (gap == 0) begin
+          probes[0] = first[0];
+          message(probes);
+        end else begin
+          @(negedge clk);
+          lane_risk_action = first;
+          repeat (gap - 1) begin
+            @(negedge clk);
+            lane_risk_action = '0;
+          end
+          @(negedge clk);
+          lane_risk_action = probes;
+          @(negedge clk);
+          lane_risk_action = '0;
+        end
+        idle(3);
+        expect_model(1, gap == 5, $sformatf("1 and 2 behind 2^33 - 2, gap %0d", gap));
+        expect_model(2, 0, $sformatf("2^32 - 1 behind 2^33 - 2, gap %0d", gap));
+        expect_model(3, 1, $sformatf("other side and instrument, gap %0d", gap));
+        idle(8);
+      end
+    end
+  endtask
+
+  // Positions at the ends of the 32-bit signed range, through adjusts and
+  // orders done, read back from the lane mirrors and the host window
+  task automatic read_position(input int instrument, input int row);
+    logic [31:0] data;
+    @(negedge clk);
+    lane_risk_pos_rd[1] = '{valid: 1'b1, row: ROW_W'(row)};
+    lane_risk_pos_rd[2] = '{valid: 1'b1, row: ROW_W'(row)};
+    @(negedge clk);
+    lane_risk_pos_rd = '0;
+    host_write(POS_READ, 32'(instrument));
+    host_read(POS_DATA, data);
+    if (data !== 32'(model.position[instrument])) begin
+      fail($sformatf("position %0d = %0d, expected %0d", instrument, $signed(data), model.position[instrument]));
+    end
+  endtask
+
+  task automatic order_done(input int instrument, input int pair, input longint qty);
+    @(negedge clk);
+    ord_risk_done = '0;
+    ord_risk_done.valid = 1'b1;
+    ord_risk_done.instrument = INST_W'(instrument);
+    ord_risk_done.pair = PAIR_W'(pair);
+    ord_risk_done.qty = QTY_W'(qty);
+    @(negedge clk);
+    ord_risk_done = '0;
+    idle(2);
+  endtask
+
+  task automatic widest_positions();
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+    slots = '0;
+    slots[1] = '{valid: 1'b1, row: 6'd9, leg: LEG_A};
+    slots[2] = '{valid: 1'b1, row: 6'd9, leg: LEG_B};
+    map_slots(220, slots);
+    adjust(220, int'(QTY_HALF - 1));
+    read_position(220, 9);
+    order_done(220, 9 * NUM_LANES + 1, -QTY_HALF);
+    read_position(220, 9);
+    adjust(220, -int'(QTY_HALF - 1));
+    read_position(220, 9);
+    order_done(220, 9 * NUM_LANES + 2, QTY_HALF - 1);
+    read_position(220, 9);
+    adjust(220, 1);
+    read_position(220, 9);
+  endtask
+
+  // Every subset of the actions just ahead passes, beside every set of passing
+  // lower lanes of the same message, all on one side of one instrument. A
+  // passing action lands exactly on its position limit, and a failing one a unit
+  // past it or on a pre-check. Lane 3 then lands on its limit, a unit past it,
+  // or asks for 2^32 - 1.
+  task automatic test_widest_subsets();
+    longint ahead_qty[NUM_LANES];
+    longint lower_qty[NUM_LANES-1];
+    tbt_lane_action_t [NUM_LANES-1:0] ahead;
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    ahead_qty = '{64'h1000_0001, 64'h1010_0003, 64'h1FFF_FFFB, 64'h1000_0007};
+    lower_qty = '{64'h0800_000B, 64'h0C00_000D, 64'h07FF_FFF1};
+    fill_buckets(65535, 255);
+    for (int side = 0; side < 2; side++) begin
+      tbt_order_side_e buy_sell;
+      buy_sell = tbt_order_side_e'(side);
+      for (int variant = 0; variant < 3; variant++) begin
+        for (int subset = 0; subset < 16; subset++) begin
+          for (int lower = 0; lower < 8; lower++) begin
+            longint taken;
+            longint qty;
+            longint room;
+            bit     last_pass;
+
+            // Actions just ahead, lane 3's leg B on the other side
+            taken = 0;
+            ahead = '0;
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              bit pass;
+              bit precheck;
+              pass = subset[lane];
+              precheck = !pass && lane % 2 == 0;
+              room = ahead_qty[lane] + taken - ((pass || precheck) ? 0 : 1);
+              ahead[lane] = make_action(lane, 20, 2'd1, wide_leg(230, buy_sell, ahead_qty[lane], room),
+                                        wide_leg(230, buy_sell, ahead_qty[lane], room));
+              if (lane == 3) begin
+                ahead[lane].leg[1] = wide_leg(230, other_side(buy_sell), ahead_qty[lane], ROOM_MAX);
+              end
+              if (precheck) ahead[lane].leg[1].precheck_fail.collar = 1'b1;
+              if (pass) taken += ahead_qty[lane] * ((lane == 3) ? 1 : 2);
+            end
+
+            // Lower lanes of the next message
+            acts = '0;
+            for (int lane = 0; lane < NUM_LANES - 1; lane++) begin
+              bit pass;
+              bit precheck;
+              pass = lower[lane];
+              precheck = !pass && lane == 1;
+              room = lower_qty[lane] + taken - ((pass || precheck) ? 0 : 1);
+              acts[lane] = make_action(lane, 21, 2'd1, wide_leg(230, buy_sell, lower_qty[lane], room),
+                                       wide_leg(230, buy_sell, lower_qty[lane], room));
+              if (precheck) acts[lane].leg[0].precheck_fail.price = 1'b1;
+              if (pass) taken += 2 * lower_qty[lane];
+            end
+
+            // Lane 3 on its limit, a unit past it, or at the largest quantity
+            room = ROOM_MAX;
+            case (variant)
+              0: qty = ROOM_MAX - taken;
+              1: begin
+                qty = ROOM_MAX - taken + 1;
+                if (taken == 0) begin
+                  qty = QTY_MAX;
+                  room = ROOM_MAX - 1;
+                end
+              end
+              default: qty = QTY_MAX;
+            endcase
+            last_pass = variant == 0 || (variant == 2 && taken == 0);
+            acts[3] = make_action(3, 21, 2'd1, wide_leg(230, buy_sell, qty, room),
+                                  wide_leg(231, other_side(buy_sell), QTY_MAX, ROOM_MAX));
+
+            @(negedge clk);
+            lane_risk_action = ahead;
+            @(negedge clk);
+            lane_risk_action = acts;
+            @(negedge clk);
+            lane_risk_action = '0;
+            @(negedge clk);
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              expect_model(lane, subset[lane], $sformatf("ahead, subset %0d", subset));
+            end
+            @(negedge clk);
+            for (int lane = 0; lane < NUM_LANES - 1; lane++) begin
+              expect_model(lane, lower[lane], $sformatf("lower lanes %0d behind subset %0d", lower, subset));
+            end
+            expect_model(3, last_pass,
+                         $sformatf("variant %0d, lower lanes %0d, subset %0d", variant, lower, subset));
+            idle(8);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Bad verdicts that drop, in the cycle they are shown, the legs pushed just
+  // ahead on the same instrument at the widest quantities. Frames 0, 1 and 2
+  // push in cycles 20, 21 and 22 of frame 3's action, and each set of them is
+  // made bad in cycle 21 together with each set in cycle 22.
+  task automatic widest_verdicts();
+    longint ahead_qty[3];
+    tbt_lane_action_t [NUM_LANES-1:0] acts[4];
+    ahead_qty = '{QTY_HALF / 2 - 3, QTY_HALF / 2 + 1, QTY_HALF - 1};
+    for (int side = 0; side < 2; side++) begin
+      tbt_order_side_e buy_sell;
+      buy_sell = tbt_order_side_e'(side);
+      for (int variant = 0; variant < 3; variant++) begin
+        for (int early_bad = 0; early_bad < 8; early_bad++) begin
+          for (int late_bad = 0; late_bad < 8; late_bad++) begin
+            longint taken;
+            longint qty;
+            longint room;
+
+            // A leg pushed in cycle 20 or 21 leaves the sums only for a bad
+            // verdict by cycle 21, and one pushed in cycle 22 for one by 22
+            taken = 0;
+            for (int frame = 0; frame < 3; frame++) begin
+              acts[frame] = '0;
+              acts[frame][frame] = make_action(frame, 22, 2'(frame),
+                                               wide_leg(232, buy_sell, ahead_qty[frame], ROOM_MAX),
+                                               wide_leg(233 + frame, buy_sell, QTY_MAX, ROOM_MAX));
+              if (!early_bad[frame] && !(frame == 2 && late_bad[frame])) taken += ahead_qty[frame];
+            end
+            room = ROOM_MAX;
+            case (variant)
+              0: qty = ROOM_MAX - taken;
+              1: begin
+                qty = ROOM_MAX - taken + 1;
+                if (taken == 0) begin
+                  qty = QTY_MAX;
+                  room = ROOM_MAX - 1;
+                end
+              end
+              default: qty = QTY_MAX;
+            endcase
+            acts[3] = '0;
+            acts[3][3] = make_action(3, 22, 2'd3, wide_leg(232, buy_sell, qty, room), '0);
+
+            for (int frame = 0; frame < 3; frame++) begin
+              @(negedge clk);
+              lane_risk_action = acts[frame];
+            end
+            @(negedge clk);
+            lane_risk_action = acts[3];
+            arb_all_verdict = '{good: '0, bad: tbt_emask_t'(early_bad)};
+            @(negedge clk);
+            lane_risk_action = '0;
+            arb_all_verdict = '{good: '0, bad: tbt_emask_t'(late_bad)};
+            @(negedge clk);
+            arb_all_verdict = '0;
+            @(negedge clk);
+            expect_model(3, variant == 0 || (variant == 2 && taken == 0),
+                         $sformatf("variant %0d, bad %b in cycle 21 and %b in 22", variant, early_bad,
+                                   late_bad));
+            idle(8);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Three messages back to back, so that the first two push in cycles 21 and
+  // 22 of the third
+  task automatic three_messages(input tbt_lane_action_t [NUM_LANES-1:0] two_ahead,
+                                input tbt_lane_action_t [NUM_LANES-1:0] one_ahead,
+                                input tbt_lane_action_t [NUM_LANES-1:0] acts);
+    @(negedge clk);
+    lane_risk_action = two_ahead;
+    @(negedge clk);
+    lane_risk_action = one_ahead;
+    @(negedge clk);
+    lane_risk_action = acts;
+    @(negedge clk);
+    lane_risk_action = '0;
+    idle(12);
+  endtask
+
+  function automatic tbt_lane_action_t [NUM_LANES-1:0] token_message(input int message, input int row,
+                                                                     input bit [NUM_LANES-1:0] lanes,
+                                                                     input bit [NUM_LANES-1:0] two_legs);
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    acts = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lanes[lane]) begin
+        acts[lane] = make_action(lane, row, 2'd1, make_leg(240 + 8 * message + lane, ORDER_BUY, 1, 100),
+                                 make_leg(244 + 8 * message + lane, ORDER_SELL, 1, 100));
+        acts[lane].leg[1].valid = two_legs[lane];
+      end
+    end
+    return acts;
+  endfunction
+
+  // Lanes that pass in lane order when only the free count binds
+  function automatic bit [NUM_LANES-1:0] passes_with(input int free, input bit [NUM_LANES-1:0] two_legs);
+    bit [NUM_LANES-1:0] pass;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int legs;
+      legs = two_legs[lane] ? 2 : 1;
+      pass[lane] = free >= legs;
+      if (pass[lane]) free -= legs;
+    end
+    return pass;
+  endfunction
+
+  // Entries listed by the order builder, all of one pair
+  function automatic tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] listed(input int count, input int pair);
+    tbt_order_entry_t [ORDER_QUEUE_DEPTH-1:0] entries;
+    entries = '0;
+    for (int entry = 0; entry < count; entry++) begin
+      entries[entry].valid = 1'b1;
+      entries[entry].instrument = INST_W'(300 + entry);
+      entries[entry].qty = QTY_W'(1);
+      entries[entry].pair = PAIR_W'(pair);
+    end
+    return entries;
+  endfunction
+
+  // A pair's level refilled to its new depth, one token a tick
+  task automatic set_pair_depth(input int pair, input int depth);
+    host_write(PAIR_TABLE_BASE + 16'(4 * pair), {8'd0, 8'(depth), 16'd1});
+    host_write(PAIR_TICK, 1);
+    idle(depth + 10);
+    host_write(PAIR_TICK, 0);
+    idle(2);
+  endtask
+
+  // The global bucket, a pair bucket and the queue swept through exactly empty
+  // and one left for each lane, and below empty, with legs pushed in cycles 21
+  // and 22 and up to 16 entries listed
+  task automatic test_widest_tokens();
+    int depths[$];
+    int pair;
+    bit [NUM_LANES-1:0] want;
+
+    // Global: 16 entries listed, 5 legs pushed in cycle 21 and 4 in cycle 22
+    ord_all_queue = listed(16, 200);
+    depths = '{0, 8, 16, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31, 32, 65535};
+    foreach (depths[d]) begin
+      fill_buckets(depths[d], 255);
+      three_messages(token_message(0, 30, 4'b1111, 4'b0010), token_message(1, 31, 4'b1111, 4'b0000),
+                     token_message(2, 32, 4'b1111, 4'b1010));
+      if (depths[d] >= 25) begin
+        want = passes_with(depths[d] - 25, 4'b1010);
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          expect_model(lane, want[lane], $sformatf("global depth %0d", depths[d]));
+        end
+      end
+    end
+    ord_all_queue = '0;
+
+    // Pair 129 (lane 1, row 32): none or 16 of its entries listed, two of its
+    // legs pushed in each of cycles 21 and 22
+    pair = 32 * NUM_LANES + 1;
+    for (int count = 0; count <= ORDER_QUEUE_DEPTH; count += ORDER_QUEUE_DEPTH) begin
+      ord_all_queue = listed(count, pair);
+      for (int depth = 0; depth <= count + 8; depth++) begin
+        for (int legs = 1; legs <= 2; legs++) begin
+          if (legs == 1 && depth != count + 4 && depth != count + 5) continue;
+          set_pair_depth(pair, depth);
+          three_messages(token_message(0, 32, 4'b0010, 4'b0010), token_message(1, 32, 4'b0010, 4'b0010),
+                         token_message(2, 32, 4'b0010, (legs == 2) ? 4'b0010 : 4'b0000));
+          if (depth >= count + 4) begin
+            expect_model(1, depth - count - 4 >= legs,
+                         $sformatf("pair depth %0d, %0d listed, %0d legs", depth, count, legs));
+          end
+        end
+      end
+    end
+    set_pair_depth(pair, 255);
+    three_messages(token_message(0, 32, 4'b1111, 4'b1111), token_message(1, 32, 4'b1111, 4'b1111),
+                   token_message(2, 32, 4'b1111, 4'b1111));
+    ord_all_queue = '0;
+
+    // Queue: 5 legs pushed in cycle 21 and 8 in cycle 22
+    for (int free = 0; free <= ORDER_QUEUE_DEPTH; free++) begin
+      ord_risk_free = (QUEUE_IDX_W + 1)'(free);
+      three_messages(token_message(0, 33, 4'b1111, 4'b0010), token_message(1, 34, 4'b1111, 4'b1111),
+                     token_message(2, 35, 4'b1111, 4'b1010));
+      if (free >= 13) begin
+        want = passes_with(free - 13, 4'b1010);
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          expect_model(lane, want[lane], $sformatf("%0d queue slots free", free));
+        end
+      end
+    end
+    ord_risk_free = (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH);
+  endtask
+
+  task automatic test_widest_sums();
+    fill_buckets(65535, 255);
+    widest_headroom();
+    widest_wrap();
+    widest_verdicts();
+    widest_positions();
+  endtask
+
   // Random traffic from the model's point of view
   task automatic test_random();
     int rounds;
@@ -1516,6 +1961,9 @@ module tb_risk;
       "early": test_early();
       "parity": test_parity();
       "stop_bound": test_stop_bound();
+      "widest_sums": test_widest_sums();
+      "widest_subsets": test_widest_subsets();
+      "widest_tokens": test_widest_tokens();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
