@@ -189,3 +189,7 @@ sections. These remain:
   and that its pre-check reports the inhibit bit.
 - The risk gate section does not give the bit positions of the fail reasons, which only the time
   and statistics section lists.
+- The risk gate section gives a pushed entry's quantity as signed, which cannot hold a buy of 2^31
+  or more or a sell of more than 2^31, while the leg's quantity field and ``max_qty`` allow up to
+  2^32 - 1. The gate shows the low 32 bits of the signed quantity, as the model expects, and the
+  position sums take the leg's own side and quantity (``tbt_risk_widest_sums``).

@@ -724,6 +724,64 @@ Tests
        decided in the same cycle as a live price of line B.
      - Each order's start cycle, the second one cycle later than the first relative to its cycle 0
 
+Risk gate unit tests
+^^^^^^^^^^^^^^^^^^^^
+
+The risk gate's unit testbench is ``dv/unit/risk``. Every result, push, position read and fail
+event is compared with a transaction-level model of the gate's interface section, cycle by cycle.
+Where a test builds its stimulus to land on one side of a limit, it also checks that the model's
+result is on that side, so a test that misses its boundary fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it shows
+   * - tbt_risk_lanes_one_message
+     - Two to four lanes of one message on one instrument, with lower lanes failing on pre-checks.
+   * - tbt_risk_cross_message_position
+     - Review R-2 (60 and 60 against a limit of 100) at gaps of 1 to 6 cycles, and a newer sell that
+       gives a buy no headroom.
+   * - tbt_risk_adjust_race
+     - Host adjusts and orders done racing lane position reads, and a leg moved to another
+       instrument.
+   * - tbt_risk_queue_full
+     - 0 to 6 free queue slots against two messages back to back.
+   * - tbt_risk_kill, tbt_risk_heartbeat, tbt_risk_stop_bound
+     - Kill switch and heartbeat lapse, and the cycles of the last push and of ``risk_ord_kill``.
+   * - tbt_risk_buckets, tbt_risk_pair_buckets, tbt_risk_global_back_to_back
+     - Buckets running dry while their orders wait, refills, charges on send, give-backs on abort
+       and bad frames, and the global bucket with the legs just ahead still on their way.
+   * - tbt_risk_random_lanes, tbt_risk_random_queue
+     - Random actions, verdicts and free counts, the second with orders queued, sent and aborted.
+   * - tbt_risk_reset_mid_traffic
+     - Reset with actions in flight and a host access in the first cycle after it.
+   * - tbt_risk_slot_commit_race
+     - An order done at 0 to 11 cycles behind a slot update of its instrument.
+   * - tbt_risk_no_credit, tbt_risk_two_lines
+     - Reviews DR-21 and DR-19.
+   * - tbt_risk_parity
+     - Parity injected into every table, with only the touched pairs stopped until the repair.
+   * - tbt_risk_squash_stages, tbt_risk_two_verdicts, tbt_risk_early
+     - Bad verdicts in cycles 21 to 23, two verdicts in one cycle, and early actions beside nominal
+       ones.
+   * - tbt_risk_widest_sums
+     - Quantities of 0 to 2^32 - 1 against headrooms from -2^32 to 2^32 - 1 on both sides, prices
+       at the ends of their field, sums of 2^32 - 1, 2^33 and 3 * 2^32 - 3 behind two legs of
+       2^32 - 1 in the same cycle and 1 to 5 cycles later, bad verdicts in cycles 21 and 22 for
+       every set of three frames pushing in cycles 20 to 22 on the same instrument, and positions
+       swung between -2^31 and 2^31 - 1.
+   * - tbt_risk_widest_subsets
+     - Each of the 16 pass patterns of the actions just ahead, with each of the 8 pass patterns of
+       lanes 0 to 2 of the next message, on one side of one instrument. Passing actions land
+       exactly on their limit and failing ones a unit past it or on a pre-check, and lane 3 lands on
+       its limit, a unit past it or asks for 2^32 - 1.
+   * - tbt_risk_widest_tokens
+     - The global bucket (depths 0 to 65,535), a pair bucket (with none or 16 of its entries
+       listed) and the queue swept through exactly empty and one left for each lane, and below
+       empty, with legs pushed in cycles 21 and 22.
+
 Results
 -------
 
