@@ -61,6 +61,7 @@ module tbt_risk
   logic [NUM_LANES-1:0] b_active;
   logic [NUM_LANES-1:0][LEGS_W-1:0] b_legs;
   logic signed [1:0][NUM_LOWER-1:0][SUM_W-1:0] b_room_left;
+  logic [NUM_LANES-1:0][1:0][1:0][SUM_W-1:0] b_recent_qty;
   logic [NUM_LANES-1:0][1:0][NUM_LANES-1:0][SUM_W-1:0] b_ahead_qty;
   logic signed [NUM_LOWER-1:0][TOKEN_W:0] b_global_left;
   logic signed [NUM_LOWER-1:0][SLOT_W:0] b_queue_left;
@@ -89,6 +90,7 @@ module tbt_risk
       .b_active           (b_active),
       .b_legs             (b_legs),
       .b_room_left        (b_room_left),
+      .b_recent_qty       (b_recent_qty),
       .b_ahead_qty        (b_ahead_qty),
       .b_global_left      (b_global_left),
       .b_queue_left       (b_queue_left),
@@ -118,6 +120,7 @@ module tbt_risk
       .b_active           (b_active),
       .b_legs             (b_legs),
       .b_room_left        (b_room_left),
+      .b_recent_qty       (b_recent_qty),
       .b_ahead_qty        (b_ahead_qty),
       .b_global_left      (b_global_left),
       .b_queue_left       (b_queue_left),

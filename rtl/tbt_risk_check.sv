@@ -20,6 +20,7 @@ module tbt_risk_check
     input logic [NUM_LANES-1:0] b_active,
     input logic [NUM_LANES-1:0][LEGS_W-1:0] b_legs,
     input logic signed [1:0][NUM_LOWER-1:0][SUM_W-1:0] b_room_left,
+    input logic [NUM_LANES-1:0][1:0][1:0][SUM_W-1:0] b_recent_qty,
     input logic [NUM_LANES-1:0][1:0][NUM_LANES-1:0][SUM_W-1:0] b_ahead_qty,
     input logic signed [NUM_LOWER-1:0][TOKEN_W:0] b_global_left,
     input logic signed [NUM_LOWER-1:0][SLOT_W:0] b_queue_left,
@@ -69,7 +70,8 @@ module tbt_risk_check
     end
   end
 
-  // What every subset of the actions just ahead takes
+  // What every subset of the actions just ahead takes, with the recent pushes
+  // of the same side for the position check
   logic [NUM_SETS-1:0][LEGS_W-1:0] ahead_set_legs;
   logic [NUM_LANES-1:0][1:0][NUM_SETS-1:0][SUM_W-1:0] ahead_set_qty;
 
@@ -83,7 +85,7 @@ module tbt_risk_check
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int leg = 0; leg < 2; leg++) begin
         for (int set = 0; set < NUM_SETS; set++) begin
-          ahead_set_qty[lane][leg][set] = '0;
+          ahead_set_qty[lane][leg][set] = b_recent_qty[lane][leg][0] + b_recent_qty[lane][leg][1];
           for (int ahead = 0; ahead < NUM_LANES; ahead++) begin
             ahead_set_qty[lane][leg][set] += set[ahead] ? b_ahead_qty[lane][leg][ahead] : '0;
           end
@@ -102,8 +104,9 @@ module tbt_risk_check
   // Every check for every subset of the actions just ahead and every set of
   // lower lanes. A lane's sets name only lanes below it, so the rows of the
   // other sets repeat them. An element of a packed array reads as unsigned, so
-  // every compare casts it back. Eight leg quantities stay far below the sign
-  // bit of SUM_W, so a subset's quantity compares as a signed word.
+  // every compare casts it back. The 32 leg quantities of the recent pushes and
+  // the actions ahead stay far below the sign bit of SUM_W, so their sum
+  // compares as a signed word.
   tbt_risk_reason_t [NUM_SETS-1:0][NUM_LANES-1:0][NUM_SETS-1:0] ahead_reason;
   logic             [NUM_SETS-1:0][NUM_LANES-1:0][NUM_SETS-1:0] ahead_ok;
 

@@ -1,8 +1,10 @@
 // Cycle 21 of the risk gate. Everything an action needs but the passes just
 // ahead is summed here and registered: each leg's room once every set of lower
-// lanes has taken its share, what each lane of the actions just ahead would
-// take of it, and the free tokens and queue slots left after each set of lower
-// lanes. Pushes that this cycle's bad mask drops are left out of every sum.
+// lanes has taken its share, the same-side pushes of the last three cycles in
+// two halves, what each lane of the actions just ahead would take, and the free
+// tokens and queue slots left after each set of lower lanes. Every result is
+// one sum on the inputs, and pushes that this cycle's bad mask drops are left
+// out of it.
 module tbt_risk_sum
   import tbt_pkg::*;
   import tbt_risk_pkg::*;
@@ -29,6 +31,7 @@ module tbt_risk_sum
     output logic [NUM_LANES-1:0] b_active,
     output logic [NUM_LANES-1:0][LEGS_W-1:0] b_legs,
     output logic signed [1:0][NUM_LOWER-1:0][SUM_W-1:0] b_room_left,
+    output logic [NUM_LANES-1:0][1:0][1:0][SUM_W-1:0] b_recent_qty,
     output logic [NUM_LANES-1:0][1:0][NUM_LANES-1:0][SUM_W-1:0] b_ahead_qty,
     output logic signed [NUM_LOWER-1:0][TOKEN_W:0] b_global_left,
     output logic signed [NUM_LOWER-1:0][SLOT_W:0] b_queue_left,
@@ -67,6 +70,7 @@ module tbt_risk_sum
   logic             [NUM_LANES-1:0]                                          a_active;
   logic             [NUM_LANES-1:0][   LEGS_W-1:0]                           a_legs;
   logic signed      [          1:0][NUM_LOWER-1:0][    SUM_W-1:0]            a_room_left;
+  logic             [NUM_LANES-1:0][          1:0][          1:0][SUM_W-1:0] a_recent_qty;
   logic             [NUM_LANES-1:0][          1:0][NUM_LANES-1:0][SUM_W-1:0] a_ahead_qty;
   logic signed      [NUM_LOWER-1:0][    TOKEN_W:0]                           a_global_left;
   logic signed      [NUM_LOWER-1:0][     SLOT_W:0]                           a_queue_left;
@@ -75,30 +79,11 @@ module tbt_risk_sum
   logic             [NUM_LANES-1:0]                                          a_inhibit;
   tbt_risk_reason_t [NUM_LANES-1:0]                                          a_precheck;
 
-  // Orders in the queue or on risk_ord_push now, for the token and slot checks
-  logic signed      [  TOKEN_W-1:0]                                          global_free;
-  logic signed      [   SLOT_W-1:0]                                          queue_free;
-
-  always_comb begin
-    logic [TOKEN_W-1:0] queued;
-    logic [TOKEN_W-1:0] in_flight;
-    queued = '0;
-    for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
-      queued += TOKEN_W'(ord_all_queue[entry].valid);
-    end
-    in_flight = '0;
-    for (int slot = 0; slot < NUM_LEGS; slot++) begin
-      in_flight += TOKEN_W'(recent_live[slot]);
-    end
-    global_free = $signed(TOKEN_W'(global_level)) - $signed(queued) - $signed(in_flight);
-    queue_free  = $signed(SLOT_W'(ord_risk_free)) - $signed(SLOT_W'(in_flight));
-  end
-
   // Lanes: activity, inhibit, prechecks and pair tokens
   always_comb begin
     logic [PAIR_INDEX_W-1:0] pair_index;
-    logic [     TOKEN_W-1:0] pair_used;
-    logic [     TOKEN_W-1:0] pair_free;
+    logic [     TOKEN_W-1:0] pair_left;
+    logic [     TOKEN_W-1:0] pair_left_behind;
     logic [      LEGS_W-1:0] ahead_own;
 
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -118,69 +103,69 @@ module tbt_risk_sum
         end
       end
 
-      // Pair tokens: the committed level less the pair's queued and pushed
-      // legs, with and without the same pair's action just ahead
-      pair_used = '0;
+      // Pair tokens: the committed level less the action's legs and the pair's
+      // queued and pushed legs, with and without the same pair's action just ahead
+      ahead_own = (b_action[lane].pair == lane_risk_action[lane].pair) ? b_legs[lane] : '0;
+      pair_left = TOKEN_W'(pair_level[pair_index]) - TOKEN_W'(a_legs[lane]);
+      pair_left_behind = TOKEN_W'(pair_level[pair_index]) - TOKEN_W'(a_legs[lane]) -
+          TOKEN_W'(ahead_own);
       for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
-        pair_used += TOKEN_W'(ord_all_queue[entry].valid
+        pair_left -= TOKEN_W'(ord_all_queue[entry].valid
+            && ord_all_queue[entry].pair == lane_risk_action[lane].pair);
+        pair_left_behind -= TOKEN_W'(ord_all_queue[entry].valid
             && ord_all_queue[entry].pair == lane_risk_action[lane].pair);
       end
       for (int slot = 0; slot < NUM_LEGS; slot++) begin
-        pair_used += TOKEN_W'(recent_live[slot]
+        pair_left -= TOKEN_W'(recent_live[slot] && recent[slot].pair == lane_risk_action[lane].pair);
+        pair_left_behind -= TOKEN_W'(recent_live[slot]
             && recent[slot].pair == lane_risk_action[lane].pair);
       end
-      pair_free = TOKEN_W'(pair_level[pair_index]) - pair_used;
-      ahead_own = (b_action[lane].pair == lane_risk_action[lane].pair) ? b_legs[lane] : '0;
-      a_pair_short[lane] = $signed(pair_free) < $signed(TOKEN_W'(a_legs[lane]));
-      a_pair_short_behind[lane] = $signed(pair_free) <
-          $signed(TOKEN_W'(a_legs[lane]) + TOKEN_W'(ahead_own));
+      a_pair_short[lane] = $signed(pair_left) < 0;
+      a_pair_short_behind[lane] = $signed(pair_left_behind) < 0;
     end
   end
 
   // Tokens and queue slots left once each set of lower lanes and the lane
-  // itself have taken their legs
+  // itself have taken their legs, after the queued orders and the pushes now
   always_comb begin
-    logic [TOKEN_W-1:0] set_legs;
+    int index;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int set = 0; set < (1 << lane); set++) begin
-        set_legs = TOKEN_W'(a_legs[lane]);
+        index = (1 << lane) - 1 + set;
+        a_global_left[index] = (TOKEN_W + 1)'(global_level) - (TOKEN_W + 1)'(a_legs[lane]);
+        a_queue_left[index] = (SLOT_W + 1)'(ord_risk_free) - (SLOT_W + 1)'(a_legs[lane]);
         for (int lower = 0; lower < lane; lower++) begin
           if (set[lower]) begin
-            set_legs += TOKEN_W'(a_legs[lower]);
+            a_global_left[index] -= (TOKEN_W + 1)'(a_legs[lower]);
+            a_queue_left[index] -= (SLOT_W + 1)'(a_legs[lower]);
           end
         end
-        a_global_left[(1<<lane)-1+set] = $signed({global_free[TOKEN_W-1], global_free}) -
-            $signed((TOKEN_W + 1)'(set_legs));
-        a_queue_left[(1<<lane)-1+set] = $signed({queue_free[SLOT_W-1], queue_free}) -
-            $signed((SLOT_W + 1)'(set_legs));
+        for (int entry = 0; entry < ORDER_QUEUE_DEPTH; entry++) begin
+          a_global_left[index] -= (TOKEN_W + 1)'(ord_all_queue[entry].valid);
+        end
+        for (int slot = 0; slot < NUM_LEGS; slot++) begin
+          a_global_left[index] -= (TOKEN_W + 1)'(recent_live[slot]);
+          a_queue_left[index] -= (SLOT_W + 1)'(recent_live[slot]);
+        end
       end
     end
   end
 
-  // Position: the headroom less the leg's quantity, the same-side legs
-  // pushed since the lane's sample and what each set of lower lanes adds
+  // Position: the headroom less the leg's quantity and what each set of lower
+  // lanes adds. The same-side legs pushed since the lane's sample are summed
+  // apart, in two halves, so that no sum here has more than a dozen terms.
   always_comb begin
-    logic signed [SUM_W-1:0] room;
+    int index;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int leg = 0; leg < 2; leg++) begin
-        room = SUM_W'($signed(lane_risk_action[lane].leg[leg].headroom)) -
-            SUM_W'(lane_risk_action[lane].leg[leg].qty);
-        for (int slot = 0; slot < NUM_RECENT; slot++) begin
-          room -= same_side_qty(
-              recent_live[slot],
-              recent[slot].instrument,
-              recent[slot].side,
-              recent[slot].qty,
-              lane_risk_action[lane].leg[leg].instrument,
-              lane_risk_action[lane].leg[leg].side
-          );
-        end
         for (int set = 0; set < (1 << lane); set++) begin
-          a_room_left[leg][(1<<lane)-1+set] = room;
+          index = (1 << lane) - 1 + set;
+          a_room_left[leg][index] = SUM_W'($signed(lane_risk_action[lane].leg[leg].headroom)) -
+              SUM_W'(lane_risk_action[lane].leg[leg].qty);
           for (int lower = 0; lower < lane; lower++) begin
             for (int other = 0; other < 2; other++) begin
               if (set[lower]) begin
-                a_room_left[leg][(1<<lane)-1+set] -= same_side_qty(
+                a_room_left[leg][index] -= same_side_qty(
                     lane_risk_action[lower].leg[other].valid,
                     lane_risk_action[lower].leg[other].instrument,
                     lane_risk_action[lower].leg[other].side,
@@ -190,6 +175,20 @@ module tbt_risk_sum
                 );
               end
             end
+          end
+        end
+
+        for (int half = 0; half < 2; half++) begin
+          a_recent_qty[lane][leg][half] = '0;
+          for (int slot = half * NUM_RECENT / 2; slot < (half + 1) * NUM_RECENT / 2; slot++) begin
+            a_recent_qty[lane][leg][half] += same_side_qty(
+                recent_live[slot],
+                recent[slot].instrument,
+                recent[slot].side,
+                recent[slot].qty,
+                lane_risk_action[lane].leg[leg].instrument,
+                lane_risk_action[lane].leg[leg].side
+            );
           end
         end
 
@@ -223,6 +222,7 @@ module tbt_risk_sum
     b_action            <= a_action;
     b_legs              <= a_legs;
     b_room_left         <= a_room_left;
+    b_recent_qty        <= a_recent_qty;
     b_ahead_qty         <= a_ahead_qty;
     b_global_left       <= a_global_left;
     b_queue_left        <= a_queue_left;
