@@ -143,8 +143,10 @@ samples the committed positions and the queued orders. The risk gate then has tw
 what the lanes share. It resolves the lanes of one message in lane order, so a failing lane never
 delays the one above it, and it subtracts the orders it passed after a lane took its position sample.
 In the first cycle it registers, for every set of lower lanes that could pass, what each leg's
-position, the buckets and the queue have left. The second cycle then holds one sum and compare per
-result ahead of the choice by the passes of the message just ahead and the lane-order muxes.
+position, the buckets and the queue have left. The orders pushed in cycles 19 to 21 are summed
+apart, once for each leg, so that no position sum of that cycle has more than a dozen terms. The
+second cycle then holds one sum and compare per result ahead of the choice by the passes of the
+message just ahead and the lane-order muxes.
 
 Order path
 ----------

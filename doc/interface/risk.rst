@@ -132,11 +132,12 @@ Each pushed entry is filled in as follows.
 
 Everything an action needs is sampled in cycle 21 except what the actions just ahead passed,
 which is only known at the end of that cycle. Cycle 21 therefore works out, for every set of lower
-lanes that could pass, each leg's room and the free tokens and queue slots that would be left, and
-also what each lane of the actions just ahead would take of each leg's room. Cycle 22 compares
-these with what every subset of the actions just ahead takes, and picks the real subset and set
-lane by lane. The passes of one cycle thus reach the next cycle's decisions through one select and
-the lane-order muxes.
+lanes that could pass, each leg's room and the free tokens and queue slots that would be left. Next
+to these it registers, once for each leg, the same-side quantity of the pushes shown in cycles 19
+to 21, and what each lane of the actions just ahead would take of the leg's room. Cycle 22 compares
+each room with those pushes plus what every subset of the actions just ahead takes, and picks the
+real subset and set lane by lane. The passes of one cycle thus reach the next cycle's decisions
+through one select and the lane-order muxes.
 
 Cycle 21 leaves out of its sums the pushes that its own bad mask drops. The bad mask of cycle 22
 only selects the results of the subset of the actions just ahead whose pushes survive it. The
