@@ -41,20 +41,24 @@ Targets not yet met or measured
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figures in the README).
   The worst slack is -782 ps and the layout estimate of the period 3,072 ps, against -968 ps and
   3,103 ps before the risk gate's and the lanes' sums and products were written as operators. The
-  latest path now runs from the line arbiter's descriptors through the verdict masks into the risk
-  gate's cycle 21 room registers, because cycle 21's sums take this cycle's bad mask since the
-  give-back moved there. The next run from the risk gate's position table through
+  latest path ran from the line arbiter's descriptors through the verdict masks into the risk
+  gate's cycle 21 room registers. The next run from the risk gate's position table through
   ``risk_lane_pos`` into a lane's cycle 12 position total, and through a lane's z sum of chunk
-  products. Taking the bad mask off cycle 21's sums again (summing from registers and selecting by
-  the mask) and registering ``risk_lane_pos`` before the lane's total are the next steps.
-  Synthesis relaxes the whole clock when one path is out of reach, so the other figures are not
-  final. One full-size attempt was made on the rewritten arithmetic, where two were asked for.
-- The risk gate alone (``make synth SYNTH_TOP=tbt_risk SYNTH_LIST=rtl/tbt_risk.f``) misses by
-  223 ps in cycle 21, from ``lane_risk_action`` and ``arb_all_verdict`` to the registered room of
-  each set. At the unit level these inputs carry the SDC's input budget of 30% of the period,
-  although ``lane_risk_action`` leaves a lane register, so the unit figure is pessimistic on that
-  path. Cycle 21's sums now take the bad mask directly, so the verdict's own arrival matters in the
-  block.
+  products. These figures were taken before the risk gate's cycle 21 was split as described
+  below, and the block has not been synthesized since. Registering ``risk_lane_pos`` before the
+  lane's total is the next step. Synthesis relaxes the whole clock when one path is out of reach,
+  so the other figures are not final. One full-size attempt was made on the rewritten arithmetic,
+  where two were asked for.
+- The risk gate alone meets 2.56 ns (``make synth SYNTH_TOP=tbt_risk SYNTH_LIST=rtl/tbt_risk.f``):
+  worst slack +2.2 ps, from ``ord_risk_done`` into the position update stage, and +156.9 ps into the
+  cycle 21 room registers, with 273,597 cells. It missed by 223 ps in cycle 21 while each leg's room
+  took the recent pushes and then each set of lower lanes as two sums in a row. Now each set's room
+  is one sum of up to eight terms, and the pushes of cycles 19 to 21 are summed apart in two halves
+  of 12 slots, which cycle 22 adds to what the actions ahead take. Cycle 21's bad mask still picks
+  the terms of those halves and of the token and slot counts, so in the block the verdict's own
+  arrival still counts on that path, through a sum half as deep as before. At the unit level the
+  inputs carry the SDC's input budget of 30% of the period, although ``lane_risk_action`` leaves a
+  lane register.
 - The book's margin alone is +23.5 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
   from the token's instrument to the instrument RAM's read address), down from +138 ps since a
   host access can take a buffer token's cycle. It is well inside the 0.4 ns that results varied by
