@@ -1,8 +1,9 @@
 # Synthesis of one top at the slow corner, with the RAM wrappers mapped to macros.
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR DONT_USE LIBERTY...
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR DONT_USE THREADS LIBERTY...
 
-lassign $argv top file_list sdc out_dir dont_use
-set libraries [lrange $argv 5 end]
+lassign $argv top file_list sdc out_dir dont_use threads
+set libraries [lrange $argv 6 end]
+set_thread_count $threads
 
 # Libraries: the standard cells first, since the first one sets the time unit
 foreach library $libraries {
