@@ -58,6 +58,8 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_TOP ?= tbt_top
 SYNTH_LIST ?= rtl/tbt_top.f
 SYNTH_SDC ?= syn/tbt_top.sdc
+# Threads of make synth, as many as the layout's synthesis takes
+SYNTH_THREADS ?= $(PNR_SYNTH_THREADS)
 
 .PHONY: all lint test elab model synth ci tools-check clean mutants header inhibit-bugs
 
@@ -82,7 +84,8 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@$(PYTHON) dv/run_tests.py flatten $(SYNTH_LIST) $(BUILD)/synth/files.f
 	$(SYNTH_RUN) $(SYNTH_TOP) $(BUILD)/synth/files.f $(SYNTH_SDC) $(BUILD)/synth \
-		'$(ASAP7_DONT_USE)' $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) 2>&1 | tee $(BUILD)/synth/synth.log; \
+		'$(ASAP7_DONT_USE)' $(SYNTH_THREADS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) 2>&1 \
+		| tee $(BUILD)/synth/synth.log; \
 		exit $${PIPESTATUS[0]}
 
 # Every tool that the checks run must be on PATH
