@@ -196,13 +196,14 @@ def compare_events(report, expected, seen, case):
                          + ("" if ok else f", seen {g.describe()}"))
 
 
-def reference(case, frames):
+def reference(case, frames, landings):
     """The risk cases carry host actions at fixed cycles, which the risk model follows. The
-    register port's latency is not specified, so an order start that meets the landing of a kill
-    write may go either way, and the starts seen on the port settle it."""
+    register port's latency is not specified, so the cycles in which the risk window took the
+    CONTROL and HEARTBEAT writes come from the run. Without them an order start that meets the
+    landing of a kill write may go either way, and the starts seen on the port settle it."""
     if case.config.get("model") == "risk":
         from tbt_model import risk
-        return risk.run(case, observed={f["cycle"] for f in frames})
+        return risk.run(case, observed={f["cycle"] for f in frames}, landings=landings)
     return engine.run(case)
 
 
@@ -218,46 +219,108 @@ def register_writes(run_dir):
 
 RISK_CONTROL = 0x70000
 RISK_HEARTBEAT = 0x7000C
-# A kill that the gate takes in cycle w lets an order start in w + 1 at the latest, with its start
-# word two cycles later. The bound is counted from the cycle before the write's answer, which is
-# not earlier than w, and a lapse from the cycle after the window ran out.
-STOP_TO_LAST_START = 3
+RISK_WINDOW_OFFSET = {"control": RISK_CONTROL & 0xFFFF, "heartbeat": RISK_HEARTBEAT & 0xFFFF}
+
+# The risk gate section's bounds on the last new /S/ word: w+3 after a kill written in cycle w,
+# and h+W+4 after a heartbeat lapse, h being the cycle of the last beat and W the window
+KILL_TO_LAST_START = 3
+LAPSE_TO_LAST_START = 4
 
 
-def stop_bound(report, run_dir, case, frames):
-    """Last order start after a kill write or a heartbeat lapse, against the risk gate's bound."""
+def read_risk_host(run_dir):
+    """(cycle taken, address, data) of every write the risk window took."""
+    path = run_dir / "risk_host.txt"
+    if not path.exists():
+        return None
+    writes = []
+    for line in path.read_text().splitlines():
+        cycle, write, address, data = line.split()
+        if int(write):
+            writes.append((int(cycle), int(address, 16), int(data, 16)))
+    return writes
+
+
+def window_landings(report, run_dir, case):
+    """Cycle in which the risk window took each CONTROL and HEARTBEAT write of the timeline."""
+    actions = [a for a in case.config.get("timeline", []) if a["op"] in RISK_WINDOW_OFFSET]
+    if not actions:
+        return {}
+    taken = read_risk_host(run_dir)
+    if not report.check(taken is not None, "risk window log risk_host.txt written"):
+        return {}
+    landings = {}
+    used = set()
+    for action in sorted(actions, key=lambda a: a["cycle"]):
+        offset = RISK_WINDOW_OFFSET[action["op"]]
+        found = [w for w in taken if w[1] == offset and w[0] >= action["cycle"] and w not in used
+                 and (action["op"] == "heartbeat" or w[2] == action["value"])]
+        if report.check(found, f"risk window took the {action['op']} write of cycle "
+                        f"{action['cycle']}"):
+            used.add(found[0])
+            landings[(action["op"], action["cycle"])] = found[0][0]
+    return landings
+
+
+def stop_bound(report, run_dir, case, frames, landings, start_log):
+    """New /S/ words after a kill write or a heartbeat lapse, against the risk gate's bound.
+
+    Each stop is measured from the cycle the risk window took the write. A placing reaches the
+    bound when an order's /S/ word comes exactly in the last allowed cycle, and passes it when
+    the model has the next order's start word one cycle later, dropped. A sweep must have both."""
     config = case.config
     writes = register_writes(run_dir)
     starts = sorted(f["cycle"] for f in frames)
+    dropped = {start for start, stopped in start_log if stopped}
     stops = []
     for scheduled, released in config.get("kills", []):
-        kill = [w for w in writes if w[1] == RISK_CONTROL and w[2] & 1 and w[0] >= scheduled]
-        release = [w for w in writes if w[1] == RISK_CONTROL and not w[2] & 1
-                   and w[0] >= released]
-        if report.check(kill and release, f"kill write after {scheduled} and its release in the "
-                        "register log"):
-            stops.append(("kill write", kill[0][0], release[0][0]))
+        kill = landings.get(("control", scheduled))
+        release = landings.get(("control", released))
+        if not report.check(kill is not None and release is not None,
+                            f"kill write of cycle {scheduled} and its release taken"):
+            continue
+        answers = [w[0] for w in writes if w[1] == RISK_CONTROL and w[0] >= scheduled]
+        if report.check(answers and answers[0] > kill, f"kill write of cycle {scheduled} taken "
+                        "by the risk window before its response"):
+            print(f"MEASURED kill write of cycle {scheduled}: taken by the risk window in "
+                  f"w = {kill} (script {kill - scheduled:+d}), bvalid in w{answers[0] - kill:+d}")
+        stops.append(("kill", "w", kill, kill + KILL_TO_LAST_START, release))
+    window = config.get("risk", {}).get("heartbeat_window")
+    beats = sorted(cycle for (op, _), cycle in landings.items() if op == "heartbeat")
     for scheduled in config.get("lapse_beats", []):
-        window = config["risk"]["heartbeat_window"]
-        beats = [w[0] for w in writes if w[1] == RISK_HEARTBEAT]
-        last = [b for b in beats if b >= scheduled]
-        if report.check(len(last) >= 2, f"last beat after {scheduled} and the beat after the "
-                        "lapse in the register log"):
-            stops.append(("heartbeat lapse", last[0] + window + 1, last[1]))
+        beat = landings.get(("heartbeat", scheduled))
+        following = [b for b in beats if beat is not None and b > beat]
+        if not report.check(beat is not None and following,
+                            f"last beat of cycle {scheduled} and the beat after the lapse taken"):
+            continue
+        stops.append(("heartbeat lapse", "h+W", beat + window, beat + window + LAPSE_TO_LAST_START,
+                      following[0]))
+    reached = 0
+    passed = 0
     figures = []
-    for name, cycle, end in stops:
+    for name, base_name, base, bound, end in stops:
         before = [s for s in starts if s <= end]
-        late = [s for s in before if s > cycle + STOP_TO_LAST_START]
-        measured = before[-1] - cycle if before else None
-        if measured is not None:
-            figures.append(measured)
-        print(f"MEASURED {name} in cycle {cycle}: last order start {measured:+d} cycles"
-              if measured is not None else f"MEASURED {name} in cycle {cycle}: no order start")
-        report.check(not late, f"no order starts more than {STOP_TO_LAST_START} cycles after the "
-                     f"{name}" + (f" (starts in {late})" if late else ""))
+        late = [s for s in before if s > bound]
+        last = max(before) if before else None
+        if last is not None:
+            figures.append(last - base)
+            print(f"MEASURED {name} at {base_name} = {base}: last /S/ in {base_name}"
+                  f"{last - base:+d}, bound {base_name}{bound - base:+d}")
+        else:
+            print(f"MEASURED {name} at {base_name} = {base}: no /S/ before it ended")
+        if bound in before:
+            reached += 1
+        if bound + 1 in dropped and bound + 1 not in before:
+            passed += 1
+        report.check(not late, f"no new /S/ word after {base_name}{bound - base:+d} = {bound} for "
+                     f"the {name}" + (f" (/S/ in {late})" if late else ""))
+    if config.get("stop_edges"):
+        report.check(reached > 0, f"a placing has an /S/ word in the last allowed cycle "
+                     f"({reached} of {len(stops)})")
+        report.check(passed > 0, f"a placing has the next start word one cycle past the bound, "
+                     f"dropped ({passed} of {len(stops)})")
     if figures:
-        print(f"MEASURED latest order start after a stop: {max(figures):+d} cycles, "
-              f"bound {STOP_TO_LAST_START:+d}")
+        print(f"MEASURED latest /S/ after a stop: {max(figures):+d} cycles from its base, "
+              f"{reached} placings at the bound and {passed} one past it")
 
 
 def answer_bounds(report, run_dir, case):
@@ -297,13 +360,14 @@ def main():
     for frame in frames:
         frame["error"] = frame["error"] or bool(frame["faults"])
 
-    expected = reference(case, frames)
+    landings = window_landings(report, run_dir, case)
+    expected = reference(case, frames, landings)
     fcs_check(report, frames)
     tshark_check(report, run_dir / "orders.pcap", frames)
     covers = set()
     compare_orders(report, expected.orders, frames, covers)
     compare_events(report, expected.events, read_events(run_dir / "events.txt"), case)
-    stop_bound(report, run_dir, case, frames)
+    stop_bound(report, run_dir, case, frames, landings, getattr(expected, "start_log", []))
     answer_bounds(report, run_dir, case)
     for note in expected.model_notes:
         print(f"NOTE {note}")

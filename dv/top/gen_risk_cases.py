@@ -303,8 +303,9 @@ def case_kill():
 
 
 def case_kill_sweep():
-    """Eighteen kills, one cycle later each time against the queued orders' start decisions, so
-    that one of them lands in the last cycle in which an order may still start."""
+    """Eighteen kills, one cycle later each time against the queued orders' start words, which
+    come every 18 cycles. Whatever the register port's latency, one placing then has an /S/ word
+    in w+3, the last allowed cycle, and another has the next start word due in w+4."""
     case = scenario.Scenario("risk_kill_sweep", GENERATOR, risk_config(num_pairs=4))
     host = Host(case)
     base.book_for(case, 1000, TRAFFIC_START, range(4))
@@ -327,13 +328,15 @@ def case_kill_sweep():
         kills.append((kill, release))
         cycle += 800
     case.config["kills"] = kills
+    case.config["stop_edges"] = True
     host.counts(cycle)
     return finish(case, host, cycle + 100)
 
 
 def case_heartbeat_sweep():
     """Eighteen heartbeat lapses, one cycle later each time against the queued orders' start
-    decisions. Each lapse ends with the next beat, and the pairs are forced flat and rearmed."""
+    words, so that one placing has an /S/ word in h+W+4 and another has the next one due in
+    h+W+5. Each lapse ends with the next beat, and the pairs are forced flat and rearmed."""
     window = 400
     config = risk_config(num_pairs=4, heartbeat_window=window)
     case = scenario.Scenario("risk_heartbeat_sweep", GENERATOR, config)
@@ -364,6 +367,7 @@ def case_heartbeat_sweep():
         host.heartbeat(cycle)
         cycle += 100
     case.config["lapse_beats"] = last_beats
+    case.config["stop_edges"] = True
     host.heartbeat(cycle + 100)
     host.counts(cycle + 200)
     return finish(case, host, cycle + 300)

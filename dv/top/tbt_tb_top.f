@@ -21,4 +21,6 @@ dv/checkers/tbt_pair_lane_cover.sv
 dv/checkers/tbt_risk_cover.sv
 dv/checkers/tbt_order_tx_cover.sv
 dv/top/tbt_tb_cover.sv
+dv/top/tbt_tb_probe_pkg.sv
+dv/top/tbt_tb_risk_host_mon.sv
 dv/top/tbt_tb_top.sv

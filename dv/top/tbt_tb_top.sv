@@ -374,6 +374,24 @@ module tbt_tb_top;
     end
   end
 
+  // Risk window requests, written by the monitor bound into the risk gate
+  initial begin
+    tbt_tb_probe_pkg::risk_host_file = 0;
+    wait (run_dir != "");
+    tbt_tb_probe_pkg::risk_host_file = $fopen({run_dir, "/risk_host.txt"}, "w");
+    if (tbt_tb_probe_pkg::risk_host_file == 0) begin
+      $fatal(1, "FAIL cannot write %s/risk_host.txt", run_dir);
+    end
+  end
+
+  // The handle is cleared before the close, so a monitor write in the same step is skipped
+  task automatic close_risk_host();
+    int file;
+    file = tbt_tb_probe_pkg::risk_host_file;
+    tbt_tb_probe_pkg::risk_host_file = 0;
+    if (file != 0) $fclose(file);
+  endtask
+
   // Finish once every source is done and the pipeline has drained
   initial begin
     int total;
@@ -394,6 +412,7 @@ module tbt_tb_top;
     events.close_files();
     if (irq_file != 0) $fclose(irq_file);
     irq_file = 0;
+    close_risk_host();
     if (post_check != "") begin
       $display("post-check %s %s", post_check, run_dir);
       if ($system({"python3 ", post_check, " ", run_dir}) != 0) begin

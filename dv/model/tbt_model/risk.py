@@ -46,17 +46,18 @@ class Stop:
     """One interval in which new orders are stopped, with the uncertainty of both of its ends.
 
     A tolerant stop answers None for an order start inside the uncertainty of its beginning,
-    which the run itself then settles."""
+    which the run itself then settles. An exact stop begins in one known cycle."""
 
-    def __init__(self, reason, begin, end=None, tolerant=False):
+    def __init__(self, reason, begin, end=None, tolerant=False, exact=False):
         self.reason = reason
         self.begin = begin
         self.end = end
         self.tolerant = tolerant
+        self.exact = exact
 
     def holds(self, cycle, what, settle=False):
         low, high = self.begin
-        if near(cycle, low, high):
+        if near(cycle, low, high) and not self.exact:
             if self.tolerant and settle:
                 return None
             raise ModelError(f"{what} in cycle {cycle} meets the {self.reason} start "
@@ -73,8 +74,10 @@ class Stop:
 
 
 class RiskModel(engine.Model):
-    def __init__(self, scenario, observed=None):
+    def __init__(self, scenario, observed=None, landings=None):
         self.observed = observed
+        self.landings = landings or {}
+        self.start_log = []
         self.uncertain = []
         self.config = scenario.config
         self.timeline = sorted(scenario.config.get("timeline", []), key=lambda a: a["cycle"])
@@ -122,7 +125,9 @@ class RiskModel(engine.Model):
         self.fired_timeouts = []
         self.starts = []
 
-    # Kill and heartbeat: every interval of stopped orders, from the timeline alone
+    # Kill and heartbeat: every interval of stopped orders, from the timeline and the cycles in
+    # which the risk window took the writes, where the run gives them. The switch is set from
+    # w+1 and the lapse shows from h+W+2, and both stop what the gate decides from that cycle.
     def stop_schedule(self):
         stops = []
         kill = None
@@ -131,19 +136,24 @@ class RiskModel(engine.Model):
         last_beat = None
         beat_tolerant = False
         lapse = None
+        beat_taken = None
         for action in self.timeline:
             cycle = action["cycle"]
             landing = (cycle, cycle + HOST_LANDING)
+            taken = self.landings.get((action["op"], cycle))
             if lapse is None and heartbeat_on and last_beat is not None:
-                lapse_low = last_beat[0] + window + 1
-                if lapse_low < cycle:
-                    lapse = Stop("heartbeat", (lapse_low, last_beat[1] + window + 1),
-                                 tolerant=beat_tolerant)
+                lapse = self.lapse(last_beat, beat_taken, window, beat_tolerant)
+                if lapse.begin[0] < cycle:
                     stops.append(lapse)
+                else:
+                    lapse = None
             if action["op"] == "control":
                 value = action["value"]
                 if value & CONTROL_KILL and kill is None:
-                    kill = Stop("kill", landing, tolerant=action.get("tolerant", False))
+                    if taken is None:
+                        kill = Stop("kill", landing, tolerant=action.get("tolerant", False))
+                    else:
+                        kill = Stop("kill", (taken + 1, taken + 1), exact=True)
                     stops.append(kill)
                 elif not value & CONTROL_KILL and kill is not None:
                     kill.end = landing
@@ -153,14 +163,21 @@ class RiskModel(engine.Model):
                 window = action["value"]
             elif action["op"] == "heartbeat":
                 last_beat = landing
+                beat_taken = taken
                 beat_tolerant = action.get("tolerant", False)
                 if lapse is not None:
                     lapse.end = landing
                     lapse = None
         if lapse is None and heartbeat_on and last_beat is not None:
-            stops.append(Stop("heartbeat", (last_beat[0] + window + 1,
-                                            last_beat[1] + window + 1)))
+            stops.append(self.lapse(last_beat, beat_taken, window, False))
         return stops
+
+    @staticmethod
+    def lapse(last_beat, taken, window, tolerant):
+        if taken is not None:
+            return Stop("heartbeat", (taken + window + 2, taken + window + 2), exact=True)
+        return Stop("heartbeat", (last_beat[0] + window + 1, last_beat[1] + window + 1),
+                    tolerant=tolerant)
 
     def stopped(self, cycle, what):
         return {stop.reason for stop in self.stops if stop.holds(cycle, what)}
@@ -720,6 +737,7 @@ class RiskModel(engine.Model):
         for first, second in zip(deadlines, deadlines[1:]):
             if second - first <= SCAN + SCAN_SLACK + HOST_LANDING:
                 raise ModelError(f"timeouts at {first} and {second} may fire in either order")
+        expected.start_log = self.start_log
         return expected
 
     # Order builder: kill and lapse stop pushes and starts, parity cancels a start
@@ -747,6 +765,7 @@ class RiskModel(engine.Model):
             # A start that meets the landing of a kill write: the run shows which it was
             self.uncertain.append((entry.instrument, start))
             dropped = self.observed is None or start not in self.observed
+        self.start_log.append((start, dropped))
         if dropped and flags is not None:
             raise ModelError(f"{entry.label}: kill and a parity cancel on one order")
         if dropped:
@@ -842,10 +861,11 @@ class RiskModel(engine.Model):
         return value
 
 
-def run(scenario, observed=None):
+def run(scenario, observed=None, landings=None):
     """`observed` holds the start cycles seen on the order port, which settle the starts that
-    meet a kill write's landing."""
-    return RiskModel(scenario, observed).run()
+    meet a kill write's landing. `landings` maps (op, script cycle) of a CONTROL or HEARTBEAT
+    write to the cycle the risk window took it, which makes the stop it begins exact."""
+    return RiskModel(scenario, observed, landings).run()
 
 
 def model(scenario):
