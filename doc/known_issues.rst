@@ -60,7 +60,10 @@ Targets not yet met or measured
   host access can take a buffer token's cycle. It is well inside the 0.4 ns that results varied by
   between runs of nearly the same RTL.
 - The Verilator results of the new top-level cases come from ``make coverage`` only. Their
-  Verilator builds did not finish during development on the loaded machine.
+  Verilator builds did not finish during development on the loaded machine. The top-level build
+  with the risk window monitor also timed out after the test runner's 20 minutes
+  (``make test SIM=verilator TESTS='top_risk_(kill|heartbeat)'``), so the kill and heartbeat
+  cases have not run in Verilator since the monitor was added.
 - The sequence field must end within the first two payload words for a live frame's landing. A
   later field sends the winner through the replay buffer.
 
@@ -142,9 +145,15 @@ Verification gaps
   writer, so CHAN_REPLAYS is read as a range and the start cycles of about 39 orders are not
   checked. The line arbiter section now gives that end exactly (Replay timing), and the model has
   not been brought to it.
-- The kill and heartbeat sweeps measure from the cycle before the write's answer, which is no
-  earlier than the cycle the risk window takes the write, and no placing reaches the last allowed
-  start word (w+3), so they check a looser bound than the specification's.
+- The specification does not make the kill bound's w observable at the block's ports. The control
+  unit section says only that the unit answers when its datapath lets it, and neither it nor the
+  register map gives a cycle count from the AXI4-Lite transfer to the unit's host port or from the
+  unit's answer to ``bvalid``. The kill and heartbeat sweeps
+  (``make test TESTS='top_risk_(kill|heartbeat)'``) therefore take w and h from the risk gate's
+  own ``host_req``, through a monitor bound into the gate, and check that no new /S/ word comes
+  after w+3 (h+W+4), with one placing at the bound and one a cycle past it. A control unit that
+  held the write longer would move w with it, so the time from the register port to the window is
+  not checked, only reported (one cycle from the script's request to w, and ``bvalid`` in w+2).
 - The deliberate test bugs M43 and M52, drawn in the new logic, left the table because their lines
   were rewritten; each was equivalent. M32 left the table because the risk gate's carry-save
   function it pointed at is gone. M13 and M20 are proved equivalent by eqy in ``make mutants``, so

@@ -38,6 +38,9 @@ compiled in, so the units' assertions run in every top-level test as well as in 
    * - ``tbt_tb_evt_mon``
      - Takes event records with random backpressure from a fixed seed, checks ``tlast`` on the
        fourth beat and logs every record.
+   * - ``tbt_tb_risk_host_mon``
+     - Bound into the risk gate. Logs every request on its ``host_req`` in the cycle the window
+       takes it, for the kill and heartbeat bounds.
    * - ``check_run.py``
      - Runs the model on the case, then compares orders (bytes, order, abort, start cycle) and
        events with it, checks each FCS with zlib and the emitted pcap with tshark (IPv4 and TCP
@@ -569,9 +572,11 @@ Tests
        levels, then trading with continuous sequence numbers after the release
    * - risk_kill_sweep, risk_heartbeat_sweep
      - The kill write (or the lapse) moved one cycle at a time across the queued orders' start
-       decisions, 18 placings each.
-     - The last /S/ after the kill write's response, at most 3 cycles after it, and after the
-       last heartbeat's response plus the window
+       words, which come every 18 cycles, 18 placings each. Whatever the register latency, one
+       placing then has an /S/ word due in w+3 (h+W+4) and another one due a cycle later.
+     - No new /S/ word after w+3 (h+W+4), counted from the cycle the risk window took the write,
+       an /S/ word at the bound in one placing and the next order dropped in another, and every
+       start cycle against the model, which is given the same w and h
    * - risk_limits
      - Quantity, notional, collar and position failures, review R-2 (60 + 60 against a limit of
        100 from messages three cycles apart) and two lanes of one message on one instrument.
@@ -770,12 +775,17 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - pass
      - A few seconds a run
-   * - error_counts, risk_kill, risk_heartbeat, risk_kill_sweep, risk_heartbeat_sweep,
-       risk_limits, risk_tokens, risk_verify_dr4, risk_pair_commands, risk_swap_traffic,
-       risk_dr21, risk_parity_order, risk_parity_lane, risk_remap
+   * - error_counts, risk_limits, risk_tokens, risk_verify_dr4, risk_pair_commands,
+       risk_swap_traffic, risk_dr21, risk_parity_order, risk_parity_lane, risk_remap
      - pass
      - pass
-     - The last kill or lapse start came at most 2 cycles after the bound's reference point
+     -
+   * - risk_kill, risk_heartbeat, risk_kill_sweep, risk_heartbeat_sweep
+     - pass
+     - not built
+     - The last new /S/ word came in exactly w+3 after a kill and h+W+4 after a lapse, in one
+       placing each, and the order due a cycle later was dropped. The Verilator build with the
+       risk window monitor did not finish within the test runner's 20 minutes
    * - risk_parity_book, risk_parity_risk
      - pass
      - pass
