@@ -38,7 +38,7 @@ module tbt_pair_lane_math
   assign residual_addend_price = R_W'(operand_price_a_s2) << BETA_FRAC;
   assign residual_addend_mu    = R_W'(operand_neg_mu_s2);
 
-  // The residual takes the spare stage, so its add is cut into three slices
+  // r as one product with the price and mu terms as its addends
   tbt_pair_lane_mult #(
       .A_W       (NB_W),
       .B_W       (HPRICE_W),
