@@ -39,16 +39,16 @@ Targets not yet met or measured
 -------------------------------
 
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figures in the README).
-  The worst slack is -782 ps and the layout estimate of the period 3,072 ps, against -968 ps and
-  3,103 ps before the risk gate's and the lanes' sums and products were written as operators. The
-  latest path ran from the line arbiter's descriptors through the verdict masks into the risk
-  gate's cycle 21 room registers. The next run from the risk gate's position table through
-  ``risk_lane_pos`` into a lane's cycle 12 position total, and through a lane's z sum of chunk
-  products. These figures were taken before the risk gate's cycle 21 was split as described
-  below, and the block has not been synthesized since. Registering ``risk_lane_pos`` before the
-  lane's total is the next step. Synthesis relaxes the whole clock when one path is out of reach,
-  so the other figures are not final. Full-size synthesis was run only once on the rewritten
-  arithmetic.
+  The worst slack is -817 ps and the layout estimate of the period 3,064 ps, against -782 ps and
+  3,072 ps before the risk gate's cycle 21 was split and -968 ps and 3,103 ps before the sums and
+  products were written as operators. The latest path runs from the line arbiter's descriptors
+  through the verdict masks into the risk gate's cycle 21 sums of recent pushes, because cycle
+  21's bad mask still picks their terms. The next run through a lane's z sum of chunk products
+  and from the risk gate's position table through ``risk_lane_pos`` into a lane's cycle 12
+  position total. Registering the verdict masks ahead of the risk gate, or taking them off cycle
+  21's sums, and registering ``risk_lane_pos`` before the lane's total are the next steps.
+  Synthesis relaxes the whole clock when one path is out of reach, so the other figures are not
+  final.
 - The risk gate alone meets 2.56 ns (``make synth SYNTH_TOP=tbt_risk SYNTH_LIST=rtl/tbt_risk.f``):
   worst slack +2.2 ps, from ``ord_risk_done`` into the position update stage, and +156.9 ps into the
   cycle 21 room registers, with 273,597 cells. It missed by 223 ps in cycle 21 while each leg's room
