@@ -250,12 +250,11 @@ that hit each point in the last measured run, with the top-level tests first.
        ends.
      - both_legs, error_counts, event_queue, fcs_after and more
 
-The top-level cases risk_fail_price, queue_full and abort_no_header are written to reach
-``risk_fail_price``, ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at
-the top level. Their post-checks see the RISK_FAIL and ORDER_ABORT events that these points watch,
-but they have not been part of a measured coverage run yet, so the table above still names the
-unit tests alone for them. ``standing_table_near_full`` and ``parity_order_host_store`` are still
-reached in unit tests only.
+The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
+``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
+the coverage run over 421 passing runs counted them there as well as in the unit tests. The table
+above still names only the unit tests for these four. ``standing_table_near_full``,
+``parity_order_host_store`` and ``pair_remap_held`` are reached in unit tests only.
 
 The other points are outcomes that only the reference model can tell, such as a latency measured
 from a frame's start lane or a decision exactly on a threshold. The post-check writes the ones a
@@ -377,11 +376,9 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 ``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
-The figures below are of an earlier full run of ``make coverage``, over 393 passing runs of every
-test then listed, unit and top level, with the exclusions above. A second seed of ``top_one_pair``
-failed in that run on the control checker's reset check at the first clock edge, which was changed
-after it, and its data was not counted. The block figures in the README's Measured results come
-from a later run over 418 passing runs, whose figures per unit are not given here.
+The figures below are of the coverage step of ``.ci/run`` on this tree, over 421 passing runs
+of every test listed, unit and top level, with the exclusions above. The two listed failing tests
+were run and not counted.
 
 .. list-table::
    :header-rows: 1
@@ -391,8 +388,8 @@ from a later run over 418 passing runs, whose figures per unit are not given her
      - Lines hit
      - Branches hit
    * - ``tbt_book``
-     - 614 of 614 (100.0%)
-     - 217 of 220 (98.6%)
+     - 665 of 665 (100.0%)
+     - 239 of 242 (98.8%)
    * - ``tbt_ctrl``
      - 227 of 229 (99.1%)
      - 79 of 80 (98.8%)
@@ -400,17 +397,17 @@ from a later run over 418 passing runs, whose figures per unit are not given her
      - 63 of 63 (100.0%)
      - 32 of 32 (100.0%)
    * - ``tbt_line_arb``
-     - 952 of 969 (98.2%)
-     - 275 of 280 (98.2%)
+     - 965 of 984 (98.1%)
+     - 273 of 278 (98.2%)
    * - ``tbt_msg_extract``
      - 607 of 607 (100.0%)
      - 143 of 146 (97.9%)
    * - ``tbt_order``
-     - 880 of 886 (99.3%)
-     - 261 of 266 (98.1%)
+     - 912 of 922 (98.9%)
+     - 274 of 278 (98.6%)
    * - ``tbt_pair_lane``
-     - 942 of 971 (97.0%)
-     - 222 of 226 (98.2%)
+     - 951 of 968 (98.2%)
+     - 236 of 240 (98.3%)
    * - ``tbt_ram``
      - 18 of 18 (100.0%)
      - 12 of 12 (100.0%)
@@ -421,8 +418,8 @@ from a later run over 418 passing runs, whose figures per unit are not given her
      - 5 of 5 (100.0%)
      - 2 of 2 (100.0%)
    * - ``tbt_risk``
-     - 726 of 730 (99.5%)
-     - 157 of 160 (98.1%)
+     - 720 of 724 (99.4%)
+     - 167 of 170 (98.2%)
    * - ``tbt_rx_mac``
      - 453 of 479 (94.6%)
      - 103 of 108 (95.4%)
@@ -433,8 +430,8 @@ from a later run over 418 passing runs, whose figures per unit are not given her
      - 14 of 14 (100.0%)
      - 0 of 0
    * - Block
-     - 5,816 of 5,900 (98.6%)
-     - 1,594 of 1,626 (98.0%)
+     - 5,915 of 5,993 (98.7%)
+     - 1,651 of 1,682 (98.2%)
 
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
