@@ -1016,43 +1016,41 @@ the proof covers, so a proof with cut points also holds for the real design.
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 74 s (smtbmc, yices)
+     - 48 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
        same bounds hold from h+W+3 and h+W+5.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 147 s (smtbmc, yices)
+     - 65 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
        ``ord_all_queue`` and on ``risk_ord_push`` together
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
-     - 218 s (abc pdr, one output)
+     - 173 s (abc pdr, one output)
    * - ``book_rollback``
      - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
        committed copy is as before the frame, and every checked read from V+2 on merges into
        exactly that state (view and committed copy)
      - ``tbt_book_array`` (the price and the size rows)
      - 5 steps
-     - 145 s (smtbmc, yices)
+     - 71 s (smtbmc, yices)
    * - ``risk_rollback``
      - While a bad frame is open and up to its rollback, no write reaches the risk gate's position
        table, slot table or lane mirrors, and no bucket level falls other than to its depth
      - ``tbt_risk_host`` (tables and buckets of the risk gate)
      - 3 steps
-     - 4 s (smtbmc, yices)
+     - 2 s (smtbmc, yices)
 
-The run times were measured with ``make formal`` (eight jobs) on an eight-core machine that was
-running other work at the same time, which passed all nine runs in 4.5 minutes, with
-``risk_order_pass`` given one output for all its assertions (ABC's ``orpos`` ahead of ``pdr``).
-Run alone with ``make formal FORMAL='^risk_order_pass$'`` at a load of about 14, that proof took
-218 s, of which 50 s were the reachability search and the rest the elaboration. With one
-output per assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its
-run time followed the machine's load, and one run of the whole target in CI timed out at 900 s.
-Much of each run is the elaboration through ``read_slang``.
+The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
+nothing else running, where all nine runs passed in 3 minutes. Much of each run is the elaboration
+through ``read_slang``. ``risk_order_pass`` has one output for all its assertions (ABC's ``orpos``
+ahead of ``pdr``), which makes its search take the same path on every run. With one output per
+assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
+followed the machine's load, and one run of the whole target in CI timed out at 900 s.
 
 The same properties in simulation are these bound checker assertions:
 
