@@ -262,7 +262,9 @@ path). Each context has a wait queue. In each cycle:
    live context decided a token in the cycle before, so the register then holds no live token.
 3. In a cycle in which no live token is shown, the oldest waiting token is shown: the one decided
    first, then line A's before line B's, then the buffer's. A waiting token is shown one cycle after
-   it was decided at the earliest.
+   it was decided at the earliest. No waiting token is shown in a cycle that follows a cycle with
+   ``book_ext_hold`` set: the book keeps that cycle for a host access unless a live token takes
+   it.
 
 The order of tokens on ``ext_book_token`` is therefore by the cycle of their landing, line A before
 line B, then buffered tokens, except that tokens of one context never pass each other. An early
@@ -270,10 +272,17 @@ token's orders are held one cycle before they start, so every live order still s
 The reference model follows these rules.
 
 Sizes take their own path. Each message with size fields gives one size token
-(``tbt_size_token_t``) on ``ext_book_size``, once its last size field and its instrument, side and
-type fields have landed. Size tokens never enter the decision path. The
-book writes sizes into an array of their own with its own slots and flags, under the same rules as
-the prices (see the book section).
+(``tbt_size_token_t``) on ``ext_book_size``, once its last size field, its price fields and its
+instrument, side and type fields have landed. The size token carries the message's prices, so a
+size token is never decided before its message's price token. Size tokens never enter the decision
+path. The book writes sizes into an array of their own with its own slots and flags, under the same
+rules as the prices, and drops the sizes of a message whose prices are outside the band, so a quote
+that the band check drops leaves the book unchanged, sizes included (see the book section).
+
+A live token is never moved by a host access. A host access to the book's tables (an instrument
+table read, and the old-entry read and the refresh of a slot commit) raises ``book_ext_hold`` while
+it waits, so it takes the first cycle that no live token takes, ahead of every waiting token and
+every buffer token. The book section gives the bound on that wait.
 
 Channels of instruments
 ^^^^^^^^^^^^^^^^^^^^^^^

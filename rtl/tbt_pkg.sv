@@ -294,7 +294,9 @@ package tbt_pkg;
   } tbt_msg_token_t;
 
   // Extractor to book's size path: every size field, one token a cycle at most, never on the
-  // decision path
+  // decision path. bid_price and ask_price are the prices of the message's price token (zero for
+  // a side the message does not carry), so that the book can drop the sizes of a quote whose
+  // prices the band check drops.
   typedef struct packed {
     logic                 valid;
     logic                 bid_valid;
@@ -305,6 +307,8 @@ package tbt_pkg;
     logic [INST_W-1:0]    instrument;
     logic [SIZE_W-1:0]    bid_size;
     logic [SIZE_W-1:0]    ask_size;
+    logic [PRICE_W-1:0]   bid_price;
+    logic [PRICE_W-1:0]   ask_price;
   } tbt_size_token_t;
 
   // Prices of one top of book

@@ -44,6 +44,10 @@ Ports
    * - ``ext_book_size``
      - in
      - One size token a cycle at most, at any time. There is no ready.
+   * - ``book_ext_hold``
+     - out
+     - From a register. Set while a host access waits for its cycle, so that the extractor shows no
+       waiting token in the next cycle (see Host cycles).
    * - ``arb_all_verdict``
      - in
      - Good and bad masks over the epoch pool, applied in the cycle they are shown.

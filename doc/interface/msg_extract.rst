@@ -44,6 +44,10 @@ Ports
    * - ``ext_book_size``
      - out
      - One size token (``tbt_size_token_t``) a cycle at most, registered. No ready.
+   * - ``book_ext_hold``
+     - in
+     - From a book register. When set in cycle t, no waiting token is shown in cycle t+1, and the
+       merge register takes only a live token (see Merge and latency).
    * - ``ext_mac_seq_cfg``
      - out
      - The SEQ_FIELD register, to both receive MACs.
