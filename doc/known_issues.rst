@@ -138,12 +138,11 @@ Listed failing tests
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a
   fixed 16 bytes a cycle.
 - ``top_inhibit_band_sizes``: BOOK_BID_SIZE reads 555 where the model expects the loaded 100,
-  because the book still writes the size token of a quote whose price the band drops. A size token
-  carries no prices, so the book cannot tell which sizes belong to a dropped quote. A fix that
-  carries the message's prices on its size token and checks them against a RAM copy of each
-  entry's band passed the book and extractor unit tests, but it moves size tokens later, which
-  changes the order of CHANNEL_MISMATCH events in ``top_live_channel_mismatch``, and the reference
-  model does not follow that yet, so it was not taken.
+  because the book of this tree still writes the size token of a quote whose price the band drops.
+  The specification now carries the message's prices on the size token, decided no earlier than
+  the price token, and the reference model follows it. ``top_live_channel_mismatch`` fails on this
+  tree for the same reason: the extractor still decides a size token as soon as its sizes land, so
+  the book reports the size token of a foreign quote ahead of its live price token.
 
 Verification gaps
 -----------------

@@ -653,8 +653,10 @@ Tests
      - One channel in verify mode and the other in cut-through on one pair.
      - The cut-through order at 26 cycles past a waiting verify-mode order
    * - live_channel_mismatch
-     - A token for an instrument of another channel.
-     - EVT_CHANNEL_MISMATCH, the row unchanged
+     - A quote for an instrument of another channel, first of a qualifying template, then of one
+       that does not qualify, whose price token waits behind line B's live token.
+     - Both EVT_CHANNEL_MISMATCH of each quote, the price token's first for the live token and
+       the size token's first for the waiting one, the count, the row unchanged
    * - live_wait_queue, live_full_load
      - A token of a template that does not qualify waiting behind a live one, and both lines at
        full rate on different channels with line B 28 bytes behind line A.
@@ -692,7 +694,7 @@ Tests
        order from the next quote priced on the row as loaded, the row's prices read back
    * - inhibit_band_sizes
      - The same band quotes alone after the book load.
-     - The row's sizes read back as loaded
+     - The row's sizes read back as loaded, BAND_COUNT 2 and no event for the size tokens
    * - risk_fail_price
      - Leg A quoted at a bid of 1, then a trigger that sells it at the bid less an aggression of 1.
      - EVT_RISK_FAIL with the price bit alone, the other pair's order at 26 cycles

@@ -496,7 +496,10 @@ def case_live_verify_mixed():
 def case_live_channel_mismatch():
     """A quote for an instrument of channel X arrives in a datagram of channel Y: its price and
     size tokens are dropped and reported, the row keeps its price and the pair does not trade.
-    The same quote on channel X then trades."""
+    The same quote on channel X then trades. Its live price token is shown with its size token,
+    so the price token's event comes first. A second foreign quote, of a template that does not
+    qualify, has its price token wait behind line B's live token while its size token, decided in
+    the same cycle, goes straight through the skid, so the size token's event comes first."""
     config = live_config()
     add_pair(config, 0, 10, 11, X, X)
     case = scenario.Scenario("live_channel_mismatch", GENERATOR, config)
@@ -506,18 +509,45 @@ def case_live_channel_mismatch():
     quote = feed.Quote(10, side=0, price=BID_A + STEP, size=50)
     lines.both(cycle, Y, 1000, [quote] + fillers(2, rng), tag="foreign")
     right = lines.both(cycle + 300, X, 1001, [quote] + fillers(2, rng), tag="own")
+
+    # Price and sizes of the waiting quote end in one word, and line B's price lands with them
+    waiting = [feed.Quote(10, side=0, price=BID_A - STEP, size=60, layout=feed.SHORT_PRICE)]
+    waiting += fillers(2, rng)
+    live = fillers(3, rng)
+    later = cycle + 600
+    for lane_a in (0, 4):
+        probe = xgmii.Transfer(0, later, lane_a, frame_of(Y, 1001, waiting))
+        c0_a = price_cycle(probe, 0, feed.SHORT_PRICE)
+        size_end = feed.udp_payload_offset(probe.frame) + feed.HEADER_BYTES + \
+            feed.SHORT_PRICE.size.end
+        if probe.byte_cycle(size_end) == c0_a:
+            break
+    else:
+        raise CaseError("no lane puts the waiting quote's price and size in one word")
+    for start, lane_b in [(later + d, lane) for d in (-1, 0, 1) for lane in (0, 4)]:
+        probe = xgmii.Transfer(1, start, lane_b, frame_of(X, 1002, live))
+        if price_cycle(probe, 0) == c0_a:
+            break
+    else:
+        raise CaseError("no start puts line B's price in the waiting quote's word")
+    lines.put(0, later, Y, 1001, waiting, lane=lane_a, tag="foreign_wait")
+    lines.put(1, start, X, 1002, live, lane=lane_b, tag="beside")
+    lines.put(0, lines.free[0], X, 1002, live, tag="beside_copy")
+    lines.put(1, lines.free[1], Y, 1001, waiting, tag="foreign_wait_copy")
     case.config["covers"] = ["channel_mismatch"]
-    case, model, expected = finish(case, cycle + 700, book_rows=[10, 11])
+    case, model, expected = finish(case, later + 500, book_rows=[10, 11])
     mismatches = [e for e in expected.events if e.code == engine.CODE["CHANNEL_MISMATCH"]]
-    expect(len(mismatches) == 2 and model.channel_mismatches == 2,
+    expect(len(mismatches) == 4 and model.channel_mismatches == 4,
            f"{len(mismatches)} mismatch events")
+    expect([e.flags for e in mismatches] == [0, 8, 8, 0],
+           f"mismatch flags in the order {[e.flags for e in mismatches]}")
     # The book spreads the two pulses over two cycles, so the counter takes both
     prog = regprog.Programmer(case)
     prog.write("TIME_ERR_CTRL", 1)
     prog.read("TIME_ERR_CHANNEL_MISMATCH", model.channel_mismatches)
     expect_start(expected, "pair 0 leg a", price_cycle(right[0], 0) + TICK_TO_TRADE,
                  "own channel")
-    expect(len(expected.orders) == 2, "the foreign quote traded")
+    expect(len(expected.orders) == 2, "a foreign quote traded")
     return case
 
 

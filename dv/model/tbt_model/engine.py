@@ -368,6 +368,8 @@ class Token:
     early: bool = False
     shown: int = None
     cycle0: int = None
+    size_decided: int = None
+    size_shown: int = None
 
 
 def merge_order(tokens):
@@ -411,6 +413,19 @@ def merge_order(tokens):
                 oldest.shown = cycle
                 taken.add(cycle)
         cycle += 1
+    return tokens
+
+
+def size_order(tokens):
+    """Shown cycles on ext_book_size. The skid takes a cycle's size tokens in decision order,
+    line A, line B, then the buffer, and shows one a cycle from the cycle after the decision."""
+    free = None
+    for token in sorted(tokens, key=lambda t: (t.size_decided, t.context)):
+        shown = token.size_decided + 1
+        if free is not None:
+            shown = max(shown, free)
+        token.size_shown = shown
+        free = shown + 1
     return tokens
 
 
@@ -519,8 +534,10 @@ class Model:
             return None
         if cfg.get("channel", 0) != self.delivery.frame.channel:
             # A row has one open writer, so the price token and the size token of a message on
-            # another channel's instrument are both dropped, counted and reported. The size
-            # token comes first when its last size field lands ahead of the deciding price.
+            # another channel's instrument are both dropped, counted and reported. Both raise
+            # their events three cycles after they are shown, and the price event goes first in
+            # a tie. The size token is never decided before the price token, so it comes first
+            # only when the price token waited in the merge.
             channels = (self.delivery.frame.channel << 32) | cfg.get("channel", 0)
             if message.two_sided:
                 prices = (message.bid_price << 32) | message.ask_price
@@ -530,7 +547,7 @@ class Model:
                 prices, sizes = message.price << shift, message.size << shift
             price_event = dict(flags=0, aux=self.book_aux(message), data0=channels, data1=prices)
             size_event = dict(flags=8, aux=self.size_aux(), data0=channels, data1=sizes)
-            size_first = max(end for _, end in message.size_ends) < message.price_end
+            size_first = self.token.size_shown < self.token.shown
             for fields in (size_event, price_event) if size_first else (price_event, size_event):
                 self.event("CHANNEL_MISMATCH", "BOOK", message.instrument, **fields)
             self.channel_mismatches += 2
@@ -590,10 +607,10 @@ class Model:
         return value, mask
 
     def size_aux(self):
-        """Channel, open and pool id of a size token. The size path's timing is not modelled,
-        so the open bit is compared only far from the frame's verdict."""
+        """Channel, open and pool id of a size token. The skid is modelled without the verdicts
+        that empty its places, so the open bit is compared only far from the frame's verdict."""
         delivery = self.delivery
-        open_value, open_mask = self.open_bit(self.token.shown, 12)
+        open_value, open_mask = self.open_bit(self.token.size_shown, 12)
         value = (delivery.frame.channel << 8) | (open_value << 2) | (delivery.epoch or 0)
         return value, 0x300 | (open_mask << 2) | (3 if delivery.epoch_sure else 0)
 
@@ -860,15 +877,20 @@ class Model:
         delivery.msg_events = msg_events
         tokens = []
         for message in messages:
+            # The size token waits for the prices as well as for the last size field
+            last = max([message.price_end] + [end for _, end in message.size_ends])
             if delivery.timed:
                 cycle0 = frame.payload_byte_cycle(message.price_end)
                 decided = cycle0 + DECIDED
+                size_decided = frame.payload_byte_cycle(last) + DECIDED
             else:
                 # The model does not time a buffered frame's beats, so its tokens only keep
                 # their order behind the frame's first part
                 cycle0 = None
                 decided = delivery.open_cycle + DECIDED + message.price_end // arb.MERGED_BYTES
-            tokens.append(Token(delivery, message, decided, delivery.context, cycle0=cycle0))
+                size_decided = delivery.open_cycle + DECIDED + last // arb.MERGED_BYTES
+            tokens.append(Token(delivery, message, decided, delivery.context, cycle0=cycle0,
+                                size_decided=size_decided))
         return tokens
 
     def schedule(self, cycle, priority, kind, item):
@@ -887,6 +909,7 @@ class Model:
                 self.schedule(delivery.close_cycle, 0, "verdict", delivery)
             self.schedule(delivery.open_cycle, 1, "open", delivery)
         merge_order(tokens)
+        size_order(tokens)
         self.tokens = tokens
         for token in tokens:
             self.schedule(token.shown + LANE_READ, 2, "token", token)
