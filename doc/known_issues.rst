@@ -143,6 +143,10 @@ Listed failing tests
   the price token, and the reference model follows it. ``top_live_channel_mismatch`` fails on this
   tree for the same reason: the extractor still decides a size token as soon as its sizes land, so
   the book reports the size token of a foreign quote ahead of its live price token.
+- ``top_host_live_tokens``: every table access in the traffic answers about 90 cycles later than
+  on an idle feed, where the specification allows 2 per host cycle. The book of this tree still
+  waits for a cycle without a token of a live context, so line A's waiting tokens hold the access
+  until line A's frame ends.
 
 Verification gaps
 -----------------

@@ -473,6 +473,11 @@ class RiskModel(engine.Model):
         now = self.message_now + engine.LANE_ENTRY
         found = []
         for pair in sorted(self.pairs_cfg, key=lambda p: p % engine.NUM_LANES):
+            # A remap only meets the messages of the instruments it moves between
+            legs = {self.pairs_cfg[pair]["leg_a"], self.pairs_cfg[pair]["leg_b"]}
+            legs |= {r["instrument"] for r in self.config.get("remaps", []) if r["pair"] == pair}
+            if instrument not in legs:
+                continue
             params = self.params(pair, now)
             if params["leg_a"] == instrument:
                 found.append((pair, "a"))

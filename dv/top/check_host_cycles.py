@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Post-check of host table accesses beside live traffic: the common checks, then each access's
+answer against the cycles the book's host rule gives it."""
+
+import argparse
+import pathlib
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import check_run  # noqa: E402
+from tbt_model import risk, scenario  # noqa: E402
+
+# From the old-entry read of a slot commit to its refresh read, when the gate answers in the
+# cycle after the update and the refresh finds the port free
+REFRESH_AFTER = 7
+# Host cycles of each kind of access, and the most one host cycle can wait past its idle timing
+# while only one live context shows live tokens: a cycle for book_ext_hold to keep the waiting
+# tokens off the port, and one for a live token, which never comes in two cycles in a row
+HOST_CYCLES = {"read": 1, "commit": 1, "commit_refresh": 2}
+WAIT_PER_HOST_CYCLE = 2
+
+
+def host_cycle(earliest, live, shown):
+    """The cycle taken by a host access that could first go in `earliest`: that one when it shows
+    no token, otherwise the first later one that no live token takes."""
+    if earliest not in shown:
+        return earliest
+    cycle = earliest + 1
+    while cycle in live:
+        cycle += 1
+    return cycle
+
+
+def extra_wait(kind, earliest, live, shown):
+    """Cycles by which the access answers later than on an idle port."""
+    table = host_cycle(earliest, live, shown)
+    if kind != "commit_refresh":
+        return table - earliest
+    refresh = host_cycle(table + REFRESH_AFTER, live, shown)
+    return refresh - (earliest + REFRESH_AFTER)
+
+
+def answers(run_dir):
+    """(cycle logged, address, value) of every write the register driver finished."""
+    found = []
+    for line in (run_dir / "axil_log.txt").read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 5 and fields[1] == "W":
+            found.append((int(fields[0]), int(fields[2], 16), int(fields[3], 16)))
+    return found
+
+
+def check_accesses(report, run_dir, case):
+    accesses = case.config.get("host_cycles", [])
+    if not report.check(accesses, "the case lists its host accesses"):
+        return
+    low, high = case.config["host_latencies"]
+    latencies = range(low, high + 1)
+    model = risk.model(case)
+    live = {t.shown for t in model.tokens if t.live}
+    shown = {t.shown for t in model.tokens}
+    logged = answers(run_dir)
+    delays = {}
+    for access in accesses:
+        done = [cycle for cycle, address, value in logged if address == access["address"]
+                and value == access["value"] and cycle >= access["issued"]]
+        if report.check(done, f"{access['name']} answered"):
+            delays[access["name"]] = done[0] - access["issued"]
+    idle = {a["kind"]: delays.get(a["name"]) for a in accesses if a["idle"]}
+    busy = [a for a in accesses if not a["idle"] and a["name"] in delays
+            and idle.get(a["kind"]) is not None]
+    if not report.check(len(busy) == len([a for a in accesses if not a["idle"]]),
+                        "every access in traffic has its idle timing"):
+        return
+
+    # Each access waits past its idle timing by the cycles the rule gives, for one latency of the
+    # register port that all of them share
+    measured = {a["name"]: delays[a["name"]] - idle[a["kind"]] for a in busy}
+    fits = [latency for latency in latencies
+            if all(extra_wait(a["kind"], a["issued"] + latency, live, shown) == measured[a["name"]]
+                   for a in busy)]
+    for access in busy:
+        bound = HOST_CYCLES[access["kind"]] * WAIT_PER_HOST_CYCLE
+        waits = sorted({extra_wait(access["kind"], access["issued"] + latency, live, shown)
+                        for latency in (fits or latencies)})
+        print(f"MEASURED {access['name']}: answered {delays[access['name']]} cycles after its "
+              f"scripted cycle, {measured[access['name']]} more than on an idle feed (rule "
+              f"{waits})")
+        report.check(0 <= measured[access["name"]] <= bound,
+                     f"{access['name']} waits at most {bound} cycles for live tokens (seen "
+                     f"{measured[access['name']]})")
+    if report.check(fits, "one register port latency puts every answer in the cycle of the book's "
+                    "host rule" + (f" (latencies {fits[0]} to {fits[-1]})" if fits else "")):
+        print(f"MEASURED register port to book: {fits[0]} to {fits[-1]} cycles fit")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run_dir", type=pathlib.Path)
+    args = parser.parse_args()
+    sys.argv = [sys.argv[0], str(args.run_dir)]
+    status = check_run.main()
+
+    meta = dict(line.split(None, 1) for line in (args.run_dir / "meta.txt").read_text().splitlines())
+    case_dir = pathlib.Path(meta["case"].strip())
+    if not case_dir.is_absolute():
+        case_dir = check_run.REPO / case_dir
+    case = scenario.load(case_dir)
+    report = check_run.Report()
+    check_accesses(report, args.run_dir, case)
+    print(f"host cycle checks: {report.passes} passed, {report.failures} failed")
+
+    # The case's own cover points stand only when every check passed
+    if report.failures:
+        covers = args.run_dir / "cover.txt"
+        own = set(case.config.get("covers", []))
+        kept = [name for name in covers.read_text().split() if name not in own]
+        covers.write_text("".join(f"{name}\n" for name in kept))
+    return 1 if status or report.failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
