@@ -12,25 +12,52 @@ sys.path.insert(0, str(HERE))
 import check_run  # noqa: E402
 from tbt_model import risk, scenario  # noqa: E402
 
-# From the old-entry read of a slot commit to its refresh read, when the gate answers in the
-# cycle after the update and the refresh finds the port free
+# From the old-entry read C of a slot commit to the first cycle W of its refresh's wait (D+1),
+# when the gate answers in the cycle after the update
 REFRESH_AFTER = 7
-# Host cycles of each kind of access, and the most one host cycle can wait past its idle timing
-# while only one live context shows live tokens: a cycle for book_ext_hold to keep the waiting
-# tokens off the port, and one for a live token, which never comes in two cycles in a row
+# Host cycles of each kind of access, and the most one host cycle waits past W while only one
+# live context shows live tokens, which never come in two cycles in a row
 HOST_CYCLES = {"read": 1, "commit": 1, "commit_refresh": 2}
 WAIT_PER_HOST_CYCLE = 2
+# A beat shown in cycle 3 of the main path is taken by the extractor
+BEAT_TAKEN = 3
+# The book's bound on one host cycle's wait: ceil(P/8) + 5 with P the payload bytes still to come
+# of the live frame that ends first
+BOUND_BEATS = 8
+BOUND_SLACK = 5
 
 
-def host_cycle(earliest, live, shown):
-    """The cycle taken by a host access that could first go in `earliest`: that one when it shows
-    no token, otherwise the first later one that no live token takes."""
-    if earliest not in shown:
-        return earliest
-    cycle = earliest + 1
+def host_cycle(wait_from, live, shown):
+    """The cycle taken by a host access that waits from `wait_from` (W): W when it shows no token,
+    otherwise the first later one that no live token takes, because book_ext_hold keeps the
+    waiting tokens off the port from W+1 on."""
+    if wait_from not in shown:
+        return wait_from
+    cycle = wait_from + 1
     while cycle in live:
         cycle += 1
     return cycle
+
+
+def book_bound(wait_from, frames):
+    """The book's bound on R - W for a wait from `wait_from`."""
+    held = []
+    for frame in frames:
+        taken = [frame.payload_byte_cycle(i) + BEAT_TAKEN for i in range(len(frame.payload))]
+        if taken and taken[0] <= wait_from <= taken[-1]:
+            held.append(sum(1 for cycle in taken if cycle >= wait_from))
+    if len(held) < 2:
+        return 2
+    return -(-min(held) // BOUND_BEATS) + BOUND_SLACK
+
+
+def general_bound(kind, wait_from, frames):
+    """The book's bound on the whole extra wait of an access, both host cycles of a refresh."""
+    first = book_bound(wait_from, frames)
+    if kind != "commit_refresh":
+        return first
+    refresh_from = wait_from + REFRESH_AFTER
+    return first + max(book_bound(w, frames) for w in range(refresh_from, refresh_from + first + 1))
 
 
 def extra_wait(kind, earliest, live, shown):
@@ -61,6 +88,7 @@ def check_accesses(report, run_dir, case):
     model = risk.model(case)
     live = {t.shown for t in model.tokens if t.live}
     shown = {t.shown for t in model.tokens}
+    frames = [d.frame for d in model.deliveries if d.source == "live" and d.timed]
     logged = answers(run_dir)
     delays = {}
     for access in accesses:
@@ -82,15 +110,20 @@ def check_accesses(report, run_dir, case):
             if all(extra_wait(a["kind"], a["issued"] + latency, live, shown) == measured[a["name"]]
                    for a in busy)]
     for access in busy:
-        bound = HOST_CYCLES[access["kind"]] * WAIT_PER_HOST_CYCLE
+        seen = measured[access["name"]]
         waits = sorted({extra_wait(access["kind"], access["issued"] + latency, live, shown)
                         for latency in (fits or latencies)})
         print(f"MEASURED {access['name']}: answered {delays[access['name']]} cycles after its "
-              f"scripted cycle, {measured[access['name']]} more than on an idle feed (rule "
-              f"{waits})")
-        report.check(0 <= measured[access["name"]] <= bound,
-                     f"{access['name']} waits at most {bound} cycles for live tokens (seen "
-                     f"{measured[access['name']]})")
+              f"scripted cycle, {seen} more than on an idle feed (rule {waits})")
+        general = general_bound(access["kind"], access["issued"] + (fits or latencies)[0], frames)
+        report.check(0 <= seen <= general, f"{access['name']} within the book's bound of "
+                     f"{general} cycles (seen {seen})")
+
+        # In these windows only line B shows live tokens (the generator checks it), so a run of
+        # live tokens is one cycle long
+        bound = HOST_CYCLES[access["kind"]] * WAIT_PER_HOST_CYCLE
+        report.check(0 <= seen <= bound, f"{access['name']} waits at most {bound} cycles for "
+                     f"line B's live tokens (seen {seen})")
     if report.check(fits, "one register port latency puts every answer in the cycle of the book's "
                     "host rule" + (f" (latencies {fits[0]} to {fits[-1]})" if fits else "")):
         print(f"MEASURED register port to book: {fits[0]} to {fits[-1]} cycles fit")

@@ -32,11 +32,15 @@ STREAM_MESSAGES = 60
 REPLAY_MESSAGES = 80
 # The register port's latency to the book is not specified. The post-check tries every latency
 # up to this one, and the generator keeps each access's window inside the full-rate traffic.
-LATENCY_SPAN = 24
-# A slot commit's refresh read comes this many cycles after its table read, or more
-REFRESH_REACH = 20
-# Timed register lines of the traffic phase, far enough apart that each has answered
-ACCESS_SPACING = 120
+LATENCY_SPAN = 16
+# A slot commit's refresh read comes this many cycles after the start of its wait at most
+REFRESH_REACH = 14
+# Line A's stream starts this many cycles after line B's, about half a frame, and each access
+# comes this long after the start of one of A's frames, once its tokens flow
+STREAM_OFFSET = 64
+ACCESS_AFTER_START = 20
+# First message of line B's datagram that may carry a trigger, so that it lands beside a read
+TRIGGER_SPOT = 30
 
 X_STREAM = range(40, 48)
 Y_STREAM = range(50, 58)
@@ -134,19 +138,21 @@ def case_host_live_tokens():
     lines.put(0, start, Z, 1000, z_quotes, tag="zbad", error="fcs")
     lines.put(1, start + 1, Z, 1000, z_quotes, tag="zstandby")
 
-    # Full-rate streams. Pair p triggers on line B in datagram 4 + p, beside a table read, so
-    # that no order ends while the gate takes a slot update.
+    # Full-rate streams, line A's half a frame behind line B's, so that B's frame ends first in
+    # every access window. Pair p triggers on line B in datagram 4 + p, next to a table read, and
+    # no order ends while the gate takes a slot update.
     triggers = {}
     seq = {X: 1001, Y: 1001}
     stream = {X: [], Y: []}
+    lines.free[0] = lines.free[1] + STREAM_OFFSET
     for index in range(12):
-        for line, channel, instruments, layout in ((0, X, X_STREAM, WAIT_MESSAGE),
-                                                   (1, Y, Y_STREAM, LIVE_MESSAGE)):
+        for line, channel, instruments, layout in ((1, Y, Y_STREAM, LIVE_MESSAGE),
+                                                   (0, X, X_STREAM, WAIT_MESSAGE)):
             quotes = stream_quotes(instruments, layout, STREAM_MESSAGES, rng)
             pair = index - 4
             spot = None
             if channel == Y and 1 <= pair <= 4:
-                spot = 2 + rng.randrange(7)
+                spot = TRIGGER_SPOT + rng.randrange(8)
                 quotes[spot] = feed.Quote(base.leg_a(pair), side=0, price=BID_A + STEP, size=5,
                                           layout=LIVE_MESSAGE)
             transfer = lines.put(line, lines.free[line], channel, seq[channel], quotes,
@@ -156,11 +162,9 @@ def case_host_live_tokens():
             if spot is not None:
                 triggers[pair] = message_cycle(transfer, spot, LIVE_MESSAGE)
 
-    # Accesses in the middle of A's frames: pair 0's leg back to 10, then four table reads
-    frames_a = stream[X]
-    placed = []
-    for number, frame in enumerate(frames_a[3:9]):
-        placed.append(frame.cycle + 40 + number)
+    # Accesses while both frames carry tokens: pair 0's leg back to 10, then four table reads
+    placed = [frame.cycle + ACCESS_AFTER_START + number
+              for number, frame in enumerate(stream[X][3:9])]
     commit_out, commit_back = placed[0], placed[1]
     host.write(commit_out - 10, "INST_SLOTS", 0)
     host.write(commit_out, "INST_COMMIT", SLOTS_BIT | 30)
