@@ -10,11 +10,8 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
 import check_run  # noqa: E402
-from tbt_model import risk, scenario  # noqa: E402
+from tbt_model import engine, risk, scenario  # noqa: E402
 
-# From the old-entry read C of a slot commit to the first cycle W of its refresh's wait (D+1),
-# when the gate answers in the cycle after the update
-REFRESH_AFTER = 7
 # Host cycles of each kind of access, and the most one host cycle waits past W while only one
 # live context shows live tokens, which never come in two cycles in a row
 HOST_CYCLES = {"read": 1, "commit": 1, "commit_refresh": 2}
@@ -25,18 +22,6 @@ BEAT_TAKEN = 3
 # of the live frame that ends first
 BOUND_BEATS = 8
 BOUND_SLACK = 5
-
-
-def host_cycle(wait_from, live, shown):
-    """The cycle taken by a host access that waits from `wait_from` (W): W when it shows no token,
-    otherwise the first later one that no live token takes, because book_ext_hold keeps the
-    waiting tokens off the port from W+1 on."""
-    if wait_from not in shown:
-        return wait_from
-    cycle = wait_from + 1
-    while cycle in live:
-        cycle += 1
-    return cycle
 
 
 def book_bound(wait_from, frames):
@@ -56,17 +41,8 @@ def general_bound(kind, wait_from, frames):
     first = book_bound(wait_from, frames)
     if kind != "commit_refresh":
         return first
-    refresh_from = wait_from + REFRESH_AFTER
+    refresh_from = wait_from + engine.REFRESH_WAIT
     return first + max(book_bound(w, frames) for w in range(refresh_from, refresh_from + first + 1))
-
-
-def extra_wait(kind, earliest, live, shown):
-    """Cycles by which the access answers later than on an idle port."""
-    table = host_cycle(earliest, live, shown)
-    if kind != "commit_refresh":
-        return table - earliest
-    refresh = host_cycle(table + REFRESH_AFTER, live, shown)
-    return refresh - (earliest + REFRESH_AFTER)
 
 
 def answers(run_dir):
@@ -86,8 +62,6 @@ def check_accesses(report, run_dir, case):
     low, high = case.config["host_latencies"]
     latencies = range(low, high + 1)
     model = risk.model(case)
-    live = {t.shown for t in model.tokens if t.live}
-    shown = {t.shown for t in model.tokens}
     frames = [d.frame for d in model.deliveries if d.source == "live" and d.timed]
     logged = answers(run_dir)
     delays = {}
@@ -107,11 +81,12 @@ def check_accesses(report, run_dir, case):
     # register port that all of them share
     measured = {a["name"]: delays[a["name"]] - idle[a["kind"]] for a in busy}
     fits = [latency for latency in latencies
-            if all(extra_wait(a["kind"], a["issued"] + latency, live, shown) == measured[a["name"]]
-                   for a in busy)]
+            if all(model.host_wait(a["issued"] + latency, a["kind"] == "commit_refresh")
+                   == measured[a["name"]] for a in busy)]
     for access in busy:
         seen = measured[access["name"]]
-        waits = sorted({extra_wait(access["kind"], access["issued"] + latency, live, shown)
+        waits = sorted({model.host_wait(access["issued"] + latency,
+                                        access["kind"] == "commit_refresh")
                         for latency in (fits or latencies)})
         print(f"MEASURED {access['name']}: answered {delays[access['name']]} cycles after its "
               f"scripted cycle, {seen} more than on an idle feed (rule {waits})")

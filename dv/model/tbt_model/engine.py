@@ -64,6 +64,9 @@ ABORT_GAP = 4
 ABORT_NO_HEADER = 4
 QUEUE_SLOTS = 16
 CANCEL_WINDOW = 2
+# A slot commit's refresh waits from D+1, which is this long after its old-entry read when the
+# gate answers in the cycle after the update
+REFRESH_WAIT = 7
 # Margins where the model does not know the port's timing
 HOST_MARGIN = 16
 UNKNOWN_START = 60
@@ -1011,6 +1014,28 @@ class Model:
         """Frames whose ids are open in `cycle`."""
         return [d for d in self.deliveries if d.epoch is not None and d.open_cycle <= cycle
                 < d.close_cycle]
+
+    # Host cycles of the book's RAMs
+    def host_cycle(self, wait_from):
+        """The cycle a table read or refresh takes when it waits from `wait_from` (W): W if it
+        shows no token, otherwise the first later cycle that no live token takes, because
+        book_ext_hold keeps the waiting tokens off the port from W+1 on. The model does not move
+        the waiting tokens for it, so it follows the merge only where they take no decision."""
+        if wait_from not in {t.shown for t in self.tokens}:
+            return wait_from
+        live = {t.shown for t in self.tokens if t.live}
+        cycle = wait_from + 1
+        while cycle in live:
+            cycle += 1
+        return cycle
+
+    def host_wait(self, wait_from, refresh=False):
+        """Cycles by which an access that waits from `wait_from` answers later than on an idle
+        port: its table read, and for a slot commit with a refresh the refresh read as well."""
+        table = self.host_cycle(wait_from)
+        if not refresh:
+            return table - wait_from
+        return self.host_cycle(table + REFRESH_WAIT) - (wait_from + REFRESH_WAIT)
 
     def run_token(self, token):
         delivery = token.delivery
