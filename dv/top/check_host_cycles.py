@@ -12,10 +12,10 @@ sys.path.insert(0, str(HERE))
 import check_run  # noqa: E402
 from tbt_model import engine, risk, scenario  # noqa: E402
 
-# Host cycles of each kind of access, and the most one host cycle waits past W while only one
-# live context shows live tokens, which never come in two cycles in a row
-HOST_CYCLES = {"read": 1, "commit": 1, "commit_refresh": 2}
-WAIT_PER_HOST_CYCLE = 2
+# The most the first access of a stretch of waiting tokens waits past W while only one live
+# context shows live tokens, which never come in two cycles in a row. A slot commit's refresh is
+# the stretch's second access and waits for the extractor's queues to empty.
+FIRST_ACCESS_WAIT = 2
 # A beat shown in cycle 3 of the main path is taken by the extractor
 BEAT_TAKEN = 3
 # The book's bound on one host cycle's wait: ceil(P/8) + 5 with P the payload bytes still to come
@@ -43,6 +43,21 @@ def general_bound(kind, wait_from, frames):
         return first
     refresh_from = wait_from + engine.REFRESH_WAIT
     return first + max(book_bound(w, frames) for w in range(refresh_from, refresh_from + first + 1))
+
+
+def host_waits(model, accesses, latency):
+    """Cycles by which each access answers later than on an idle port, by the model's host
+    cycles for a register port latency of `latency`."""
+    ordered = sorted(accesses, key=lambda a: a["issued"])
+    requests = [(a["issued"] + latency, a["kind"] == "commit_refresh") for a in ordered]
+    waits = {}
+    for access, (wait_from, _), (table, refresh) in zip(ordered, requests,
+                                                       model.host_accesses(requests)):
+        if refresh is None:
+            waits[access["name"]] = table - wait_from
+        else:
+            waits[access["name"]] = refresh - (wait_from + engine.REFRESH_WAIT)
+    return waits
 
 
 def answers(run_dir):
@@ -80,14 +95,12 @@ def check_accesses(report, run_dir, case):
     # Each access waits past its idle timing by the cycles the rule gives, for one latency of the
     # register port that all of them share
     measured = {a["name"]: delays[a["name"]] - idle[a["kind"]] for a in busy}
+    predicted = {latency: host_waits(model, busy, latency) for latency in latencies}
     fits = [latency for latency in latencies
-            if all(model.host_wait(a["issued"] + latency, a["kind"] == "commit_refresh")
-                   == measured[a["name"]] for a in busy)]
+            if all(predicted[latency][a["name"]] == measured[a["name"]] for a in busy)]
     for access in busy:
         seen = measured[access["name"]]
-        waits = sorted({model.host_wait(access["issued"] + latency,
-                                        access["kind"] == "commit_refresh")
-                        for latency in (fits or latencies)})
+        waits = sorted({predicted[latency][access["name"]] for latency in (fits or latencies)})
         print(f"MEASURED {access['name']}: answered {delays[access['name']]} cycles after its "
               f"scripted cycle, {seen} more than on an idle feed (rule {waits})")
         general = general_bound(access["kind"], access["issued"] + (fits or latencies)[0], frames)
@@ -96,9 +109,9 @@ def check_accesses(report, run_dir, case):
 
         # In these windows only line B shows live tokens (the generator checks it), so a run of
         # live tokens is one cycle long
-        bound = HOST_CYCLES[access["kind"]] * WAIT_PER_HOST_CYCLE
-        report.check(0 <= seen <= bound, f"{access['name']} waits at most {bound} cycles for "
-                     f"line B's live tokens (seen {seen})")
+        if access["kind"] != "commit_refresh":
+            report.check(0 <= seen <= FIRST_ACCESS_WAIT, f"{access['name']} waits at most "
+                         f"{FIRST_ACCESS_WAIT} cycles for line B's live tokens (seen {seen})")
     if report.check(fits, "one register port latency puts every answer in the cycle of the book's "
                     "host rule" + (f" (latencies {fits[0]} to {fits[-1]})" if fits else "")):
         print(f"MEASURED register port to book: {fits[0]} to {fits[-1]} cycles fit")

@@ -27,9 +27,12 @@ LIVE_MESSAGE = feed.Template(msg_type=0x05, length=16, instrument=feed.Field(4, 
 WAIT_MESSAGE = riskgen.SHORT_MESSAGE
 
 SLOTS_BIT = 1 << 17
-# Messages per datagram of the two streams, and of the frame that is replayed
+# Messages per datagram of the two streams, and of the frame that is replayed. The replay must end
+# before the first access in the traffic, because the model does not time buffer tokens and they
+# decide where the extractor's queues empty. It has line A's stream offset at 8 bytes a cycle
+# beside line B's frames, and the gaps of three frames of both lines after that.
 STREAM_MESSAGES = 60
-REPLAY_MESSAGES = 80
+REPLAY_MESSAGES = 24
 # The register port's latency to the book is not specified. The post-check tries every latency
 # up to this one, and the generator keeps each access's window inside the full-rate traffic.
 LATENCY_SPAN = 16
@@ -211,6 +214,9 @@ def case_host_live_tokens():
     replays = [d for d in model.deliveries if d.source == "replay"]
     expect(len(replays) == 1 and replays[0].frame.channel == Z, "no replay of channel Z")
     shown = {t.shown for t in model.tokens}
+    first = min(item["issued"] for item in case.config["host_cycles"] if not item["idle"])
+    expect(all(t.shown < first - 200 for t in model.tokens if not t.delivery.timed),
+           "a buffer token near the accesses")
     for item in case.config["host_cycles"]:
         window = range(item["issued"], item["issued"] + LATENCY_SPAN + REFRESH_REACH)
         if item["idle"]:

@@ -375,10 +375,12 @@ class Token:
     size_shown: int = None
 
 
-def merge_order(tokens):
-    """Shown cycles on ext_book_token as the interface's merge order gives them."""
+def merge_order(tokens, holds=frozenset()):
+    """Shown cycles on ext_book_token as the interface's merge order gives them. No waiting token
+    is shown in a cycle that follows one of `holds`, the cycles with book_ext_hold set."""
     by_cycle = {}
     for token in tokens:
+        token.live = token.early = False
         by_cycle.setdefault(token.decided, []).append(token)
     waiting = {arb.CTX_LIVE_A: [], arb.CTX_LIVE_B: [], arb.CTX_BUF: []}
     taken = set()
@@ -408,7 +410,7 @@ def merge_order(tokens):
         elif live:
             live[0].shown = cycle + 1
             taken.add(cycle + 1)
-        if cycle not in taken:
+        if cycle not in taken and cycle - 1 not in holds:
             heads = [queue[0] for queue in waiting.values() if queue and queue[0].decided < cycle]
             if heads:
                 oldest = min(heads, key=lambda t: (t.decided, t.context))
@@ -1016,26 +1018,46 @@ class Model:
                 < d.close_cycle]
 
     # Host cycles of the book's RAMs
-    def host_cycle(self, wait_from):
-        """The cycle a table read or refresh takes when it waits from `wait_from` (W): W if it
-        shows no token, otherwise the first later cycle that no live token takes, because
-        book_ext_hold keeps the waiting tokens off the port from W+1 on. The model does not move
-        the waiting tokens for it, so it follows the merge only where they take no decision."""
-        if wait_from not in {t.shown for t in self.tokens}:
-            return wait_from
-        live = {t.shown for t in self.tokens if t.live}
-        cycle = wait_from + 1
-        while cycle in live:
-            cycle += 1
-        return cycle
+    def host_accesses(self, requests):
+        """Table reads and refreshes that wait from the cycles W of `requests`, each (W, refresh),
+        in the order the book takes them. A fresh access raises book_ext_hold from W and takes W
+        if it shows no token, otherwise the first later cycle that no live token takes. The book
+        takes one access while tokens wait in the extractor without a break, so a later one takes
+        the first cycle that shows no token after a cycle with the hold clear and no bad verdict,
+        which starts with every queue empty. Returns (table cycle, refresh cycle or None) for each
+        request and leaves the tokens shown as the holds move them."""
+        bad = {d.close_cycle for d in self.deliveries if d.epoch is not None and not d.good}
+        holds = set()
+        last = None
 
-    def host_wait(self, wait_from, refresh=False):
-        """Cycles by which an access that waits from `wait_from` answers later than on an idle
-        port: its table read, and for a slot commit with a refresh the refresh read as well."""
-        table = self.host_cycle(wait_from)
-        if not refresh:
-            return table - wait_from
-        return self.host_cycle(table + REFRESH_WAIT) - (wait_from + REFRESH_WAIT)
+        def take(wait_from):
+            nonlocal last
+            merge_order(self.tokens, holds)
+            shown = {t.shown for t in self.tokens}
+            if last is not None:
+                cycle = last + 1
+                while cycle in shown or cycle - 1 in holds or cycle - 1 in bad:
+                    cycle += 1
+                if cycle >= wait_from:
+                    holds.add(cycle)
+                    last = cycle
+                    return cycle
+            live = {t.shown for t in self.tokens if t.live}
+            cycle = wait_from
+            if cycle in shown:
+                cycle += 1
+                while cycle in live:
+                    cycle += 1
+            holds.update(range(wait_from, cycle + 1))
+            last = cycle
+            return cycle
+
+        taken = []
+        for wait_from, refresh in requests:
+            table = take(wait_from)
+            taken.append((table, take(table + REFRESH_WAIT) if refresh else None))
+        merge_order(self.tokens, holds)
+        return taken
 
     def run_token(self, token):
         delivery = token.delivery
