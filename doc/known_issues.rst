@@ -197,6 +197,11 @@ Verification gaps
   row with one bad copy, orders kept by pair past a full standing-order table (and their
   EVT_UNVERIFIED_SEND with flags bit 0), the remap hold and its PAIR_STATUS bits, and the fields of
   an ORDER_ABORT for an order cancelled by a parity error.
+- The reference model moves waiting tokens for ``book_ext_hold`` only in the post-check of
+  ``top_host_live_tokens``, which fits the register port's latency to the book. Elsewhere its merge
+  has no holds, so the start of a waiting token's order near a table access is not timed. It does
+  not time buffer tokens either, so the replay of that case ends before the accesses, because
+  buffer tokens would decide where the extractor's queues empty.
 - ``tbt_pair_lane_exact_math`` does not check r's latency on its own. A build with both
   multipliers a cycle short failed only on z.
 
@@ -208,6 +213,12 @@ channel mismatch count and the last start word after a kill (w+3, and h+W+4 afte
 lapse) are now settled in the line arbiter, order builder, book, time and statistics and risk gate
 sections. These remain:
 
+- The merge order lets the book take one table access while tokens wait in the extractor without
+  a break, and a second one waits until the queues have emptied. The book section's Host cycles
+  gives every access the first cycle that no live token takes, bounded by ceil(P/8) + 5 cycles,
+  and says nothing of a second access. A slot commit's refresh is such a second access whenever
+  the port shows a token in every cycle from its old-entry read on. The reference model follows
+  the merge order.
 - The lane section does not say that a lead-leg action's leg B order carries the pair's leg B
   quantity, which EVT_RISK_FAIL reports in data1. The model no longer compares that half.
 - The lane section says both that a message meeting a parity error in a limit entry does not act

@@ -732,15 +732,17 @@ Tests
      - Each order's start cycle, the second one cycle later than the first relative to its cycle 0
    * - host_live_tokens
      - Both lines at full rate with 16-byte messages, line A's of a template that does not qualify
-       and line B's of one that does, so that every cycle shows line B's live token or line A's
-       waiting token. A frame of a third channel fails on line A and is replayed from line B's
-       buffer between the frames. A leg's two slot commits (the second with a refresh) and four
-       INST_READ are timed on an idle feed and again in the middle of the frames, with four pairs
-       of line B triggering beside the reads (``dv/top/check_host_cycles.py``).
-     - Each access answers at most 2 cycles per host cycle later than on the idle feed, and one
-       register port latency puts every answer exactly where the book's host rule and the
-       model's live tokens put it. Every order at 26 cycles, the remapped pair trading on its
-       instrument afterwards, the entries read back and every row of the three channels
+       and line B's of one that does, half a frame apart, so that every cycle shows line B's live
+       token or line A's waiting token. A frame of a third channel fails on line A and is
+       replayed from line B's buffer beside line B's first frames. A leg's two slot commits (the
+       second with a refresh) and four INST_READ are timed on an idle feed and again in the middle
+       of the frames, with four pairs of line B triggering beside the reads
+       (``dv/top/check_host_cycles.py``).
+     - The reads and the first commit answer at most 2 cycles later than on the idle feed and
+       within the book's bound, the refresh waits for the extractor's queues to empty in line B's
+       gap, and one register port latency puts every answer exactly where the model's host cycles
+       put it. Every order at 26 cycles, the remapped pair trading on its instrument afterwards,
+       the entries read back and every row of the three channels
 
 Risk gate unit tests
 ^^^^^^^^^^^^^^^^^^^^

@@ -104,11 +104,12 @@ def case_host_live_tokens():
     """Both lines at full rate: line A carries channel X's datagrams of a layout that does not
     qualify, so its tokens wait, and line B carries channel Y's of a qualifying one, so every
     cycle shows a live token of B or a waiting token of A. A frame of channel Z fails on line A
-    and is replayed from line B's buffer in the gaps between A's frames. The slot commits of a
-    leg's remap and four instrument table reads are timed once on an idle feed and again in the
-    traffic, where each host cycle waits only for B's live tokens. Pairs on Y trade around the
-    accesses at 26 cycles, the remapped pair trades on its instrument afterwards, and the rows
-    are read back."""
+    and is replayed from line B's buffer beside B's first frames. The slot commits of a leg's
+    remap and four instrument table reads are timed once on an idle feed and again in the
+    traffic, where the first access of a stretch of waiting tokens waits only for B's live tokens
+    and the refresh, the stretch's second access, waits for the extractor's queues to empty in
+    B's gap. Pairs on Y trade beside the reads at 26 cycles, the remapped pair trades on its
+    instrument afterwards, and the rows are read back."""
     config = host_config()
     case = scenario.Scenario("host_live_tokens", GENERATOR, config)
     host = riskgen.Host(case)
