@@ -24,6 +24,7 @@ module tbt_msg_extract
     output logic                          ext_arb_ready,
     output tbt_msg_token_t                ext_book_token,
     output tbt_size_token_t               ext_book_size,
+    input  logic                          book_ext_hold,
     output tbt_seq_cfg_t                  ext_mac_seq_cfg
 );
 
@@ -158,6 +159,7 @@ module tbt_msg_extract
       .price         (price),
       .qualify       (qualify),
       .live_next     (live_next),
+      .hold          (book_ext_hold),
       .ext_book_token(ext_book_token),
       .wait_count    (wait_count),
       .waited        (waited),

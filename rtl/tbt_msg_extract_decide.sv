@@ -81,7 +81,7 @@ module tbt_msg_extract_decide
     usable = seg.valid && !seg.dead && !instrument_bad && !side_bad;
   end
 
-  // Size token, once the sizes and everything naming them have landed
+  // Size token, once the sizes and every field of the price token have landed
   logic [15:0] size_end;
   logic size_now;
 
@@ -109,6 +109,8 @@ module tbt_msg_extract_decide
     size_token = '0;
     size_token.valid = usable && size_now;
     size_token.instrument = INST_W'(instrument);
+    size_token.bid_price = token.bid_price;
+    size_token.ask_price = token.ask_price;
     if (two_sided) begin
       size_token.bid_valid = 1'b1;
       size_token.ask_valid = 1'b1;

@@ -2,7 +2,9 @@
 // qualifying token of a live context whose wait queue is empty is live and goes
 // straight to the merge register. When both live contexts have one, line A's is
 // shown a cycle early from its field register. Every other token waits in its
-// context's queue and takes the next cycle with no live token, oldest first.
+// context's queue and takes the next cycle with no live token, oldest first. The
+// book's hold keeps the merge register for live tokens only, so that the host
+// gets the next cycle no live token takes.
 module tbt_msg_extract_merge
   import tbt_pkg::*;
   import tbt_msg_extract_pkg::*;
@@ -13,6 +15,7 @@ module tbt_msg_extract_merge
     input  tbt_msg_token_t [NUM_CTX-1:0][                           1:0] price,
     input  logic           [NUM_CTX-1:0][                           1:0] qualify,
     input  logic           [CTX_BUF-1:0]                                 live_next,
+    input  logic                                                         hold,
     output tbt_msg_token_t                                               ext_book_token,
     output logic           [NUM_CTX-1:0][$clog2(WAIT_QUEUE_DEPTH+1)-1:0] wait_count,
     output logic           [        2:0]                                 waited,
@@ -109,7 +112,7 @@ module tbt_msg_extract_merge
     end else if (live[CTX_LIVE_A]) begin
       next_token = price[CTX_LIVE_A][0];
       taken = 1'b1;
-    end else if (early_next) begin
+    end else if (early_next || hold) begin
       taken = 1'b1;
     end else if (head_pick != '0) begin
       next_token = head_token;

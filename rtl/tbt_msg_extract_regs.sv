@@ -117,7 +117,8 @@ module tbt_msg_extract_regs
       lead_end = later(lead_end, 9'(stage_q[1][23:16]));
     end
     stage_ends.decide_end = later(stage_ends.price_end, lead_end);
-    stage_ends.size_end = later(size_end, lead_end);
+    // The size token carries the prices, so it waits for the price token's deciding byte
+    stage_ends.size_end = later(size_end, stage_ends.decide_end);
     stage_ends.instrument = field_bytes(stage_q[1][12:0]);
     stage_ends.price1 = field_bytes(stage_q[2][12:0]);
     stage_ends.size1 = field_bytes(stage_q[2][28:16]);

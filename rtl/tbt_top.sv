@@ -296,6 +296,7 @@ module tbt_top
       .ext_arb_ready  (ext_arb_ready),
       .ext_book_token (ext_book_token_c6),
       .ext_book_size  (ext_book_size),
+      .book_ext_hold  (1'b0),
       .ext_mac_seq_cfg(ext_mac_seq_cfg)
   );
 
