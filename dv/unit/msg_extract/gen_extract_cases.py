@@ -91,8 +91,10 @@ class Template:
         return max(self.end("price1"), self.end("price2")) if self.two_sided else self.end("price1")
 
     def size_end(self, layout):
-        ends = [layout.type_offset, self.end("instrument"), self.end("size1")]
-        ends.append(self.end("size2") if self.two_sided else self.fields["side"][0])
+        """The size token also waits for the prices it carries."""
+        ends = [self.deciding_end(layout), self.end("size1")]
+        if self.two_sided:
+            ends.append(self.end("size2"))
         return max(ends)
 
     def qualifies(self, layout):
@@ -325,7 +327,9 @@ class Model:
                 token["ask_price"] = value("price1") if side == "ask" else 0
             prices.append(token)
         if usable and alive(size_beat):
-            token = dict(base, beat=size_beat)
+            assert decide_beat is not None and decide_beat <= size_beat
+            token = dict(base, beat=size_beat, bid_price=prices[0]["bid_price"],
+                         ask_price=prices[0]["ask_price"])
             if tpl.two_sided:
                 token["bid_size"], token["ask_size"] = value("size1"), value("size2")
             else:
@@ -374,14 +378,14 @@ def write_case(name, layout, templates, datagrams, note):
             f.write(f"{v:032x}\n")
     with open(OUT / f"{name}.sizes", "w") as f:
         f.write(HEADER)
-        f.write("// beat, context, ask valid, bid valid, channel, epoch, instrument, bid size,\n")
-        f.write("// ask size\n")
+        f.write("// bid price, ask price, beat, context, ask valid, bid valid, channel, epoch,\n")
+        f.write("// instrument, bid size, ask size\n")
         for t in model.sizes:
-            v = (t["beat"] << 96) | (t["ctx"] << 84)
+            v = (t["bid_price"] << 160) | (t["ask_price"] << 128) | (t["beat"] << 96) | (t["ctx"] << 84)
             v |= (int(t["ask_size"] is not None) << 83) | (int(t["bid_size"] is not None) << 82)
             v |= (t["channel"] << 80) | (t["epoch"] << 78) | (t["instrument"] << 64)
             v |= ((t["bid_size"] or 0) << 32) | (t["ask_size"] or 0)
-            f.write(f"{v:032x}\n")
+            f.write(f"{v:048x}\n")
     with open(OUT / f"{name}.verdicts", "w") as f:
         f.write(HEADER)
         f.write("// eof beat, cycles after it is taken, good mask, bad mask\n")
@@ -733,6 +737,31 @@ def case_verdicts(rng):
                "bad and good verdicts 0 to 8 cycles after the last beat, on all contexts")
 
 
+def case_size_prices(rng):
+    """Size tokens carry the prices, whether the sizes come before or after them in the message,
+    and a two-sided size token waits for an ask price that lands last."""
+    lay = Layout(header_len=6, len_offset=0, len_wide=True, type_offset=2)
+    tpls = [Template(0xC1, False, dict(instrument=(3, 2, True), side=(5, 1, True), size1=(6, 4, True),
+                                       price1=(12, 8, True))),
+            Template(0xC2, False, dict(instrument=(3, 2, False), side=(5, 1, True), price1=(6, 4, False),
+                                       size1=(20, 8, True))),
+            Template(0xC3, True, dict(instrument=(3, 2, True), size1=(5, 2, True), size2=(7, 2, False),
+                                      price1=(12, 4, True), price2=(16, 4, True))),
+            Template(0xC4, True, dict(instrument=(3, 2, True), price1=(5, 4, True), size1=(9, 4, True),
+                                      size2=(13, 4, True), price2=(24, 8, False))),
+            Template(0xC5, True, dict(instrument=(3, 2, True), price1=(5, 4, True), size1=(9, 2, True),
+                                      price2=(11, 4, True), size2=(30, 2, True)))]
+    dgs = []
+    for n in range(90):
+        ctx = n % 3
+        mode = "live" if ctx != BUF else rng.choice(("replay", "odd", "buf8"))
+        msgs = [make_message(rng, lay, rng.choice(tpls), length=rng.choice((32, 33, 40, 48)))[0]
+                for _ in range(rng.randint(1, 8))]
+        dgs.append(datagram(rng, lay, msgs, mode, ctx=ctx, idle=0.1, verdict=(rng.randint(0, 6), True)))
+    write_case("size_prices", lay, tpls, dgs,
+               "sizes before and after the prices, and a two-sided ask price that lands last")
+
+
 def main():
     rng = random.Random(20261221)
     case_one_sided_live(rng)
@@ -748,6 +777,7 @@ def main():
     case_dr18(rng)
     case_buffer_free_cycles(rng)
     case_verdicts(rng)
+    case_size_prices(rng)
 
 
 if __name__ == "__main__":

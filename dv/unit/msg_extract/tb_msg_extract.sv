@@ -1,6 +1,6 @@
 // Message extractor testbench: plays each context's generated beats side by side,
-// shows the verdicts, and checks every price token, size token, event, ready and
-// counter against a cycle model of the merge and skid rules
+// shows the verdicts and the book's hold, and checks every price token, size token,
+// event, ready and counter against a cycle model of the merge and skid rules
 module tb_msg_extract;
   import tbt_pkg::*;
 
@@ -11,6 +11,7 @@ module tb_msg_extract;
   localparam int unsigned CFG_WORDS = 77;
   localparam int unsigned WAIT_DEPTH = 8;
   localparam int unsigned SKID_READY_LIMIT = 4;
+  localparam int unsigned HOLD_LOST_LIMIT = 2;
   localparam int unsigned DRAIN = 40;
 
   logic clk;
@@ -28,6 +29,7 @@ module tb_msg_extract;
   tbt_msg_token_t token;
   tbt_size_token_t size;
   tbt_seq_cfg_t seq_cfg;
+  logic book_hold;
 
   tbt_msg_extract #(
       .NUM_TEMPLATES  (NUM_TEMPLATES),
@@ -47,6 +49,7 @@ module tb_msg_extract;
       .ext_arb_ready  (ready),
       .ext_book_token (token),
       .ext_book_size  (size),
+      .book_ext_hold  (book_hold),
       .ext_mac_seq_cfg(seq_cfg)
   );
 
@@ -57,7 +60,7 @@ module tb_msg_extract;
 
   logic [183:0] beats[MAX_BEATS];
   logic [127:0] tokens[MAX_TOKENS];
-  logic [127:0] sizes[MAX_TOKENS];
+  logic [191:0] sizes[MAX_TOKENS];
   logic [31:0] verdicts[MAX_VERDICTS];
   logic [95:0] events[MAX_EVENTS];
   logic [31:0] config_words[CFG_WORDS];
@@ -74,6 +77,15 @@ module tb_msg_extract;
   bit fields_last;
   int drops_seen;
 
+  // Host accesses of a modelled book: one waits at a time, from a random cycle at least
+  // hold_gap cycles after the last one was served, and holds the merge until it is served. A
+  // new one comes only while no hold has taken a cycle from the tokens waiting now, since one
+  // access can take two.
+  int hold_rate;
+  int hold_gap;
+  int hold_need;
+  bit hold_when_live;
+
   // Per beat: cycle it was taken, its tokens and its verdict
   int accept_cycle[MAX_BEATS];
   int beat_first_token[MAX_BEATS];
@@ -87,6 +99,7 @@ module tb_msg_extract;
   bit tok_alive[MAX_TOKENS];
   bit tok_open[MAX_TOKENS];
   bit tok_shown[MAX_TOKENS];
+  bit tok_live[MAX_TOKENS];
   bit size_alive[MAX_TOKENS];
   bit size_open[MAX_TOKENS];
 
@@ -101,10 +114,26 @@ module tb_msg_extract;
   int late_tokens;
   int ready_low;
   int model_evt_drops;
+  int host_served;
+  int held_live_ctx;
+  int held_buffer;
+  int live_after_hold;
+  int early_after_hold;
+  int longest_hold;
+  int deepest_queue[3];
 
   // Drop pulses, wherever they fall
   always @(posedge clk) begin
     if (rst_n && evt_drop) drops_seen++;
+  end
+
+  // Deepest wait queue of each context, reported beside the results
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < 3; c++) begin
+        if (int'(dut.wait_count[c]) > deepest_queue[c]) deepest_queue[c] = int'(dut.wait_count[c]);
+      end
+    end
   end
 
   // Watchdog
@@ -211,11 +240,12 @@ module tb_msg_extract;
   endfunction
 
   function automatic bit size_matches(int i, tbt_size_token_t t);
-    logic [127:0] e;
+    logic [191:0] e;
     e = sizes[i];
     return t.valid && (t.ask_valid == e[83]) && (t.bid_valid == e[82]) && (t.channel == e[81:80])
         && (t.epoch == e[79:78]) && (t.instrument == e[73:64]) && (t.open == size_open[i])
-        && (!e[82] || (t.bid_size == e[63:32])) && (!e[83] || (t.ask_size == e[31:0]));
+        && (!e[82] || (t.bid_size == e[63:32])) && (!e[83] || (t.ask_size == e[31:0]))
+        && ({t.bid_price, t.ask_price} == e[191:128]);
   endfunction
 
   function automatic bit dropped_by(bit alive, bit open, int epoch, tbt_verdict_t v);
@@ -242,6 +272,12 @@ module tb_msg_extract;
     bit evt_rec_valid[3];
     int events_done;
     int idle_cycles;
+    bit hold_q;
+    bit hold_before;
+    bit host_waiting;
+    int host_after;
+    int hold_run;
+    int lost_count;
 
     for (int i = 0; i < MAX_BEATS; i++) accept_cycle[i] = -1;
     for (int c = 0; c < 3; c++) begin
@@ -254,6 +290,7 @@ module tb_msg_extract;
     for (int i = 0; i < num_tokens; i++) begin
       tok_alive[i] = 1;
       tok_shown[i] = 0;
+      tok_live[i]  = 0;
     end
     for (int i = 0; i < num_sizes; i++) size_alive[i] = 1;
     taken_buf = {0, 0};
@@ -263,6 +300,12 @@ module tb_msg_extract;
     events_done = 0;
     cycle = 0;
     idle_cycles = 0;
+    hold_q = 0;
+    hold_before = 0;
+    host_waiting = 0;
+    host_after = 0;
+    hold_run = 0;
+    lost_count = 0;
 
     while (idle_cycles < 8) begin
       tbt_verdict_t v;
@@ -275,12 +318,17 @@ module tb_msg_extract;
       int next_token;
       int buf_queue;
       bit expect_ready;
+      bit next_live;
 
       @(negedge clk);
       if (stop > 0 && cycle == stop) begin
+        book_hold = 1'b0;
         return;
       end
       time_all_cycle = STAMP_W'(cycle);
+      book_hold = hold_q;
+      hold_run = hold_q ? hold_run + 1 : 0;
+      if (hold_run > longest_hold) longest_hold = hold_run;
       if (cycle > 30 * MAX_BEATS) begin
         $fatal(1, "FAIL stream stalled in cycle %0d", cycle);
       end
@@ -375,6 +423,7 @@ module tb_msg_extract;
         live[c] = (decided[c].size() > 0) && tok_qualify(decided[c][0]) && (pending[c].size() == 0);
       end
       early = live[0] && live[1];
+      for (int c = 0; c < 2; c++) if (live[c]) tok_live[decided[c][0]] = 1;
       expect_token = early ? decided[0][0] : m_slot;
 
       // Shown now
@@ -397,7 +446,8 @@ module tb_msg_extract;
           errors++;
         end
         lat = cycle - accept_cycle[tok_beat(expect_token)];
-        if (tokens[expect_token][88]) begin
+        // A hold can keep a qualifying token behind a waiting one, but never moves a live one
+        if ((tokens[expect_token][88] && hold_rate == 0) || tok_live[expect_token]) begin
           if (lat != (early ? 2 : 3)) begin
             $display("FAIL cycle %0d token %0d of a qualifying template shown %0d cycles after its beat",
                      cycle, expect_token, lat);
@@ -407,9 +457,21 @@ module tb_msg_extract;
         end
         if (lat > 3) late_tokens++;
         early_tokens += int'(early);
+        if (hold_before) begin
+          if (early) early_after_hold++;
+          else live_after_hold++;
+        end
         shown_tokens++;
         tok_shown[expect_token] = 1;
         if (!early) void'(pending[tok_ctx(expect_token)].pop_front());
+      end
+
+      // A stretch of waiting tokens ends when the queues are empty
+      begin
+        int queued;
+        queued = 0;
+        for (int c = 0; c < 3; c++) queued += pending[c].size();
+        if (queued == 0) lost_count = 0;
       end
 
       // Decided tokens wait until shown, then the token for the next cycle
@@ -420,10 +482,13 @@ module tb_msg_extract;
         end
       end
       next_token = -1;
+      next_live = 0;
       if (live[1]) begin
         next_token = decided[1][0];
+        next_live  = 1;
       end else if (live[0]) begin
         next_token = decided[0][0];
+        next_live  = 1;
       end else begin
         bit early_next;
         early_next = 1;
@@ -456,6 +521,14 @@ module tb_msg_extract;
             end
           end
         end
+      end
+
+      // The hold keeps the merge register for a live token
+      if (hold_q && next_token >= 0 && !next_live) begin
+        if (tok_ctx(next_token) == CTX_BUF) held_buffer++;
+        else held_live_ctx++;
+        next_token = -1;
+        lost_count++;
       end
 
       // Verdict on every token held
@@ -577,6 +650,19 @@ module tb_msg_extract;
         end
       end
 
+      // The waiting host access takes a cycle that shows no token, then the next one may come
+      hold_before = hold_q;
+      if (host_waiting && expect_token < 0) begin
+        host_waiting = 0;
+        host_served++;
+        host_after = cycle + hold_gap;
+      end else if (!host_waiting && hold_rate > 0 && cycle >= host_after
+                   && lost_count + 2 <= HOLD_LOST_LIMIT && $urandom_range(99) < hold_rate
+                   && (!hold_when_live || (expect_token >= 0 && tok_ctx(expect_token) != CTX_BUF))) begin
+        host_waiting = 1;
+      end
+      hold_q = host_waiting;
+
       busy = int'(inflight.size() > 0) + int'(m_slot >= 0) + int'(size_inflight.size() > 0)
           + int'(size_list.size() > 0) + int'(size_slot >= 0) + int'(verdict_at.num() > 0);
       for (int c = 0; c < 3; c++) begin
@@ -590,6 +676,7 @@ module tb_msg_extract;
     @(negedge clk);
     beat = '0;
     verdict = '0;
+    book_hold = 1'b0;
     repeat (DRAIN) begin
       @(negedge clk);
       if (token.valid || size.valid || (evt_valid && !evt_stall)) begin
@@ -607,6 +694,7 @@ module tb_msg_extract;
     rst_n = 1'b0;
     beat = '0;
     verdict = '0;
+    book_hold = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     host_access(1'b0, 16'h0000, 32'd0, rdata, error);
@@ -632,10 +720,16 @@ module tb_msg_extract;
     host_req = '0;
     beat = '0;
     verdict = '0;
+    book_hold = 1'b0;
     evt_stall = $test$plusargs("evt_stall");
     // Beyond the arbiter's lane sharing, so that only ext_arb_ready holds the buffer back
     buffer_full_rate = $test$plusargs("buffer_full_rate");
     fields_last = $test$plusargs("fields_last");
+    if (!$value$plusargs("hold_rate=%d", hold_rate)) hold_rate = 0;
+    if (!$value$plusargs("hold_gap=%d", hold_gap)) hold_gap = 1;
+    if (!$value$plusargs("hold_need=%d", hold_need)) hold_need = 0;
+    // Host accesses that come only while a live context's token is shown, to meet long runs
+    hold_when_live = $test$plusargs("hold_when_live");
     evt_ready = !evt_stall;
     drops_seen = 0;
     model_evt_drops = 0;
@@ -703,8 +797,27 @@ module tb_msg_extract;
     on_time_tokens = 0;
     late_tokens = 0;
     ready_low = 0;
+    host_served = 0;
+    held_live_ctx = 0;
+    held_buffer = 0;
+    live_after_hold = 0;
+    early_after_hold = 0;
+    longest_hold = 0;
+    deepest_queue = '{0, 0, 0};
     configure();
     run_stream(0);
+
+    // What the hold must have met: bit 0 a waiting token of a live context, bit 1 a buffer
+    // token, bit 2 a live token and bit 3 an early one shown after a hold, bit 4 a hold of 16
+    // cycles or more
+    if (((hold_need & 1) != 0 && held_live_ctx == 0) || ((hold_need & 2) != 0 && held_buffer == 0)
+        || ((hold_need & 4) != 0 && live_after_hold == 0)
+        || ((hold_need & 8) != 0 && early_after_hold == 0)
+        || ((hold_need & 16) != 0 && longest_hold < 16)) begin
+      $display("FAIL the holds met too little: %0d and %0d tokens held back, %0d live and %0d early shown after a hold, longest hold %0d",
+               held_live_ctx, held_buffer, live_after_hold, early_after_hold, longest_hold);
+      errors++;
+    end
 
     if (shown_tokens + dropped_tokens != num_tokens || shown_sizes + dropped_sizes != num_sizes) begin
       $display("FAIL %0d of %0d price tokens and %0d of %0d size tokens accounted for",
@@ -771,7 +884,13 @@ module tb_msg_extract;
                case_name, num_beats, shown_tokens, shown_sizes, dropped_tokens, dropped_sizes);
       $display("PASS %s: %0d tokens on time, %0d early, %0d waited, %0d later than 3 cycles",
                case_name, on_time_tokens, early_tokens, waited_tokens, late_tokens);
-      $display("PASS %s: %0d events, ready low in %0d cycles", case_name, num_events, ready_low);
+      $display("PASS %s: %0d events, ready low in %0d cycles, wait queues %0d, %0d and %0d deep at most",
+               case_name, num_events, ready_low, deepest_queue[0], deepest_queue[1], deepest_queue[2]);
+      if (hold_rate > 0) begin
+        $display("PASS %s: %0d host accesses, %0d live-context and %0d buffer tokens held back, %0d live and %0d early tokens after a hold, longest hold %0d",
+                 case_name, host_served, held_live_ctx, held_buffer, live_after_hold,
+                 early_after_hold, longest_hold);
+      end
       $display("TEST PASSED");
       $finish;
     end else begin
