@@ -273,16 +273,20 @@ The reference model follows these rules.
 
 Sizes take their own path. Each message with size fields gives one size token
 (``tbt_size_token_t``) on ``ext_book_size``, once its last size field, its price fields and its
-instrument, side and type fields have landed. The size token carries the message's prices, so a
-size token is never decided before its message's price token. Size tokens never enter the decision
-path. The book writes sizes into an array of their own with its own slots and flags, under the same
-rules as the prices, and drops the sizes of a message whose prices are outside the band, so a quote
-that the band check drops leaves the book unchanged, sizes included (see the book section).
+instrument, side and type fields have landed. The size token carries the message's prices (zero for
+a side the message does not carry), so it is decided in the same cycle as its message's price token
+or later, never before. Size tokens never enter the decision path. The book writes sizes into an
+array of their own with its own slots and flags, under the same rules as the prices, and drops the
+sizes of a message whose prices are outside the band, so a quote that the band check drops leaves
+the book unchanged, sizes included (see the book section).
 
 A live token is never moved by a host access. A host access to the book's tables (an instrument
 table read, and the old-entry read and the refresh of a slot commit) raises ``book_ext_hold`` while
 it waits, so it takes the first cycle that no live token takes, ahead of every waiting token and
-every buffer token. The book section gives the bound on that wait.
+every buffer token. The book section gives the bound on that wait. Each such access can cost the
+waiting tokens two cycles, and the live contexts cannot be held back, so holds may take at most two
+cycles from the waiting tokens while tokens wait in the extractor without a break (message
+extractor section, Wait queues and backpressure).
 
 Channels of instruments
 ^^^^^^^^^^^^^^^^^^^^^^^

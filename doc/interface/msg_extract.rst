@@ -3,9 +3,9 @@ Message extractor
 
 The extractor (``tbt_msg_extract``) reads the three contexts of the merged stream, cuts each UDP
 payload into the datagram header and its messages, and sends the book a price token for every
-message as soon as its deciding price has landed, and a size token once its sizes have landed. Beats
-are never realigned upstream, so the extractor works byte by byte from each part's ``keep`` and
-``offset``.
+message as soon as its deciding price has landed, and a size token with the message's sizes and
+prices once both have landed. Beats are never realigned upstream, so the extractor works byte by
+byte from each part's ``keep`` and ``offset``.
 
 Each context (live A, live B and the buffer) has its own frame state with two field stages, so the
 three frames are cut side by side and never wait for each other. A beat shown in cycle 3 decides its
@@ -47,7 +47,8 @@ Ports
    * - ``book_ext_hold``
      - in
      - From a book register. When set in cycle t, no waiting token is shown in cycle t+1, and the
-       merge register takes only a live token (see Merge and latency).
+       merge register takes only a live token (see Merge and latency). The book keeps to the limit
+       given in Wait queues and backpressure.
    * - ``ext_mac_seq_cfg``
      - out
      - The SEQ_FIELD register, to both receive MACs.
@@ -139,13 +140,39 @@ are judged in the beat where the deciding byte lands, and the message is skipped
 Size tokens
 ^^^^^^^^^^^
 
-A message gives one size token, in the beat where the last of its size fields has landed together
-with everything that names them (instrument, type, and the side of a one-sided template). A two-sided
-token has both ``bid_valid`` and ``ask_valid`` set. A one-sided token sets the valid bit of its side
-and puts the size in that side's field. The token carries ``instrument``, ``epoch``, ``open`` and
-``channel`` as a price token does. A message that gives no price token for a bad instrument or side
-gives no size token either. A size token may be decided before the message's price token, because
-sizes can precede the price in a message.
+A message gives one size token, decided two cycles after the beat in which the last of its size
+fields, its price fields, its instrument and type, and the side of a one-sided template has landed.
+The size token carries the prices of the message's price token, so that the book can drop the sizes
+of a quote whose prices the band check drops. It is therefore decided in the same cycle as the
+price token or later, never earlier. A message that gives no price token for a bad instrument or
+side gives no size token either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Token field
+     - Value
+   * - ``bid_valid``, ``ask_valid``
+     - Two-sided: both set. One-sided: the bit of its side.
+   * - ``bid_size``, ``ask_size``
+     - Two-sided: bid size and ask size. One-sided: the size in the field of its side, and 0 in
+       the other.
+   * - ``bid_price``, ``ask_price``
+     - Equal to those of the price token: two-sided, both prices, and one-sided, the price in the
+       field of its side and 0 in the other.
+   * - ``instrument``
+     - The message's instrument.
+   * - ``epoch``, ``open``, ``channel``
+     - From the part of the beat in which the size token's last field landed, with ``open`` cleared
+       by a good verdict while the token is held, as for a price token.
+
+A message whose sizes come before its prices gives its size token in the same cycle as its price
+token. One whose last size comes after its prices gives it later. For example, take a two-sided
+template with the bid price at message bytes 5 to 8, the sizes at 9 to 16 and the ask price at 24
+to 31, and a message that starts in lane 0 of a live beat taken in cycle ``b``. Both sizes have
+landed by the beat of cycle ``b + 2``, but the ask price lands in the beat of cycle ``b + 3``, so
+the price token and the size token are both decided in cycle ``b + 5``.
 
 We send one size token per message rather than one per size field. Two sizes of a two-sided message
 can land in different beats, and at full rate on both lines two tokens per message would exceed the
@@ -171,9 +198,13 @@ is shown. In each cycle:
 * When both live contexts have a live token, line A's token is shown at once from its field
   register with ``early`` set (cycle 5), and line B's goes to the merge register (cycle 6). The
   merge register is kept empty in the cycle before, so the early token never meets another one.
-* Every other token waits, and the oldest waiting token is shown in each cycle in which no live
-  token is shown (a free cycle). Oldest means decided first, then line A, line B and the buffer in
-  that order, and within a context the older message first.
+* Every other token waits, and the oldest waiting token is shown in each free cycle. Oldest means
+  decided first, then line A, line B and the buffer in that order, and within a context the older
+  message first.
+* A free cycle is a cycle in which no live token is shown and that does not follow a cycle with
+  ``book_ext_hold`` set. In a cycle with the hold set, the merge register takes a live token or
+  nothing, so the queue heads stay where they are and every new token that is not live joins its
+  queue. Live tokens, line A's early token included, keep their cycles.
 
 A template qualifies when its instrument, side and type fields end no later than its price (the
 later price end for a two-sided template) and its price ends at message offset 15 or later. The
@@ -213,6 +244,13 @@ in the cycle after that, 4 cycles after its beat instead of 3. A qualifying mess
 on line A has its price end at least 16 bytes after M2's, so M2 has been shown by the time it is
 decided, and it is live and on time again.
 
+The book raises ``book_ext_hold`` while a host access to its tables waits, and the access takes the
+first cycle after a hold that shows no token. For example, line B decides live tokens in cycles 5, 7
+and 9, and line A decides a token of a template that does not qualify in cycle 6, which would be
+shown in cycle 7. With ``book_ext_hold`` set in cycles 6 and 7, cycle 7 shows nothing and is the
+host's, line B's token is shown in cycle 8 as before, and line A's token takes cycle 9. The hold of
+cycle 7 is the book's register that has not yet seen the host served.
+
 A free cycle is lost only when a token chosen for the merge register is dropped by a verdict in the
 cycle it is chosen. The cycle then shows nothing.
 
@@ -234,12 +272,40 @@ Neither count includes the merge register or the skid's output register. The buf
 therefore never overflows, and the skid takes at most 6 more buffer tokens after it passes the
 limit.
 
-The live contexts cannot be held back, and their queues and the skid cannot overflow either.
+The live contexts cannot be held back, so their queues and the skid rely on a count instead.
 Messages are at least 16 bytes long, and the three contexts together carry at most 16 bytes a
-cycle, so over any run of ``n`` cycles they decide at most ``n`` tokens plus one partial message at
-each end of each context, on either path. Both paths show a token in every cycle in which they hold
-one (the cycle of an early token shows that token). The backlog of either path therefore stays at
-a few tokens, well below 8 per context and 16 in the skid.
+cycle, so over any run of ``n`` cycles they decide at most ``n + 5`` tokens on either path, because
+the bytes each context carries in those cycles touch fewer than two messages more than they can
+fill. The skid shows a token in every cycle in which it holds one, and the hold does not touch it,
+so its backlog stays at a few tokens, well below 16.
+
+The price path shows a token in every cycle in which a token waits, except in a cycle that follows
+a hold (the cycle that the merge register keeps free for an early token shows that token). Without
+holds, the three wait queues therefore hold at most 6 tokens together. A cycle that follows a hold
+and shows no token while a token waits is lost to the waiting tokens, and each such cycle can leave
+one more token queued until the queues are empty again. We size the live queues for two of them:
+holds may take at most two cycles from the waiting tokens between two cycles that start with all
+three queues empty. The queues then hold at most 8 tokens together, and no live queue overflows.
+The buffer's queue does not depend on this, because its ready rule counts every buffer beat in
+flight whatever the merge shows.
+
+A hold that lasts many cycles takes nothing from the waiting tokens by itself, because each cycle of
+it that a live token takes would have gone to that token anyway. A long hold also needs both live
+queues to be empty, because a live context with a token waiting has no live token, and one live
+context alone shows a live token at most every other cycle, so the host gets its cycle within two
+cycles. A host access therefore costs the waiting tokens at most two cycles: the one the host takes,
+and the next one, in which the book's register still holds ``book_ext_hold``. The book keeps to the
+limit by taking at most one host access while tokens wait without a break. It can see the queues
+empty: a cycle that shows no token, when the cycle before it had ``book_ext_hold`` clear and an
+empty bad mask, starts with all three queues empty. The checker counts the cycles lost to holds and
+fails when a stretch loses more than two.
+
+For example, line A carries 16-byte messages of a template that does not qualify and line B
+16-byte messages of one that does, both at full rate, so line B's live tokens take every other cycle
+and line A's tokens take the cycles in between. No cycle is left over. A host
+access in that traffic shifts line A's tokens two cycles later and leaves two of them queued until
+one of the lines ends its datagram. Every further access before then would add two more, until line
+A's queue overflowed, which is why the limit counts per stretch and not per access.
 
 Verdicts
 ^^^^^^^^
