@@ -283,10 +283,11 @@ the book unchanged, sizes included (see the book section).
 A live token is never moved by a host access. A host access to the book's tables (an instrument
 table read, and the old-entry read and the refresh of a slot commit) raises ``book_ext_hold`` while
 it waits, so it takes the first cycle that no live token takes, ahead of every waiting token and
-every buffer token. The book section gives the bound on that wait. Each such access can cost the
-waiting tokens two cycles, and the live contexts cannot be held back, so holds may take at most two
-cycles from the waiting tokens while tokens wait in the extractor without a break (message
-extractor section, Wait queues and backpressure).
+every buffer token. Such an access can cost the waiting tokens two cycles, and the live contexts
+cannot be held back, so holds may take at most two cycles from the waiting tokens while tokens wait
+in the extractor without a break. A second access in such a stretch waits until the extractor's
+queues have emptied (message extractor section, Wait queues and backpressure). The book section
+gives the bound on that wait.
 
 Channels of instruments
 ^^^^^^^^^^^^^^^^^^^^^^^
