@@ -4,8 +4,8 @@
 // is decided against that cycle's verdict. Sizes come on their own port and go
 // through a second array of the same shape, which only the host reads. A leg
 // remap sends its refresh down the price pipeline as a read that merges
-// nothing and writes nothing, in a cycle without a token or in place of a
-// buffer token, which is then held back.
+// nothing and writes nothing, in a cycle without a token that book_ext_hold
+// keeps free of waiting tokens.
 module tbt_book
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -23,6 +23,7 @@ module tbt_book
     output logic                            evt_drop,
     input  tbt_msg_token_t                  ext_book_token,
     input  tbt_size_token_t                 ext_book_size,
+    output logic                            book_ext_hold,
     input  tbt_verdict_t                    arb_all_verdict,
     output tbt_book_lane_t  [NUM_LANES-1:0] book_lane_msg,
     output tbt_limit_upd_t  [NUM_LANES-1:0] book_lane_limit,
@@ -50,13 +51,13 @@ module tbt_book
   logic           [      HIGH_ROWS-1:0]                host_inst_whigh;
   tbt_book_inst_t                                      host_inst_wdata;
   logic                                                host_refresh;
-  logic                                                host_table_wait;
   logic           [      NUM_LANES-1:0]                host_refresh_lanes;
   logic                                                inject_price_parity;
   logic                                                inject_size_parity;
   logic                                                inject_limit_parity;
   logic                                                inject_route_parity;
   logic                                                inject_copy_parity;
+  logic                                                inject_band_parity;
 
   // Per-row state of both arrays
   logic           [NUM_INSTRUMENTS-1:0]                price_valid;
@@ -89,108 +90,9 @@ module tbt_book
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 6: buffer tokens held for the host
-
-  // An instrument table read or a refresh may take the cycle of a
-  // buffer-context token. The book holds that token and sends it down the
-  // pipeline in a later cycle that shows no live-context token, so buffer
-  // tokens keep their order and no live token ever moves. Two places cover
-  // the table read and the refresh of one slot commit, because a run of
-  // tokens in every cycle never lets the held ones drain.
-  localparam int unsigned HOLD_DEPTH = 2;
-
-  logic                            input_buffer;
-  logic                            input_live;
-  logic                            table_free;
-  logic                            host_take;
-  logic                            hold_take;
-  logic                            hold_release;
-  logic                            token_in_range;
-  logic           [HOLD_DEPTH-1:0] hold_valid;
-  tbt_msg_token_t [HOLD_DEPTH-1:0] hold_body;
-  logic           [HOLD_DEPTH-1:0] hold_next_valid;
-  tbt_msg_token_t [HOLD_DEPTH-1:0] hold_next;
-  tbt_msg_token_t [  HOLD_DEPTH:0] hold_queue;
-  tbt_msg_token_t                  in_token;
-
-  assign input_buffer = ext_book_token.valid && (ext_book_token.ctx == CTX_W'(CTX_BUF));
-  assign input_live = ext_book_token.valid && !input_buffer;
-  assign table_free = !ext_book_token.valid || (input_buffer && !hold_valid[HOLD_DEPTH-1]);
-  assign host_take = host_inst_re || host_refresh;
-  assign hold_release = hold_valid[0] && !input_live && !host_take;
-  assign hold_take = input_buffer && token_in_range && (host_take || hold_valid[0]);
-
-  // The held tokens take each cycle's verdict like a pipeline stage, and
-  // close up behind a released or squashed one
-  always_comb begin
-    for (int place = 0; place < HOLD_DEPTH; place++) begin
-      hold_queue[place]       = hold_body[place];
-      hold_queue[place].valid = hold_valid[place] && !(place == 0 && hold_release);
-    end
-    hold_queue[HOLD_DEPTH]       = ext_book_token;
-    hold_queue[HOLD_DEPTH].valid = hold_take;
-    for (int place = 0; place <= HOLD_DEPTH; place++) begin
-      if (hold_queue[place].open && arb_all_verdict.bad[hold_queue[place].epoch]) begin
-        hold_queue[place].valid = 1'b0;
-      end
-      if (hold_queue[place].open && arb_all_verdict.good[hold_queue[place].epoch]) begin
-        hold_queue[place].open = 1'b0;
-      end
-    end
-
-    hold_next = hold_body;
-    hold_next_valid = '0;
-    for (int place = HOLD_DEPTH; place >= 0; place--) begin
-      if (hold_queue[place].valid) begin
-        hold_next       = {hold_next[HOLD_DEPTH-2:0], hold_queue[place]};
-        hold_next_valid = {hold_next_valid[HOLD_DEPTH-2:0], 1'b1};
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid <= '0;
-    end else begin
-      hold_valid <= hold_next_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hold_take || hold_valid[0]) begin
-      hold_body <= hold_next;
-    end
-  end
-
-  // RAM read addresses. The port's instrument goes to the RAMs unless its
-  // token is a buffer token that gives way, which two context bits and flops
-  // decide. The held token and the host are chosen apart from the port.
-  logic              port_yields;
-  logic              port_read;
-  logic [ADDR_W-1:0] inst_other_raddr;
-  logic [ADDR_W-1:0] price_other_raddr;
-
-  assign port_yields = input_buffer && (host_table_wait || hold_valid[0]);
-  assign port_read = ext_book_token.valid && !port_yields;
-  assign inst_other_raddr = (host_take || !hold_valid[0]) ? host_inst_raddr
-      : ADDR_W'(hold_body[0].instrument);
-  assign price_other_raddr = (host_take || !hold_valid[0]) ? host_book_raddr
-      : ADDR_W'(hold_body[0].instrument);
-
-  always_comb begin
-    in_token = ext_book_token;
-    if (host_take) begin
-      in_token = '0;
-    end
-    if (hold_release) begin
-      in_token       = hold_body[0];
-      in_token.valid = 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Cycle 6: table reads of a price token
 
+  logic                             token_in_range;
   logic                             token_squash;
   logic                             token_take;
   logic                             token_open;
@@ -198,17 +100,15 @@ module tbt_book
   logic                [ADDR_W-1:0] inst_raddr;
   tbt_book_inst_word_t              inst_rdata;
 
-  // A held token was in range when it was taken, so the compare looks at the
-  // port alone and stays off the select of the held token
   assign token_in_range = {1'b0, ext_book_token.instrument} < (INST_W + 1)'(NUM_INSTRUMENTS);
-  assign token_squash = in_token.open && arb_all_verdict.bad[in_token.epoch];
-  assign token_open = in_token.open && !arb_all_verdict.good[in_token.epoch];
-  assign token_take = in_token.valid && (hold_release || token_in_range) && !token_squash;
+  assign token_squash = ext_book_token.open && arb_all_verdict.bad[ext_book_token.epoch];
+  assign token_open = ext_book_token.open && !arb_all_verdict.good[ext_book_token.epoch];
+  assign token_take = ext_book_token.valid && token_in_range && !token_squash;
 
-  // The host reads only in a cycle without a token entering, and the verdict
-  // stays off the RAM address
+  // A table read or a refresh takes only a cycle without a token, so the RAM
+  // address follows the port's valid bit alone, and the verdict stays off it
   assign inst_re = token_take || host_inst_re;
-  assign inst_raddr = port_read ? ADDR_W'(ext_book_token.instrument) : inst_other_raddr;
+  assign inst_raddr = ext_book_token.valid ? ADDR_W'(ext_book_token.instrument) : host_inst_raddr;
 
   // A refresh enters as a token that carries no price, so the merge leaves
   // the row as it is
@@ -219,16 +119,16 @@ module tbt_book
 
   assign read_take   = token_take || host_refresh;
   assign price_re    = read_take || host_book_re;
-  assign price_raddr = port_read ? ADDR_W'(ext_book_token.instrument) : price_other_raddr;
+  assign price_raddr = ext_book_token.valid ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
 
   // The forwarding compares get an address of their own, which the select on
   // the taken token keeps apart from the heavily loaded RAM address
   logic [ADDR_W-1:0] read_addr;
 
-  assign read_addr = token_take ? ADDR_W'(in_token.instrument) : host_book_raddr;
+  assign read_addr = token_take ? ADDR_W'(ext_book_token.instrument) : host_book_raddr;
 
   always_comb begin
-    read_token      = in_token;
+    read_token      = ext_book_token;
     read_token.open = token_open;
     if (!token_take) begin
       read_token            = '0;
@@ -507,11 +407,18 @@ module tbt_book
   // ---------------------------------------------------------------------------
   // Size path
 
-  logic           size_we;
-  logic           size_busy;
-  tbt_book_word_t size_rdata;
-  tbt_event_t     s2_size_event;
-  logic           s2_size_event_valid;
+  logic                size_we;
+  logic                size_busy;
+  tbt_book_word_t      size_rdata;
+  tbt_event_t          s2_size_event;
+  logic                s2_size_event_valid;
+  tbt_book_band_word_t host_band_wword;
+
+  assign host_band_wword.band_low = host_inst_wdata.band_low;
+  assign host_band_wword.band_high = host_inst_wdata.band_high;
+  assign host_band_wword.parity = parity_of(
+      512'({host_inst_wdata.band_low, host_inst_wdata.band_high})
+  ) ^ inject_band_parity;
 
   tbt_book_size #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
@@ -522,6 +429,9 @@ module tbt_book
       .ext_book_size       (ext_book_size),
       .inst_valid          (inst_valid),
       .inst_channel        (inst_channel),
+      .band_we             (host_inst_we),
+      .band_waddr          (host_inst_waddr),
+      .band_wdata          (host_band_wword),
       .host_book_re        (host_book_re),
       .host_book_raddr     (host_book_raddr),
       .host_book_clear     (host_book_clear),
@@ -628,10 +538,9 @@ module tbt_book
       .rst_n               (rst_n),
       .host_req            (host_req),
       .host_rsp            (host_rsp),
-      .token_busy          (ext_book_token.valid || hold_valid[0]),
-      .table_free          (table_free),
+      .token_busy          (ext_book_token.valid),
       .size_busy           (ext_book_size.valid),
-      .pipe_busy           (hold_valid[0] || s1_token.valid || price_busy || size_busy),
+      .pipe_busy           (s1_token.valid || price_busy || size_busy),
       .host_inst_re        (host_inst_re),
       .host_inst_raddr     (host_inst_raddr),
       .host_book_re        (host_book_re),
@@ -658,7 +567,7 @@ module tbt_book
       .host_inst_whigh     (host_inst_whigh),
       .host_inst_wdata     (host_inst_wdata),
       .host_refresh        (host_refresh),
-      .host_table_wait     (host_table_wait),
+      .book_ext_hold       (book_ext_hold),
       .host_refresh_lanes  (host_refresh_lanes),
       .book_lane_limit     (book_lane_limit),
       .book_lane_remap     (book_lane_remap),
@@ -671,6 +580,7 @@ module tbt_book
       .inject_limit_parity (inject_limit_parity),
       .inject_route_parity (inject_route_parity),
       .inject_copy_parity  (inject_copy_parity),
+      .inject_band_parity  (inject_band_parity),
       .count_band          (count_band),
       .count_crossed       (count_crossed),
       .count_parity        (count_parity)

@@ -1,9 +1,10 @@
 // Host window of the book: instrument staging and commit, row read-back and
 // clear of both arrays, counters. Table reads and refreshes take the RAM read
-// port only in a cycle with no live-context token, and row reads and clears
-// also wait for an empty pipeline, so a live token always goes first. A commit that selects the slots also runs the
-// leg remap: marks to the lanes, the slot copy to the risk gate, the limit
-// fan-out and one refresh read through the token pipeline.
+// port in the first cycle without a token, and raise book_ext_hold while they
+// wait so that the extractor shows only live tokens. Row reads and clears
+// wait for an empty port and pipeline. A commit that selects the slots also
+// runs the leg remap: marks to the lanes, the slot copy to the risk gate, the
+// limit fan-out and one refresh read through the token pipeline.
 module tbt_book_host
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -20,7 +21,6 @@ module tbt_book_host
     input  tbt_host_req_t                                          host_req,
     output tbt_host_rsp_t                                          host_rsp,
     input  logic                                                   token_busy,
-    input  logic                                                   table_free,
     input  logic                                                   size_busy,
     input  logic                                                   pipe_busy,
     output logic                                                   host_inst_re,
@@ -49,7 +49,7 @@ module tbt_book_host
     output logic                [      HIGH_ROWS-1:0]              host_inst_whigh,
     output tbt_book_inst_t                                         host_inst_wdata,
     output logic                                                   host_refresh,
-    output logic                                                   host_table_wait,
+    output logic                                                   book_ext_hold,
     output logic                [      NUM_LANES-1:0]              host_refresh_lanes,
     output tbt_limit_upd_t      [      NUM_LANES-1:0]              book_lane_limit,
     output tbt_remap_t          [      NUM_LANES-1:0]              book_lane_remap,
@@ -62,6 +62,7 @@ module tbt_book_host
     output logic                                                   inject_limit_parity,
     output logic                                                   inject_route_parity,
     output logic                                                   inject_copy_parity,
+    output logic                                                   inject_band_parity,
     input  logic                                                   count_band,
     input  logic                                                   count_crossed,
     input  logic                                                   count_parity
@@ -136,7 +137,7 @@ module tbt_book_host
   logic                  [         31:0] band_count;
   logic                  [         31:0] crossed_count;
   logic                  [         31:0] parity_count;
-  logic                  [          4:0] parity_inject;
+  logic                  [          5:0] parity_inject;
   tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
   assign target_in_range = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
@@ -193,7 +194,7 @@ module tbt_book_host
   end
 
   // Table accesses
-  assign host_inst_re = (state == HOST_INST_WAIT) && table_free;
+  assign host_inst_re = (state == HOST_INST_WAIT) && !token_busy;
   assign host_inst_raddr = inst_row;
   assign host_book_re = (state == HOST_BOOK_WAIT) && !token_busy && !size_busy && !pipe_busy;
   assign host_book_raddr = book_row;
@@ -306,32 +307,58 @@ module tbt_book_host
       .book_lane_limit    (book_lane_limit)
   );
 
-  // A table read or refresh waiting for its cycle, from the state alone
-  assign host_table_wait = (state == HOST_INST_WAIT) || (state == HOST_REFRESH_WAIT);
+  // Refresh read, in the first cycle without a token
+  assign host_refresh = (state == HOST_REFRESH_WAIT) && !token_busy;
 
-  // Refresh read, in the first cycle without a live-context token
-  assign host_refresh = (state == HOST_REFRESH_WAIT) && table_free;
+  // The hold is set in every cycle in which a table read or a refresh waits,
+  // its own cycle included. It comes from a flop of its own, loaded with the
+  // next state's wait, so that the extractor sees it early in the cycle.
+  logic hold_next;
+
+  always_comb begin
+    case (state)
+      HOST_IDLE:
+      hold_next = host_req.valid && host_req.write && target_in_range
+          && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ);
+      HOST_INST_WAIT: hold_next = !host_inst_re;
+      HOST_SLOT_WAIT: hold_next = risk_book_slot_done && (host_refresh_lanes != '0);
+      HOST_REFRESH_WAIT: hold_next = !host_refresh;
+      default: hold_next = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      book_ext_hold <= 1'b0;
+    end else begin
+      book_ext_hold <= hold_next;
+    end
+  end
 
   // Error injection
   assign inject_price_parity = parity_inject[0];
   assign inject_limit_parity = parity_inject[1];
   assign inject_route_parity = parity_inject[2];
-  assign inject_size_parity = parity_inject[3];
-  assign inject_copy_parity = parity_inject[4];
+  assign inject_size_parity  = parity_inject[3];
+  assign inject_copy_parity  = parity_inject[4];
+
+  // The size path's band copy belongs to the band and limits part, so the
+  // limits bit reaches it too. Bit 5 reaches the copy alone.
+  assign inject_band_parity  = parity_inject[1] || parity_inject[5];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_inject <= '0;
     end else if (state == HOST_IDLE && host_req.valid && host_req.write
                  && host_req.addr == PARITY_INJECT) begin
-      parity_inject <= host_req.wdata[4:0];
+      parity_inject <= host_req.wdata[5:0];
     end else begin
       if (price_we) begin
         parity_inject[0] <= 1'b0;
       end
       if (host_inst_we) begin
         parity_inject[2:1] <= 2'b00;
-        parity_inject[4]   <= 1'b0;
+        parity_inject[5:4] <= 2'b00;
       end
       if (size_we) begin
         parity_inject[3] <= 1'b0;

@@ -30,6 +30,14 @@ package tbt_book_pkg;
     tbt_book_route_t route_copy;
   } tbt_book_inst_word_t;
 
+  // The size path's copy of an entry's band, written at every commit with a
+  // parity bit of its own
+  typedef struct packed {
+    logic               parity;
+    logic [PRICE_W-1:0] band_low;
+    logic [PRICE_W-1:0] band_high;
+  } tbt_book_band_word_t;
+
   // Sizes of one top of book
   typedef struct packed {
     logic [SIZE_W-1:0] bid_size;

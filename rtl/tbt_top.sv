@@ -302,6 +302,8 @@ module tbt_top
   // Speculative top of book
   tbt_host_rsp_t book_ctrl_rsp;
 
+  // The extractor takes no hold yet, so the book's is left open
+  /* verilator lint_off PINCONNECTEMPTY */
   tbt_book #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
       .NUM_LANES      (NUM_LANES_P)
@@ -316,6 +318,7 @@ module tbt_top
       .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
       .ext_book_token     (ext_book_token_c6),
       .ext_book_size      (ext_book_size),
+      .book_ext_hold      (),
       .arb_all_verdict    (arb_all_verdict),
       .book_lane_msg      (book_lane_msg_c8),
       .book_lane_limit    (book_lane_limit),
@@ -324,6 +327,7 @@ module tbt_top
       .risk_book_slot_done(risk_book_slot_done),
       .book_time_stat     (book_time_stat)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Pair lanes
   for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_lane

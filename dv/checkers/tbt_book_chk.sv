@@ -1,5 +1,5 @@
 // Bound checks of tbt_book and of its two row arrays: budget, lane fan-out,
-// epochs of messages, flags at verdicts, remaps, handshakes
+// epochs of messages, host cycles, flags at verdicts, remaps, handshakes
 module tbt_book_chk
   import tbt_pkg::*;
 #(
@@ -14,9 +14,8 @@ module tbt_book_chk
     input logic                            evt_valid,
     input logic                            evt_ready,
     input tbt_msg_token_t                  ext_book_token,
-    input tbt_msg_token_t                  in_token,
-    input logic                            hold_valid,
     input tbt_size_token_t                 ext_book_size,
+    input logic                            book_ext_hold,
     input tbt_verdict_t                    arb_all_verdict,
     input tbt_book_lane_t  [NUM_LANES-1:0] book_lane_msg,
     input tbt_limit_upd_t  [NUM_LANES-1:0] book_lane_limit,
@@ -24,6 +23,8 @@ module tbt_book_chk
     input tbt_slot_upd_t                   book_risk_slot_upd,
     input logic                            risk_book_slot_done,
     input tbt_book_stat_t                  book_time_stat,
+    input logic                            host_inst_re,
+    input logic                            host_refresh,
     input logic                            host_book_re,
     input logic                            host_book_clear,
     input logic                            host_inst_we,
@@ -36,27 +37,39 @@ module tbt_book_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (arb_all_verdict.good & arb_all_verdict.bad) == '0);
 
-  // A live-context token enters the pipeline in the cycle it is shown. Only
-  // a buffer token can be held back.
-  live_never_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ext_book_token.valid && ext_book_token.ctx != CTX_W'(CTX_BUF) |-> in_token == ext_book_token);
+  // Host cycles. The hold is set exactly while a table read or a refresh
+  // waits, that access takes the first cycle without a token, and it never
+  // takes a token's cycle.
+  logic host_take;
 
-  held_is_buffer :
+  assign host_take = host_inst_re || host_refresh;
+
+  host_first_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_token.valid && in_token != ext_book_token |-> in_token.ctx == CTX_W'(CTX_BUF));
+      book_ext_hold && !ext_book_token.valid |-> host_take);
+
+  host_take_under_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_take |-> book_ext_hold && !ext_book_token.valid);
+
+  hold_ends_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) host_take |=> !book_ext_hold);
+
+  hold_starts_at_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_ext_hold && !$past(book_ext_hold) |-> $past(host_req.valid || risk_book_slot_done));
 
   // Budget: a lane message shows the token read exactly LAT_BOOK cycles before
   message_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
       book_lane_msg[0].valid && !book_lane_msg[0].refresh |-> $past(
-      in_token.valid, LAT_BOOK
+      ext_book_token.valid, LAT_BOOK
   ) && book_lane_msg[0].instrument == $past(
-      in_token.instrument, LAT_BOOK
+      ext_book_token.instrument, LAT_BOOK
   ) && book_lane_msg[0].epoch == $past(
-      in_token.epoch, LAT_BOOK
+      ext_book_token.epoch, LAT_BOOK
   ) && book_lane_msg[0].early == $past(
-      in_token.early, LAT_BOOK
+      ext_book_token.early, LAT_BOOK
   ));
 
   // A message carries its token's open bit after the two verdicts it met in
@@ -69,11 +82,11 @@ module tbt_book_chk
   logic               token_bad_2;
 
   always_ff @(posedge clk) begin
-    token_epoch_1 <= in_token.epoch;
+    token_epoch_1 <= ext_book_token.epoch;
     token_epoch_2 <= token_epoch_1;
-    token_open_1 <= in_token.open && !arb_all_verdict.good[in_token.epoch];
+    token_open_1 <= ext_book_token.open && !arb_all_verdict.good[ext_book_token.epoch];
     token_open_2 <= token_open_1 && !arb_all_verdict.good[token_epoch_1];
-    token_bad_1 <= in_token.open && arb_all_verdict.bad[in_token.epoch];
+    token_bad_1 <= ext_book_token.open && arb_all_verdict.bad[ext_book_token.epoch];
     token_bad_2 <= token_bad_1 || (token_open_1 && arb_all_verdict.bad[token_epoch_1]);
   end
 
@@ -96,7 +109,7 @@ module tbt_book_chk
     refresh_in_free_cycle :
     assert property (@(posedge clk) disable iff (!rst_n)
         book_lane_msg[lane].valid && book_lane_msg[lane].refresh |-> !$past(
-        in_token.valid, LAT_BOOK
+        ext_book_token.valid, LAT_BOOK
     ) && book_lane_msg[lane].slot.valid && !book_lane_msg[lane].early
         && book_lane_msg[lane].open == book_lane_msg[lane].speculative);
 
@@ -111,7 +124,7 @@ module tbt_book_chk
   host_row_access_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_book_re || host_book_clear |-> !price_busy && !size_busy && !ext_book_token.valid
-      && !hold_valid && !ext_book_size.valid);
+      && !ext_book_size.valid);
 
   // One slot copy open at a time, and the gate answers only an open one
   logic slot_open;
@@ -275,9 +288,8 @@ bind tbt_book tbt_book_chk #(
     .evt_valid          (evt_valid),
     .evt_ready          (evt_ready),
     .ext_book_token     (ext_book_token),
-    .in_token           (in_token),
-    .hold_valid         (hold_valid[0]),
     .ext_book_size      (ext_book_size),
+    .book_ext_hold      (book_ext_hold),
     .arb_all_verdict    (arb_all_verdict),
     .book_lane_msg      (book_lane_msg),
     .book_lane_limit    (book_lane_limit),
@@ -285,6 +297,8 @@ bind tbt_book tbt_book_chk #(
     .book_risk_slot_upd (book_risk_slot_upd),
     .risk_book_slot_done(risk_book_slot_done),
     .book_time_stat     (book_time_stat),
+    .host_inst_re       (host_inst_re),
+    .host_refresh       (host_refresh),
     .host_book_re       (host_book_re),
     .host_book_clear    (host_book_clear),
     .host_inst_we       (host_inst_we),

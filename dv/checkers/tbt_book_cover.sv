@@ -1,5 +1,5 @@
 // Book parity events, by table: flag bit 0 price row, 1 band and limits, 2 channel, session and
-// slots, 3 size row
+// slots, 3 size row, and bits 3 and 1 together the size path's band copy
 module tbt_book_cover
   import tbt_pkg::*;
 (
@@ -23,7 +23,10 @@ module tbt_book_cover
   cover property (@(posedge clk) disable iff (!rst_n) parity_flags[2]);
 
   parity_book_size_row :
-  cover property (@(posedge clk) disable iff (!rst_n) parity_flags[3]);
+  cover property (@(posedge clk) disable iff (!rst_n) parity_flags == 4'b1000);
+
+  parity_book_band_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) parity_flags == 4'b1010);
 
 endmodule
 

@@ -44,6 +44,7 @@ module tb_book #(
   logic                           evt_drop;
   tbt_msg_token_t                 ext_book_token;
   tbt_size_token_t                ext_book_size;
+  logic                           book_ext_hold;
   tbt_verdict_t                   arb_all_verdict;
   tbt_book_lane_t [NUM_LANES-1:0] book_lane_msg;
   tbt_limit_upd_t [NUM_LANES-1:0] book_lane_limit;
@@ -76,6 +77,7 @@ module tb_book #(
       .evt_drop       (evt_drop),
       .ext_book_token (ext_book_token),
       .ext_book_size  (ext_book_size),
+      .book_ext_hold  (book_ext_hold),
       .arb_all_verdict(arb_all_verdict),
       .book_lane_msg      (book_lane_msg),
       .book_lane_limit    (book_lane_limit),
@@ -124,13 +126,21 @@ module tb_book #(
   int            refresh_speculative;
   int            remap_seen;
 
-  // Buffer token the book holds back for a refresh, and the longest wait of
-  // a refresh after the gate's answer
-  tbt_msg_token_t hold_tokens[$];
+  // Table reads and refreshes waiting for a cycle without a token, the first
+  // cycle of the current wait and the longest wait seen
   bit            table_read_pending;
   bit            host_request_seen;
-  int            holds_taken;
-  longint        refresh_wait_max;
+  longint        host_wait_start;
+  longint        host_wait_max;
+  int            host_waits_behind_live;
+
+  // Commits without the slots, applied to the model in their write cycle
+  typedef struct {
+    int          instrument;
+    model_inst_t entry;
+  } expected_commit_t;
+
+  expected_commit_t commit_queue[$];
 
   // Model of the risk gate's answer to a slot copy
   int            gate_delay;
@@ -148,9 +158,10 @@ module tb_book #(
     seq_refresh_read = -1;
     seq_done_cycle = -1;
     gate_done_cycle = -1;
-    hold_tokens = {};
     table_read_pending = 0;
     host_request_seen = 0;
+    host_wait_start = -1;
+    commit_queue = {};
   endfunction
 
   always @(negedge clk) begin
@@ -349,25 +360,45 @@ module tb_book #(
         seq_answer_due = cycle + 2;
       end
 
+      // A commit without the slots reaches the model in its write cycle,
+      // after the size token read in the cycle before
+      if (dut.host_inst_we && commit_queue.size() != 0) begin
+        expected_commit_t item;
+        item = commit_queue.pop_front();
+        model.commit(item.instrument, item.entry);
+      end
+
       // The instrument table read of INST_COMMIT or INST_READ, and the
-      // refresh after the limits, take the first cycle that shows no token,
-      // or a buffer token while none is held. A buffer token in that cycle
-      // is held, and a held one enters in the next cycle without a
-      // live-context token.
+      // refresh after the limits, take the first cycle from the one after
+      // the request (or after the gate's answer) that shows no token, and
+      // the hold is set in every cycle they wait, their own included
       begin
-        bit input_buffer;
-        bit input_live;
         bit free_now;
         bit table_now;
+        bit refresh_wait;
         bit refresh_now;
-        bit release_now;
-        bit hold_now;
-        input_buffer = ext_book_token.valid && ext_book_token.ctx == CTX_W'(CTX_BUF);
-        input_live = ext_book_token.valid && !input_buffer;
-        free_now = !ext_book_token.valid || (input_buffer && hold_tokens.size() < 2);
-        refresh_now = seq_active && seq_refresh_pending && seq_done_cycle >= 0
-            && cycle > seq_done_cycle && free_now;
+        bit wait_now;
+        free_now = !ext_book_token.valid;
+        refresh_wait = seq_active && seq_refresh_pending && seq_done_cycle >= 0
+            && cycle > seq_done_cycle;
+        refresh_now = refresh_wait && free_now;
         table_now = table_read_pending && free_now;
+        wait_now = table_read_pending || refresh_wait;
+        if (wait_now && host_wait_start < 0) host_wait_start = cycle;
+        checks++;
+        if (book_ext_hold !== wait_now) begin
+          fail($sformatf("hold %0d while a host access %s", book_ext_hold,
+                         wait_now ? "waits" : "does not wait"));
+        end
+        if (dut.host_inst_re !== table_now || dut.host_refresh !== refresh_now) begin
+          fail($sformatf("table read %0d refresh %0d, expected %0d %0d", dut.host_inst_re,
+                         dut.host_refresh, table_now, refresh_now));
+        end
+        if (table_now || refresh_now) begin
+          if (cycle - host_wait_start > host_wait_max) host_wait_max = cycle - host_wait_start;
+          if (cycle - host_wait_start > 1) host_waits_behind_live++;
+          host_wait_start = -1;
+        end
         if (table_now) table_read_pending = 0;
         if (host_req.valid && host_req.write && !host_request_seen
             && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ)
@@ -375,32 +406,11 @@ module tb_book #(
           table_read_pending = 1;
         end
         host_request_seen = host_req.valid && !host_rsp.ready;
-        release_now = hold_tokens.size() != 0 && !input_live && !refresh_now && !table_now;
         if (refresh_now) begin
           seq_refresh_pending = 0;
           seq_refresh_read = cycle;
-          refresh_wait_max = (cycle - seq_done_cycle > refresh_wait_max)
-              ? cycle - seq_done_cycle : refresh_wait_max;
         end
-        pending_token = (refresh_now || table_now) ? '0 : ext_book_token;
-        hold_now = input_buffer && int'(ext_book_token.instrument) < int'(BOOK_INSTRUMENTS)
-            && (refresh_now || table_now || hold_tokens.size() != 0);
-        if (release_now) begin
-          pending_token = hold_tokens.pop_front();
-          pending_token.valid = 1;
-        end
-        if (hold_now) begin
-          hold_tokens.push_back(ext_book_token);
-          if (refresh_now || table_now) holds_taken++;
-        end
-        if (hold_tokens.size() > 2) fail("more than two buffer tokens held");
-        for (int place = hold_tokens.size() - 1; place >= 0; place--) begin
-          if (hold_tokens[place].open && arb_all_verdict.bad[hold_tokens[place].epoch]) begin
-            hold_tokens.delete(place);
-          end else if (hold_tokens[place].open && arb_all_verdict.good[hold_tokens[place].epoch]) begin
-            hold_tokens[place].open = 0;
-          end
-        end
+        pending_token = ext_book_token;
       end
       pending_size = ext_book_size;
       model.finish_cycle(arb_all_verdict);
@@ -551,11 +561,21 @@ module tb_book #(
     return tok;
   endfunction
 
+  // Size tokens carry a price inside their instrument's band on every side
+  // they carry, unless a test sets the prices itself
+  function automatic int band_price(input int instrument);
+    if (!model.inst.exists(instrument)) return 5000;
+    return int'(model.inst[instrument].band_low
+                + (model.inst[instrument].band_high - model.inst[instrument].band_low) / 2);
+  endfunction
+
   function automatic tbt_size_token_t make_size(int instrument, logic [EPOCH_W-1:0] epoch, bit open,
                                                 bit bid_valid, int bid_size, bit ask_valid,
                                                 int ask_size);
     tbt_size_token_t tok;
     tok = '0;
+    tok.bid_price = bid_valid ? band_price(instrument) : 0;
+    tok.ask_price = ask_valid ? band_price(instrument) : 0;
     tok.valid = 1'b1;
     tok.bid_valid = bid_valid;
     tok.ask_valid = ask_valid;
@@ -872,7 +892,7 @@ module tb_book #(
     send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 1000, 0));
     send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 9000));
     send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 90000));
-    // A side the token does not carry is not checked, and sizes never are
+    // A side the token does not carry is not checked
     send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 1500, 1));
     send_size(make_size(1, epoch, 1, 1, 1, 1, 99999));
     verdict(epoch, 1'b1);
@@ -1493,6 +1513,219 @@ module tb_book #(
     if (error || data != 0) fail($sformatf("band count %0d error %0d", data, error));
   endtask
 
+  // A quote outside the band leaves both rows as they were, whether its size
+  // token lands before, with or after its price token, and a quote inside
+  // the band writes both. The size path raises no event for the sizes it
+  // drops, so only the price tokens count.
+  function automatic tbt_size_token_t quote_size(int instrument, logic [EPOCH_W-1:0] token_epoch,
+                                                 tbt_msg_token_t price, int bid_size, int ask_size);
+    bit bid_carried;
+    bit ask_carried;
+    tbt_size_token_t size;
+    bid_carried = price.kind == TOK_TWO_SIDED || price.side == SIDE_BID;
+    ask_carried = price.kind == TOK_TWO_SIDED || price.side == SIDE_ASK;
+    size = make_size(instrument, token_epoch, 1, bid_carried, bid_size, ask_carried, ask_size);
+    size.bid_price = bid_carried ? price.bid_price : 0;
+    size.ask_price = ask_carried ? price.ask_price : 0;
+    return size;
+  endfunction
+
+  task automatic send_quote(input tbt_msg_token_t price, input tbt_size_token_t size,
+                            input int lead);
+    // lead 0: size two cycles ahead, 1: same cycle, 2: three cycles behind
+    @(negedge clk);
+    if (lead == 0) begin
+      ext_book_size = size;
+      @(negedge clk);
+      ext_book_size = '0;
+      @(negedge clk);
+    end
+    ext_book_token = price;
+    if (lead == 1) ext_book_size = size;
+    @(negedge clk);
+    ext_book_token = '0;
+    ext_book_size  = '0;
+    if (lead == 2) begin
+      idle(2);
+      ext_book_size = size;
+      @(negedge clk);
+      ext_book_size = '0;
+    end
+  endtask
+
+  task automatic test_band_sizes();
+    logic [31:0]     count;
+    tbt_msg_token_t  price;
+    int              drops;
+    setup_instruments(4);
+    epoch = 1;
+    drops = 0;
+    price = make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100);
+    send_quote(price, quote_size(1, epoch, price, 100, 200), 1);
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    check_row(1);
+    for (int lead = 0; lead < 3; lead++) begin
+      for (int open = 0; open < 2; open++) begin
+        // Two-sided with the bid below the band, then with the ask above it
+        price = make_token(1, epoch, open, TOK_TWO_SIDED, SIDE_BID, 999, 2100);
+        send_quote(price, quote_size(1, epoch, price, 555, 556), lead);
+        price = make_token(1, epoch, open, TOK_TWO_SIDED, SIDE_BID, 2000, 9001);
+        send_quote(price, quote_size(1, epoch, price, 557, 558), lead);
+        // One-sided bid and ask outside the band
+        price = make_token(1, epoch, open, TOK_ONE_SIDED, SIDE_BID, 9500, 0);
+        send_quote(price, quote_size(1, epoch, price, 777, 0), lead);
+        price = make_token(1, epoch, open, TOK_ONE_SIDED, SIDE_ASK, 3000, 500);
+        send_quote(price, quote_size(1, epoch, price, 0, 778), lead);
+        drops += 4;
+        idle(3);
+        check_row(1);
+        // Inside the band, at both edges, with the side not carried out of it
+        price = make_token(1, epoch, open, TOK_TWO_SIDED, SIDE_BID, 1000, 9000);
+        send_quote(price, quote_size(1, epoch, price, 10 + lead, 20 + open), lead);
+        price = make_token(1, epoch, open, TOK_ONE_SIDED, SIDE_ASK, 12, 8000);
+        send_quote(price, quote_size(1, epoch, price, 0, 30 + lead), lead);
+        idle(3);
+        check_row(1);
+        verdict(epoch, 1'b1);
+        epoch++;
+        idle(3);
+        check_row(1);
+      end
+    end
+    host_read(BAND_COUNT, count);
+    checks++;
+    if (count != drops || stat_count[2] != drops) begin
+      fail($sformatf("band count %0d and %0d pulses, expected %0d", count, stat_count[2], drops));
+    end
+  endtask
+
+  // A band commit between size tokens: a token read before the write cycle
+  // checks the old band, one read in it or later the new one
+  task automatic test_band_commit();
+    model_inst_t entry;
+    setup_instruments(4);
+    epoch = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      entry = model.inst[2];
+      entry.band_low = (offset % 2) ? 32'd1000 : 32'd3000;
+      entry.band_high = (offset % 2) ? 32'd9000 : 32'd4000;
+      host_write(INST_BAND_LOW, entry.band_low);
+      host_write(INST_BAND_HIGH, entry.band_high);
+      fork
+        begin
+          idle(offset / 2);
+          commit_queue.push_back('{instrument: 2, entry: entry});
+          host_write(INST_COMMIT, 32'h0004_0002);
+        end
+        begin
+          // Prices inside the wide band only, sizes of every step apart
+          for (int step = 0; step < 10; step++) begin
+            tbt_msg_token_t price;
+            price = make_token(2, epoch, 0, TOK_ONE_SIDED, SIDE_BID, 2000 + step, 0);
+            ext_book_size = quote_size(2, epoch, price, 100 * offset + step, 0);
+            ext_book_size.open = 1'b0;
+            @(negedge clk);
+          end
+          ext_book_size = '0;
+        end
+      join
+      idle(3);
+      check_row(2);
+    end
+  endtask
+
+  // The size path's band copy with bad parity: size tokens on the entry are
+  // dropped with EVT_PARITY (bits 3 and 1) after the channel check and
+  // before the band check, its price tokens are not affected, and the next
+  // commit repairs it. The limits bit of PARITY_INJECT reaches the copy too,
+  // so a quote on an entry with bad limits parity writes neither row.
+  task automatic test_band_copy_parity();
+    logic [31:0]     data;
+    model_inst_t     entry;
+    tbt_msg_token_t  price;
+    tbt_size_token_t size;
+    setup_instruments(4);
+    epoch = 2;
+    for (int i = 1; i < 4; i++) begin
+      price = make_token(i, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000 + i, 2100);
+      send_quote(price, quote_size(i, epoch, price, 40 + i, 50 + i), 1);
+    end
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+
+    // Copy alone, through bit 5
+    host_write(PARITY_INJECT, 32'h20);
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'h20) fail($sformatf("parity inject reads %h before the commit", data));
+    entry = model.inst[1];
+    commit_instrument(1, entry, 1'b0, 8);
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'd0) fail($sformatf("parity inject reads %h after the commit", data));
+    for (int lead = 0; lead < 3; lead++) begin
+      price = make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2200 + lead, 2300);
+      send_quote(price, quote_size(1, epoch, price, 60 + lead, 70), lead);
+    end
+    // Outside the band it is still the parity that is reported, and a token
+    // of another channel is a mismatch first
+    price = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 9999, 0);
+    send_quote(price, quote_size(1, epoch, price, 80, 0), 1);
+    size = quote_size(1, epoch, make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2400, 0), 81, 0);
+    size.channel = CHANNEL_W'(model.inst[1].channel + 1);
+    send_size(size);
+    price = make_token(2, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2500);
+    send_quote(price, quote_size(2, epoch, price, 0, 90), 1);
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    check_row(1);
+    check_row(2);
+    host_write(INST_READ, 32'd1);
+    commit_instrument(1, entry);
+    price = make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_ASK, 0, 2600);
+    send_quote(price, quote_size(1, epoch, price, 0, 91), 2);
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    check_row(1);
+
+    // Band and limits through bit 1: the price token is sent unmerged with
+    // inhibit, and its sizes are dropped by the copy
+    host_write(PARITY_INJECT, 32'h02);
+    entry = model.inst[3];
+    commit_instrument(3, entry, 1'b0, 9);
+    for (int lead = 0; lead < 3; lead++) begin
+      price = make_token(3, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2700 + lead, 2800);
+      send_quote(price, quote_size(3, epoch, price, 92 + lead, 95), lead);
+    end
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    check_row(3);
+    commit_instrument(3, entry, 1'b1);
+
+    // A fault stored in the copy itself
+    dut.u_sizes.u_band_ram.g_flops.mem[3][7] = !dut.u_sizes.u_band_ram.g_flops.mem[3][7];
+    model.inst_corrupt[3] = 8;
+    price = make_token(3, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2900, 0);
+    send_quote(price, quote_size(3, epoch, price, 99, 0), 0);
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    check_row(3);
+    commit_instrument(3, entry);
+    price = make_token(3, epoch, 0, TOK_ONE_SIDED, SIDE_BID, 2950, 0);
+    send_quote(price, quote_size(3, epoch, price, 98, 0), 1);
+    idle(4);
+    check_row(3);
+    host_read(PARITY_COUNT, data);
+    if (data != model.counts[0]) begin
+      fail($sformatf("parity count %0d, model %0d", data, model.counts[0]));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Leg remaps
 
@@ -1758,7 +1991,7 @@ module tb_book #(
     host_write(PARITY_INJECT, 32'd2);
     entry = model.inst[1];
     entry.slot[3] = '{valid: 1'b1, row: 6'd50, leg: LEG_A};
-    commit_instrument(1, entry, 1'b0, 1);
+    commit_instrument(1, entry, 1'b0, 9);
     host_read(PARITY_INJECT, data);
     if (data !== 32'd0) fail($sformatf("parity inject reads %0d after the commit", data));
     send(make_token(1, epoch, 1, TOK_ONE_SIDED, SIDE_BID, 2070, 0));
@@ -1888,95 +2121,149 @@ module tb_book #(
     end
   endtask
 
-  // Slot commits under a token in every cycle: line A's and line B's live
-  // tokens on channels 0 and 1 in runs of 1 to 8, each run followed by a
-  // token of a replay on channel 2 from the buffer context. The table read
-  // and the refresh must each take a buffer token's cycle, so the refresh
-  // waits at most one run after the gate's answer. The run stops when the
-  // host write answers, and the held tokens drain in the gap.
-  task automatic test_refresh_bound();
-    int                 rounds;
-    int                 max_run;
-    logic [EPOCH_W-1:0] buffer_epoch;
-    int                 step;
+  // Host accesses under the merged stream of an extractor at full rate. Line
+  // A (channel 0) and line B (channel 1) show live tokens in turn in runs of
+  // up to 12 cycles, line A now and then decides a token that waits (its
+  // later tokens then wait behind it), and a replay on channel 2 keeps
+  // buffer tokens waiting. Waiting tokens are shown oldest first in cycles
+  // without a live token, never in the cycle after one with book_ext_hold
+  // set. Table reads, band commits and slot commits run against it, and the
+  // monitor checks the cycle each table read and refresh takes.
+  logic           hold_last;
+  tbt_msg_token_t waiting_tokens[$];
+  longint         waiting_decided[$];
+  int             host_ahead_of_waiting;
+
+  always @(posedge clk) begin
+    hold_last <= book_ext_hold;
+    if (rst_n && (dut.host_inst_re || dut.host_refresh) && waiting_tokens.size() != 0) begin
+      host_ahead_of_waiting++;
+    end
+  end
+
+  function automatic tbt_msg_token_t stream_token(input int channel, input int context_id);
+    tbt_msg_token_t tok;
+    tok = make_token(channel + 4 * $urandom_range(0, 1), EPOCH_W'(channel), 1,
+                     tbt_token_kind_e'($urandom_range(0, 1)), tbt_side_e'($urandom),
+                     $urandom_range(1000, 9000), $urandom_range(1000, 9000));
+    tok.ctx = CTX_W'(context_id);
+    tok.early = 1'b0;
+    tok.replay = context_id == CTX_BUF;
+    return tok;
+  endfunction
+
+  // One cycle of the stream; live tokens stop once the host is done
+  task automatic stream_cycle(input bit live_on, inout int run_left, inout int gap_left,
+                              inout int step);
+    tbt_msg_token_t tok;
+    bit             line_a_waits;
+    tok = '0;
+    line_a_waits = 0;
+    foreach (waiting_tokens[place]) begin
+      if (waiting_tokens[place].ctx == CTX_W'(CTX_LIVE_A)) line_a_waits = 1;
+    end
+    if (live_on && run_left > 0) begin
+      if (step % 2 == 0) begin
+        // Line A's token waits behind A's waiting ones, or when it does not qualify
+        tok = stream_token(0, CTX_LIVE_A);
+        tok.early = 1'($urandom);
+        if (line_a_waits || $urandom_range(0, 9) == 0) begin
+          tok.early = 1'b0;
+          waiting_tokens.push_back(tok);
+          waiting_decided.push_back(cycle);
+          tok = '0;
+        end
+      end else begin
+        tok = stream_token(1, CTX_LIVE_B);
+      end
+      run_left--;
+      if (run_left == 0) gap_left = $urandom_range(1, 3);
+    end else if (live_on) begin
+      gap_left--;
+      if (gap_left <= 0) run_left = $urandom_range(1, 12);
+    end
+    if (live_on && $urandom_range(0, 3) == 0) begin
+      waiting_tokens.push_back(stream_token(2, CTX_BUF));
+      waiting_decided.push_back(cycle);
+    end
+    // A waiting token takes a cycle without a live token, one cycle after
+    // its decision at the earliest, unless the book held the cycle
+    if (!tok.valid && !hold_last && waiting_tokens.size() != 0 && waiting_decided[0] < cycle) begin
+      tok = waiting_tokens.pop_front();
+      void'(waiting_decided.pop_front());
+    end
+    ext_book_token = tok;
+    ext_book_size = $urandom_range(0, 3) == 0 ? make_size(tok.valid ? int'(tok.instrument) : 2,
+                                                          EPOCH_W'(tok.valid ? tok.epoch : 2), 1,
+                                                          1'($urandom), $urandom_range(1, 99), 1'b1,
+                                                          $urandom_range(1, 99)) : '0;
+    step++;
+    @(negedge clk);
+  endtask
+
+  task automatic test_host_bound();
+    int rounds;
+    int run_left;
+    int gap_left;
+    int step;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
     setup_instruments(8);
-    max_run = 8;
-    refresh_wait_max = 0;
-    buffer_epoch = 2;
+    host_wait_max = 0;
+    host_waits_behind_live = 0;
+    host_ahead_of_waiting = 0;
+    run_left = $urandom_range(1, 12);
+    gap_left = 0;
     step = 0;
+    @(negedge clk);
     for (int round = 0; round < rounds; round++) begin
       bit          done;
       int          instrument;
+      int          kind;
       model_inst_t entry;
       instrument = $urandom_range(0, 7);
-      entry = moved_entry(model.inst[instrument]);
+      kind = $urandom_range(0, 2);
       gate_delay = $urandom_range(1, 6);
       done = 0;
       fork
         begin
           idle($urandom_range(0, 3));
-          commit_slots(instrument, entry);
+          case (kind)
+            0: host_write(INST_READ, 32'(instrument));
+            1: begin
+              // A band commit: the price and size tokens read from its
+              // write cycle on check the new band
+              entry = model.inst[instrument];
+              entry.band_low = 32'($urandom_range(1000, 3000));
+              entry.band_high = 32'($urandom_range(6000, 9000));
+              host_write(INST_BAND_LOW, entry.band_low);
+              host_write(INST_BAND_HIGH, entry.band_high);
+              commit_queue.push_back('{instrument: instrument, entry: entry});
+              host_write(INST_COMMIT, 32'h0004_0000 | 32'(instrument));
+            end
+            default: commit_slots(instrument, moved_entry(model.inst[instrument]));
+          endcase
           done = 1;
         end
         begin
-          int run_left;
-          run_left = $urandom_range(1, max_run);
-          while (!done) begin
-            tbt_msg_token_t tok;
-            int             target;
-            arb_all_verdict = '0;
-            if (run_left == 0) begin
-              // Replay token
-              target = 2 + 4 * $urandom_range(0, 1);
-              tok = make_token(target, buffer_epoch, 1, tbt_token_kind_e'($urandom_range(0, 1)),
-                               tbt_side_e'($urandom), $urandom_range(1000, 9000),
-                               $urandom_range(1000, 9000));
-              tok.ctx = CTX_W'(CTX_BUF);
-              tok.replay = 1'b1;
-              run_left = $urandom_range(1, max_run);
-            end else begin
-              // Both lines at full rate: A and B in turn, A early when they
-              // decide together
-              target = (step % 2) + 4 * $urandom_range(0, 1);
-              tok = make_token(target, EPOCH_W'(step % 2), 1,
-                               tbt_token_kind_e'($urandom_range(0, 1)), tbt_side_e'($urandom),
-                               $urandom_range(1000, 9000), $urandom_range(1000, 9000));
-              tok.ctx = CTX_W'((step % 2 == 0) ? CTX_LIVE_A : CTX_LIVE_B);
-              tok.early = (step % 2 == 0) && $urandom_range(0, 1);
-              run_left--;
-            end
-            ext_book_token = tok;
-            // The replayed frame fails now and then, sometimes while a token
-            // of it is held
-            if (step % 100 == 99) begin
-              arb_all_verdict = one_verdict(buffer_epoch, 1'b0);
-            end else if (step % 100 == 49) begin
-              arb_all_verdict = one_verdict(buffer_epoch, 1'b1);
-            end
-            ext_book_size = $urandom_range(0, 1) ? make_size(target, tok.epoch, 1, 1'($urandom),
-                                                              $urandom_range(1, 99), 1'($urandom),
-                                                              $urandom_range(1, 99)) : '0;
-            step++;
-            @(negedge clk);
-          end
-          ext_book_token  = '0;
-          ext_book_size   = '0;
-          arb_all_verdict = '0;
+          while (!done) stream_cycle(1'b1, run_left, gap_left, step);
         end
       join
+      // Live tokens stop with the host write, and the waiting ones drain
+      while (waiting_tokens.size() != 0) stream_cycle(1'b0, run_left, gap_left, step);
+      ext_book_token = '0;
+      ext_book_size = '0;
       idle(3);
-      if (hold_tokens.size() != 0) fail($sformatf("%0d held tokens left", hold_tokens.size()));
     end
     verdict_masks(4'b0111, '0);
     idle(3);
     for (int i = 0; i < 8; i++) check_row(i);
-    if (holds_taken == 0) fail("no buffer token was held for the host");
-    if (refresh_wait_max > max_run + 1) begin
-      fail($sformatf("a refresh waited %0d cycles after the gate's answer", refresh_wait_max));
+    if (host_waits_behind_live == 0) fail("no host access waited behind live tokens");
+    if (host_ahead_of_waiting == 0) fail("no host access went ahead of waiting tokens");
+    if (host_wait_max > 13) begin
+      fail($sformatf("a host access waited %0d cycles behind runs of at most 12", host_wait_max));
     end
-    $display("refresh wait at most %0d cycles, %0d buffer tokens held", refresh_wait_max,
-             holds_taken);
+    $display("host wait at most %0d cycles, %0d behind live tokens, %0d ahead of waiting ones",
+             host_wait_max, host_waits_behind_live, host_ahead_of_waiting);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1991,8 +2278,9 @@ module tb_book #(
     refresh_speculative = 0;
     remap_seen = 0;
     gate_delay = 1;
-    holds_taken = 0;
-    refresh_wait_max = 0;
+    host_wait_max = 0;
+    host_waits_behind_live = 0;
+    host_ahead_of_waiting = 0;
     seq_reset();
     stat_count = '{0, 0, 0, 0};
     cycle = 0;
@@ -2022,6 +2310,9 @@ module tb_book #(
       "verdict_pipeline": test_verdict_pipeline();
       "out_of_range": test_out_of_range();
       "band": test_band();
+      "band_sizes": test_band_sizes();
+      "band_commit": test_band_commit();
+      "band_copy_parity": test_band_copy_parity();
       "crossed": test_crossed();
       "parity": test_parity();
       "limit_fanout": test_limit_fanout();
@@ -2032,7 +2323,7 @@ module tb_book #(
       "remap_reset": test_remap_reset();
       "parity_inject": test_parity_inject();
       "route_copy": test_route_copy();
-      "refresh_bound": test_refresh_bound();
+      "host_bound": test_host_bound();
       "clear_timing": test_clear_timing();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -112,7 +112,8 @@ package tb_book_model_pkg;
 
     model_inst_t inst[int];
     // Faults of an entry: bit 0 band or limits, bit 1 the first copy of
-    // channel, session and slots, bit 2 the second copy
+    // channel, session and slots, bit 2 the second copy, bit 3 the size
+    // path's band copy
     int          inst_corrupt[int];
     bit          parity_inhibit[int];
     book_array   prices;
@@ -142,6 +143,10 @@ package tb_book_model_pkg;
 
     function automatic bit limit_fault(int i);
       return inst_corrupt.exists(i) && inst_corrupt[i][0];
+    endfunction
+
+    function automatic bit band_copy_fault(int i);
+      return inst_corrupt.exists(i) && inst_corrupt[i][3];
     endfunction
 
     function automatic bit crossed(logic [63:0] quote);
@@ -286,10 +291,12 @@ package tb_book_model_pkg;
       msgs.push_back(m);
     endfunction
 
-    // A size token goes the same way through the size rows, with no message
+    // A size token goes the same way through the size rows, with no message.
+    // Its prices are checked against the band on the sides it carries.
     function void size(tbt_size_token_t tok, tbt_verdict_t v);
       int            i;
       bit            open;
+      bit            band_fail;
       model_row_t    base;
       model_row_t    next;
       expected_evt_t e;
@@ -306,12 +313,22 @@ package tb_book_model_pkg;
         event_push(e, 1);
         return;
       end
+      if (band_copy_fault(i)) begin
+        e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b1010, data0: 0, data1: 0};
+        event_push(e, 1);
+        return;
+      end
       base = sizes.get(i);
       if (sizes.parity_hit(i)) begin
         base = '0;
         e = '{code: EVT_PARITY, id: 16'(i), flags: 4'b1000, data0: 0, data1: 0};
         event_push(e, 1);
       end
+      band_fail = (tok.bid_valid && (tok.bid_price < inst[i].band_low
+                                     || tok.bid_price > inst[i].band_high))
+          || (tok.ask_valid && (tok.ask_price < inst[i].band_low
+                                || tok.ask_price > inst[i].band_high));
+      if (band_fail) return;
       next = sizes.write(i, base, open, tok.epoch, {{32{tok.bid_valid}}, {32{tok.ask_valid}}},
                          {tok.bid_size, tok.ask_size});
     endfunction
