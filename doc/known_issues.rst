@@ -96,10 +96,16 @@ Weaknesses found by reasoning
 - A bucket's level counts the tokens that queued orders have promised, so a bucket at its depth
   with orders queued does not refill until they are sent. Bucket levels and refill counters carry
   no parity, only the pair table rows and the global settings do.
-- Table reads and slot refreshes wait only for live-context tokens, so a run of live tokens in
-  every cycle still delays the host write by its length. While two buffer tokens are held, a
-  further table access waits for a token-free cycle, and BOOK_READ and BOOK_CLEAR always wait for
-  an empty port and pipeline. Held buffer tokens reach the lanes later while their stamps stay.
+- The book's table reads and slot refreshes wait only for live tokens, but a run of them can last
+  up to the end of the live frame that ends first, ceil(P/8) + 5 cycles for P payload bytes still
+  to come (190 cycles for frames of MAX_FRAME_LEN's reset value). An oversize frame is delivered up
+  to its verdict, so it can make the wait longer. Each access also keeps waiting tokens off the
+  port in the cycle after the one it takes. BOOK_READ and BOOK_CLEAR raise no hold and wait for an
+  empty port and pipeline, so a busy stream can delay them without bound.
+- The book's size path checks a quote's prices against its own RAM copy of the band. A single
+  fault in the band and limits of an instrument entry drops the price token only, and the quote's
+  sizes are still written when they pass the copy. The limits bit of PARITY_INJECT reaches both
+  words, so a test of it sees the whole quote dropped and two EVT_PARITY events.
 - A host that commits a slot on a new instrument before clearing it on the old one leaves that pair
   marked until the new instrument is committed again.
 - The line arbiter can show a channel's gap for a single cycle, when a held ahead-frame is followed
@@ -137,13 +143,10 @@ Listed failing tests
   reads LINE_OVERFLOW_A = 2 where the model expects 3. The line arbiter section now gives the room
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a
   fixed 16 bytes a cycle.
-- ``top_inhibit_band_sizes``: BOOK_BID_SIZE reads 555 where the model expects the loaded 100,
-  because the book still writes the size token of a quote whose price the band drops. A size token
-  carries no prices, so the book cannot tell which sizes belong to a dropped quote. A fix that
-  carries the message's prices on its size token and checks them against a RAM copy of each
-  entry's band passed the book and extractor unit tests, but it moves size tokens later, which
-  changes the order of CHANNEL_MISMATCH events in ``top_live_channel_mismatch``, and the reference
-  model does not follow that yet, so it was not taken.
+- ``top_inhibit_band_sizes``: the size registers do not read the loaded 100. The book drops the
+  size token of a quote whose prices fail the band, using the prices that the size token carries,
+  and the extractor must put the message's prices on every size token for this to work. Until it
+  does, its size tokens carry zero prices, which fail any band with BAND_LOW above zero.
 
 Verification gaps
 -----------------

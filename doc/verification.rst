@@ -174,10 +174,12 @@ that hit each point in the last measured run, with the top-level tests first.
        tbt_risk_random_lanes and more; unit tests only: ``risk_fail_price``,
        ``risk_fail_queue_full``
    * - ``parity_book_price_row``, ``parity_book_instrument_limits``,
-       ``parity_book_instrument_slots``, ``parity_book_size_row``
-     - EVT_PARITY from the book with flag bit 0, 1, 2 or 3.
-     - risk_parity_book; unit: tbt_book_parity_inject, tbt_book_parity_injection; unit tests only:
-       ``parity_book_size_row``
+       ``parity_book_instrument_slots``, ``parity_book_size_row``, ``parity_book_band_copy``
+     - EVT_PARITY from the book with flag bit 0, 1, 2 or 3 (the size row, bit 3 alone), or with bits
+       3 and 1 (the size path's band copy).
+     - risk_parity_book; unit: tbt_book_parity_inject, tbt_book_parity_injection,
+       tbt_book_band_copy_parity; unit tests only: ``parity_book_size_row``,
+       ``parity_book_band_copy``
    * - ``parity_lane_mirror``, ``parity_lane_bank``, ``parity_lane_limits``
      - EVT_PARITY from a lane for its mirror, parameter bank or limits.
      - risk_parity_lane; unit: tbt_pair_lane_host_window, tbt_pair_lane_parity_inject and more

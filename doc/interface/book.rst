@@ -80,9 +80,8 @@ A token shown on ``ext_book_token`` in cycle 6 reads its instrument entry and it
 every lane while the row write is decided. The row flops change at the end of cycle 8 and the RAM
 takes the word in cycle 9. The book keeps no timing of its own beyond one token a cycle, so an
 early token (cycle 5) simply comes out in cycle 7 with ``early`` still set, and line B's token
-behind it follows in cycle 8. The one exception is a token of the buffer context (``ctx`` equal to
-CTX_BUF) that the host displaces (see Host cycles). It is held and enters the pipeline in a later
-cycle, and every cycle number of this section then counts from the cycle in which it enters.
+behind it follows in cycle 8. A host access to the RAMs never moves a token, because it only takes a
+cycle without one (see Host cycles).
 
 A one-sided token takes the price of its side, and a two-sided token takes both. A row that was
 never written, or was cleared by the host, reads as all zeros, and a side with a zero price is
@@ -204,13 +203,27 @@ after its price token, or without one, and still commit or roll back with the fr
 bid size of 77 that lands in cycle 4 of a frame whose price comes in cycle 6 is committed by the
 frame's good verdict together with the price, and dropped together with it by a bad one.
 
-Sizes are not band-checked and send no message. A size token is dropped without an event when its
-instrument is past the last one or its entry was never committed. The channel check compares the
-token with a flop copy of each entry's channel, taken at every commit, because the instrument RAM's
-read port belongs to the price path. The price path checks against the same committed channel,
-because a single-bit fault in the stored entry leaves one good copy of it (see Checks). Entry faults
-are reported by price tokens only, and size tokens on such an entry are merged as usual. The host
-reads the sizes back with BOOK_READ.
+A size token carries the prices of its message's price token, and the size path checks them
+against the instrument's band with the rule of the price path, on each side whose valid bit is set
+(see Checks). A size token that fails writes nothing and raises no event, because its price token
+fails the same check and raises EVT_BAND for the quote. A quote outside the band therefore leaves
+both rows unchanged, whether its size token lands before or after its price token. Size tokens
+send no message.
+
+The instrument RAM's read port belongs to the price path, so the size path keeps its own copies of
+the two entry fields it needs, both written at every commit: the channel in flops and the band in
+a RAM with one word per instrument (``BAND_LOW``, ``BAND_HIGH`` and a parity bit over both). A size
+token reads its band copy in cycle 6 beside its size row. A commit written in that cycle is
+forwarded, so, as on the price path, a token read in the cycle of a commit or later uses the new
+entry and one read earlier the old one. The price path checks the channel against the same
+committed value, because a single-bit fault in the stored entry leaves one good copy of it (see
+Checks). A size token is dropped without an event when its instrument is past the last one or its
+entry was never committed. The host reads the sizes back with BOOK_READ.
+
+For example, instrument 7 has the band 1000 to 9000 and a committed bid of 2000 with size 100. A
+two-sided quote of bid 999, ask 2100 with sizes 555 and 556 gives a price token that fails the band
+(EVT_BAND, BAND_COUNT plus one) and a size token carrying bid 999 and ask 2100 that fails it too.
+BOOK_BID_SIZE still reads 100 after the frame's good verdict.
 
 Channels
 ^^^^^^^^
@@ -227,7 +240,8 @@ Checks
 
 Every price that a token carries (the bid of a one-sided bid token, both of a two-sided token) must
 lie within the instrument's band, ``BAND_LOW`` to ``BAND_HIGH`` inclusive. Otherwise the whole token
-is dropped and EVT_BAND is raised.
+is dropped and EVT_BAND is raised. A size token is checked in the same way against the size path's
+band copy, on the prices of the sides whose valid bits it sets, and is dropped silently.
 
 The book is crossed when both prices are present and the bid is greater than or equal to the ask.
 A crossed update is applied and sent with ``inhibit`` set. EVT_CROSSED is raised only by an update
@@ -236,9 +250,10 @@ that turns an uncrossed view into a crossed one.
 A price row and a size row carry one parity bit each. An instrument entry holds its channel, session
 and slots twice, each copy with a parity bit, and one more parity bit over the band and limits. A
 single-bit fault anywhere in the entry therefore leaves a trusted copy of the slots, and the book can
-tell the lanes which pairs to inhibit. The first copy is used unless its parity fails. Parity is
-generated on write and checked on every read that comes from the RAM. A read served by forwarding is
-not checked. The cases differ in what reaches the lanes:
+tell the lanes which pairs to inhibit. The first copy is used unless its parity fails. The size
+path's band copy has a parity bit of its own. Parity is generated on write and checked on every
+read that comes from the RAM. A read served by forwarding is not checked. The cases differ in what
+reaches the lanes:
 
 .. list-table::
    :header-rows: 1
@@ -258,7 +273,8 @@ not checked. The cases differ in what reaches the lanes:
      - The sizes read as zero. The size token is merged into zeros and its write stores good parity
        again. EVT_PARITY is raised with flag bit 3. Sizes never inhibit a pair, so the lanes are not
        told.
-     - The next size token on the instrument.
+     - The next size token on the instrument that is written. A size token dropped by the band
+       check still reads its row and reports the fault again.
    * - instrument entry, band or limits
      - A token on the instrument is not merged and writes nothing, and EVT_PARITY is raised with
        flag bit 1. Its message is still sent, with the row's view unchanged and ``inhibit`` set, so
@@ -275,11 +291,20 @@ not checked. The cases differ in what reaches the lanes:
        message. The slots cannot be trusted, so the lanes are not told, and they keep the
        instrument's last prices. This takes two faults in one entry.
      - The next commit of the entry, as above.
+   * - size path's band copy
+     - A size token on the instrument that passes the channel check is dropped without reading its
+       size row, and EVT_PARITY is raised with flag bits 3 and 1. Price tokens on the instrument
+       are not affected, and the lanes are not told.
+     - The next commit of the entry, which rewrites the copy with the band it writes into the
+       entry.
 
-An instrument entry fault raises EVT_PARITY for a message's price token only, never for its size
-token. A token that finds faults in more than one part raises one EVT_PARITY with a flag bit for each
-part. A token of another channel is dropped with EVT_CHANNEL_MISMATCH before it looks at any fault
-other than one in both route copies.
+A fault in the instrument RAM word raises EVT_PARITY for a message's price token only, and a fault
+in the band copy for its size token only. The two words are written by the same commit but fail
+separately, so a single fault drops only its own path's part of a quote. A fault in the band and
+limits of the instrument word leaves the quote's sizes to the band copy, and they are written when
+they pass it. A token that finds faults in more than one part raises one EVT_PARITY with a flag bit
+for each part. A token of another channel is dropped with EVT_CHANNEL_MISMATCH before it looks at
+any fault other than one in both route copies.
 
 A refresh read that finds a price row parity error sets the row's inhibit and raises EVT_PARITY like
 a token, but it writes nothing, so every later read finds the error again until a token rewrites the
@@ -288,17 +313,22 @@ row.
 Error injection
 ^^^^^^^^^^^^^^^
 
-PARITY_INJECT has one bit for each array and one for each of the three parity bits of the
-instrument table. While
-a bit is set, the next write to that table stores that parity inverted, and the bit then clears
-itself in the cycle of that write. For the arrays that is the next row write of any token (cycle 9),
-and for the instrument table the next commit. BOOK_CLEAR writes no RAM word and does not take the
-bit. A host write to PARITY_INJECT replaces every bit.
+PARITY_INJECT has one bit for each array, one for each of the three parity bits of the instrument
+table and one for the size path's band copy. While a bit is set, the next write to that table
+stores that parity inverted, and the bit then clears itself in the cycle of that write. For the
+arrays that is the next row write of any token (cycle 9), and for the instrument table and the
+band copy the next commit. The band and limits bit (bit 1) inverts the band copy's parity at that
+commit as well, because the copy holds part of the band and limits. A quote on the entry is then
+dropped by both paths, its price token sent unmerged with EVT_PARITY (flag bit 1) and its size
+token dropped with EVT_PARITY (flag bits 3 and 1), so neither row changes. Bit 5 inverts the band
+copy's parity alone. BOOK_CLEAR writes no RAM word and does not take the bit. A host write to
+PARITY_INJECT replaces every bit.
 
 A top-level test uses the register to make a parity error on a chosen entry. To hit price row ``i``,
 it sets bit 0 and then sends a token on ``i`` before any other token writes a row. Reads up to three
 cycles behind a write are forwarded, so the error is found by the first read from the RAM after
-that. Bit 3 does the same for the size rows with a size token.
+that. Bit 3 does the same for the size rows with a size token. Bit 5 is set before a commit of
+instrument ``i``, and the first size token on ``i`` after it finds the fault.
 
 Slot commits and leg remaps
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -386,11 +416,9 @@ The lane writes both copies of the leg's mirror from the record, makes no decisi
 the mark. A verdict shown in R+2 or later is applied by the lane to the refreshed leg as to any
 message of that epoch.
 
-The table read in C and the refresh in R wait only for tokens of the live contexts. A token of the
-buffer context gives way to them and is held (see Host cycles). When the book holds no token as the
-request is taken, R therefore comes no later than the first cycle from D+1 on that shows no
-live-context token, so a run of buffer tokens never delays the answer and a run of live tokens
-delays it by its own length.
+The table read in C and the refresh in R wait only for live tokens, because ``book_ext_hold`` keeps
+waiting and buffer tokens off the port while they wait (see Host cycles). R is therefore the first
+cycle from D+1 on that shows no token, and from D+2 on only live tokens can delay it.
 
 Tokens on the instrument may arrive at any point of the sequence. A token read before C+4 uses the
 old entry and reaches the old slots, which are marked from C+3 on (a token read in C or earlier
@@ -431,7 +459,7 @@ Events
      - {bid_price, ask_price} before the update
    * - EVT_PARITY
      - bit 0 price row, bit 1 band or limits, bit 2 a copy of channel, session and slots, bit 3
-       size row
+       size row, bits 3 and 1 together the size path's band copy
      - instrument
      - 0
      - 0
@@ -446,8 +474,10 @@ bits [15:14], its template in bits [13:10], its channel in bits [9:8], ``early``
 after the masks of cycles 6 and 7 in bit 2 and the epoch in bits [1:0]. A refresh raises only
 EVT_PARITY, with ``aux`` zero. Events of
 the size path carry the token's channel in bits [9:8], ``open`` in bit 2 and the epoch in bits
-[1:0]. One event at most is raised per token, with a fault in both copies of the entry's channel
-first, then the channel check, then the other parity errors, band and crossed.
+[1:0]. One event at most is raised per token. On the price path a fault in both copies of the
+entry's channel goes first, then the channel check, then the other parity errors, band and crossed.
+On the size path the channel check goes first, then the band copy's parity, then the size row's
+parity.
 
 Each path queues its own events, four for prices and two for sizes, and the price queue goes first
 on ``evt`` unless a size event is already shown. An event that finds its queue full is dropped, and
@@ -468,31 +498,83 @@ same kind of backlog.
 Reset
 ^^^^^
 
-Reset drops every token in flight or held and any slot commit sequence, clears PARITY_INJECT, and
-marks every row of both arrays and every instrument entry as not written, so the RAM contents left
-from before are never used. Until the host commits an instrument again its tokens are dropped
-without a message, and its first tokens afterwards merge into empty rows. Counters, backlogs and
-staging registers return to zero. The host port answers normally from the first cycle after reset.
+Reset drops every token in flight and any slot commit sequence, clears ``book_ext_hold`` and
+PARITY_INJECT, and marks every row of both arrays and every instrument entry as not written, so the
+RAM contents left from before are never used. Until the host commits an instrument again its tokens
+are dropped without a message, and its first tokens afterwards merge into empty rows. Counters,
+backlogs and staging registers return to zero. The host port answers normally from the first cycle
+after reset.
 
 Host cycles
 ^^^^^^^^^^^
 
-The RAM read ports serve one token or one host access a cycle, and a live token always goes first. A
-host cycle is a cycle in which ``ext_book_token`` shows no token, or shows a token of the buffer
-context while the book holds fewer than two tokens. In a host cycle with a buffer token the book
-holds that token. While the book holds a token, every later buffer token is held behind it, in
-order. The oldest held token enters the pipeline in the first cycle that shows no live-context token
-and that the host does not take, and a buffer token shown in that cycle is held in its place. A held
-token applies the verdict masks of every cycle it is held, like a pipeline stage, so it is dropped
-when its epoch goes bad and its ``open`` is cleared when its epoch goes good. Two places cover the
-old-entry read and the refresh of one slot commit. The number of held tokens falls only in a cycle
-without a token on the port that the host does not take, or when a held token is dropped. While the
-book holds two tokens, a host access therefore waits for a cycle without a token.
+The RAM read ports serve one token or one host access a cycle. An instrument table read (INST_READ,
+or the old-entry read C of INST_COMMIT) and the refresh read R of a slot commit take a host cycle,
+which is a cycle in which ``ext_book_token`` shows no token. Such an access waits from cycle W, the
+cycle after the request is taken (D+1 for the refresh), and takes the first host cycle from W on.
+``book_ext_hold`` comes from a flop and is set in every cycle of the wait, the cycle the access
+takes included. The extractor shows no waiting token in a cycle that follows one with the hold set,
+so from W+1 on only live tokens can be in the way. A live token is never moved, and every waiting
+token of a live context or of the buffer context waits behind the access.
 
-For example, with line A and line B showing live tokens in turn and a replay on channel 2 showing
-a buffer token after every run of up to 8 live tokens, the refresh of a slot commit reads at the
-latest 9 cycles after D. Its buffer token enters after the next run, in place of the next buffer
-token, and the two held tokens have entered by the end of the second cycle without a token.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Cycle
+     - ``book_ext_hold``
+     - ``ext_book_token`` and the access
+   * - W
+     - set
+     - Any token, since the extractor did not see the hold in W-1. The access takes W if no
+       token is shown.
+   * - W+1 to R-1
+     - set
+     - A live token in each cycle.
+   * - R
+     - set
+     - No token. The access reads the RAM.
+   * - R+1
+     - clear
+     - A live token or none. No waiting token, because the hold was set in R.
+   * - R+2
+     - clear
+     - Any token.
+
+A host access therefore costs the waiting tokens two cycles (R and R+1) when R+1 has no live token.
+
+From W+1 on, R is delayed only by a run of cycles that all show live tokens. Each live context
+decides at most one qualifying token every two cycles, because two deciding bytes of one context are
+at least 16 bytes apart (see the Merge and latency section of the extractor), and a live token is
+shown in the cycle it is decided or the next. Such a run therefore needs both lines' live frames to
+give a qualifying message every 16 bytes. It ends within two cycles of the last live token of
+whichever of the two frames ends first. That line then carries the frame check sequence, the
+inter-frame gap, the preamble and the next frame's headers, at least 8 cycles without a token, and
+the other line alone shows at most one live token in any two cycles.
+
+Let P be the number of payload bytes of the frame that ends first in the beats that the extractor
+takes in W or later. Its last beat is taken in W + ceil(P/8) at the latest, and its last live token
+is shown at most 3 cycles after that, so
+
+   R - W <= ceil(P/8) + 5 cycles,
+
+and R - W <= 2 when a line holds no live frame in W. The largest UDP payload of a frame of
+MAX_FRAME_LEN's reset value (1,522 bytes, an untagged frame with a 20-byte IPv4 header) is 1,476
+bytes, which gives a wait of at most 190 cycles. A frame longer than MAX_FRAME_LEN is still
+delivered up to its verdict, so it is P, not MAX_FRAME_LEN, that bounds the wait.
+
+For example, line A carries channel 0 and line B channel 1, both at full rate with a qualifying
+16-byte message every 16 bytes, so A and B show live tokens in turn in every cycle, and a replay of
+channel 2 has buffer tokens waiting. The host's INST_READ is taken in cycle q, so W = q+1, and
+line A's frame has 400 payload bytes still to come in W, line B's frame 1,000. W shows a buffer
+token. From W+1 the replay's tokens stay in the extractor and A and B take every cycle. A's last
+beat is taken in W+50 and its last token is shown in W+53, B's tokens are shown in W+54, W+56 and
+so on, and the read takes W+55, which is ceil(400/8) + 5 cycles after W. The hold is clear in
+W+56, and the replay's tokens are shown again from W+57 in the cycles that B leaves free.
+
+BOOK_READ and BOOK_CLEAR keep a rule of their own and raise no hold. They wait for a cycle with no
+token on either port and none in either array's pipeline, so a busy stream can delay them without
+bound.
 
 Host window
 ^^^^^^^^^^^
@@ -507,14 +589,13 @@ when their parity fails. INST_READ loads the staging registers from the table, s
 by the host starts with it. An INST_READ that finds any parity error answers with an error and
 leaves the staging registers as they were.
 
-Instrument table reads (INST_READ, and INST_COMMIT's read of the old entry) and the refresh of a slot
-commit take a host cycle (see Host cycles). BOOK_READ and BOOK_CLEAR act on both arrays. They wait
-for a cycle with no price or size token on the ports, none held and none in either array's pipeline,
-so they never meet a write in flight. A
-token that reads an instrument entry in the cycle of a commit sees the new entry, and a token that
-read it earlier uses the old one whole. The commands take the instrument in bits [9:0]. A number
-past the last instrument (only possible with fewer than 1,024 instruments) answers with an error, as
-does any offset not listed.
+Instrument table reads (INST_READ, and INST_COMMIT's read of the old entry) and the refresh of a
+slot commit take a host cycle (see Host cycles). BOOK_READ and BOOK_CLEAR act on both arrays. They
+wait for a cycle with no price or size token on the ports and none in either array's pipeline, so
+they never meet a write in flight. A token that reads an instrument entry in the cycle of a commit
+sees the new entry, and a token that read it earlier uses the old one whole. The commands take the
+instrument in bits [9:0]. A number past the last instrument (only possible with fewer than 1,024
+instruments) answers with an error, as does any offset not listed.
 
 BOOK_CLEAR answers in the cycle after the one it waited for, and the rows are emptied at the end of
 that answer cycle. A verdict shown in the cycle before the answer therefore still reaches the rows
@@ -657,7 +738,7 @@ shown in the answer cycle loses to the clear and leaves COMMITTED_SLOT as it was
      - BAND_COUNT
      - RO
      - 0x00000000
-     - Tokens dropped by the band check, wrapping.
+     - Price tokens dropped by the band check, wrapping. Size tokens it drops are not counted.
    * - 0x0084
      - CROSSED_COUNT
      - RO
@@ -771,8 +852,8 @@ prices or the sizes) then read as zero.
      - The next price row write stores inverted parity. Clears with that write.
    * - 1
      - INST_LIMITS
-     - The next instrument entry commit stores inverted parity over band and limits. Clears with
-       that commit.
+     - The next instrument entry commit stores inverted parity over band and limits, and over the
+       size path's band copy. Clears with that commit.
    * - 2
      - INST_SLOTS
      - The next instrument entry commit stores inverted parity over the first copy of channel,
@@ -784,3 +865,7 @@ prices or the sizes) then read as zero.
      - INST_SLOTS_COPY
      - The next instrument entry commit stores inverted parity over the second copy of channel,
        session and slots. Clears with that commit.
+   * - 5
+     - BAND_COPY
+     - The next instrument entry commit stores inverted parity over the size path's band copy
+       only. Clears with that commit.
