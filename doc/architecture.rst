@@ -124,9 +124,9 @@ one pair per lane, so a message reaches at most four pairs and each lane handles
 per message.
 
 The host shares the book's RAM read ports with the tokens and has no ready towards the extractor.
-A live token always goes first, and a host table read or slot refresh takes a cycle without a token
-or the cycle of a buffer token, which the book holds back and sends on in the next cycle free of live
-tokens. The instrument table keeps each entry's channel, session and slots twice, each copy with its
+A live token always goes first. A host table read or slot refresh takes a cycle without a token,
+and while it waits the book raises ``book_ext_hold``, a flop that keeps the extractor's waiting
+tokens off the port from the next cycle, so only live tokens can delay it. The instrument table keeps each entry's channel, session and slots twice, each copy with its
 own parity bit, so a single fault still tells the book which pairs to inhibit.
 
 A lane keeps its own copy of both legs' prices for each pair, written at one fixed stage, so it needs
