@@ -60,10 +60,11 @@ Targets not yet met or measured
   inputs carry the SDC's input budget of 30% of the period, although ``lane_risk_action`` leaves a
   lane register. The +2.2 ps of the position update stage rests on one net with a fanout of 27 and
   is well inside the 0.4 ns that results varied by between runs of nearly the same RTL.
-- The book's margin alone is +23.5 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
-  from the token's instrument to the instrument RAM's read address), down from +138 ps since a
-  host access can take a buffer token's cycle. It is well inside the 0.4 ns that results varied by
-  between runs of nearly the same RTL.
+- The book's margin alone is +147.3 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
+  from the token's instrument to the instrument RAM's read address, through a select that the port's
+  valid bit alone drives). The size path's band copy takes a write address register of its own,
+  because on the instrument RAM's it cost 367 ps through a fanout of 58. The margin is well inside
+  the 0.4 ns that results varied by between runs of nearly the same RTL.
 - The Verilator results of the top-level cases ``inhibit_gap``, ``inhibit_crossed``,
   ``inhibit_band``, ``inhibit_band_sizes``, ``risk_fail_price``, ``queue_full``,
   ``abort_no_header``, ``wait_start``, ``book_route_copy``, ``live_same_start`` and

@@ -47,6 +47,7 @@ module tbt_book
   logic           [         ADDR_W-1:0]                host_book_clear_addr;
   logic                                                host_inst_we;
   logic           [         ADDR_W-1:0]                host_inst_waddr;
+  logic           [         ADDR_W-1:0]                host_band_waddr;
   logic           [       LOW_ROWS-1:0]                host_inst_wlow;
   logic           [      HIGH_ROWS-1:0]                host_inst_whigh;
   tbt_book_inst_t                                      host_inst_wdata;
@@ -430,7 +431,7 @@ module tbt_book
       .inst_valid          (inst_valid),
       .inst_channel        (inst_channel),
       .band_we             (host_inst_we),
-      .band_waddr          (host_inst_waddr),
+      .band_waddr          (host_band_waddr),
       .band_wdata          (host_band_wword),
       .host_book_re        (host_book_re),
       .host_book_raddr     (host_book_raddr),
@@ -563,6 +564,7 @@ module tbt_book
       .host_book_clear_addr(host_book_clear_addr),
       .host_inst_we        (host_inst_we),
       .host_inst_waddr     (host_inst_waddr),
+      .host_band_waddr     (host_band_waddr),
       .host_inst_wlow      (host_inst_wlow),
       .host_inst_whigh     (host_inst_whigh),
       .host_inst_wdata     (host_inst_wdata),

@@ -45,6 +45,7 @@ module tbt_book_host
     output logic                [         ADDR_W-1:0]              host_book_clear_addr,
     output logic                                                   host_inst_we,
     output logic                [         ADDR_W-1:0]              host_inst_waddr,
+    output logic                [         ADDR_W-1:0]              host_band_waddr,
     output logic                [       LOW_ROWS-1:0]              host_inst_wlow,
     output logic                [      HIGH_ROWS-1:0]              host_inst_whigh,
     output tbt_book_inst_t                                         host_inst_wdata,
@@ -178,6 +179,18 @@ module tbt_book_host
       write_row       <= inst_row;
       host_inst_wlow  <= LOW_ROWS'(1) << inst_row[LOW_W-1:0];
       host_inst_whigh <= HIGH_ROWS'(1) << (inst_row >> LOW_W);
+    end
+  end
+
+  // The size path's band copy and its forwarding compare take a row number
+  // of their own, so they add no load to the instrument RAM's write address.
+  // It loads on commits only, which keeps synthesis from joining it with
+  // write_row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_band_waddr <= '0;
+    end else if (state == HOST_INST_DATA && commit) begin
+      host_band_waddr <= inst_row;
     end
   end
 
