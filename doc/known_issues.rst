@@ -60,10 +60,11 @@ Targets not yet met or measured
   inputs carry the SDC's input budget of 30% of the period, although ``lane_risk_action`` leaves a
   lane register. The +2.2 ps of the position update stage rests on one net with a fanout of 27 and
   is well inside the 0.4 ns that results varied by between runs of nearly the same RTL.
-- The book's margin alone is +23.5 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
-  from the token's instrument to the instrument RAM's read address), down from +138 ps since a
-  host access can take a buffer token's cycle. It is well inside the 0.4 ns that results varied by
-  between runs of nearly the same RTL.
+- The book's margin alone is +147.3 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
+  from the token's instrument to the instrument RAM's read address, through a select that the port's
+  valid bit alone drives). The size path's band copy takes a write address register of its own,
+  because on the instrument RAM's it cost 367 ps through a fanout of 58. The margin is well inside
+  the 0.4 ns that results varied by between runs of nearly the same RTL.
 - The Verilator results of the top-level cases ``inhibit_gap``, ``inhibit_crossed``,
   ``inhibit_band``, ``inhibit_band_sizes``, ``risk_fail_price``, ``queue_full``,
   ``abort_no_header``, ``wait_start``, ``book_route_copy``, ``live_same_start`` and
@@ -143,16 +144,10 @@ Listed failing tests
   reads LINE_OVERFLOW_A = 2 where the model expects 3. The line arbiter section now gives the room
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a
   fixed 16 bytes a cycle.
-- ``top_inhibit_band_sizes``: BOOK_BID_SIZE reads 555 where the model expects the loaded 100,
-  because the book of this tree still writes the size token of a quote whose price the band drops.
-  The specification now carries the message's prices on the size token, decided no earlier than
-  the price token, and the reference model follows it. ``top_live_channel_mismatch`` fails on this
-  tree for the same reason: the extractor still decides a size token as soon as its sizes land, so
-  the book reports the size token of a foreign quote ahead of its live price token.
-- ``top_host_live_tokens``: every table access in the traffic answers about 90 cycles later than
-  on an idle feed, where the specification allows 2 per host cycle. The book of this tree still
-  waits for a cycle without a token of a live context, so line A's waiting tokens hold the access
-  until line A's frame ends.
+- ``top_host_live_tokens``: each table access in the traffic answers 45 to 50 cycles later than
+  on an idle feed, where the specification allows 2 for the first access of a stretch of waiting
+  tokens. The access waits for a cycle without any token, in line B's gap, as if the extractor
+  did not see ``book_ext_hold``, and the answers are those of the tree before the hold.
 
 Verification gaps
 -----------------
