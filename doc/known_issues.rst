@@ -148,6 +148,13 @@ Listed failing tests
   on an idle feed, where the specification allows 2 for the first access of a stretch of waiting
   tokens. The access waits for a cycle without any token, in line B's gap, as if the extractor
   did not see ``book_ext_hold``, and the answers are those of the tree before the hold.
+- ``top_remap_refresh`` fails on this tree: the slot commit answers 63 cycles after its scripted
+  cycle, past its bound of 40, because the refresh waits for the end of the run of buffer tokens.
+  The case expects the refresh to take a buffer token's cycle, which the book no longer does. With
+  the hold in place it would still wait, because the merge order lets the book take only one
+  access in a stretch of waiting tokens and the run of buffer tokens is one stretch. The case is
+  not listed as known, because its bound comes from a rule that the specification has dropped and
+  the case must be rewritten, not waived.
 
 Verification gaps
 -----------------

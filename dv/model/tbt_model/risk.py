@@ -378,8 +378,14 @@ class RiskModel(engine.Model):
     def apply_trusted(self, message, state, now, entry_fault=None):
         instrument = message.instrument
         if entry_fault == "limits":
-            # Not merged: the lanes get the row's view as it was, with inhibit set
-            self.event("PARITY", "BOOK", instrument, flags=2, data0=0, data1=0)
+            # Not merged: the lanes get the row's view as it was, with inhibit set. The injection
+            # also inverts the size path's band copy, so the size token is dropped with an
+            # EVT_PARITY of its own, first only when its token was shown first.
+            price = dict(flags=2, data0=0, data1=0)
+            size = dict(flags=0xA, data0=0, data1=0)
+            size_first = self.token.size_shown < self.token.shown
+            for fields in (size, price) if size_first else (price, size):
+                self.event("PARITY", "BOOK", instrument, **fields)
             self.entry_inhibit.add(instrument)
             state["crossed"].add(instrument)
             return state["book"][instrument]
