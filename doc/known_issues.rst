@@ -152,9 +152,8 @@ Listed failing tests
   cycle, past its bound of 40, because the refresh waits for the end of the run of buffer tokens.
   The case expects the refresh to take a buffer token's cycle, which the book no longer does. With
   the hold in place it would still wait, because the merge order lets the book take only one
-  access in a stretch of waiting tokens and the run of buffer tokens is one stretch. The case is
-  not listed as known, because its bound comes from a rule that the specification has dropped and
-  the case must be rewritten, not waived.
+  access in a stretch of waiting tokens and the run of buffer tokens is one stretch, so the case's
+  bound no longer follows from the specification.
 
 Verification gaps
 -----------------

@@ -886,19 +886,28 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - 93 of 93 orders at 26 cycles, with skews of 44 to 115 cycles
    * - inhibit_gap, inhibit_crossed, inhibit_band, risk_fail_price, queue_full, abort_no_header,
-       wait_start, book_route_copy, live_same_start, remap_refresh
+       wait_start, book_route_copy, live_same_start
      - pass
      - not run
      - The gap held back the decisions that sampled its first and last shown cycles, and not those
-       that sampled the cycle before it or the cycle after it. The slot commit of remap_refresh
-       answered 17 cycles after its scripted cycle. The Verilator build of the top did not finish
+       that sampled the cycle before it or the cycle after it. The Verilator build of the top did
+       not finish
        for these cases, so they have no result from ``make test SIM=verilator`` (see the known
        issues)
+   * - remap_refresh
+     - fail
+     - not run
+     - The slot commit answered 63 cycles after its scripted cycle, past its bound of 40, because
+       the refresh waited for the run of buffer tokens to end (see the known issues)
    * - inhibit_band_sizes
+     - pass
+     - not run
+     - The sizes read back as loaded, since the size tokens carry their quote's prices
+   * - host_live_tokens
      - fail (known)
      - not run
-     - The bid size reads 555 where the model expects the loaded 100, because the book still
-       writes the size token of a quote whose price the band drops (see the known issues)
+     - Each access in the traffic answered 45 to 50 cycles later than on the idle feed, where 1
+       or 2 are expected, because it waited for a cycle without a token (see the known issues)
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass
