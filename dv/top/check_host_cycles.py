@@ -12,10 +12,10 @@ sys.path.insert(0, str(HERE))
 import check_run  # noqa: E402
 from tbt_model import engine, risk, scenario  # noqa: E402
 
-# The most the first access of a stretch of waiting tokens waits past W while only one live
-# context shows live tokens, which never come in two cycles in a row. A slot commit's refresh is
-# the stretch's second access and waits for the extractor's queues to empty.
-FIRST_ACCESS_WAIT = 2
+# Host cycles of each kind of access, and the most one of them waits past W under the hold while
+# only one live context shows live tokens, which never come in two cycles in a row
+HOST_CYCLES = {"read": 1, "commit": 1, "commit_refresh": 2}
+WAIT_PER_HOST_CYCLE = 2
 # A beat shown in cycle 3 of the main path is taken by the extractor
 BEAT_TAKEN = 3
 # The book's bound on one host cycle's wait: ceil(P/8) + 5 with P the payload bytes still to come
@@ -49,7 +49,7 @@ def host_waits(model, accesses, latency):
     """Cycles by which each access answers later than on an idle port, by the model's host
     cycles for a register port latency of `latency`."""
     ordered = sorted(accesses, key=lambda a: a["issued"])
-    requests = [(a["issued"] + latency, a["kind"] == "commit_refresh") for a in ordered]
+    requests = [(a["issued"] + latency, a["kind"]) for a in ordered]
     waits = {}
     for access, (wait_from, _), (table, refresh) in zip(ordered, requests,
                                                        model.host_accesses(requests)):
@@ -109,9 +109,9 @@ def check_accesses(report, run_dir, case):
 
         # In these windows only line B shows live tokens (the generator checks it), so a run of
         # live tokens is one cycle long
-        if access["kind"] != "commit_refresh":
-            report.check(0 <= seen <= FIRST_ACCESS_WAIT, f"{access['name']} waits at most "
-                         f"{FIRST_ACCESS_WAIT} cycles for line B's live tokens (seen {seen})")
+        bound = HOST_CYCLES[access["kind"]] * WAIT_PER_HOST_CYCLE
+        report.check(0 <= seen <= bound, f"{access['name']} waits at most {bound} cycles for "
+                     f"line B's live tokens (seen {seen})")
     if report.check(fits, "one register port latency puts every answer in the cycle of the book's "
                     "host rule" + (f" (latencies {fits[0]} to {fits[-1]})" if fits else "")):
         print(f"MEASURED register port to book: {fits[0]} to {fits[-1]} cycles fit")

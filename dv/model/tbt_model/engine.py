@@ -376,8 +376,9 @@ class Token:
 
 
 def merge_order(tokens, holds=frozenset()):
-    """Shown cycles on ext_book_token as the interface's merge order gives them. No waiting token
-    is shown in a cycle that follows one of `holds`, the cycles with book_ext_hold set."""
+    """Shown cycles on ext_book_token as the interface's merge order gives them. `holds` are the
+    cycles with book_ext_hold set, and no waiting token is shown in a kept cycle, one that follows
+    a cycle with the hold set that showed a token."""
     by_cycle = {}
     for token in tokens:
         token.live = token.early = False
@@ -410,7 +411,7 @@ def merge_order(tokens, holds=frozenset()):
         elif live:
             live[0].shown = cycle + 1
             taken.add(cycle + 1)
-        if cycle not in taken and cycle - 1 not in holds:
+        if cycle not in taken and not (cycle - 1 in holds and cycle - 1 in taken):
             heads = [queue[0] for queue in waiting.values() if queue and queue[0].decided < cycle]
             if heads:
                 oldest = min(heads, key=lambda t: (t.decided, t.context))
@@ -1019,43 +1020,51 @@ class Model:
 
     # Host cycles of the book's RAMs
     def host_accesses(self, requests):
-        """Table reads and refreshes that wait from the cycles W of `requests`, each (W, refresh),
-        in the order the book takes them. A fresh access raises book_ext_hold from W and takes W
-        if it shows no token, otherwise the first later cycle that no live token takes. The book
-        takes one access while tokens wait in the extractor without a break, so a later one takes
-        the first cycle that shows no token after a cycle with the hold clear and no bad verdict,
-        which starts with every queue empty. Returns (table cycle, refresh cycle or None) for each
-        request and leaves the tokens shown as the holds move them."""
+        """Host cycles of table reads and slot commits that wait from the cycles W of `requests`,
+        each (W, kind) with kind "read", "commit" or "commit_refresh", in the order the book takes
+        them. A host cycle shows no token. A cycle that the host takes and that is kept is lost to
+        the waiting tokens, and the book allows two lost cycles in a stretch, which starts in a
+        cycle that shows no token, is not kept and follows one with an empty bad mask. An access
+        raises book_ext_hold from W when the stretch has lost at most one cycle by W-1 (none for a
+        commit's old-entry read), and then takes W if it shows no token, otherwise the first later
+        cycle that no live token takes. Otherwise it takes the first cycle from W on that starts
+        a stretch. Returns (table cycle, refresh cycle or None) for each request and leaves the
+        tokens shown as the holds move them."""
         bad = {d.close_cycle for d in self.deliveries if d.epoch is not None and not d.good}
         holds = set()
-        last = None
+        lost = set()
 
-        def take(wait_from):
-            nonlocal last
+        def take(wait_from, budget):
             merge_order(self.tokens, holds)
             shown = {t.shown for t in self.tokens}
-            if last is not None:
-                cycle = last + 1
-                while cycle in shown or cycle - 1 in holds or cycle - 1 in bad:
+            kept = {c + 1 for c in holds if c in shown}
+
+            def starts(cycle):
+                return cycle not in shown and cycle not in kept and cycle - 1 not in bad
+
+            begin = wait_from - 1
+            while begin > 0 and not starts(begin):
+                begin -= 1
+            if len([c for c in lost if begin <= c < wait_from]) > budget:
+                cycle = wait_from
+                while not starts(cycle):
                     cycle += 1
-                if cycle >= wait_from:
-                    holds.add(cycle)
-                    last = cycle
-                    return cycle
-            live = {t.shown for t in self.tokens if t.live}
+                return cycle
             cycle = wait_from
             if cycle in shown:
+                live = {t.shown for t in self.tokens if t.live}
                 cycle += 1
                 while cycle in live:
                     cycle += 1
+                lost.add(cycle)
             holds.update(range(wait_from, cycle + 1))
-            last = cycle
             return cycle
 
         taken = []
-        for wait_from, refresh in requests:
-            table = take(wait_from)
-            taken.append((table, take(table + REFRESH_WAIT) if refresh else None))
+        for wait_from, kind in requests:
+            table = take(wait_from, 0 if kind != "read" else 1)
+            refresh = take(table + REFRESH_WAIT, 1) if kind == "commit_refresh" else None
+            taken.append((table, refresh))
         merge_order(self.tokens, holds)
         return taken
 
