@@ -109,6 +109,7 @@ module tbt_top
   tbt_chan_status_t [NUM_CHANNELS_P-1:0] arb_all_chan_status;
   tbt_msg_token_t ext_book_token_c6;
   tbt_size_token_t ext_book_size;
+  logic book_ext_hold;
 
   // Decision path
   tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_msg_c8;
@@ -296,15 +297,13 @@ module tbt_top
       .ext_arb_ready  (ext_arb_ready),
       .ext_book_token (ext_book_token_c6),
       .ext_book_size  (ext_book_size),
-      .book_ext_hold  (1'b0),
+      .book_ext_hold  (book_ext_hold),
       .ext_mac_seq_cfg(ext_mac_seq_cfg)
   );
 
   // Speculative top of book
   tbt_host_rsp_t book_ctrl_rsp;
 
-  // The extractor takes no hold yet, so the book's is left open
-  /* verilator lint_off PINCONNECTEMPTY */
   tbt_book #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
       .NUM_LANES      (NUM_LANES_P)
@@ -319,7 +318,7 @@ module tbt_top
       .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
       .ext_book_token     (ext_book_token_c6),
       .ext_book_size      (ext_book_size),
-      .book_ext_hold      (),
+      .book_ext_hold      (book_ext_hold),
       .arb_all_verdict    (arb_all_verdict),
       .book_lane_msg      (book_lane_msg_c8),
       .book_lane_limit    (book_lane_limit),
@@ -328,7 +327,6 @@ module tbt_top
       .risk_book_slot_done(risk_book_slot_done),
       .book_time_stat     (book_time_stat)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Pair lanes
   for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_lane
