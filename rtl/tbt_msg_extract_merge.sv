@@ -2,9 +2,9 @@
 // qualifying token of a live context whose wait queue is empty is live and goes
 // straight to the merge register. When both live contexts have one, line A's is
 // shown a cycle early from its field register. Every other token waits in its
-// context's queue and takes the next cycle with no live token, oldest first. The
-// book's hold keeps the merge register for live tokens only, so that the host
-// gets the next cycle no live token takes.
+// context's queue and takes the next cycle with no live token, oldest first. After
+// a cycle that shows a token under the book's hold, the merge register takes live
+// tokens only, so that the host gets the next cycle no live token takes.
 module tbt_msg_extract_merge
   import tbt_pkg::*;
   import tbt_msg_extract_pkg::*;
@@ -96,6 +96,13 @@ module tbt_msg_extract_merge
     end
   end
 
+  // A cycle under the hold that shows no token is the host's own, so the next one is
+  // left to the waiting tokens. Line A's early token always comes with a live token of
+  // line B, which wins the register first, so the register's valid bit is enough here.
+  logic kept;
+
+  assign kept = hold && token_q.valid;
+
   tbt_msg_token_t next_token;
   logic [2:0] waiting_new;
 
@@ -112,7 +119,7 @@ module tbt_msg_extract_merge
     end else if (live[CTX_LIVE_A]) begin
       next_token = price[CTX_LIVE_A][0];
       taken = 1'b1;
-    end else if (early_next || hold) begin
+    end else if (early_next || kept) begin
       taken = 1'b1;
     end else if (head_pick != '0) begin
       next_token = head_token;

@@ -80,12 +80,13 @@ module tbt_msg_extract_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (ext_book_token.valid && seen_q[ext_book_token.ctx]) |-> !stamp_step[STAMP_W-1]);
 
-  // After a hold only a live token is shown: line A's early token, or a token on time in cycle 6
+  // After a cycle that shows a token under the hold, only a live token is shown: line A's
+  // early token, or a token on time in cycle 6
   localparam int unsigned LIVE_AGE = LAT_RX_MAC + LAT_LINE_ARB + 3;
 
   a_hold_live_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (book_ext_hold ##1 ext_book_token.valid) |-> (ext_book_token.early
+    ((book_ext_hold && ext_book_token.valid) ##1 ext_book_token.valid) |-> (ext_book_token.early
         || ((ext_book_token.ctx != CTX_W'(CTX_BUF))
             && (ext_book_token.stamp == time_all_cycle - STAMP_W'(LIVE_AGE)))));
 
@@ -146,10 +147,21 @@ module tbt_msg_extract_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     early |=> (!token_q.valid || (token_q.ctx == CTX_W'(CTX_LIVE_B))));
 
-  // A hold lets only a live token into the register, and no queue gives up its head
+  // A token shown under the hold lets only a live token into the register, and no queue
+  // gives up its head
+  logic shown;
+
+  assign shown = token_q.valid || early;
+
   a_hold_register :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hold |-> ((pop == '0) && (!next_token.valid || (live != '0))));
+    (hold && shown) |-> ((pop == '0) && (!next_token.valid || (live != '0))));
+
+  // The host's cycle, under the hold with no token, keeps nothing from the waiting tokens
+  a_host_cycle_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hold && !shown && (live == '0) && !early_next && ((head_pick != '0) || (waiting_new != '0)))
+        |-> next_token.valid);
 
   // Cycles that holds take from waiting tokens, counted over each stretch in which tokens wait
   // without a break. The queues are sized for two of them.
@@ -159,7 +171,7 @@ module tbt_msg_extract_merge_chk
   logic [7:0] lost_q;
   logic [7:0] lost;
 
-  assign held_back = hold && (live == '0) && !early_next
+  assign held_back = hold && shown && (live == '0) && !early_next
       && ((head_pick != '0) || (waiting_new != '0));
   assign lost = ((count == '0) ? 8'd0 : lost_q) + 8'(held_back);
 

@@ -77,14 +77,18 @@ module tb_msg_extract;
   bit fields_last;
   int drops_seen;
 
-  // Host accesses of a modelled book: one waits at a time, from a random cycle at least
-  // hold_gap cycles after the last one was served, and holds the merge until it is served. A
-  // new one comes only while no hold has taken a cycle from the tokens waiting now, since one
-  // access can take two.
+  // Host accesses of a modelled book that keeps the budget: one waits at a time, from a
+  // random cycle at least hold_gap cycles after the last one was served. It raises the hold
+  // while its stretch has a lost cycle left (two for a commit's table read) and takes the
+  // first cycle without a token, and otherwise waits with the hold clear for the stretch to
+  // end. With hold_pairs every access is a commit whose refresh comes pair_gap cycles after
+  // the table read, so with pair_gap 0 the hold stays set across the host's cycle.
   int hold_rate;
   int hold_gap;
   int hold_need;
   bit hold_when_live;
+  bit hold_pairs;
+  int pair_gap;
 
   // Per beat: cycle it was taken, its tokens and its verdict
   int accept_cycle[MAX_BEATS];
@@ -120,6 +124,9 @@ module tb_msg_extract;
   int live_after_hold;
   int early_after_hold;
   int longest_hold;
+  int waiting_after_host;
+  int host_without_hold;
+  int stretches_at_limit;
   int deepest_queue[3];
 
   // Drop pulses, wherever they fall
@@ -273,11 +280,18 @@ module tb_msg_extract;
     int events_done;
     int idle_cycles;
     bit hold_q;
-    bit hold_before;
+    bit kept_before;
+    bit host_before;
     bit host_waiting;
+    bit host_hold;
+    bit host_commit;
+    int refresh_at;
     int host_after;
     int hold_run;
     int lost_count;
+    bit book_kept;
+    bit book_bad_last;
+    int book_lost;
 
     for (int i = 0; i < MAX_BEATS; i++) accept_cycle[i] = -1;
     for (int c = 0; c < 3; c++) begin
@@ -301,11 +315,18 @@ module tb_msg_extract;
     cycle = 0;
     idle_cycles = 0;
     hold_q = 0;
-    hold_before = 0;
+    kept_before = 0;
+    host_before = 0;
     host_waiting = 0;
+    host_hold = 0;
+    host_commit = 0;
+    refresh_at = -1;
     host_after = 0;
     hold_run = 0;
     lost_count = 0;
+    book_kept = 0;
+    book_bad_last = 0;
+    book_lost = 0;
 
     while (idle_cycles < 8) begin
       tbt_verdict_t v;
@@ -457,10 +478,11 @@ module tb_msg_extract;
         end
         if (lat > 3) late_tokens++;
         early_tokens += int'(early);
-        if (hold_before) begin
+        if (kept_before) begin
           if (early) early_after_hold++;
           else live_after_hold++;
         end
+        if (host_before && !tok_live[expect_token]) waiting_after_host++;
         shown_tokens++;
         tok_shown[expect_token] = 1;
         if (!early) void'(pending[tok_ctx(expect_token)].pop_front());
@@ -523,12 +545,17 @@ module tb_msg_extract;
         end
       end
 
-      // The hold keeps the merge register for a live token
-      if (hold_q && next_token >= 0 && !next_live) begin
+      // A token shown under the hold keeps the merge register for a live token
+      if (hold_q && expect_token >= 0 && next_token >= 0 && !next_live) begin
         if (tok_ctx(next_token) == CTX_BUF) held_buffer++;
         else held_live_ctx++;
         next_token = -1;
         lost_count++;
+        if (lost_count > HOLD_LOST_LIMIT) begin
+          $display("FAIL cycle %0d holds took %0d cycles from one stretch of waiting tokens", cycle,
+                   lost_count);
+          errors++;
+        end
       end
 
       // Verdict on every token held
@@ -650,18 +677,54 @@ module tb_msg_extract;
         end
       end
 
-      // The waiting host access takes a cycle that shows no token, then the next one may come
-      hold_before = hold_q;
-      if (host_waiting && expect_token < 0) begin
-        host_waiting = 0;
-        host_served++;
-        host_after = cycle + hold_gap;
-      end else if (!host_waiting && hold_rate > 0 && cycle >= host_after
-                   && lost_count + 2 <= HOLD_LOST_LIMIT && $urandom_range(99) < hold_rate
-                   && (!hold_when_live || (expect_token >= 0 && tok_ctx(expect_token) != CTX_BUF))) begin
-        host_waiting = 1;
+      // The book's budget. A cycle is lost when the host takes it after a cycle that showed a
+      // token under the hold. A stretch ends in a cycle without a token that was not kept and
+      // follows an empty bad mask.
+      begin
+        bit shown;
+        bit stretch_end;
+        int lost_now;
+        shown = expect_token >= 0;
+        stretch_end = !shown && !book_kept && !book_bad_last;
+        lost_now = stretch_end ? 0 : book_lost + int'(book_kept && !shown);
+        if (lost_now > HOLD_LOST_LIMIT) begin
+          $display("FAIL cycle %0d the modelled book lost %0d cycles in a stretch", cycle, lost_now);
+          errors++;
+        end
+        if (lost_now == HOLD_LOST_LIMIT && book_lost < HOLD_LOST_LIMIT) stretches_at_limit++;
+        kept_before = hold_q && shown;
+        host_before = hold_q && !shown;
+
+        // The waiting access takes a cycle without a token, under its hold or at the stretch's
+        // end, then the refresh of a commit or the next access may come
+        if (host_waiting && !shown && (host_hold || stretch_end)) begin
+          host_waiting = 0;
+          host_served++;
+          if (host_commit) begin
+            host_commit = 0;
+            refresh_at = cycle + pair_gap;
+          end else begin
+            host_after = cycle + hold_gap;
+          end
+        end
+        if (!host_waiting && refresh_at >= 0 && cycle >= refresh_at) begin
+          host_waiting = 1;
+          host_hold = lost_now < HOLD_LOST_LIMIT;
+          host_without_hold += int'(!host_hold);
+          refresh_at = -1;
+        end else if (!host_waiting && refresh_at < 0 && hold_rate > 0 && cycle >= host_after
+                     && $urandom_range(99) < hold_rate
+                     && (!hold_when_live || (expect_token >= 0 && tok_ctx(expect_token) != CTX_BUF))) begin
+          host_waiting = 1;
+          host_commit = hold_pairs;
+          host_hold = hold_pairs ? (lost_now == 0) : (lost_now < HOLD_LOST_LIMIT);
+          host_without_hold += int'(!host_hold);
+        end
+        book_kept = hold_q && shown;
+        book_bad_last = v.bad != '0;
+        book_lost = lost_now;
       end
-      hold_q = host_waiting;
+      hold_q = host_waiting && host_hold;
 
       busy = int'(inflight.size() > 0) + int'(m_slot >= 0) + int'(size_inflight.size() > 0)
           + int'(size_list.size() > 0) + int'(size_slot >= 0) + int'(verdict_at.num() > 0);
@@ -730,6 +793,8 @@ module tb_msg_extract;
     if (!$value$plusargs("hold_need=%d", hold_need)) hold_need = 0;
     // Host accesses that come only while a live context's token is shown, to meet long runs
     hold_when_live = $test$plusargs("hold_when_live");
+    hold_pairs = $test$plusargs("hold_pairs");
+    if (!$value$plusargs("pair_gap=%d", pair_gap)) pair_gap = 0;
     evt_ready = !evt_stall;
     drops_seen = 0;
     model_evt_drops = 0;
@@ -803,19 +868,28 @@ module tb_msg_extract;
     live_after_hold = 0;
     early_after_hold = 0;
     longest_hold = 0;
+    waiting_after_host = 0;
+    host_without_hold = 0;
+    stretches_at_limit = 0;
     deepest_queue = '{0, 0, 0};
     configure();
     run_stream(0);
 
     // What the hold must have met: bit 0 a waiting token of a live context, bit 1 a buffer
-    // token, bit 2 a live token and bit 3 an early one shown after a hold, bit 4 a hold of 16
-    // cycles or more
+    // token, bit 2 a live token and bit 3 an early one shown after a kept cycle, bit 4 a hold
+    // of 16 cycles or more, bit 5 a waiting token shown after the host's cycle, bit 6 an
+    // access that found the budget spent, bit 7 a stretch that lost two cycles
     if (((hold_need & 1) != 0 && held_live_ctx == 0) || ((hold_need & 2) != 0 && held_buffer == 0)
         || ((hold_need & 4) != 0 && live_after_hold == 0)
         || ((hold_need & 8) != 0 && early_after_hold == 0)
-        || ((hold_need & 16) != 0 && longest_hold < 16)) begin
-      $display("FAIL the holds met too little: %0d and %0d tokens held back, %0d live and %0d early shown after a hold, longest hold %0d",
+        || ((hold_need & 16) != 0 && longest_hold < 16)
+        || ((hold_need & 32) != 0 && waiting_after_host == 0)
+        || ((hold_need & 64) != 0 && host_without_hold == 0)
+        || ((hold_need & 128) != 0 && stretches_at_limit == 0)) begin
+      $display("FAIL the holds met too little: %0d and %0d tokens held back, %0d live and %0d early shown after a kept cycle, longest hold %0d",
                held_live_ctx, held_buffer, live_after_hold, early_after_hold, longest_hold);
+      $display("     %0d waiting tokens after the host's cycle, %0d accesses without the budget, %0d stretches at the limit",
+               waiting_after_host, host_without_hold, stretches_at_limit);
       errors++;
     end
 
@@ -887,9 +961,11 @@ module tb_msg_extract;
       $display("PASS %s: %0d events, ready low in %0d cycles, wait queues %0d, %0d and %0d deep at most",
                case_name, num_events, ready_low, deepest_queue[0], deepest_queue[1], deepest_queue[2]);
       if (hold_rate > 0) begin
-        $display("PASS %s: %0d host accesses, %0d live-context and %0d buffer tokens held back, %0d live and %0d early tokens after a hold, longest hold %0d",
+        $display("PASS %s: %0d host accesses, %0d live-context and %0d buffer tokens held back, %0d live and %0d early tokens after a kept cycle, longest hold %0d",
                  case_name, host_served, held_live_ctx, held_buffer, live_after_hold,
                  early_after_hold, longest_hold);
+        $display("PASS %s: %0d waiting tokens after the host's cycle, %0d accesses without the budget, %0d stretches at the limit",
+                 case_name, waiting_after_host, host_without_hold, stretches_at_limit);
       end
       $display("TEST PASSED");
       $finish;
