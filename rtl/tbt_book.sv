@@ -5,7 +5,7 @@
 // through a second array of the same shape, which only the host reads. A leg
 // remap sends its refresh down the price pipeline as a read that merges
 // nothing and writes nothing, in a cycle without a token that book_ext_hold
-// keeps free of waiting tokens.
+// keeps free of waiting tokens when the budget of lost cycles allows.
 module tbt_book
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -540,6 +540,7 @@ module tbt_book
       .host_req            (host_req),
       .host_rsp            (host_rsp),
       .token_busy          (ext_book_token.valid),
+      .verdict_bad         (arb_all_verdict.bad != '0),
       .size_busy           (ext_book_size.valid),
       .pipe_busy           (s1_token.valid || price_busy || size_busy),
       .host_inst_re        (host_inst_re),

@@ -1,8 +1,8 @@
 // Host window of the book: instrument staging and commit, row read-back and
-// clear of both arrays, counters. Table reads and refreshes take the RAM read
-// port in the first cycle without a token, and raise book_ext_hold while they
-// wait so that the extractor shows only live tokens. Row reads and clears
-// wait for an empty port and pipeline. A commit that selects the slots also
+// clear of both arrays, counters. Table reads and refreshes take the first
+// cycle without a token, under book_ext_hold while the budget of lost cycles
+// allows and otherwise at the end of the extractor's stretch. Row reads and
+// clears wait for an empty port and pipeline. A commit that selects the slots also
 // runs the leg remap: marks to the lanes, the slot copy to the risk gate, the
 // limit fan-out and one refresh read through the token pipeline.
 module tbt_book_host
@@ -21,6 +21,7 @@ module tbt_book_host
     input  tbt_host_req_t                                          host_req,
     output tbt_host_rsp_t                                          host_rsp,
     input  logic                                                   token_busy,
+    input  logic                                                   verdict_bad,
     input  logic                                                   size_busy,
     input  logic                                                   pipe_busy,
     output logic                                                   host_inst_re,
@@ -206,8 +207,43 @@ module tbt_book_host
     end
   end
 
+  // Cycles lost to the hold. A cycle is lost when the cycle before showed a token under
+  // the hold and this one shows none, so the host takes a cycle a waiting token could
+  // have had. A stretch ends in a cycle without a token that was not kept and follows an
+  // empty bad mask, because only then are all the extractor's queues known to be empty.
+  logic       kept;
+  logic       bad_last;
+  logic       stretch_end;
+  logic [1:0] lost_count;
+  logic [1:0] lost_now;
+  logic       budget_one;
+  logic       budget_two;
+
+  assign stretch_end = !token_busy && !kept && !bad_last;
+  assign lost_now = stretch_end ? 2'd0 : lost_count + 2'(kept && !token_busy);
+  assign budget_one = lost_now < 2'd2;
+  assign budget_two = lost_now == 2'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept       <= 1'b0;
+      bad_last   <= 1'b0;
+      lost_count <= '0;
+    end else begin
+      kept       <= book_ext_hold && token_busy;
+      bad_last   <= verdict_bad;
+      lost_count <= lost_now;
+    end
+  end
+
+  // An access without the hold takes the stretch's end only, which costs nothing and
+  // gives the budget back. Such an access never follows a kept cycle.
+  logic host_free;
+
+  assign host_free = !token_busy && (book_ext_hold || !(kept || bad_last));
+
   // Table accesses
-  assign host_inst_re = (state == HOST_INST_WAIT) && !token_busy;
+  assign host_inst_re = (state == HOST_INST_WAIT) && host_free;
   assign host_inst_raddr = inst_row;
   assign host_book_re = (state == HOST_BOOK_WAIT) && !token_busy && !size_busy && !pipe_busy;
   assign host_book_raddr = book_row;
@@ -320,22 +356,24 @@ module tbt_book_host
       .book_lane_limit    (book_lane_limit)
   );
 
-  // Refresh read, in the first cycle without a token
-  assign host_refresh = (state == HOST_REFRESH_WAIT) && !token_busy;
+  // Refresh read
+  assign host_refresh = (state == HOST_REFRESH_WAIT) && host_free;
 
-  // The hold is set in every cycle in which a table read or a refresh waits,
-  // its own cycle included. It comes from a flop of its own, loaded with the
-  // next state's wait, so that the extractor sees it early in the cycle.
+  // The hold is raised for an access that has the budget, and then stays set until the
+  // access takes its cycle, that cycle included. A commit's table read needs two cycles
+  // left, so that its refresh always has one. The hold comes from a flop of its own so
+  // that the extractor sees it early in the cycle.
   logic hold_next;
 
   always_comb begin
     case (state)
       HOST_IDLE:
       hold_next = host_req.valid && host_req.write && target_in_range
-          && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ);
-      HOST_INST_WAIT: hold_next = !host_inst_re;
-      HOST_SLOT_WAIT: hold_next = risk_book_slot_done && (host_refresh_lanes != '0);
-      HOST_REFRESH_WAIT: hold_next = !host_refresh;
+          && (((host_req.addr == INST_COMMIT) && budget_two)
+              || ((host_req.addr == INST_READ) && budget_one));
+      HOST_INST_WAIT: hold_next = book_ext_hold && !host_inst_re;
+      HOST_SLOT_WAIT: hold_next = risk_book_slot_done && (host_refresh_lanes != '0) && budget_one;
+      HOST_REFRESH_WAIT: hold_next = book_ext_hold && !host_refresh;
       default: hold_next = 1'b0;
     endcase
   end

@@ -37,20 +37,53 @@ module tbt_book_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (arb_all_verdict.good & arb_all_verdict.bad) == '0);
 
-  // Host cycles. The hold is set exactly while a table read or a refresh
-  // waits, that access takes the first cycle without a token, and it never
-  // takes a token's cycle.
-  logic host_take;
+  // Host cycles. A table read or a refresh waits under the hold when the
+  // stretch's budget allows it and takes the first cycle without a token,
+  // otherwise it waits with the hold clear for the stretch to end. A cycle is
+  // lost when the host takes it after a cycle that showed a token under the
+  // hold, and no stretch may lose more than two.
+  localparam int unsigned HOLD_LOST_LIMIT = 2;
+  localparam logic [15:0] INST_COMMIT = 16'h0030;
+
+  logic       host_take;
+  logic       kept;
+  logic       bad_last;
+  logic       stretch_end;
+  logic       lost;
+  logic [7:0] lost_q;
+  logic [7:0] lost_now;
 
   assign host_take = host_inst_re || host_refresh;
+  assign stretch_end = !ext_book_token.valid && !kept && !bad_last;
+  assign lost = kept && !ext_book_token.valid;
+  assign lost_now = stretch_end ? 8'd0 : lost_q + 8'(lost);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept     <= 1'b0;
+      bad_last <= 1'b0;
+      lost_q   <= '0;
+    end else begin
+      kept     <= book_ext_hold && ext_book_token.valid;
+      bad_last <= arb_all_verdict.bad != '0;
+      if (lost_now != 8'hFF) lost_q <= lost_now;
+    end
+  end
+
+  stretch_lost_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_now <= 8'(HOLD_LOST_LIMIT));
+
+  // Only the host takes a kept cycle without a token
+  lost_cycle_is_host :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> book_ext_hold && host_take);
 
   host_first_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       book_ext_hold && !ext_book_token.valid |-> host_take);
 
-  host_take_under_hold :
+  host_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_take |-> book_ext_hold && !ext_book_token.valid);
+      host_take |-> !ext_book_token.valid && (book_ext_hold || stretch_end));
 
   hold_ends_at_take :
   assert property (@(posedge clk) disable iff (!rst_n) host_take |=> !book_ext_hold);
@@ -58,6 +91,20 @@ module tbt_book_chk
   hold_starts_at_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       book_ext_hold && !$past(book_ext_hold) |-> $past(host_req.valid || risk_book_slot_done));
+
+  // The hold is raised with a cycle left, and for a commit's table read with
+  // two, so that the commit's refresh always finds one
+  hold_raised_with_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_ext_hold && !$past(book_ext_hold) |-> $past(lost_now) < 8'(HOLD_LOST_LIMIT));
+
+  commit_read_leaves_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_ext_hold && !$past(book_ext_hold) && !$past(risk_book_slot_done)
+      && $past(host_req.addr == INST_COMMIT) |-> $past(lost_now) == 8'd0);
+
+  refresh_under_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) host_refresh |-> book_ext_hold);
 
   // Budget: a lane message shows the token read exactly LAT_BOOK cycles before
   message_budget :

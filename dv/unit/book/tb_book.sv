@@ -126,13 +126,27 @@ module tb_book #(
   int            refresh_speculative;
   int            remap_seen;
 
-  // Table reads and refreshes waiting for a cycle without a token, the first
-  // cycle of the current wait and the longest wait seen
+  // Table reads and refreshes waiting for a cycle without a token, whether
+  // they wait under the hold, the first cycle of the current wait and the
+  // longest wait under the hold
   bit            table_read_pending;
+  bit            table_read_hold;
+  bit            refresh_hold;
   bit            host_request_seen;
   longint        host_wait_start;
   longint        host_wait_max;
   int            host_waits_behind_live;
+
+  // Budget of cycles lost to the hold in the current stretch, as the spec
+  // states it: last cycle kept, last bad mask not empty, lost so far
+  localparam int unsigned HOLD_LOST_LIMIT = 2;
+  bit            budget_kept;
+  bit            budget_bad_last;
+  int            budget_lost;
+  int            host_lost_cycles;
+  int            host_stretch_max;
+  int            host_without_hold;
+  longint        host_unheld_wait_max;
 
   // Commits without the slots, applied to the model in their write cycle
   typedef struct {
@@ -159,8 +173,13 @@ module tb_book #(
     seq_done_cycle = -1;
     gate_done_cycle = -1;
     table_read_pending = 0;
+    table_read_hold = 0;
+    refresh_hold = 0;
     host_request_seen = 0;
     host_wait_start = -1;
+    budget_kept = 0;
+    budget_bad_last = 0;
+    budget_lost = 0;
     commit_queue = {};
   endfunction
 
@@ -369,34 +388,56 @@ module tb_book #(
       end
 
       // The instrument table read of INST_COMMIT or INST_READ, and the
-      // refresh after the limits, take the first cycle from the one after
-      // the request (or after the gate's answer) that shows no token, and
-      // the hold is set in every cycle they wait, their own included
+      // refresh after the limits, wait from the cycle after the request (or
+      // after the gate's answer). With a lost cycle left in the stretch (two
+      // for a commit's table read) the hold is set in every cycle they wait,
+      // their own included, and they take the first cycle without a token.
+      // Otherwise they wait with the hold clear and take the stretch's end.
       begin
         bit free_now;
+        bit stretch_end;
+        int lost_now;
         bit table_now;
         bit refresh_wait;
         bit refresh_now;
         bit wait_now;
+        bit hold_now;
         free_now = !ext_book_token.valid;
+        stretch_end = free_now && !budget_kept && !budget_bad_last;
+        lost_now = stretch_end ? 0 : budget_lost + int'(budget_kept && free_now);
+        if (budget_kept && free_now) host_lost_cycles++;
+        if (lost_now > host_stretch_max) host_stretch_max = lost_now;
+        checks++;
+        if (lost_now > HOLD_LOST_LIMIT) fail($sformatf("a stretch lost %0d cycles", lost_now));
         refresh_wait = seq_active && seq_refresh_pending && seq_done_cycle >= 0
             && cycle > seq_done_cycle;
-        refresh_now = refresh_wait && free_now;
-        table_now = table_read_pending && free_now;
+        if (seq_done_cycle == cycle - 1 && seq_refresh_pending) refresh_hold = budget_lost < 2;
+        refresh_now = refresh_wait && free_now && (refresh_hold || stretch_end);
+        table_now = table_read_pending && free_now && (table_read_hold || stretch_end);
         wait_now = table_read_pending || refresh_wait;
-        if (wait_now && host_wait_start < 0) host_wait_start = cycle;
-        checks++;
-        if (book_ext_hold !== wait_now) begin
+        hold_now = (table_read_pending && table_read_hold) || (refresh_wait && refresh_hold);
+        if (wait_now && host_wait_start < 0) begin
+          host_wait_start = cycle;
+          if (!hold_now) host_without_hold++;
+        end
+        if (book_ext_hold !== hold_now) begin
           fail($sformatf("hold %0d while a host access %s", book_ext_hold,
-                         wait_now ? "waits" : "does not wait"));
+                         !wait_now ? "does not wait" : hold_now ? "waits with the budget"
+                                                                : "waits without the budget"));
         end
         if (dut.host_inst_re !== table_now || dut.host_refresh !== refresh_now) begin
           fail($sformatf("table read %0d refresh %0d, expected %0d %0d", dut.host_inst_re,
                          dut.host_refresh, table_now, refresh_now));
         end
         if (table_now || refresh_now) begin
-          if (cycle - host_wait_start > host_wait_max) host_wait_max = cycle - host_wait_start;
-          if (cycle - host_wait_start > 1) host_waits_behind_live++;
+          if (!hold_now) begin
+            if (cycle - host_wait_start > host_unheld_wait_max) begin
+              host_unheld_wait_max = cycle - host_wait_start;
+            end
+          end else begin
+            if (cycle - host_wait_start > host_wait_max) host_wait_max = cycle - host_wait_start;
+            if (cycle - host_wait_start > 1) host_waits_behind_live++;
+          end
           host_wait_start = -1;
         end
         if (table_now) table_read_pending = 0;
@@ -404,12 +445,16 @@ module tb_book #(
             && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ)
             && int'(host_req.wdata[INST_W-1:0]) < int'(BOOK_INSTRUMENTS)) begin
           table_read_pending = 1;
+          table_read_hold = (host_req.addr == INST_COMMIT) ? lost_now == 0 : lost_now < 2;
         end
         host_request_seen = host_req.valid && !host_rsp.ready;
         if (refresh_now) begin
           seq_refresh_pending = 0;
           seq_refresh_read = cycle;
         end
+        budget_kept = book_ext_hold && !free_now;
+        budget_bad_last = arb_all_verdict.bad != '0;
+        budget_lost = lost_now;
         pending_token = ext_book_token;
       end
       pending_size = ext_book_size;
@@ -2126,16 +2171,19 @@ module tb_book #(
   // up to 12 cycles, line A now and then decides a token that waits (its
   // later tokens then wait behind it), and a replay on channel 2 keeps
   // buffer tokens waiting. Waiting tokens are shown oldest first in cycles
-  // without a live token, never in the cycle after one with book_ext_hold
-  // set. Table reads, band commits and slot commits run against it, and the
-  // monitor checks the cycle each table read and refresh takes.
+  // without a live token, never in the cycle after one that showed a token
+  // with book_ext_hold set. Table reads, band commits and slot commits run
+  // against it, and the monitor checks the cycle each table read and refresh
+  // takes.
   logic           hold_last;
+  logic           shown_last;
   tbt_msg_token_t waiting_tokens[$];
   longint         waiting_decided[$];
   int             host_ahead_of_waiting;
 
   always @(posedge clk) begin
-    hold_last <= book_ext_hold;
+    hold_last  <= book_ext_hold;
+    shown_last <= ext_book_token.valid;
     if (rst_n && (dut.host_inst_re || dut.host_refresh) && waiting_tokens.size() != 0) begin
       host_ahead_of_waiting++;
     end
@@ -2151,6 +2199,17 @@ module tb_book #(
     tok.replay = context_id == CTX_BUF;
     return tok;
   endfunction
+
+  // A waiting token takes a cycle without a live token, one cycle after its
+  // decision at the earliest, unless the cycle before showed a token under
+  // the hold
+  task automatic show_waiting(inout tbt_msg_token_t tok);
+    if (!tok.valid && !(hold_last && shown_last) && waiting_tokens.size() != 0
+        && waiting_decided[0] < cycle) begin
+      tok = waiting_tokens.pop_front();
+      void'(waiting_decided.pop_front());
+    end
+  endtask
 
   // One cycle of the stream; live tokens stop once the host is done
   task automatic stream_cycle(input bit live_on, inout int run_left, inout int gap_left,
@@ -2186,12 +2245,7 @@ module tb_book #(
       waiting_tokens.push_back(stream_token(2, CTX_BUF));
       waiting_decided.push_back(cycle);
     end
-    // A waiting token takes a cycle without a live token, one cycle after
-    // its decision at the earliest, unless the book held the cycle
-    if (!tok.valid && !hold_last && waiting_tokens.size() != 0 && waiting_decided[0] < cycle) begin
-      tok = waiting_tokens.pop_front();
-      void'(waiting_decided.pop_front());
-    end
+    show_waiting(tok);
     ext_book_token = tok;
     ext_book_size = $urandom_range(0, 3) == 0 ? make_size(tok.valid ? int'(tok.instrument) : 2,
                                                           EPOCH_W'(tok.valid ? tok.epoch : 2), 1,
@@ -2266,6 +2320,97 @@ module tb_book #(
              host_wait_max, host_waits_behind_live, host_ahead_of_waiting);
   endtask
 
+  // A saturated stretch: line B shows a live token in every other cycle and
+  // line A decides a token that does not qualify in each cycle between, so
+  // every cycle shows a token. A slot commit's table read and refresh each
+  // take the first cycle no live token takes, and lose it, and an INST_READ
+  // in the same stretch then finds the budget spent and waits with the hold
+  // clear until line A stops and its queue drains. In the second stretch an
+  // INST_READ loses a cycle first, so the commit's table read, with one
+  // cycle left, waits for the stretch to end in the same way.
+  localparam int unsigned BUDGET_SPENT_CYCLES = 40;
+
+  task automatic saturated_cycle(input bit line_a_on, inout int step);
+    tbt_msg_token_t tok;
+    tok = '0;
+    if (step % 2 == 1) begin
+      tok = stream_token(1, CTX_LIVE_B);
+    end else if (line_a_on) begin
+      waiting_tokens.push_back(stream_token(0, CTX_LIVE_A));
+      waiting_decided.push_back(cycle);
+    end
+    show_waiting(tok);
+    ext_book_token = tok;
+    ext_book_size = '0;
+    step++;
+    @(negedge clk);
+  endtask
+
+  task automatic budget_stretch(input bit commit_first);
+    int step;
+    int spent_cycles;
+    bit done;
+    host_wait_max = 0;
+    host_lost_cycles = 0;
+    host_stretch_max = 0;
+    host_without_hold = 0;
+    host_unheld_wait_max = 0;
+    step = 0;
+    spent_cycles = 0;
+    repeat (12) saturated_cycle(1'b1, step);
+    done = 0;
+    fork
+      begin
+        if (commit_first) begin
+          commit_slots(3, moved_entry(model.inst[3]));
+          if (host_lost_cycles != 2) begin
+            fail($sformatf("the slot commit lost %0d cycles, expected 2", host_lost_cycles));
+          end
+          host_write(INST_READ, 32'd5);
+        end else begin
+          host_write(INST_READ, 32'd5);
+          commit_slots(4, moved_entry(model.inst[4]));
+        end
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          if ((table_read_pending && !table_read_hold) || (seq_refresh_pending && !refresh_hold)) begin
+            spent_cycles++;
+          end
+          saturated_cycle(spent_cycles < BUDGET_SPENT_CYCLES, step);
+        end
+      end
+    join
+    while (waiting_tokens.size() != 0) saturated_cycle(1'b0, step);
+    ext_book_token = '0;
+    idle(3);
+    if (host_wait_max > 2) begin
+      fail($sformatf("an access waited %0d cycles under the hold", host_wait_max));
+    end
+    // The refresh of the second commit comes in a new stretch, which may lose a cycle more
+    if (host_stretch_max != (commit_first ? 2 : 1) || host_lost_cycles < host_stretch_max) begin
+      fail($sformatf("%0d cycles lost, at most %0d in a stretch", host_lost_cycles,
+                     host_stretch_max));
+    end
+    if (host_without_hold != 1 || host_unheld_wait_max < BUDGET_SPENT_CYCLES) begin
+      fail($sformatf("%0d accesses without the budget, the longest waited %0d cycles",
+                     host_without_hold, host_unheld_wait_max));
+    end
+    $display("%0d cycles lost, an access without the budget waited %0d cycles for the stretch to end",
+             host_lost_cycles, host_unheld_wait_max);
+  endtask
+
+  task automatic test_host_budget();
+    setup_instruments(8);
+    @(negedge clk);
+    budget_stretch(1'b1);
+    budget_stretch(1'b0);
+    verdict_masks(4'b0111, '0);
+    idle(3);
+    for (int i = 0; i < 8; i++) check_row(i);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
 
@@ -2281,6 +2426,10 @@ module tb_book #(
     host_wait_max = 0;
     host_waits_behind_live = 0;
     host_ahead_of_waiting = 0;
+    host_lost_cycles = 0;
+    host_stretch_max = 0;
+    host_without_hold = 0;
+    host_unheld_wait_max = 0;
     seq_reset();
     stat_count = '{0, 0, 0, 0};
     cycle = 0;
@@ -2324,6 +2473,7 @@ module tb_book #(
       "parity_inject": test_parity_inject();
       "route_copy": test_route_copy();
       "host_bound": test_host_bound();
+      "host_budget": test_host_budget();
       "clear_timing": test_clear_timing();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
