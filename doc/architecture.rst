@@ -126,7 +126,9 @@ per message.
 The host shares the book's RAM read ports with the tokens and has no ready towards the extractor.
 A live token always goes first. A host table read or slot refresh takes a cycle without a token,
 and while it waits the book raises ``book_ext_hold``, a flop that keeps the extractor's waiting
-tokens off the port from the next cycle, so only live tokens can delay it. The instrument table keeps each entry's channel, session and slots twice, each copy with its
+tokens off the port after each cycle that shows a token, so only live tokens can delay it. Each such
+access can take one cycle from the waiting tokens, and the book allows two per stretch of waiting
+tokens, so an access beyond that waits for the extractor's queues to empty. The instrument table keeps each entry's channel, session and slots twice, each copy with its
 own parity bit, so a single fault still tells the book which pairs to inhibit.
 
 A lane keeps its own copy of both legs' prices for each pair, written at one fixed stage, so it needs

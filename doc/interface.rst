@@ -263,8 +263,9 @@ path). Each context has a wait queue. In each cycle:
 3. In a cycle in which no live token is shown, the oldest waiting token is shown: the one decided
    first, then line A's before line B's, then the buffer's. A waiting token is shown one cycle after
    it was decided at the earliest. No waiting token is shown in a cycle that follows a cycle with
-   ``book_ext_hold`` set: the book keeps that cycle for a host access unless a live token takes
-   it.
+   ``book_ext_hold`` set and a token shown. The book keeps that cycle for a host access unless a
+   live token takes it. A cycle with the hold set and no token shown is the host's, and the cycle
+   after it is free.
 
 The order of tokens on ``ext_book_token`` is therefore by the cycle of their landing, line A before
 line B, then buffered tokens, except that tokens of one context never pass each other. An early
@@ -281,13 +282,15 @@ sizes of a message whose prices are outside the band, so a quote that the band c
 the book unchanged, sizes included (see the book section).
 
 A live token is never moved by a host access. A host access to the book's tables (an instrument
-table read, and the old-entry read and the refresh of a slot commit) raises ``book_ext_hold`` while
-it waits, so it takes the first cycle that no live token takes, ahead of every waiting token and
-every buffer token. Such an access can cost the waiting tokens two cycles, and the live contexts
-cannot be held back, so holds may take at most two cycles from the waiting tokens while tokens wait
-in the extractor without a break. A second access in such a stretch waits until the extractor's
-queues have emptied (message extractor section, Wait queues and backpressure). The book section
-gives the bound on that wait.
+table read, and the old-entry read and the refresh of a slot commit) can raise ``book_ext_hold``
+while it waits, and then takes the first cycle that no live token takes, ahead of every waiting
+token and every buffer token. Such an access costs the waiting tokens at most one cycle, the one it
+takes. The live contexts cannot be held back, so holds may take at most two cycles from the waiting
+tokens while tokens wait in the extractor without a break (message extractor section, Wait queues
+and backpressure). The book keeps that budget. It raises the hold only while the stretch has a
+cycle left, and for a commit's old-entry read only while it has two, so that the commit's refresh
+always finds one. An access that finds the budget spent waits, with the hold clear, until the
+extractor's queues have emptied. The book section gives the bounds on both waits.
 
 Channels of instruments
 ^^^^^^^^^^^^^^^^^^^^^^^

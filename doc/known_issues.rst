@@ -97,12 +97,14 @@ Weaknesses found by reasoning
 - A bucket's level counts the tokens that queued orders have promised, so a bucket at its depth
   with orders queued does not refill until they are sent. Bucket levels and refill counters carry
   no parity, only the pair table rows and the global settings do.
-- The book's table reads and slot refreshes wait only for live tokens, but a run of them can last
-  up to the end of the live frame that ends first, ceil(P/8) + 5 cycles for P payload bytes still
-  to come (190 cycles for frames of MAX_FRAME_LEN's reset value). An oversize frame is delivered up
-  to its verdict, so it can make the wait longer. Each access also keeps waiting tokens off the
-  port in the cycle after the one it takes. BOOK_READ and BOOK_CLEAR raise no hold and wait for an
-  empty port and pipeline, so a busy stream can delay them without bound.
+- The book's table reads and slot refreshes under the hold wait only for live tokens, but a run of
+  them can last up to the end of the live frame that ends first, ceil(P/8) + 5 cycles for P payload
+  bytes still to come (190 cycles for frames of MAX_FRAME_LEN's reset value). An oversize frame is
+  delivered up to its verdict, so it can make the wait longer. A table read that finds the
+  stretch's two lost cycles spent (after a slot commit, say) waits for the extractor's queues to
+  empty, which traffic that keeps every cycle busy, such as a full-rate replay, can delay without
+  bound. BOOK_READ and BOOK_CLEAR raise no hold and wait for an empty port and pipeline, so a busy
+  stream can delay them without bound.
 - The book's size path checks a quote's prices against its own RAM copy of the band. A single
   fault in the band and limits of an instrument entry drops the price token only, and the quote's
   sizes are still written when they pass the copy. The limits bit of PARITY_INJECT reaches both

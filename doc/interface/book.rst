@@ -509,13 +509,17 @@ Host cycles
 ^^^^^^^^^^^
 
 The RAM read ports serve one token or one host access a cycle. An instrument table read (INST_READ,
-or the old-entry read C of INST_COMMIT) and the refresh read R of a slot commit take a host cycle,
-which is a cycle in which ``ext_book_token`` shows no token. Such an access waits from cycle W, the
-cycle after the request is taken (D+1 for the refresh), and takes the first host cycle from W on.
-``book_ext_hold`` comes from a flop and is set in every cycle of the wait, the cycle the access
-takes included. The extractor shows no waiting token in a cycle that follows one with the hold set,
-so from W+1 on only live tokens can be in the way. A live token is never moved, and every waiting
-token of a live context or of the buffer context waits behind the access.
+or the old-entry read C of INST_COMMIT) and the refresh read R of a slot commit each take a host
+cycle, which is a cycle in which ``ext_book_token`` shows no token. Such an access waits from cycle
+W, the cycle after the request is taken (D+1 for the refresh, where D is the cycle of the risk
+gate's answer), and takes a host cycle from W on. We call the cycle it takes R below, for either
+kind of access.
+
+To keep waiting tokens out of the way, the book raises ``book_ext_hold``, which comes from a flop.
+The extractor keeps a cycle t+1 from its waiting tokens when the hold is set in t and a token is
+shown in t. We call t+1 a kept cycle. A kept cycle shows a live token or nothing, and the book
+takes every cycle that has the hold set and shows no token, so a kept cycle without a token is
+always the host's. The host's own cycle shows no token, so the cycle after it is never kept.
 
 .. list-table::
    :header-rows: 1
@@ -526,51 +530,100 @@ token of a live context or of the buffer context waits behind the access.
      - ``ext_book_token`` and the access
    * - W
      - set
-     - Any token, since the extractor did not see the hold in W-1. The access takes W if no
-       token is shown.
+     - Any token, because W is not kept. The access takes W if no token is shown.
    * - W+1 to R-1
      - set
-     - A live token in each cycle.
+     - A live token in each cycle, because every one of these cycles is kept.
    * - R
      - set
      - No token. The access reads the RAM.
    * - R+1
      - clear
-     - A live token or none. No waiting token, because the hold was set in R.
-   * - R+2
-     - clear
-     - Any token.
+     - Any token, because R showed none.
 
-A host access therefore costs the waiting tokens two cycles (R and R+1) when R+1 has no live token.
+A cycle is lost to the waiting tokens when the host takes it and it is kept, which is the case for
+R whenever R > W. A host access under the hold therefore loses at most one cycle. The book's own
+accesses never follow each other directly, so its hold is clear in R+1. The extractor would also
+accept a hold kept set from R into R+1 for a following access, whose wait would then start in R+1.
 
-From W+1 on, R is delayed only by a run of cycles that all show live tokens. Each live context
-decides at most one qualifying token every two cycles, because two deciding bytes of one context are
-at least 16 bytes apart (see the Merge and latency section of the extractor), and a live token is
-shown in the cycle it is decided or the next. Such a run therefore needs both lines' live frames to
-give a qualifying message every 16 bytes. It ends within two cycles of the last live token of
-whichever of the two frames ends first. That line then carries the frame check sequence, the
-inter-frame gap, the preamble and the next frame's headers, at least 8 cycles without a token, and
-the other line alone shows at most one live token in any two cycles.
+The extractor's live wait queues are sized for two lost cycles in a stretch (message extractor
+section, Wait queues and backpressure), and the book keeps that budget. A stretch starts in a cycle
+that shows no token, is not kept, and follows a cycle with an empty bad mask. Such a cycle starts
+with all three of the extractor's wait queues empty, and an access can take it at no cost. The book
+counts the lost cycles since the start of the current stretch and decides in cycle W-1, that
+cycle's own loss and stretch start included, whether an access raises the hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Raises the hold in W when the stretch has lost
+   * - INST_READ
+     - at most 1 cycle
+   * - Old-entry read C of INST_COMMIT
+     - no cycle
+   * - Refresh R of a slot commit
+     - at most 1 cycle, which always holds
+
+Once raised, the hold stays set until the access takes its cycle, that cycle included. An access
+that does not raise the hold waits with the hold clear and takes the first cycle from W on that
+starts a stretch. It then loses nothing, and the new stretch starts with no cycle lost. Because C
+needs two cycles left and is the only loss of its commit before R, the refresh always finds one
+left. An access without the hold does not take a free cycle inside the stretch (one left by a token
+dropped by a verdict, say), because a commit's C taken there would leave R without the budget.
+
+Each access under the hold waits only for live tokens from W+1 on. Each live context decides at most
+one qualifying token every two cycles, because two deciding bytes of one context are at least 16
+bytes apart (see the Merge and latency section of the extractor), and a live token is shown in the
+cycle it is decided or the next. A run of cycles that all show live tokens therefore needs both
+lines' live frames to give a qualifying message every 16 bytes. It ends within two cycles of the
+last live token of whichever of the two frames ends first. That line then carries the frame check
+sequence, the inter-frame gap, the preamble and the next frame's headers, at least 8 cycles without
+a token, and the other line alone shows at most one live token in any two cycles.
 
 Let P be the number of payload bytes of the frame that ends first in the beats that the extractor
 takes in W or later. Its last beat is taken in W + ceil(P/8) at the latest, and its last live token
-is shown at most 3 cycles after that, so
+is shown at most 3 cycles after that, so for every access under the hold
 
    R - W <= ceil(P/8) + 5 cycles,
 
 and R - W <= 2 when a line holds no live frame in W. The largest UDP payload of a frame of
 MAX_FRAME_LEN's reset value (1,522 bytes, an untagged frame with a 20-byte IPv4 header) is 1,476
 bytes, which gives a wait of at most 190 cycles. A frame longer than MAX_FRAME_LEN is still
-delivered up to its verdict, so it is P, not MAX_FRAME_LEN, that bounds the wait.
+delivered up to its verdict, so it is P, not MAX_FRAME_LEN, that bounds the wait. The refresh of a
+slot commit always waits under the hold and keeps this bound in every case. An INST_READ or a
+commit's C that finds the budget it needs has the same bound.
 
 For example, line A carries channel 0 and line B channel 1, both at full rate with a qualifying
 16-byte message every 16 bytes, so A and B show live tokens in turn in every cycle, and a replay of
-channel 2 has buffer tokens waiting. The host's INST_READ is taken in cycle q, so W = q+1, and
-line A's frame has 400 payload bytes still to come in W, line B's frame 1,000. W shows a buffer
-token. From W+1 the replay's tokens stay in the extractor and A and B take every cycle. A's last
-beat is taken in W+50 and its last token is shown in W+53, B's tokens are shown in W+54, W+56 and
-so on, and the read takes W+55, which is ceil(400/8) + 5 cycles after W. The hold is clear in
-W+56, and the replay's tokens are shown again from W+57 in the cycles that B leaves free.
+channel 2 has buffer tokens waiting. The host's INST_READ is taken in cycle q with budget left, so
+W = q+1, and line A's frame has 400 payload bytes still to come in W, line B's frame 1,000. W shows a
+buffer token. From W+1 the replay's tokens stay in the extractor and A and B take every cycle. A's
+last beat is taken in W+50 and its last token is shown in W+53, B's tokens are shown in W+54, W+56
+and so on, and the read takes W+55, which is ceil(400/8) + 5 cycles after W. W+55 is kept, so it
+is lost to the replay's tokens. The hold is clear in W+56, and the replay's tokens are shown again
+from W+57 in the cycles that B leaves free.
+
+An INST_READ or a C that finds its budget spent waits for the stretch to end, and the design sets no
+bound on that. A stretch ends only when, in some cycle, the extractor has neither a live token nor a
+waiting one to show, so the wait lasts as long as the three contexts together keep deciding tokens
+at least as fast as the port shows them. Back-to-back frames of short messages on both lines can do
+that for a whole datagram, and a replay through the buffer context at full rate for the whole
+replay. A line's frame gap ends the stretch only if the other line and the buffer leave a cycle
+free in it.
+
+For example, line B decides a qualifying 16-byte message's token in every even cycle and line A a
+token of a template that does not qualify in every odd cycle, both at full rate with the buffer
+idle. B's live tokens are shown in the odd cycles and A's waiting ones in the even cycles, one cycle
+after their decision, so every cycle shows a token. A slot commit's C and R each take the first even
+cycle after their W and lose it. Each loss shifts A's later tokens two cycles and leaves one more of
+them queued. An INST_READ that comes next in the stretch finds no cycle left and waits with the hold
+clear. If line A decides its last token of the datagram in cycle e, that token is shown in e+5
+instead of e+1, B's token takes e+6, and e+7 shows no token and starts a stretch, so the read takes
+e+7. With P the payload bytes of line A's frame still to come in the read's W, that is at most
+W + ceil(P/8) + 9. Had line A's next datagram followed with no gap, or a replay filled the free even
+cycles, the read would have waited longer.
 
 BOOK_READ and BOOK_CLEAR keep a rule of their own and raise no hold. They wait for a cycle with no
 token on either port and none in either array's pipeline, so a busy stream can delay them without

@@ -201,10 +201,14 @@ is shown. In each cycle:
 * Every other token waits, and the oldest waiting token is shown in each free cycle. Oldest means
   decided first, then line A, line B and the buffer in that order, and within a context the older
   message first.
-* A free cycle is a cycle in which no live token is shown and that does not follow a cycle with
-  ``book_ext_hold`` set. In a cycle with the hold set, the merge register takes a live token or
-  nothing, so the queue heads stay where they are and every new token that is not live joins its
+* A cycle is kept when the cycle before it had ``book_ext_hold`` set and showed a token, from the
+  merge register or line A's early path. A free cycle is a cycle that shows no live token and is
+  not kept. In a cycle with the hold set that shows a token, the merge register takes a live token
+  or nothing, so the queue heads stay where they are and every new token that is not live joins its
   queue. Live tokens, line A's early token included, keep their cycles.
+* A cycle with the hold set that shows no token is the host's, because the book takes every such
+  cycle. The merge register then works as in any other cycle, so the next cycle is free unless a
+  live token takes it.
 
 A template qualifies when its instrument, side and type fields end no later than its price (the
 later price end for a two-sided template) and its price ends at message offset 15 or later. The
@@ -245,11 +249,13 @@ on line A has its price end at least 16 bytes after M2's, so M2 has been shown b
 decided, and it is live and on time again.
 
 The book raises ``book_ext_hold`` while a host access to its tables waits, and the access takes the
-first cycle after a hold that shows no token. For example, line B decides live tokens in cycles 5, 7
-and 9, and line A decides a token of a template that does not qualify in cycle 6, which would be
-shown in cycle 7. With ``book_ext_hold`` set in cycles 6 and 7, cycle 7 shows nothing and is the
-host's, line B's token is shown in cycle 8 as before, and line A's token takes cycle 9. The hold of
-cycle 7 is the book's register that has not yet seen the host served.
+first cycle with the hold set that shows no token. For example, line B decides live tokens in cycles
+5, 7 and 9, and line A decides a token of a template that does not qualify in cycle 6, which would
+be shown in cycle 7. With ``book_ext_hold`` set in cycles 6 and 7, cycle 6 shows line B's token, so
+cycle 7 is kept. Cycle 7 shows nothing and is the host's, line B's token is shown in cycle 8 as
+before, and line A's token takes cycle 9. Cycle 8 is not kept, because cycle 7 showed no token, so
+line A's token would have taken cycle 8 had line B not decided one in cycle 7. A host access
+therefore costs the waiting tokens one cycle at most, the one it takes.
 
 A free cycle is lost only when a token chosen for the merge register is dropped by a verdict in the
 cycle it is chosen. The cycle then shows nothing.
@@ -279,33 +285,38 @@ the bytes each context carries in those cycles touch fewer than two messages mor
 fill. The skid shows a token in every cycle in which it holds one, and the hold does not touch it,
 so its backlog stays at a few tokens, well below 16.
 
-The price path shows a token in every cycle in which a token waits, except in a cycle that follows
-a hold (the cycle that the merge register keeps free for an early token shows that token). Without
-holds, the three wait queues therefore hold at most 6 tokens together. A cycle that follows a hold
-and shows no token while a token waits is lost to the waiting tokens, and each such cycle can leave
-one more token queued until the queues are empty again. We size the live queues for two of them:
-holds may take at most two cycles from the waiting tokens between two cycles that start with all
-three queues empty. The queues then hold at most 8 tokens together, and no live queue overflows.
-The buffer's queue does not depend on this, because its ready rule counts every buffer beat in
-flight whatever the merge shows.
+The price path shows a token in every cycle in which a token waits, except in a kept cycle (the
+cycle that the merge register keeps free for an early token shows that token). Without holds, the
+three wait queues therefore hold at most 6 tokens together. A kept cycle that shows no token while a
+token waits is lost to the waiting tokens, and each such cycle can leave one more token queued until
+the queues are empty again. We size the live queues for two of them: holds may take at most two
+cycles from the waiting tokens between two cycles that start with all three queues empty. The
+queues then hold at most 8 tokens together, and no live queue overflows. The buffer's queue does
+not depend on this, because its ready rule counts every buffer beat in flight whatever the merge
+shows.
 
-A hold that lasts many cycles takes nothing from the waiting tokens by itself, because each cycle of
-it that a live token takes would have gone to that token anyway. A long hold also needs both live
-queues to be empty, because a live context with a token waiting has no live token, and one live
-context alone shows a live token at most every other cycle, so the host gets its cycle within two
-cycles. A host access therefore costs the waiting tokens at most two cycles: the one the host takes,
-and the next one, in which the book's register still holds ``book_ext_hold``. The book keeps to the
-limit by taking at most one host access while tokens wait without a break. It can see the queues
-empty: a cycle that shows no token, when the cycle before it had ``book_ext_hold`` clear and an
-empty bad mask, starts with all three queues empty. The checker counts the cycles lost to holds and
-fails when a stretch loses more than two.
+A hold that lasts many cycles takes nothing from the waiting tokens by itself, because each kept
+cycle that a live token takes would have gone to that token anyway. A long hold also needs both
+live queues to be empty, because a live context with a token waiting has no live token, and one
+live context alone shows a live token at most every other cycle, so the host gets its cycle within
+two cycles. A host access therefore costs the waiting tokens at most one cycle, the one it takes,
+and only when the cycle before it showed a token. The cycle after the host's is not kept, because
+the host's shows no token.
+
+The book keeps the limit with a budget of two lost cycles per stretch (book section, Host cycles).
+It sees a stretch start at a cycle that shows no token, is not kept, and follows a cycle with an
+empty bad mask. Such a cycle starts with all three queues empty, because any waiting token would
+have been shown in it unless a verdict dropped it. A slot commit's table read and refresh can then
+both lose a cycle in one stretch, and a further access waits, with the hold clear, for the next
+stretch. The checker counts the cycles lost to holds between cycles that start with the queues
+empty and fails when more than two are lost.
 
 For example, line A carries 16-byte messages of a template that does not qualify and line B
 16-byte messages of one that does, both at full rate, so line B's live tokens take every other cycle
-and line A's tokens take the cycles in between. No cycle is left over. A host
-access in that traffic shifts line A's tokens two cycles later and leaves two of them queued until
-one of the lines ends its datagram. Every further access before then would add two more, until line
-A's queue overflowed, which is why the limit counts per stretch and not per access.
+and line A's tokens take the cycles in between. No cycle is left over. A host access in that traffic
+shifts line A's tokens two cycles later and leaves one more of them queued until one of the lines
+ends its datagram. Every further access before then would add one more, until line A's queue
+overflowed, which is why the limit counts per stretch and not per access.
 
 Verdicts
 ^^^^^^^^
