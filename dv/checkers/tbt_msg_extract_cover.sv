@@ -23,6 +23,7 @@ module tbt_msg_extract_merge_cover
     input logic                 clk,
     input logic                 rst_n,
     input logic                 hold,
+    input logic                 kept,
     input logic [CTX_BUF-1:0]   live,
     input logic                 early,
     input logic                 early_next,
@@ -30,18 +31,23 @@ module tbt_msg_extract_merge_cover
 );
 
   hold_keeps_live_context_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) hold && (live == '0) && !early_next
+  cover property (@(posedge clk) disable iff (!rst_n) kept && (live == '0) && !early_next
       && (head_pick[CTX_BUF-1:0] != '0));
 
   hold_keeps_buffer_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) hold && (live == '0) && !early_next
+  cover property (@(posedge clk) disable iff (!rst_n) kept && (live == '0) && !early_next
       && head_pick[CTX_BUF]);
 
   hold_passes_live :
-  cover property (@(posedge clk) disable iff (!rst_n) hold && (live != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) kept && (live != '0));
 
   hold_passes_early :
-  cover property (@(posedge clk) disable iff (!rst_n) hold ##1 early);
+  cover property (@(posedge clk) disable iff (!rst_n) kept ##1 early);
+
+  // The host's cycle leaves the next one to a waiting token
+  host_cycle_passes_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) hold && !kept && !early && (live == '0)
+      && !early_next && (head_pick != '0));
 
 endmodule
 
@@ -49,6 +55,7 @@ bind tbt_msg_extract_merge tbt_msg_extract_merge_cover u_merge_cover (
     .clk       (clk),
     .rst_n     (rst_n),
     .hold      (hold),
+    .kept      (kept),
     .live      (live),
     .early     (early),
     .early_next(early_next),
