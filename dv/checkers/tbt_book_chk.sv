@@ -85,6 +85,10 @@ module tbt_book_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_take |-> !ext_book_token.valid && (book_ext_hold || stretch_end));
 
+  hold_kept_until_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      book_ext_hold && !host_take |=> book_ext_hold);
+
   hold_ends_at_take :
   assert property (@(posedge clk) disable iff (!rst_n) host_take |=> !book_ext_hold);
 
