@@ -519,7 +519,8 @@ To keep waiting tokens out of the way, the book raises ``book_ext_hold``, which 
 The extractor keeps a cycle t+1 from its waiting tokens when the hold is set in t and a token is
 shown in t. We call t+1 a kept cycle. A kept cycle shows a live token or nothing, and the book
 takes every cycle that has the hold set and shows no token, so a kept cycle without a token is
-always the host's. The host's own cycle shows no token, so the cycle after it is never kept.
+always the host's. The host's own cycle shows no token, so the cycle after it is never kept. An
+access under the hold runs as follows.
 
 .. list-table::
    :header-rows: 1
