@@ -146,16 +146,14 @@ Listed failing tests
   reads LINE_OVERFLOW_A = 2 where the model expects 3. The line arbiter section now gives the room
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a
   fixed 16 bytes a cycle.
-- ``top_host_live_tokens``: each table access in the traffic answers 45 to 50 cycles later than
-  on an idle feed, where the specification allows 2 for the first access of a stretch of waiting
-  tokens. The access waits for a cycle without any token, in line B's gap, as if the extractor
-  did not see ``book_ext_hold``, and the answers are those of the tree before the hold.
-- ``top_remap_refresh`` fails on this tree: the slot commit answers 63 cycles after its scripted
-  cycle, past its bound of 40, because the refresh waits for the end of the run of buffer tokens.
-  The case expects the refresh to take a buffer token's cycle, which the book no longer does. With
-  the hold in place it would still wait, because the merge order lets the book take only one
-  access in a stretch of waiting tokens and the run of buffer tokens is one stretch, so the case's
-  bound no longer follows from the specification.
+- ``top_host_live_tokens``: the slot commit with a refresh answers 4 cycles later than on an idle
+  feed where the model's host cycles give 3, and 3 where they give 2 when it is placed a cycle
+  later, in each of four placings. The INST_READ and the commit without a refresh answer exactly
+  where the model puts them, 1 or 2 cycles late, for one register port latency. The model takes D
+  as C+6 and the refresh as the first cycle from D+2 on that no live token takes, and in this
+  traffic the cycle one later always carries line B's live token, so either the gate answers later
+  under traffic or the refresh is taken later than the Host cycles rule gives. Which one is not
+  known yet.
 
 Verification gaps
 -----------------
@@ -216,12 +214,6 @@ channel mismatch count and the last start word after a kill (w+3, and h+W+4 afte
 lapse) are now settled in the line arbiter, order builder, book, time and statistics and risk gate
 sections. These remain:
 
-- The merge order lets the book take one table access while tokens wait in the extractor without
-  a break, and a second one waits until the queues have emptied. The book section's Host cycles
-  gives every access the first cycle that no live token takes, bounded by ceil(P/8) + 5 cycles,
-  and says nothing of a second access. A slot commit's refresh is such a second access whenever
-  the port shows a token in every cycle from its old-entry read on. The reference model follows
-  the merge order.
 - The lane section does not say that a lead-leg action's leg B order carries the pair's leg B
   quantity, which EVT_RISK_FAIL reports in data1. The model no longer compares that half.
 - The lane section says both that a message meeting a parity error in a limit entry does not act

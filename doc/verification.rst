@@ -738,10 +738,9 @@ Tests
        second with a refresh) and four INST_READ are timed on an idle feed and again in the middle
        of the frames, with four pairs of line B triggering beside the reads
        (``dv/top/check_host_cycles.py``).
-     - The reads and the first commit answer at most 2 cycles later than on the idle feed and
-       within the book's bound, the refresh waits for the extractor's queues to empty in line B's
-       gap, and one register port latency puts every answer exactly where the model's host cycles
-       put it. Every order at 26 cycles, the remapped pair trading on its instrument afterwards,
+     - Every access answers at most 2 cycles per host cycle later than on the idle feed and
+       within the book's bound, each in a stretch of waiting tokens of its own, and one register
+       port latency puts every answer exactly where the model's host cycles put it. Every order at 26 cycles, the remapped pair trading on its instrument afterwards,
        the entries read back and every row of the three channels
 
 Risk gate unit tests
@@ -886,19 +885,14 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - pass
      - 93 of 93 orders at 26 cycles, with skews of 44 to 115 cycles
    * - inhibit_gap, inhibit_crossed, inhibit_band, risk_fail_price, queue_full, abort_no_header,
-       wait_start, book_route_copy, live_same_start
+       wait_start, book_route_copy, live_same_start, remap_refresh
      - pass
      - not run
      - The gap held back the decisions that sampled its first and last shown cycles, and not those
-       that sampled the cycle before it or the cycle after it. The Verilator build of the top did
-       not finish
+       that sampled the cycle before it or the cycle after it. The slot commit of remap_refresh
+       answered 19 cycles after its scripted cycle. The Verilator build of the top did not finish
        for these cases, so they have no result from ``make test SIM=verilator`` (see the known
        issues)
-   * - remap_refresh
-     - fail
-     - not run
-     - The slot commit answered 63 cycles after its scripted cycle, past its bound of 40, because
-       the refresh waited for the run of buffer tokens to end (see the known issues)
    * - inhibit_band_sizes
      - pass
      - not run
@@ -906,8 +900,9 @@ the test runner and from Verilator 5.052 with the same options and random initia
    * - host_live_tokens
      - fail (known)
      - not run
-     - Each access in the traffic answered 45 to 50 cycles later than on the idle feed, where 1
-       or 2 are expected, because it waited for a cycle without a token (see the known issues)
+     - The reads and the commit without a refresh answered 1 or 2 cycles later than on the idle
+       feed, exactly where the model's host cycles put them, and the commit with a refresh one
+       cycle later than the model in each of four placings (see the known issues)
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass

@@ -106,9 +106,8 @@ def case_host_live_tokens():
     cycle shows a live token of B or a waiting token of A. A frame of channel Z fails on line A
     and is replayed from line B's buffer beside B's first frames. The slot commits of a leg's
     remap and four instrument table reads are timed once on an idle feed and again in the
-    traffic, where the first access of a stretch of waiting tokens waits only for B's live tokens
-    and the refresh, the stretch's second access, waits for the extractor's queues to empty in
-    B's gap. Pairs on Y trade beside the reads at 26 cycles, the remapped pair trades on its
+    traffic, where each waits only for B's live tokens, each in a stretch of waiting tokens of
+    its own. Pairs on Y trade beside the reads at 26 cycles, the remapped pair trades on its
     instrument afterwards, and the rows are read back."""
     config = host_config()
     case = scenario.Scenario("host_live_tokens", GENERATOR, config)
