@@ -225,6 +225,15 @@ def case_host_live_tokens():
         expect(set(window) <= shown, f"{item['name']}: a cycle without a token")
         expect(all(t.delivery.context == 1 for t in model.tokens if t.live and t.shown in window),
                f"{item['name']}: a live token of line A")
+
+    # Every access finds the budget of its stretch, at any latency the post-check tries
+    busy = sorted((a for a in case.config["host_cycles"] if not a["idle"]),
+                  key=lambda a: a["issued"])
+    for latency in range(LATENCY_SPAN + 1):
+        requests = [(a["issued"] + latency, a["kind"]) for a in busy]
+        for (wait_from, kind), (table, refresh) in zip(requests, model.host_accesses(requests)):
+            expect(table - wait_from <= 2 and (refresh is None or refresh - table <= 9),
+                   f"an access of cycle {wait_from} waits for its stretch to end")
     return case
 
 
