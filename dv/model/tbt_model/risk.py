@@ -85,6 +85,10 @@ class RiskModel(engine.Model):
         lapses = [{"cycle": stop.begin[1], "op": "lapse"} for stop in self.stops
                   if stop.reason == "heartbeat"]
         self.timeline = sorted(self.timeline + lapses, key=lambda a: a["cycle"])
+        self.slot_faults = self.slot_row_faults()
+        self.timeline = sorted(self.timeline + [op for fault in self.slot_faults
+                                                for op in fault["ops"]],
+                               key=lambda a: a["cycle"])
         self.snapshots = {}
         super().__init__(scenario)
 
@@ -670,6 +674,98 @@ class RiskModel(engine.Model):
                 stopped = True
         return stopped
 
+    # Slot rows of the gate, kept twice. A bad copy is found by the next update of the
+    # instrument (an adjust or a slot update), and every later update reports it again. With one
+    # good copy the row still names its pairs, so only those stop, until the book's next slot
+    # update. With both copies bad every pair stops until the host clears PARITY_FAULT bit 0.
+    def slot_row_faults(self):
+        faults = []
+        rows = {}
+        for action in self.timeline:
+            op = action["op"]
+            cycle = action["cycle"]
+            if op == "slot_update":
+                instrument = action["instrument"]
+                row = rows.pop(instrument, None)
+                if row is not None:
+                    row["ops"].append({"cycle": cycle, "op": "risk_fault_event"})
+                    if row["begin"] is None:
+                        row["begin"] = cycle
+                    if row["copies"] == 1:
+                        row["end"] = cycle
+                    else:
+                        row["written"] = cycle
+                if action.get("inject"):
+                    if row is not None and row["copies"] == 2:
+                        raise ModelError(f"slot row of {instrument} injected again before the "
+                                         "fault is cleared")
+                    row = {"instrument": instrument, "copies": action["inject"], "begin": None,
+                           "end": None, "written": None, "ops": [], "injected": cycle}
+                    rows[instrument] = row
+                    faults.append(row)
+            elif op == "adjust" and action["instrument"] in rows:
+                row = rows[action["instrument"]]
+                row["ops"].append({"cycle": cycle, "op": "risk_fault_event"})
+                if row["begin"] is None:
+                    row["begin"] = cycle
+            elif op == "parity_fault_clear":
+                for row in faults:
+                    if row["copies"] == 2 and row["written"] is not None and row["end"] is None:
+                        row["end"] = cycle
+        for row in faults:
+            if row["begin"] is None:
+                continue
+            if row["copies"] == 1:
+                pairs = sorted(int(p) for p, cfg in self.config["pairs"].items()
+                               if row["instrument"] in (cfg["leg_a"], cfg["leg_b"]))
+                if any(remap["pair"] in pairs for remap in self.config.get("remaps", [])):
+                    raise ModelError("a slot row fault on a remapped pair is not modelled")
+            else:
+                pairs = "all"
+            row["pairs"] = pairs
+            end = row["end"] if row["end"] is not None else 1 << 40
+            row["ops"].append({"cycle": row["begin"], "op": "risk_fault", "end": end,
+                               "pairs": pairs})
+        return faults
+
+    def slot_fault_check(self, instrument, cycle, what):
+        """Orders done on a faulty row would find it too, which the model does not follow."""
+        for row in self.slot_faults:
+            end = row["end"] if row["end"] is not None else 1 << 40
+            if row["instrument"] == instrument and row["injected"] - 1 <= cycle <= end + \
+                    HOST_LANDING:
+                raise ModelError(f"{what} in cycle {cycle} meets the faulty slot row of "
+                                 f"{instrument}")
+
+    def slot_stop_at(self, cycle, pair):
+        """PAIR_LEVEL bit 16 of a pair stopped by a slot row with one bad copy."""
+        for row in self.slot_faults:
+            if row.get("pairs") in (None, "all") or pair not in row["pairs"]:
+                continue
+            end = row["end"] if row["end"] is not None else 1 << 40
+            for edge in (row["begin"], end):
+                if near(cycle, edge - 2, edge + HOST_LANDING + 2):
+                    raise ModelError(f"PAIR_LEVEL read of pair {pair} at {cycle} meets a slot "
+                                     f"row edge at {edge}")
+            if row["begin"] < cycle < end:
+                return 1 << 16
+        return 0
+
+    def slot_fault_word(self, cycle):
+        """PARITY_FAULT bit 0 (both copies bad) and bit 2 (a pair stopped by a slot row)."""
+        value = 0
+        for row in self.slot_faults:
+            if row.get("pairs") is None:
+                continue
+            end = row["end"] if row["end"] is not None else 1 << 40
+            for edge in (row["begin"], end):
+                if near(cycle, edge - 2, edge + HOST_LANDING + 2):
+                    raise ModelError(f"PARITY_FAULT read at {cycle} meets a slot row edge at "
+                                     f"{edge}")
+            if row["begin"] < cycle < end:
+                value |= 1 if row["pairs"] == "all" else 1 << 2
+        return value
+
     def host_risk_fault_event(self, action):
         self.event("PARITY", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
 
@@ -789,6 +885,7 @@ class RiskModel(engine.Model):
                 raise ModelError(f"{entry.label}: kill and a bad verdict on one order")
             self.starts.append(entry.start)
             self.token_end(entry, done=entry.start + DONE)
+            self.slot_fault_check(entry.instrument, entry.start + DONE, f"{entry.label} done")
             self.position_log.append((entry.start + DONE, entry.instrument, entry.signed_qty))
         elif entry.outcome in ("aborted", "cancelled", "dropped"):
             if entry.outcome != "dropped" and entry.start is not None:
