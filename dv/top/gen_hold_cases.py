@@ -4,6 +4,7 @@ risk gate with bad parity, standing orders past a full table, and a leg remap ac
 
 import argparse
 import pathlib
+import random
 import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -28,6 +29,10 @@ FAULT_SLOTS_BOTH = 0x1
 FAULT_PAIR_ROW = 0x4
 STATUS_PARITY = 0x4
 PAIR_LEVEL_ROW = 1 << 16
+# PAIR_STATUS bits of the remap marks and the hold
+REMAP_BITS = 0x7 << 29
+# Message of the open frame that quotes the leg's old instrument again, after the refresh
+STALE_INDEX = 50
 
 
 def quote(instrument, price, size=50):
@@ -123,8 +128,87 @@ def case_risk_slot_copy():
     return case
 
 
+def remap_status(host, cycle, pair):
+    return host.read(cycle, "PAIR_STATUS", lambda m, c=cycle: m.remap_status_at(pair, c),
+                     mask=REMAP_BITS, index=pair)
+
+
+def case_remap_hold():
+    """Leg A of pair 0 moves from instrument 10 of channel 0 to instrument 30 of channel 1 while a
+    1,500-byte frame of channel 0 that wrote 10 just before the move is still open. PAIR_STATUS
+    shows REMAP_A and REMAP_WAIT during the move and REMAP_WAIT alone after the refresh. A
+    channel 1 quote on 30 that crosses the entry level comes in the hold, and a quote on 10 in the
+    open frame no longer reaches the pair, so neither trades. Once the frame has closed, the next
+    quote on 30 enters on 30's prices at 26 cycles."""
+    config = riskgen.risk_config(num_pairs=2)
+    base.add_instrument(config, 30, 0)
+    config["instruments"]["30"]["channel"] = 1
+    case = scenario.Scenario("remap_hold", GENERATOR, config)
+    host = riskgen.Host(case)
+    rng = random.Random(263)
+    lines = live.Lines(case)
+    t = riskgen.TRAFFIC_START
+    lines.both(t, 0, 1000, base.load_book(1000, [leg_a(0), leg_a(1)],
+                                          [base.leg_b(0), base.leg_b(1)]).messages, tag="book0_")
+    lines.both(t + 300, 1, 1000, base.load_book(1000, [30], []).messages, tag="book1_")
+    up = BID_A + STEP
+
+    # Channel 0's long frame, on line A only: 10 moves a little first, and later would cross
+    start = t + 700
+    quotes = [quote(leg_a(0), BID_A + 2)] + live.fillers(STALE_INDEX - 1, rng) + \
+        [quote(leg_a(0), up)] + live.fillers(live.BIG_MESSAGES - STALE_INDEX - 1, rng) + \
+        [live.PAD]
+    old_frame = lines.put(0, start, 0, 1001, quotes, tag="open0_")
+    first = live.price_cycle(old_frame, 0)
+
+    # Slots of 10 without pair 0, then those of 30 with it
+    old_slots = regprog.slot_word(config, leg_a(0)) & ~0xFF
+    cycle = host.write(first + 10, "INST_SLOTS", old_slots)
+    mark = cycle
+    cycle = host.write(cycle, "INST_COMMIT", SLOTS_COMMIT | leg_a(0))
+    cycle = remap_status(host, mark + risk.HOST_LANDING + 5, 0)
+    cycle = host.write(cycle + 5, "INST_SLOTS", 0x80)
+    commit = cycle
+    host.write(commit, "INST_COMMIT", SLOTS_COMMIT | 30)
+    done = commit + risk.STORE_LANDING
+    case.config["remaps"] = [{"begin": first + 10, "mark": mark, "commit": commit, "cycle": done,
+                              "pair": 0, "leg": "a", "instrument": 30, "old": leg_a(0)}]
+    case.config["timeline"] += [{"cycle": mark, "op": "remap_mark", "pair": 0},
+                                {"cycle": done, "op": "remap", "pair": 0, "leg": "a",
+                                 "instrument": 30}]
+    remap_status(host, done + 5, 0)
+
+    # Channel 1 crosses on 30 in the hold, then again once channel 0's frame has closed
+    held = lines.put(1, done + 5, 1, 1001, [quote(30, up, size=51)] + live.fillers(2, rng),
+                     tag="held1_")
+    verdict = live.verdict_cycle(old_frame)
+    remap_status(host, verdict + 20, 0)
+    lines.put(0, lines.free[0], 1, 1001, live.quotes_of(held), tag="held1_copy")
+    after = lines.both(verdict + 100, 1, 1002, [quote(30, up, size=52)] + live.fillers(2, rng),
+                       tag="after1_")
+    lines.put(1, lines.free[1], 0, 1001, quotes[:-1], tag="open0_copy")
+    cycle = host.position(verdict + 400, 30)
+    cycle = host.position(cycle, leg_a(0))
+    host.counts(cycle)
+    case.config["covers"] = ["remap_hold_open_frame"]
+    riskgen.finish(case, host, cycle + 100)
+
+    # Nothing before the hold ends, then leg A sells 30 at its bid less the aggression
+    model = risk.model(case)
+    stale = live.price_cycle(old_frame, STALE_INDEX)
+    expect(model.remap_hold_end(case.config["remaps"][0]) == verdict,
+           "the hold does not end at the open frame's verdict")
+    expect(done < live.price_cycle(held, 0) and stale > done and stale < verdict,
+           "the crossings do not come in the hold")
+    orders = live.orders_of(model.expected, "pair 0 leg")
+    expect(len(orders) == 2 and orders[0].start_cycle == live.price_cycle(after[0], 0)
+           + engine.TICK_TO_TRADE, f"pair 0 orders {[(o.label, o.start_cycle) for o in orders]}")
+    return case
+
+
 CASE_BUILDERS = {
     "risk_slot_copy": case_risk_slot_copy,
+    "remap_hold": case_remap_hold,
 }
 
 

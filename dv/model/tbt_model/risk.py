@@ -112,6 +112,8 @@ class RiskModel(engine.Model):
         self.row_cleared = set()
         self.entry_inhibit = set()
         self.mirror_injects = []
+        self.remap_versions = {}
+        self.hold_ends = {}
         self.armed_legs = []
         self.bad_legs = {}
         self.lane_parity_errors = [0] * engine.NUM_LANES
@@ -494,6 +496,77 @@ class RiskModel(engine.Model):
         self.market.mirror_write(action["pair"], action["leg"], self.market.book_owner(instrument),
                                  mirror)
 
+    # Remap hold: a leg moved while frames it depended on are open holds its pair, as if marked,
+    # until the last of them has its verdict. The model collects the versions' ids at the mark and
+    # the open frames that wrote the old instrument before it. Tokens of the new instrument
+    # before the refresh would be collected too, which the model does not follow.
+    def host_remap_mark(self, action):
+        ids = set().union(*[mask for mask, _ in self.market.versions[action["pair"]]])
+        self.remap_versions[(action["pair"], action["cycle"])] = ids
+
+    def remap_hold_end(self, remap):
+        key = (remap["pair"], remap["mark"])
+        if key in self.hold_ends:
+            return self.hold_ends[key]
+        mark = remap["mark"]
+        collected = set(self.remap_versions.get(key, set()))
+        for token in self.tokens:
+            instrument = token.message.instrument
+            if instrument == remap["instrument"] and mark - 2 <= token.shown <= remap["cycle"]:
+                raise ModelError(f"a token on {instrument} in cycle {token.shown} comes before "
+                                 "its refresh")
+            if instrument != remap["old"]:
+                continue
+            if near(token.shown + engine.LANE_READ, mark - 4, mark + HOST_LANDING):
+                raise ModelError(f"a token on {instrument} in cycle {token.shown} meets the "
+                                 f"mark of pair {remap['pair']}")
+            delivery = token.delivery
+            if token.shown + engine.LANE_READ < mark and delivery.epoch is not None and \
+                    delivery.open_cycle <= mark < delivery.close_cycle:
+                collected.add(delivery.index)
+        closes = [self.verdicts[index][0] for index in collected if index in self.verdicts]
+        end = max(closes) if closes and max(closes) > mark else None
+        self.hold_ends[key] = end
+        return end
+
+    def remap_held(self, pair, now):
+        for remap in self.config.get("remaps", []):
+            if remap["pair"] != pair or "mark" not in remap or now <= remap["cycle"]:
+                continue
+            end = self.remap_hold_end(remap)
+            if end is None:
+                continue
+            if near(now + DECISION, end - 2, end + 2):
+                raise ModelError(f"decision of pair {pair} in cycle {now + DECISION} meets the "
+                                 f"end of its remap hold in {end}")
+            if now + DECISION < end:
+                return True
+        return False
+
+    def remap_status_at(self, pair, cycle):
+        """PAIR_STATUS bits 29 to 31: the leg's remap mark and the hold."""
+        value = 0
+        for remap in self.config.get("remaps", []):
+            if remap["pair"] != pair or "mark" not in remap:
+                continue
+            mark, commit, done = remap["mark"], remap["commit"], remap["cycle"]
+            end = self.remap_hold_end(remap)
+            edges = [(mark - 2, mark + HOST_LANDING + 2), (commit - 2, done + 2)]
+            if end is not None:
+                edges.append((end - HOST_LANDING - 2, end + 2))
+            for low, high in edges:
+                if near(cycle, low, high):
+                    raise ModelError(f"PAIR_STATUS read of pair {pair} at {cycle} meets its "
+                                     f"remap ({low} to {high})")
+            if mark < cycle < commit:
+                value |= 1 << (29 if remap["leg"] == "a" else 30)
+            if end is None and mark < cycle < done:
+                raise ModelError(f"PAIR_STATUS read of pair {pair} at {cycle}: a mark without "
+                                 "open frames is not modelled")
+            if end is not None and mark < cycle < end:
+                value |= 1 << 31
+        return value
+
     def host_mirror_inject(self, action):
         self.mirror_injects.append(action)
 
@@ -510,6 +583,8 @@ class RiskModel(engine.Model):
         for armed in [a for a in self.armed_legs if a[0] == pair and a[2] < now]:
             self.armed_legs.remove(armed)
             self.bad_legs.setdefault(pair, []).append(armed[1])
+        if self.remap_held(pair, now):
+            return engine.ACT_NONE, None
         bits = self.lane_parity(pair, cfg, pstate, now)
         if bits:
             self.event("PARITY", "LANE", pair, flags=0, aux=bits, data0=0)
