@@ -16,7 +16,7 @@ import gen_live_cases as live  # noqa: E402
 import gen_risk_cases as riskgen  # noqa: E402
 from gen_cases import BID_A, STEP, leg_a  # noqa: E402
 from gen_live_cases import expect  # noqa: E402
-from tbt_model import engine, regprog, risk, scenario  # noqa: E402
+from tbt_model import engine, regprog, risk, scenario, xgmii  # noqa: E402
 
 GENERATOR = "dv/top/gen_hold_cases.py"
 WINDOW_RISK = riskgen.WINDOW_RISK
@@ -31,6 +31,10 @@ STATUS_PARITY = 0x4
 PAIR_LEVEL_ROW = 1 << 16
 # PAIR_STATUS bits of the remap marks and the hold
 REMAP_BITS = 0x7 << 29
+# Lead-leg pairs of the standing order case, and its long frame in 24-byte messages
+STANDING_PAIRS = 18
+LONG_MESSAGES = 178
+LONG_FRAME_LIMIT = 4400
 # Message of the open frame that quotes the leg's old instrument again, after the refresh
 STALE_INDEX = 50
 
@@ -206,9 +210,103 @@ def case_remap_hold():
     return case
 
 
+def trigger_run(pairs, rng):
+    """A trigger every 18 cycles (six 24-byte messages), so each order finds the port free."""
+    quotes = []
+    for pair in pairs:
+        quotes += [quote(standing_leg(pair), BID_A + STEP)] + live.fillers(5, rng)
+    return quotes
+
+
+def standing_leg(pair):
+    return 40 + pair
+
+
+def case_standing_full():
+    """Channel 0's frame on line A is 4,300 bytes long, and its first messages write leg B of 20
+    lead-leg pairs. Channel 1's frames on line B then trigger pairs 0 to 17 one every 18 cycles,
+    so each order starts in cycle 26 and stands on channel 0's frame after its own has closed.
+    Thirteen orders of a good frame take table entries 0 to 12. The next frame's orders leave
+    before it fails its FCS: pairs 13 to 15 take entries 13 to 15, and pairs 16 and 17 find the
+    table full and are kept by pair. Between them channel 0's own frame triggers pairs 18 and 19,
+    whose orders are kept by pair on that frame alone. The bad verdict halts the three entries'
+    pairs and then pairs 16 and 17, each with EVT_UNVERIFIED_SEND, and channel 0's good verdict
+    retires the rest and clears the masks of pairs 18 and 19 without a halt."""
+    config = riskgen.risk_config(num_pairs=0)
+    config["max_frame"] = LONG_FRAME_LIMIT
+    readers = []
+    for pair in range(STANDING_PAIRS + 2):
+        reader = 100 + pair // 4
+        riskgen.lead_pair(config, pair, standing_leg(pair), reader, 10)
+        if pair < STANDING_PAIRS:
+            config["instruments"][str(standing_leg(pair))]["channel"] = 1
+        if reader not in readers:
+            readers.append(reader)
+    own = [standing_leg(STANDING_PAIRS), standing_leg(STANDING_PAIRS + 1)]
+    case = scenario.Scenario("standing_full", GENERATOR, config)
+    host = riskgen.Host(case)
+    rng = random.Random(269)
+    lines = live.Lines(case)
+    t = riskgen.TRAFFIC_START
+    legs = [standing_leg(p) for p in range(STANDING_PAIRS)]
+    lines.both(t, 0, 1000, base.load_book(1000, own, readers).messages, tag="book0_")
+    lines.both(t + 300, 1, 1000, base.load_book(1000, legs, []).messages, tag="book1_")
+
+    # The long frame writes every reader leg first, at its loaded price. A probe of the same
+    # length gives its timing, so its own two triggers can be placed between channel 1's.
+    start = t + 700
+    head = [quote(reader, base.BID_B) for reader in readers]
+    fill = live.fillers(LONG_MESSAGES - len(head), rng)
+    probe = xgmii.Transfer(0, start, 0, live.frame_of(0, 1001, head + fill))
+    good = lines.put(1, live.price_cycle(probe, len(head)) + 10, 1, 1001,
+                     trigger_run(range(13), rng), tag="good1_")
+    gap = live.fillers(12, rng)
+    bad_quotes = trigger_run(range(13, 16), rng) + gap + trigger_run(range(16, 18), rng) + \
+        live.fillers(18, rng)
+    bad = lines.put(1, good.end_cycle() + 2, 1, 1002, bad_quotes, tag="bad1_", error="fcs")
+    cycle0 = live.price_cycle(bad, 12) + engine.ORDER_SPACING
+    for pair in (STANDING_PAIRS, STANDING_PAIRS + 1):
+        index = next(k for k in range(len(head), LONG_MESSAGES)
+                     if live.price_cycle(probe, k) >= cycle0)
+        fill[index - len(head)] = quote(standing_leg(pair), BID_A + STEP)
+        cycle0 = live.price_cycle(probe, index) + engine.ORDER_SPACING
+    expect(cycle0 <= live.price_cycle(bad, 30), "channel 0's triggers overrun pair 16's")
+    long_frame = lines.put(0, start, 0, 1001, head + fill, tag="long0_")
+
+    # PAIR_STATUS shows the committed state, which waits for the long frame's verdict
+    cycle = live.verdict_cycle(long_frame) + 20
+    for pair, state in ((0, engine.ENTRY_PENDING), (13, engine.HALTED), (15, engine.HALTED),
+                        (16, engine.HALTED), (17, engine.HALTED), (18, engine.ENTRY_PENDING),
+                        (19, engine.ENTRY_PENDING)):
+        cycle = host.status(cycle, pair, state)
+    lines.put(1, cycle + 100, 1, 1002, live.fillers(4, rng), tag="after1_")
+    cycle = host.position(cycle + 300, standing_leg(0))
+    cycle = host.position(cycle, standing_leg(STANDING_PAIRS - 1))
+    host.counts(cycle)
+    case.config["covers"] = ["standing_kept_by_pair"]
+    riskgen.finish(case, host, cycle + 100)
+
+    # Every order at 26 cycles and standing, the halts in entry order and then pair order
+    model = risk.model(case)
+    expected = model.expected
+    orders = [o for o in expected.orders if "leg a" in o.label]
+    expect(len(orders) == STANDING_PAIRS + 2 and all(o.latency_from is not None for o in orders),
+           f"orders {[(o.label, o.start_cycle, o.latency_from) for o in orders]}")
+    expect(long_frame.end_cycle() > orders[-1].start_cycle + engine.ORDER_FCS_WORD + 40,
+           "the long frame closes before the last order has left")
+    sends = [e for e in expected.events if e.code == engine.CODE["UNVERIFIED_SEND"]]
+    expect([e.flags for e in sends] == [0, 0, 0, 1, 1] and
+           [e.aux & 0xFF for e in sends] == list(range(13, STANDING_PAIRS)),
+           f"unverified sends {[e.describe() for e in sends]}")
+    expect(model.standing.free_at(orders[15].start_cycle + engine.ORDER_FCS_WORD + 1) == 0,
+           "the table is not full")
+    return case
+
+
 CASE_BUILDERS = {
     "risk_slot_copy": case_risk_slot_copy,
     "remap_hold": case_remap_hold,
+    "standing_full": case_standing_full,
 }
 
 

@@ -472,6 +472,8 @@ class Model:
         self.market = Store(self.instruments, self.pairs_cfg)
         self.positions = {i: 0 for i in self.instruments}
         self.order_log = []
+        self.standing = None
+        self.pair_marks = set()
         self.session_state = {s: {"snd_nxt": cfg.get("snd_nxt", 0), "ip_id": cfg.get("ip_id", 0)}
                               for s, cfg in self.sessions.items()}
         self.order_id = self.config.get("order_id", 0)
@@ -1367,15 +1369,39 @@ class Model:
         stamp_mask = 0xFFFFFFFF | ((0xFFFF << 48) if latency_from is not None else 0)
         self.order_event(fcs_cycle, "ORDER_SENT", order_id & 0xFFFF, flags=flags, aux=aux,
                          data1=(order_id | (TICK_TO_TRADE << 48), stamp_mask))
-        if bad is not None:
-            entry.outcome = "unverified"
-            self.expected.counters["UNVERIFIED_SENDS"] += 1
-            # Raised after the abort of an order on the wire that the same verdict ends
-            self.order_event(bad + 2, "UNVERIFIED_SEND", order_id & 0xFFFF, flags=0, aux=aux,
-                             data0=(epoch | (dep << 8), epoch_mask | (dep_mask << 8)),
-                             data1=order_id)
-            self.schedule(bad + 1, 0, "call", lambda pair=entry.pair: self.halt(pair))
+        if unverified or bad is not None:
+            self.stand(entry, fcs_cycle, bad, aux, order_id,
+                       lambda: (epoch | (dep << 8), epoch_mask | (dep_mask << 8)))
         self.order_done(entry)
+
+    def stand(self, entry, fcs_cycle, bad, aux, order_id, data0):
+        """A standing order takes the lowest free entry of the table, or is kept by its pair when
+        all 16 are taken. A bad verdict halts each hit entry, lowest first, and then each marked
+        pair once, lowest first."""
+        from . import standing
+        if self.standing is None:
+            self.standing = standing.StandingTable()
+        closes = [self.verdicts[d][0] for d in entry.dep]
+        if bad is not None:
+            release = (bad, bad + standing.HALT_REACH)
+        else:
+            release = (max(closes) + 1, max(closes) + 1)
+        index = self.standing.place(fcs_cycle, release, entry.label)
+        entry.standing_entry = index
+        if bad is None:
+            return
+        entry.outcome = "unverified"
+        self.schedule(bad + 1, 0, "call", lambda pair=entry.pair: self.halt(pair))
+        if index is not None:
+            # Raised after the abort of an order on the wire that the same verdict ends
+            self.expected.counters["UNVERIFIED_SENDS"] += 1
+            self.order_event(bad + 2 + index / 64, "UNVERIFIED_SEND", order_id & 0xFFFF, flags=0,
+                             aux=aux, data0=data0(), data1=order_id)
+        elif (entry.pair, bad) not in self.pair_marks:
+            self.pair_marks.add((entry.pair, bad))
+            self.expected.counters["UNVERIFIED_SENDS"] += 1
+            self.order_event(bad + 2.5 + entry.pair / 1024, "UNVERIFIED_SEND", 0, flags=1,
+                             aux=entry.pair, data0=0, data1=0)
 
     def halt(self, pair):
         for pstate in self.market.trigger_copies(pair):
