@@ -170,10 +170,19 @@ Verification gaps
   files did not change. They do not cover the line arbiter's start decision at a frame's first word
   (now also at one cycle on both lines), the withdrawal of a tentative frame or a known-good replay
   that moves its channel on after its last part.
-- Two cover points are reached only by unit tests, not at the top level: ``standing_table_near_full``
-  (live frames alone allow about 11 standing orders, so a stalled replay is needed) and
-  ``parity_order_host_store`` (the order window's PARITY_INJECT has no bit for the host frame
-  store). ``unit_event_queue_full`` is a unit's point by design.
+- ``parity_order_host_store`` is reached only by unit tests, not at the top level, because the
+  order window's PARITY_INJECT has no bit for the host frame store. ``unit_event_queue_full`` is a
+  unit's point by design. ``standing_table_near_full`` and ``pair_remap_held`` are now reached by
+  top-level cases, but no coverage run has counted them there.
+- Frames of the usual length allow about 11 standing orders at once, because every frame closes
+  within about 190 cycles of its first word and orders leave 18 cycles apart. A replay does not
+  help, since a replay known good takes no id, and one that catches up with its writer is only a
+  few words behind when the copy ends and gets room in the header cycles of the next live frame.
+  ``top_standing_full`` therefore fills the table with a 4,330-byte live frame and MAX_FRAME_LEN
+  raised to 4,400. The line arbiter section limits a stored frame to 8 pages (2,048 bytes of
+  payload), and the case relies on a live winner giving its pages back at its landing, so that the
+  limit does not cut it off. The section says so under held frames but does not say it next to the
+  limit.
 - The cover points of latency, rollback, replay, forwarding and the other outcomes that only the
   model can judge are still written by the post-checks to ``cover.txt`` and are not covergroups.
   ``kill_on_wire`` and ``heartbeat_lapse_on_wire`` are taken at the cycle the event is taken, not
@@ -184,10 +193,8 @@ Verification gaps
   tokens and the epoch ids of replays unchecked.
 - A bad verdict that arrives while the last beat of a good replay still waits for the extractor is
   broadcast at once, and that beat is taken after it. No test covers this case.
-- These rules of the specification have unit tests but no top-level case yet: the risk gate's slot
-  row with one bad copy, orders kept by pair past a full standing-order table (and their
-  EVT_UNVERIFIED_SEND with flags bit 0), the remap hold and its PAIR_STATUS bits, and the fields of
-  an ORDER_ABORT for an order cancelled by a parity error.
+- The fields of an ORDER_ABORT for an order cancelled by a parity error have unit tests but no
+  top-level case yet.
 - ``tbt_pair_lane_exact_math`` does not check r's latency on its own. A build with both
   multipliers a cycle short failed only on z.
 

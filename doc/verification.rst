@@ -88,6 +88,17 @@ waited in the extractor has its orders timed from the cycle it is shown. The gat
 counts the entries listed in cycle 21 and the pushes of cycles 21 and 22, and a case in which a
 departure within a cycle of that sample would change the answer is refused.
 
+The cases of pairs stopped or held for a while (a slot row of the risk gate with bad parity,
+standing orders past a full table and a remap hold) are written by ``dv/top/gen_hold_cases.py`` and
+checked by ``dv/top/check_run.py``. For them the model keeps the order builder's 16 standing
+entries, lowest free entry first, and keeps an order by its pair when all 16 were taken at the start
+of the cycle of its last FCS byte. A bad verdict halts the hit entries in entry order and then each
+marked pair once, in pair order. A slot row fault stops the pairs whose legs name the instrument (or
+every pair for both copies) from the update that finds it, and a leg moved while frames it
+depended on are open holds its pair until the last of them has its verdict. The model collects
+those frames from the pair's versions and from the open frames that wrote the old instrument
+before the mark, and refuses a case with a token of the new instrument before the refresh.
+
 The flow tests (throughput, feed health, the event queue, resets and error counters) are written by
 ``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
 ``tbt_model.flow``, adds to the block model what these tests need: each line's 16 descriptor slots
@@ -149,7 +160,7 @@ that hit each point in the last measured run, with the top-level tests first.
    * - ``pair_remap_held``
      - A pair stays held after its refresh cleared the remap mark, because frames that were open at
        the move have not closed yet.
-     - unit: tbt_pair_lane_remap_hold
+     - remap_hold; unit: tbt_pair_lane_remap_hold
    * - ``replay_beside_live_lines``
      - A replayed beat goes to the extractor beside parts of both live lines.
      - live_replay
@@ -208,7 +219,7 @@ that hit each point in the last measured run, with the top-level tests first.
    * - ``standing_table_near_full``
      - Fewer than two free entries in the table of standing orders, so the next orders that
        stand are kept by pair.
-     - unit: tbt_order_tx_standing_full
+     - standing_full; unit: tbt_order_tx_standing_full
    * - ``kill_on_wire``, ``heartbeat_lapse_on_wire``
      - EVT_KILL or EVT_HEARTBEAT_LAPSE taken while an order is on the port.
      - risk_kill, risk_kill_sweep, risk_heartbeat, risk_heartbeat_sweep
@@ -253,8 +264,11 @@ that hit each point in the last measured run, with the top-level tests first.
 The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
 ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
 the coverage run over 421 passing runs counted them there as well as in the unit tests. The table
-above still names only the unit tests for these four. ``standing_table_near_full``,
-``parity_order_host_store`` and ``pair_remap_held`` are reached in unit tests only.
+above still names only the unit tests for these four. ``parity_order_host_store`` is reached in
+unit tests only. The cases standing_full and remap_hold reach ``standing_table_near_full`` and
+``pair_remap_held`` at the top level, because the last four orders of standing_full find the table
+full and remap_hold reads REMAP_WAIT without REMAP_A after the refresh. No coverage run has counted
+them there yet.
 
 The other points are outcomes that only the reference model can tell, such as a latency measured
 from a frame's start lane or a decision exactly on a threshold. The post-check writes the ones a
@@ -726,6 +740,35 @@ Tests
      - A token of a template whose price ends at offset 11, alone on an idle port, and then one
        decided in the same cycle as a live price of line B.
      - Each order's start cycle, the second one cycle later than the first relative to its cycle 0
+   * - risk_slot_copy
+     - Instrument 10 is leg A of pairs 0 and 5. PARITY_INJECT bit 5 of the risk window, then a
+       slots commit of 10 that moves nothing, two adjusts of 10, a quote on 10 beside one on pair
+       1's leg, and a second slots commit. Then bit 1 for instrument 14, an adjust, a quote on
+       pair 3's leg, a slots commit, a quote on pair 2's leg and the clear of PARITY_FAULT bit 0.
+     - One bad copy: EVT_PARITY for each adjust and for the slot update that rewrites the row,
+       pairs 0 and 5 failing with the inhibit bit alone while pair 1 trades at 26 cycles,
+       PAIR_LEVEL bit 16 of pairs 0 and 5 only, PARITY_FAULT bit 2 and STATUS bit 2 until the
+       rewrite, and both pairs trading after it. Both copies: every pair stopped, still after the
+       rewrite, until the host clears the fault
+   * - standing_full
+     - A 4,330-byte frame of channel 0 on line A (MAX_FRAME_LEN 4,400) writes leg B of 20 lead-leg
+       pairs and stays open for 530 cycles. Frames of channel 1 on line B trigger 18 of them one
+       every 18 cycles, 13 in a good frame and five in a frame that fails its FCS after their
+       orders have left. The long frame triggers the other two between the failing frame's third
+       and fourth.
+     - Every order at 26 cycles with flag bit 0 of EVT_ORDER_SENT. The first 16 fill the table and
+       the last four are kept by pair. The bad verdict gives three EVT_UNVERIFIED_SEND of the table
+       entries in entry order and then two with flag bit 0 and the pair in ``aux``, those five
+       pairs HALTED, UNVERIFIED_SENDS 5, and the long frame's own two pairs kept by pair are not
+       halted
+   * - remap_hold
+     - A 1,500-byte frame of channel 0 quotes instrument 10, leg A of pair 0, and leg A moves to
+       instrument 30 of channel 1 while the frame is open. A quote on 30 crossing the entry
+       level comes after the refresh and before the frame's verdict, and one on 10 later in the
+       open frame. Then 30 is quoted again.
+     - PAIR_STATUS with REMAP_A and REMAP_WAIT during the move, REMAP_WAIT alone after the
+       refresh and neither after the verdict, no order before the verdict, then the short entry
+       on 30 at 26 cycles priced on 30's bid less the aggression
 
 Risk gate unit tests
 ^^^^^^^^^^^^^^^^^^^^
@@ -877,6 +920,11 @@ the test runner and from Verilator 5.052 with the same options and random initia
        answered 17 cycles after its scripted cycle. The Verilator build of the top did not finish
        for these cases, so they have no result from ``make test SIM=verilator`` (see the known
        issues)
+   * - risk_slot_copy, standing_full, remap_hold
+     - pass
+     - not run
+     - 20 of 20 standing orders at 26 cycles, four of them kept by pair. The Verilator build of the
+       top was not run for these cases
    * - inhibit_band_sizes
      - fail (known)
      - not run
@@ -973,7 +1021,8 @@ case. Its last run, on the RTL of the tree with these rows, in the simulator:
      - fails (caught)
 
 The risk gate's rule that a fault in one copy of a slot row stops only the pairs that row
-names, has a unit test (``tbt_risk_parity``) but no top-level case yet, so it has no row here.
+names has a unit test (``tbt_risk_parity``) and the top-level case risk_slot_copy, but no row here
+yet.
 
 Formal proofs
 -------------
