@@ -85,6 +85,10 @@ class RiskModel(engine.Model):
         lapses = [{"cycle": stop.begin[1], "op": "lapse"} for stop in self.stops
                   if stop.reason == "heartbeat"]
         self.timeline = sorted(self.timeline + lapses, key=lambda a: a["cycle"])
+        self.slot_faults = self.slot_row_faults()
+        self.timeline = sorted(self.timeline + [op for fault in self.slot_faults
+                                                for op in fault["ops"]],
+                               key=lambda a: a["cycle"])
         self.snapshots = {}
         super().__init__(scenario)
 
@@ -108,6 +112,8 @@ class RiskModel(engine.Model):
         self.row_cleared = set()
         self.entry_inhibit = set()
         self.mirror_injects = []
+        self.remap_versions = {}
+        self.hold_ends = {}
         self.armed_legs = []
         self.bad_legs = {}
         self.lane_parity_errors = [0] * engine.NUM_LANES
@@ -490,6 +496,77 @@ class RiskModel(engine.Model):
         self.market.mirror_write(action["pair"], action["leg"], self.market.book_owner(instrument),
                                  mirror)
 
+    # Remap hold: a leg moved while frames it depended on are open holds its pair, as if marked,
+    # until the last of them has its verdict. The model collects the versions' ids at the mark and
+    # the open frames that wrote the old instrument before it. Tokens of the new instrument
+    # before the refresh would be collected too, which the model does not follow.
+    def host_remap_mark(self, action):
+        ids = set().union(*[mask for mask, _ in self.market.versions[action["pair"]]])
+        self.remap_versions[(action["pair"], action["cycle"])] = ids
+
+    def remap_hold_end(self, remap):
+        key = (remap["pair"], remap["mark"])
+        if key in self.hold_ends:
+            return self.hold_ends[key]
+        mark = remap["mark"]
+        collected = set(self.remap_versions.get(key, set()))
+        for token in self.tokens:
+            instrument = token.message.instrument
+            if instrument == remap["instrument"] and mark - 2 <= token.shown <= remap["cycle"]:
+                raise ModelError(f"a token on {instrument} in cycle {token.shown} comes before "
+                                 "its refresh")
+            if instrument != remap["old"]:
+                continue
+            if near(token.shown + engine.LANE_READ, mark - 4, mark + HOST_LANDING):
+                raise ModelError(f"a token on {instrument} in cycle {token.shown} meets the "
+                                 f"mark of pair {remap['pair']}")
+            delivery = token.delivery
+            if token.shown + engine.LANE_READ < mark and delivery.epoch is not None and \
+                    delivery.open_cycle <= mark < delivery.close_cycle:
+                collected.add(delivery.index)
+        closes = [self.verdicts[index][0] for index in collected if index in self.verdicts]
+        end = max(closes) if closes and max(closes) > mark else None
+        self.hold_ends[key] = end
+        return end
+
+    def remap_held(self, pair, now):
+        for remap in self.config.get("remaps", []):
+            if remap["pair"] != pair or "mark" not in remap or now <= remap["cycle"]:
+                continue
+            end = self.remap_hold_end(remap)
+            if end is None:
+                continue
+            if near(now + DECISION, end - 2, end + 2):
+                raise ModelError(f"decision of pair {pair} in cycle {now + DECISION} meets the "
+                                 f"end of its remap hold in {end}")
+            if now + DECISION < end:
+                return True
+        return False
+
+    def remap_status_at(self, pair, cycle):
+        """PAIR_STATUS bits 29 to 31: the leg's remap mark and the hold."""
+        value = 0
+        for remap in self.config.get("remaps", []):
+            if remap["pair"] != pair or "mark" not in remap:
+                continue
+            mark, commit, done = remap["mark"], remap["commit"], remap["cycle"]
+            end = self.remap_hold_end(remap)
+            edges = [(mark - 2, mark + HOST_LANDING + 2), (commit - 2, done + 2)]
+            if end is not None:
+                edges.append((end - HOST_LANDING - 2, end + 2))
+            for low, high in edges:
+                if near(cycle, low, high):
+                    raise ModelError(f"PAIR_STATUS read of pair {pair} at {cycle} meets its "
+                                     f"remap ({low} to {high})")
+            if mark < cycle < commit:
+                value |= 1 << (29 if remap["leg"] == "a" else 30)
+            if end is None and mark < cycle < done:
+                raise ModelError(f"PAIR_STATUS read of pair {pair} at {cycle}: a mark without "
+                                 "open frames is not modelled")
+            if end is not None and mark < cycle < end:
+                value |= 1 << 31
+        return value
+
     def host_mirror_inject(self, action):
         self.mirror_injects.append(action)
 
@@ -506,6 +583,8 @@ class RiskModel(engine.Model):
         for armed in [a for a in self.armed_legs if a[0] == pair and a[2] < now]:
             self.armed_legs.remove(armed)
             self.bad_legs.setdefault(pair, []).append(armed[1])
+        if self.remap_held(pair, now):
+            return engine.ACT_NONE, None
         bits = self.lane_parity(pair, cfg, pstate, now)
         if bits:
             self.event("PARITY", "LANE", pair, flags=0, aux=bits, data0=0)
@@ -670,6 +749,98 @@ class RiskModel(engine.Model):
                 stopped = True
         return stopped
 
+    # Slot rows of the gate, kept twice. A bad copy is found by the next update of the
+    # instrument (an adjust or a slot update), and every later update reports it again. With one
+    # good copy the row still names its pairs, so only those stop, until the book's next slot
+    # update. With both copies bad every pair stops until the host clears PARITY_FAULT bit 0.
+    def slot_row_faults(self):
+        faults = []
+        rows = {}
+        for action in self.timeline:
+            op = action["op"]
+            cycle = action["cycle"]
+            if op == "slot_update":
+                instrument = action["instrument"]
+                row = rows.pop(instrument, None)
+                if row is not None:
+                    row["ops"].append({"cycle": cycle, "op": "risk_fault_event"})
+                    if row["begin"] is None:
+                        row["begin"] = cycle
+                    if row["copies"] == 1:
+                        row["end"] = cycle
+                    else:
+                        row["written"] = cycle
+                if action.get("inject"):
+                    if row is not None and row["copies"] == 2:
+                        raise ModelError(f"slot row of {instrument} injected again before the "
+                                         "fault is cleared")
+                    row = {"instrument": instrument, "copies": action["inject"], "begin": None,
+                           "end": None, "written": None, "ops": [], "injected": cycle}
+                    rows[instrument] = row
+                    faults.append(row)
+            elif op == "adjust" and action["instrument"] in rows:
+                row = rows[action["instrument"]]
+                row["ops"].append({"cycle": cycle, "op": "risk_fault_event"})
+                if row["begin"] is None:
+                    row["begin"] = cycle
+            elif op == "parity_fault_clear":
+                for row in faults:
+                    if row["copies"] == 2 and row["written"] is not None and row["end"] is None:
+                        row["end"] = cycle
+        for row in faults:
+            if row["begin"] is None:
+                continue
+            if row["copies"] == 1:
+                pairs = sorted(int(p) for p, cfg in self.config["pairs"].items()
+                               if row["instrument"] in (cfg["leg_a"], cfg["leg_b"]))
+                if any(remap["pair"] in pairs for remap in self.config.get("remaps", [])):
+                    raise ModelError("a slot row fault on a remapped pair is not modelled")
+            else:
+                pairs = "all"
+            row["pairs"] = pairs
+            end = row["end"] if row["end"] is not None else 1 << 40
+            row["ops"].append({"cycle": row["begin"], "op": "risk_fault", "end": end,
+                               "pairs": pairs})
+        return faults
+
+    def slot_fault_check(self, instrument, cycle, what):
+        """Orders done on a faulty row would find it too, which the model does not follow."""
+        for row in self.slot_faults:
+            end = row["end"] if row["end"] is not None else 1 << 40
+            if row["instrument"] == instrument and row["injected"] - 1 <= cycle <= end + \
+                    HOST_LANDING:
+                raise ModelError(f"{what} in cycle {cycle} meets the faulty slot row of "
+                                 f"{instrument}")
+
+    def slot_stop_at(self, cycle, pair):
+        """PAIR_LEVEL bit 16 of a pair stopped by a slot row with one bad copy."""
+        for row in self.slot_faults:
+            if row.get("pairs") in (None, "all") or pair not in row["pairs"]:
+                continue
+            end = row["end"] if row["end"] is not None else 1 << 40
+            for edge in (row["begin"], end):
+                if near(cycle, edge - 2, edge + HOST_LANDING + 2):
+                    raise ModelError(f"PAIR_LEVEL read of pair {pair} at {cycle} meets a slot "
+                                     f"row edge at {edge}")
+            if row["begin"] < cycle < end:
+                return 1 << 16
+        return 0
+
+    def slot_fault_word(self, cycle):
+        """PARITY_FAULT bit 0 (both copies bad) and bit 2 (a pair stopped by a slot row)."""
+        value = 0
+        for row in self.slot_faults:
+            if row.get("pairs") is None:
+                continue
+            end = row["end"] if row["end"] is not None else 1 << 40
+            for edge in (row["begin"], end):
+                if near(cycle, edge - 2, edge + HOST_LANDING + 2):
+                    raise ModelError(f"PARITY_FAULT read at {cycle} meets a slot row edge at "
+                                     f"{edge}")
+            if row["begin"] < cycle < end:
+                value |= 1 if row["pairs"] == "all" else 1 << 2
+        return value
+
     def host_risk_fault_event(self, action):
         self.event("PARITY", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
 
@@ -789,6 +960,7 @@ class RiskModel(engine.Model):
                 raise ModelError(f"{entry.label}: kill and a bad verdict on one order")
             self.starts.append(entry.start)
             self.token_end(entry, done=entry.start + DONE)
+            self.slot_fault_check(entry.instrument, entry.start + DONE, f"{entry.label} done")
             self.position_log.append((entry.start + DONE, entry.instrument, entry.signed_qty))
         elif entry.outcome in ("aborted", "cancelled", "dropped"):
             if entry.outcome != "dropped" and entry.start is not None:
