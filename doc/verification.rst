@@ -968,19 +968,19 @@ bugs but not rows of the mutant table, so no make target runs them again.
 Deliberate test bugs of the inhibit causes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every cause that the specification says inhibits only the pairs it touches has a top-level case
-that fails when the inhibit is taken out. ``dv/mutants/inhibit.tsv`` holds one deliberate test bug
-per cause, each a one-line change in the style of the mutant table, and ``make inhibit-bugs``
-applies each to a copy of the tree (never to the product) and runs its case there. A row passes
-only when its case fails. The target runs outside CI, because each row runs a whole top-level
-case. Its last run, on the RTL of the tree with these rows, in the simulator:
+Every cause that the specification says inhibits, stops or holds only the pairs it touches has a
+top-level case that fails when the cause is taken out. ``dv/mutants/inhibit.tsv`` holds one
+deliberate test bug per cause, each a one-line change in the style of the mutant table, and
+``make inhibit-bugs`` applies each to a copy of the tree (never to the product) and runs its case
+there. A row passes only when its case fails. The target runs outside CI, because each row runs a
+whole top-level case. Its last run, on the RTL of the tree with these rows, in the simulator:
 
 .. list-table::
    :header-rows: 1
    :widths: 8 46 26 20
 
    * - Row
-     - Inhibit taken out
+     - Cause taken out
      - Case
      - Result
    * - I1
@@ -1019,10 +1019,24 @@ case. Its last run, on the RTL of the tree with these rows, in the simulator:
      - A pending timeout no longer halts its pair
      - ``top_risk_pending_timeout``
      - fails (caught)
+   * - I10
+     - A slot row of the risk gate with one bad copy no longer stops the pairs it names
+     - ``top_risk_slot_copy``
+     - fails (caught)
+   * - I11
+     - A standing order that finds the table full is no longer kept by its pair
+     - ``top_standing_full``
+     - fails (caught)
+   * - I12
+     - A pair whose leg was moved is no longer held until the collected frames close
+     - ``top_remap_hold``
+     - fails (caught)
 
-The risk gate's rule that a fault in one copy of a slot row stops only the pairs that row
-names has a unit test (``tbt_risk_parity``) and the top-level case risk_slot_copy, but no row here
-yet.
+The last three fail on the behavior itself, not only on a status bit. Under I10, pairs 0 and 5
+trade on the quote that should fail with the inhibit bit, so FAIL_COUNT reads 2 instead of 4.
+Under I11, the checker's ``standing_recorded`` fires, pairs 16 and 17 are not halted and
+UNVERIFIED_SENDS reads 3 instead of 5. Under I12, the channel 1 quote in the hold trades 154
+cycles before the expected order, and the post-check reports its start and its unverified flag.
 
 Formal proofs
 -------------
