@@ -5,7 +5,8 @@ The architecture was reviewed before design work by working concrete cases throu
 meeting on one piece of state, full queues, errors and resets in mid-operation, and the budgets. A
 second pass over the plan and the requirements added cases R-1 to R-6, and a review of the change
 that carries both lines at once added DR-17 to DR-21. DR-22 and DR-23 were added later, for a
-weakness found by reasoning and a case found by a unit test. Each row gives the failing
+weakness found by reasoning and a case found by a unit test, and DR-24 to DR-28 for weaknesses
+found by reasoning in which the block did something a user would call wrong. Each row gives the failing
 case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -245,7 +246,8 @@ test does not exist yet says so.
        still waits for. A bad verdict halts those pairs after the table's, so no order waits for
        room.
      - ``tbt_order_tx_standing_full`` (20 orders on one open id, all started on time, 16 table
-       halts and three pair halts)
+       halts and three pair halts), ``top_standing_full`` (20 orders on a 4,330-byte live frame,
+       four kept by pair), deliberate test bug I11
    * - DR-23
      - Line B leads by a frame. A's late copy of N and B's N+1 of the same channel start in the same
        cycle, both with the sequence field in their second word. A went first, so B's N+1 was
@@ -254,3 +256,51 @@ test does not exist yet says so.
      - Both lines start tentative frames of one channel in the same cycle, as they already did one
        cycle apart, and the landings keep at most one.
      - ``tbt_line_arb_start_at_first_word``, ``tbt_line_arb_all_live_clean_lines``
+   * - DR-24
+     - A single-bit fault in an instrument entry's channel, session or slots. The book drops the
+       instrument's price tokens and cannot tell the lanes which pairs to inhibit, so the pairs on
+       that instrument keep trading on its last prices.
+     - high
+     - The entry keeps its channel, session and slots twice, each copy with its own parity bit. A
+       token on an entry with one bad copy uses the other, is sent with ``inhibit`` set and raises
+       EVT_PARITY, so exactly the instrument's pairs are inhibited until the entry is committed
+       again. Two faults in one entry still drop the tokens (known issues).
+     - ``tbt_book_route_copy``, ``top_book_route_copy``, deliberate test bug I6
+   * - DR-25
+     - A parity error in a risk gate slot row stops every pair, so one fault halts the whole book
+       of pairs.
+     - medium
+     - Each slot row is kept twice. With one bad copy the gate goes on with the good one, raises
+       EVT_PARITY and stops only the pairs the row names, until the book's next slot update of the
+       instrument. Both copies bad still stop every pair (known issues).
+     - ``tbt_risk_parity``, ``top_risk_slot_copy``, deliberate test bug I10
+   * - DR-26
+     - A quote that the band check drops still writes its sizes, because sizes take their own path
+       and a size token carries no prices. The book then shows the old prices with the dropped
+       quote's sizes.
+     - medium
+     - The extractor decides a message's size token only once its prices have landed and puts the
+       prices on it. The size path checks them against its own copy of each entry's band, with
+       parity, and a quote outside the band leaves the book unchanged, sizes included.
+     - ``tbt_msg_extract_size_prices``, ``tbt_book_band_sizes``, ``tbt_book_band_commit``,
+       ``tbt_book_band_copy_parity``, ``top_inhibit_band_sizes``, deliberate test bug I13
+   * - DR-27
+     - A slot commit's refresh waits for a cycle without a token, and a run of tokens on both lines
+       and a replay has no bound, so neither has the answer to the host's write.
+     - medium
+     - The book raises ``book_ext_hold`` while an access waits, and the extractor then keeps
+       waiting and buffer tokens off the port, so the access takes the first cycle that no live
+       token takes. The book keeps the extractor's budget of two such cycles a stretch, and a
+       commit starts only with both left, so its refresh is bounded by the end of the live frame
+       that ends first (Host cycles in the book section). Live tokens never move.
+     - ``tbt_book_host_bound``, ``tbt_book_host_budget``, ``tbt_msg_extract_hold_pairs_saturated``,
+       ``top_remap_refresh``, ``top_host_live_tokens``
+   * - DR-28
+     - The host moves a leg to an instrument of another channel while a frame of its old channel is
+       open. A decision can then need a third id in its mask, and the lane silently neither acts nor
+       arms.
+     - high
+     - The lane holds the pair, with REMAP_WAIT in PAIR_STATUS, until the frames its versions and
+       the old instrument depended on have closed, so no decision needs a third id. Each leg's
+       remap mark shows in PAIR_STATUS too.
+     - ``tbt_pair_lane_remap_hold``, ``top_remap_hold``, deliberate test bug I12

@@ -1053,12 +1053,17 @@ whole top-level case. Its last run, on the RTL of the tree with these rows, in t
      - A pair whose leg was moved is no longer held until the collected frames close
      - ``top_remap_hold``
      - fails (caught)
+   * - I13
+     - The size path no longer drops the sizes of a quote outside the band
+     - ``top_inhibit_band_sizes``
+     - fails (caught)
 
-The last three fail on the behavior itself, not only on a status bit. Under I10, pairs 0 and 5
+I10 to I12 fail on the behavior itself, not only on a status bit. Under I10, pairs 0 and 5
 trade on the quote that should fail with the inhibit bit, so FAIL_COUNT reads 2 instead of 4.
 Under I11, the checker's ``standing_recorded`` fires, pairs 16 and 17 are not halted and
 UNVERIFIED_SENDS reads 3 instead of 5. Under I12, the channel 1 quote in the hold trades 154
 cycles before the expected order, and the post-check reports its start and its unverified flag.
+Under I13 the size registers read the dropped quote's sizes.
 
 Formal proofs
 -------------
