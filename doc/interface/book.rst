@@ -371,13 +371,14 @@ refresh read.
    * - R+3
      - The host write answers. Without a refresh it answers in D+1.
 
-When the gate answers one cycle after the update (D = C+6) and no token is in the way, the write
-answers in C+10. A lane can get two marks, old slot then new slot, in consecutive cycles. The lane
-inhibits a pair while either of its legs is marked, and it clears a mark when a refresh for that row
-and leg arrives. A mark also applies to a message shown on ``book_lane_msg`` in its own cycle. The
-marks reach the lanes before any message that carries a new slot, and the refresh comes after the
-new limits and after the gate has reloaded its mirrors. A pair that gets a new leg therefore makes
-no decision before all three copies belong to the new instrument.
+The gate answers four cycles after the update when no order done is in its way (see the risk gate's
+Positions section), so D = C+9, and with no token in the way the write answers in C+13. A lane can
+get two marks, old slot then new slot, in consecutive cycles. The lane inhibits a pair while either
+of its legs is marked, and it clears a mark when a refresh for that row and leg arrives. A mark also
+applies to a message shown on ``book_lane_msg`` in its own cycle. The marks reach the lanes before
+any message that carries a new slot, and the refresh comes after the new limits and after the gate
+has reloaded its mirrors. A pair that gets a new leg therefore makes no decision before all three
+copies belong to the new instrument.
 
 A commit with the SLOTS bit that moves no lane still sends ``book_risk_slot_upd``, so the host can
 rewrite the gate's copy, and fans out the limits at D+1. It sends no mark and no refresh. A commit
