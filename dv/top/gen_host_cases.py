@@ -232,7 +232,8 @@ def case_host_live_tokens():
     for latency in range(LATENCY_SPAN + 1):
         requests = [(a["issued"] + latency, a["kind"]) for a in busy]
         for (wait_from, kind), (table, refresh) in zip(requests, model.host_accesses(requests)):
-            expect(table - wait_from <= 2 and (refresh is None or refresh - table <= 9),
+            expect(table - wait_from <= 2
+                   and (refresh is None or refresh - table <= engine.REFRESH_WAIT + 2),
                    f"an access of cycle {wait_from} waits for its stretch to end")
     return case
 

@@ -64,9 +64,9 @@ ABORT_GAP = 4
 ABORT_NO_HEADER = 4
 QUEUE_SLOTS = 16
 CANCEL_WINDOW = 2
-# A slot commit's refresh waits from D+1, which is this long after its old-entry read when the
-# gate answers in the cycle after the update
-REFRESH_WAIT = 7
+# A slot commit's refresh waits from D+1. The update goes to the gate in C+5 and the gate answers
+# four cycles later when no order done is in its way, so D+1 is C+10.
+REFRESH_WAIT = 10
 # Margins where the model does not know the port's timing
 HOST_MARGIN = 16
 UNKNOWN_START = 60
