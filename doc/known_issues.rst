@@ -146,14 +146,6 @@ Listed failing tests
   reads LINE_OVERFLOW_A = 2 where the model expects 3. The line arbiter section now gives the room
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a
   fixed 16 bytes a cycle.
-- ``top_host_live_tokens``: the slot commit with a refresh answers 4 cycles later than on an idle
-  feed where the model's host cycles give 3, and 3 where they give 2 when it is placed a cycle
-  later, in each of four placings. The INST_READ and the commit without a refresh answer exactly
-  where the model puts them, 1 or 2 cycles late, for one register port latency. The model takes D
-  as C+6 and the refresh as the first cycle from D+2 on that no live token takes, and in this
-  traffic the cycle one later always carries line B's live token, so either the gate answers later
-  under traffic or the refresh is taken later than the Host cycles rule gives. Which one is not
-  known yet.
 
 Verification gaps
 -----------------

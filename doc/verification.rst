@@ -947,11 +947,12 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - not run
      - The sizes read back as loaded, since the size tokens carry their quote's prices
    * - host_live_tokens
-     - fail (known)
+     - pass
      - not run
      - The reads and the commit without a refresh answered 1 or 2 cycles later than on the idle
-       feed, exactly where the model's host cycles put them, and the commit with a refresh one
-       cycle later than the model in each of four placings (see the known issues)
+       feed and the commit with a refresh 4 cycles later, each exactly where the model's host
+       cycles put it. The traffic repeats every two cycles, so only the register port latency's
+       parity is fixed by the fit
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass
