@@ -60,7 +60,7 @@ Targets not yet met or measured
   inputs carry the SDC's input budget of 30% of the period, although ``lane_risk_action`` leaves a
   lane register. The +2.2 ps of the position update stage rests on one net with a fanout of 27 and
   is well inside the 0.4 ns that results varied by between runs of nearly the same RTL.
-- The book's margin alone is +147.3 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
+- The book's margin alone is +162.1 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
   from the token's instrument to the instrument RAM's read address, through a select that the port's
   valid bit alone drives). The size path's band copy takes a write address register of its own,
   because on the instrument RAM's it cost 367 ps through a fanout of 58. The margin is well inside
