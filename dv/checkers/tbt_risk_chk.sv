@@ -20,6 +20,7 @@ module tbt_risk_chk
     input tbt_risk_result_t [  NUM_LANES-1:0] risk_lane_result,
     input tbt_order_entry_t [2*NUM_LANES-1:0] risk_ord_push,
     input logic                               risk_ord_kill,
+    input tbt_order_done_t                    ord_risk_done,
     input tbt_slot_upd_t                      book_risk_slot_upd,
     input logic                               risk_book_slot_done,
     input tbt_risk_stat_t                     risk_time_stat,
@@ -183,6 +184,27 @@ module tbt_risk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       book_risk_slot_upd.valid |-> !slot_outstanding || risk_book_slot_done);
 
+  // Answer cycle: the update stage takes a slot update in the first cycle after
+  // it with no order done (t), and the answer pulses in t+3 and in no other cycle
+  logic       slot_waiting;
+  logic       slot_taken;
+  logic [2:0] slot_taken_q;
+
+  assign slot_taken = slot_waiting && !(ord_risk_done.valid && !ord_risk_done.aborted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_waiting <= 1'b0;
+      slot_taken_q <= '0;
+    end else begin
+      slot_waiting <= book_risk_slot_upd.valid || (slot_waiting && !slot_taken);
+      slot_taken_q <= {slot_taken_q[1:0], slot_taken};
+    end
+  end
+
+  slot_done_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_book_slot_done == slot_taken_q[2]);
+
   // Kill and heartbeat lapse stop every new order
   no_push_when_killed :
   assert property (@(posedge clk) disable iff (!rst_n) risk_ord_kill |-> push_valid == '0);
@@ -306,6 +328,7 @@ bind tbt_risk tbt_risk_chk #(
     .risk_lane_result   (risk_lane_result),
     .risk_ord_push      (risk_ord_push),
     .risk_ord_kill      (risk_ord_kill),
+    .ord_risk_done      (ord_risk_done),
     .book_risk_slot_upd (book_risk_slot_upd),
     .risk_book_slot_done(risk_book_slot_done),
     .risk_time_stat     (risk_time_stat),
