@@ -822,6 +822,11 @@ result is on that side, so a test that misses its boundary fails.
      - Reset with actions in flight and a host access in the first cycle after it.
    * - tbt_risk_slot_commit_race
      - An order done at 0 to 11 cycles behind a slot update of its instrument.
+   * - tbt_risk_slot_answer_cycle
+     - A slot update shown in cycle u with no order done behind it, with one in u+1, with two in u+1
+       and u+2, and with an aborted one in u+1, answered in u+4, u+5, u+6 and u+4. A lane read of
+       the new row in the answer cycle shows the instrument's position. The checker's
+       ``slot_done_cycle`` asserts the same answer cycle in every unit and top-level test.
    * - tbt_risk_no_credit, tbt_risk_two_lines
      - Reviews DR-21 and DR-19.
    * - tbt_risk_parity

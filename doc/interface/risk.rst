@@ -319,13 +319,14 @@ until ``risk_book_slot_done`` has pulsed. The update stage takes it in the next 
 first later cycle without an order done. The new slots and mirror rows are written two cycles after
 the stage takes the update, and the pulse comes in the cycle after that, so a lane read from that
 cycle on sees them. An update shown in cycle u with no order done in u+1 is therefore answered in
-u+4. An update for an instrument past the last one (only possible with fewer than 1,024 instruments)
-changes nothing and is answered all the same. The book then copies the instrument's limits and
-prices into the pair rows and lifts the pair's remap inhibit. To move a pair's leg to another
-instrument, the book sends the old instrument's slots with that slot cleared and then the new
-instrument's slots. Until then the mirror row holds the old instrument's position. A slot with a row
-past the lane's last one (only possible with fewer than 256 pairs) writes no mirror row, and a lane
-read of such a row answers zero.
+u+4. The unit testbench measures these cycles (``tbt_risk_slot_answer_cycle``). An update for an
+instrument past the last one (only possible with fewer than 1,024 instruments) changes nothing and
+is answered all the same. The book then copies the instrument's limits and prices into the pair rows
+and lifts the pair's remap inhibit. To move a pair's leg to another instrument, the book sends the
+old instrument's slots with that slot cleared and then the new instrument's slots. Until then the
+mirror row holds the old instrument's position. A slot with a row past the lane's last one (only
+possible with fewer than 256 pairs) writes no mirror row, and a lane read of such a row answers
+zero.
 
 ``lane_risk_pos_rd`` in cycle ``t`` asks for both legs of a row, and ``risk_lane_pos`` shows them in
 ``t+1``. An order done shown in cycle ``d`` is in the position read in cycle ``d`` (shown in ``d+1``)

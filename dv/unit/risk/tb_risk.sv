@@ -63,6 +63,8 @@ module tb_risk;
   longint control_cycle;
   longint kill_cycle;
   longint lapse_cycle;
+  longint slot_shown_cycle;
+  longint slot_done_cycle;
   bit     control_seen;
   bit     kill_seen;
   bit     lapse_seen;
@@ -245,7 +247,11 @@ module tb_risk;
       kill_seen = risk_ord_kill;
       if (evt_valid && evt_ready && evt.code == EVT_PARITY) parity_events++;
       if (risk_time_stat.parity) parity_counts++;
-      if (risk_book_slot_done) slot_dones++;
+      if (book_risk_slot_upd.valid) slot_shown_cycle = cycle;
+      if (risk_book_slot_done) begin
+        slot_dones++;
+        slot_done_cycle = cycle;
+      end
     end
   end
 
@@ -904,6 +910,64 @@ module tb_risk;
       @(negedge clk);
       lane_risk_pos_rd = '0;
       idle(2);
+    end
+    idle(4);
+  endtask
+
+  // A slot update shown in cycle u waits in the update stage behind the orders
+  // done from u+1 on. Cases: none, one in u+1, two in u+1 and u+2, and an
+  // aborted one in u+1, which does not hold the update. The lane reads the new
+  // row in the answer cycle.
+  task automatic test_slot_answer_cycle();
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+    for (int kind = 0; kind < 4; kind++) begin
+      int instrument;
+      int new_row;
+      int delay;
+      int answers;
+      instrument = 300 + kind;
+      new_row = 20 + kind;
+      delay = (kind == 3) ? 0 : kind;
+      slots = '0;
+      slots[2] = '{valid: 1'b1, row: ROW_W'(10 + kind), leg: LEG_B};
+      map_slots(instrument, slots);
+      adjust(instrument, 70 + kind);
+      slots[2].row = ROW_W'(new_row);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        model.slots[instrument][lane] = slots[lane];
+      end
+      answers = slot_dones;
+
+      // Negedge k drives cycle u+k
+      @(negedge clk);
+      book_risk_slot_upd = '{valid: 1'b1, instrument: INST_W'(instrument), slots: slots};
+      for (int step = 1; step <= 7; step++) begin
+        @(negedge clk);
+        if (step == 5 + delay && risk_lane_pos[2].leg_b !== POS_W'(model.position[instrument])) begin
+          fail($sformatf("row %0d read in the answer cycle shows %0d, expected %0d", new_row,
+                         risk_lane_pos[2].leg_b, model.position[instrument]));
+        end
+        book_risk_slot_upd = '0;
+        ord_risk_done = '0;
+        if ((step == 1 && kind != 0) || (step == 2 && kind == 2)) begin
+          ord_risk_done.valid = 1'b1;
+          ord_risk_done.aborted = kind == 3;
+          ord_risk_done.instrument = INST_W'(instrument);
+          ord_risk_done.qty = QTY_W'(step == 1 ? 9 : -4);
+        end
+        lane_risk_pos_rd = '0;
+        if (step == 4 + delay) lane_risk_pos_rd[2] = '{valid: 1'b1, row: ROW_W'(new_row)};
+      end
+
+      if (slot_dones != answers + 1) begin
+        fail($sformatf("%0d slot answers, expected one", slot_dones - answers));
+      end else if (slot_done_cycle - slot_shown_cycle != 4 + delay) begin
+        fail($sformatf("slot update answered in u+%0d, expected u+%0d",
+                       slot_done_cycle - slot_shown_cycle, 4 + delay));
+      end else begin
+        checks++;
+      end
+      idle(4);
     end
     idle(4);
   endtask
@@ -1953,6 +2017,7 @@ module tb_risk;
       "reset_mid_traffic": test_reset_mid_traffic();
       "global_back_to_back": test_global_back_to_back();
       "slot_commit_race": test_slot_commit_race();
+      "slot_answer_cycle": test_slot_answer_cycle();
       "pair_buckets": test_pair_buckets();
       "no_credit": test_no_credit();
       "two_lines": test_two_lines();
