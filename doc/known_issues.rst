@@ -60,10 +60,11 @@ Targets not yet met or measured
   inputs carry the SDC's input budget of 30% of the period, although ``lane_risk_action`` leaves a
   lane register. The +2.2 ps of the position update stage rests on one net with a fanout of 27 and
   is well inside the 0.4 ns that results varied by between runs of nearly the same RTL.
-- The book's margin alone is +23.5 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
-  from the token's instrument to the instrument RAM's read address), down from +138 ps since a
-  host access can take a buffer token's cycle. It is well inside the 0.4 ns that results varied by
-  between runs of nearly the same RTL.
+- The book's margin alone is +162.1 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
+  from the token's instrument to the instrument RAM's read address, through a select that the port's
+  valid bit alone drives). The size path's band copy takes a write address register of its own,
+  because on the instrument RAM's it cost 367 ps through a fanout of 58. The margin is well inside
+  the 0.4 ns that results varied by between runs of nearly the same RTL.
 - The Verilator results of the top-level cases ``inhibit_gap``, ``inhibit_crossed``,
   ``inhibit_band``, ``inhibit_band_sizes``, ``risk_fail_price``, ``queue_full``,
   ``abort_no_header``, ``wait_start``, ``book_route_copy``, ``live_same_start`` and
@@ -96,10 +97,18 @@ Weaknesses found by reasoning
 - A bucket's level counts the tokens that queued orders have promised, so a bucket at its depth
   with orders queued does not refill until they are sent. Bucket levels and refill counters carry
   no parity, only the pair table rows and the global settings do.
-- Table reads and slot refreshes wait only for live-context tokens, so a run of live tokens in
-  every cycle still delays the host write by its length. While two buffer tokens are held, a
-  further table access waits for a token-free cycle, and BOOK_READ and BOOK_CLEAR always wait for
-  an empty port and pipeline. Held buffer tokens reach the lanes later while their stamps stay.
+- The book's table reads and slot refreshes under the hold wait only for live tokens, but a run of
+  them can last up to the end of the live frame that ends first, ceil(P/8) + 5 cycles for P payload
+  bytes still to come (190 cycles for frames of MAX_FRAME_LEN's reset value). An oversize frame is
+  delivered up to its verdict, so it can make the wait longer. A table read that finds the
+  stretch's two lost cycles spent (after a slot commit, say) waits for the extractor's queues to
+  empty, which traffic that keeps every cycle busy, such as a full-rate replay, can delay without
+  bound. BOOK_READ and BOOK_CLEAR raise no hold and wait for an empty port and pipeline, so a busy
+  stream can delay them without bound.
+- The book's size path checks a quote's prices against its own RAM copy of the band. A single
+  fault in the band and limits of an instrument entry drops the price token only, and the quote's
+  sizes are still written when they pass the copy. The limits bit of PARITY_INJECT reaches both
+  words, so a test of it sees the whole quote dropped and two EVT_PARITY events.
 - A host that commits a slot on a new instrument before clearing it on the old one leaves that pair
   marked until the new instrument is committed again.
 - The line arbiter can show a channel's gap for a single cycle, when a held ahead-frame is followed
@@ -137,13 +146,6 @@ Listed failing tests
   reads LINE_OVERFLOW_A = 2 where the model expects 3. The line arbiter section now gives the room
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a
   fixed 16 bytes a cycle.
-- ``top_inhibit_band_sizes``: BOOK_BID_SIZE reads 555 where the model expects the loaded 100,
-  because the book still writes the size token of a quote whose price the band drops. A size token
-  carries no prices, so the book cannot tell which sizes belong to a dropped quote. A fix that
-  carries the message's prices on its size token and checks them against a RAM copy of each
-  entry's band passed the book and extractor unit tests, but it moves size tokens later, which
-  changes the order of CHANNEL_MISMATCH events in ``top_live_channel_mismatch``, and the reference
-  model does not follow that yet, so it was not taken.
 
 Verification gaps
 -----------------
@@ -195,6 +197,11 @@ Verification gaps
   broadcast at once, and that beat is taken after it. No test covers this case.
 - The fields of an ORDER_ABORT for an order cancelled by a parity error have unit tests but no
   top-level case yet.
+- The reference model moves waiting tokens for ``book_ext_hold`` only in the post-check of
+  ``top_host_live_tokens``, which fits the register port's latency to the book. Elsewhere its merge
+  has no holds, so the start of a waiting token's order near a table access is not timed. It does
+  not time buffer tokens either, so the replay of that case ends before the accesses, because
+  buffer tokens would decide where the extractor's queues empty.
 - ``tbt_pair_lane_exact_math`` does not check r's latency on its own. A build with both
   multipliers a cycle short failed only on z.
 

@@ -185,10 +185,12 @@ that hit each point in the last measured run, with the top-level tests first.
        tbt_risk_random_lanes and more; unit tests only: ``risk_fail_price``,
        ``risk_fail_queue_full``
    * - ``parity_book_price_row``, ``parity_book_instrument_limits``,
-       ``parity_book_instrument_slots``, ``parity_book_size_row``
-     - EVT_PARITY from the book with flag bit 0, 1, 2 or 3.
-     - risk_parity_book; unit: tbt_book_parity_inject, tbt_book_parity_injection; unit tests only:
-       ``parity_book_size_row``
+       ``parity_book_instrument_slots``, ``parity_book_size_row``, ``parity_book_band_copy``
+     - EVT_PARITY from the book with flag bit 0, 1, 2 or 3 (the size row, bit 3 alone), or with bits
+       3 and 1 (the size path's band copy).
+     - risk_parity_book; unit: tbt_book_parity_inject, tbt_book_parity_injection,
+       tbt_book_band_copy_parity; unit tests only: ``parity_book_size_row``,
+       ``parity_book_band_copy``
    * - ``parity_lane_mirror``, ``parity_lane_bank``, ``parity_lane_limits``
      - EVT_PARITY from a lane for its mirror, parameter bank or limits.
      - risk_parity_lane; unit: tbt_pair_lane_host_window, tbt_pair_lane_parity_inject and more
@@ -667,8 +669,10 @@ Tests
      - One channel in verify mode and the other in cut-through on one pair.
      - The cut-through order at 26 cycles past a waiting verify-mode order
    * - live_channel_mismatch
-     - A token for an instrument of another channel.
-     - EVT_CHANNEL_MISMATCH, the row unchanged
+     - A quote for an instrument of another channel, first of a qualifying template, then of one
+       that does not qualify, whose price token waits behind line B's live token.
+     - Both EVT_CHANNEL_MISMATCH of each quote, the price token's first for the live token and
+       the size token's first for the waiting one, the count, the row unchanged
    * - live_wait_queue, live_full_load
      - A token of a template that does not qualify waiting behind a live one, and both lines at
        full rate on different channels with line B 28 bytes behind line A.
@@ -706,7 +710,7 @@ Tests
        order from the next quote priced on the row as loaded, the row's prices read back
    * - inhibit_band_sizes
      - The same band quotes alone after the book load.
-     - The row's sizes read back as loaded
+     - The row's sizes read back as loaded, BAND_COUNT 2 and no event for the size tokens
    * - risk_fail_price
      - Leg A quoted at a bid of 1, then a trigger that sells it at the bid less an aggression of 1.
      - EVT_RISK_FAIL with the price bit alone, the other pair's order at 26 cycles
@@ -769,6 +773,19 @@ Tests
      - PAIR_STATUS with REMAP_A and REMAP_WAIT during the move, REMAP_WAIT alone after the
        refresh and neither after the verdict, no order before the verdict, then the short entry
        on 30 at 26 cycles priced on 30's bid less the aggression
+   * - host_live_tokens
+     - Both lines at full rate with 16-byte messages, line A's of a template that does not qualify
+       and line B's of one that does, half a frame apart, so that every cycle shows line B's live
+       token or line A's waiting token. A frame of a third channel fails on line A and is
+       replayed from line B's buffer beside line B's first frames. A leg's two slot commits (the
+       second with a refresh) and four INST_READ are timed on an idle feed and again in the middle
+       of the frames, with four pairs of line B triggering beside the reads
+       (``dv/top/check_host_cycles.py``).
+     - Every access answers at most 2 cycles per host cycle later than on the idle feed and
+       within the book's bound, each in a stretch of waiting tokens of its own, and one register
+       port latency puts every answer exactly where the model's host cycles put it. Every order
+       at 26 cycles, the remapped pair trading on its instrument afterwards, the entries read
+       back and every row of the three channels
 
 Risk gate unit tests
 ^^^^^^^^^^^^^^^^^^^^
@@ -805,6 +822,11 @@ result is on that side, so a test that misses its boundary fails.
      - Reset with actions in flight and a host access in the first cycle after it.
    * - tbt_risk_slot_commit_race
      - An order done at 0 to 11 cycles behind a slot update of its instrument.
+   * - tbt_risk_slot_answer_cycle
+     - A slot update shown in cycle u with no order done behind it, with one in u+1, with two in u+1
+       and u+2, and with an aborted one in u+1, answered in u+4, u+5, u+6 and u+4. A lane read of
+       the new row in the answer cycle shows the instrument's position. The checker's
+       ``slot_done_cycle`` asserts the same answer cycle in every unit and top-level test.
    * - tbt_risk_no_credit, tbt_risk_two_lines
      - Reviews DR-21 and DR-19.
    * - tbt_risk_parity
@@ -917,7 +939,7 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - not run
      - The gap held back the decisions that sampled its first and last shown cycles, and not those
        that sampled the cycle before it or the cycle after it. The slot commit of remap_refresh
-       answered 17 cycles after its scripted cycle. The Verilator build of the top did not finish
+       answered 19 cycles after its scripted cycle. The Verilator build of the top did not finish
        for these cases, so they have no result from ``make test SIM=verilator`` (see the known
        issues)
    * - risk_slot_copy, standing_full, remap_hold
@@ -926,10 +948,16 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - 20 of 20 standing orders at 26 cycles, four of them kept by pair. The Verilator build of the
        top was not run for these cases
    * - inhibit_band_sizes
-     - fail (known)
+     - pass
      - not run
-     - The bid size reads 555 where the model expects the loaded 100, because the book still
-       writes the size token of a quote whose price the band drops (see the known issues)
+     - The sizes read back as loaded, since the size tokens carry their quote's prices
+   * - host_live_tokens
+     - pass
+     - not run
+     - The reads and the commit without a refresh answered 1 or 2 cycles later than on the idle
+       feed and the commit with a refresh 4 cycles later, each exactly where the model's host
+       cycles put it. The traffic repeats every two cycles, so only the register port latency's
+       parity is fixed by the fit
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass
@@ -1031,12 +1059,17 @@ whole top-level case. Its last run, on the RTL of the tree with these rows, in t
      - A pair whose leg was moved is no longer held until the collected frames close
      - ``top_remap_hold``
      - fails (caught)
+   * - I13
+     - The size path no longer drops the sizes of a quote outside the band
+     - ``top_inhibit_band_sizes``
+     - fails (caught)
 
-The last three fail on the behavior itself, not only on a status bit. Under I10, pairs 0 and 5
+I10 to I12 fail on the behavior itself, not only on a status bit. Under I10, pairs 0 and 5
 trade on the quote that should fail with the inhibit bit, so FAIL_COUNT reads 2 instead of 4.
 Under I11, the checker's ``standing_recorded`` fires, pairs 16 and 17 are not halted and
 UNVERIFIED_SENDS reads 3 instead of 5. Under I12, the channel 1 quote in the hold trades 154
 cycles before the expected order, and the post-check reports its start and its unverified flag.
+Under I13 the size registers read the dropped quote's sizes.
 
 Formal proofs
 -------------

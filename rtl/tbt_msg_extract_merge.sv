@@ -2,7 +2,9 @@
 // qualifying token of a live context whose wait queue is empty is live and goes
 // straight to the merge register. When both live contexts have one, line A's is
 // shown a cycle early from its field register. Every other token waits in its
-// context's queue and takes the next cycle with no live token, oldest first.
+// context's queue and takes the next cycle with no live token, oldest first. After
+// a cycle that shows a token under the book's hold, the merge register takes live
+// tokens only, so that the host gets the next cycle no live token takes.
 module tbt_msg_extract_merge
   import tbt_pkg::*;
   import tbt_msg_extract_pkg::*;
@@ -13,6 +15,7 @@ module tbt_msg_extract_merge
     input  tbt_msg_token_t [NUM_CTX-1:0][                           1:0] price,
     input  logic           [NUM_CTX-1:0][                           1:0] qualify,
     input  logic           [CTX_BUF-1:0]                                 live_next,
+    input  logic                                                         hold,
     output tbt_msg_token_t                                               ext_book_token,
     output logic           [NUM_CTX-1:0][$clog2(WAIT_QUEUE_DEPTH+1)-1:0] wait_count,
     output logic           [        2:0]                                 waited,
@@ -93,6 +96,13 @@ module tbt_msg_extract_merge
     end
   end
 
+  // A cycle under the hold that shows no token is the host's own, so the next one is
+  // left to the waiting tokens. Line A's early token always comes with a live token of
+  // line B, which wins the register first, so the register's valid bit is enough here.
+  logic kept;
+
+  assign kept = hold && token_q.valid;
+
   tbt_msg_token_t next_token;
   logic [2:0] waiting_new;
 
@@ -109,7 +119,7 @@ module tbt_msg_extract_merge
     end else if (live[CTX_LIVE_A]) begin
       next_token = price[CTX_LIVE_A][0];
       taken = 1'b1;
-    end else if (early_next) begin
+    end else if (early_next || kept) begin
       taken = 1'b1;
     end else if (head_pick != '0) begin
       next_token = head_token;

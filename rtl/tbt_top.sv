@@ -109,6 +109,7 @@ module tbt_top
   tbt_chan_status_t [NUM_CHANNELS_P-1:0] arb_all_chan_status;
   tbt_msg_token_t ext_book_token_c6;
   tbt_size_token_t ext_book_size;
+  logic book_ext_hold;
 
   // Decision path
   tbt_book_lane_t [NUM_LANES_P-1:0] book_lane_msg_c8;
@@ -296,6 +297,7 @@ module tbt_top
       .ext_arb_ready  (ext_arb_ready),
       .ext_book_token (ext_book_token_c6),
       .ext_book_size  (ext_book_size),
+      .book_ext_hold  (book_ext_hold),
       .ext_mac_seq_cfg(ext_mac_seq_cfg)
   );
 
@@ -316,6 +318,7 @@ module tbt_top
       .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
       .ext_book_token     (ext_book_token_c6),
       .ext_book_size      (ext_book_size),
+      .book_ext_hold      (book_ext_hold),
       .arb_all_verdict    (arb_all_verdict),
       .book_lane_msg      (book_lane_msg_c8),
       .book_lane_limit    (book_lane_limit),

@@ -64,6 +64,9 @@ ABORT_GAP = 4
 ABORT_NO_HEADER = 4
 QUEUE_SLOTS = 16
 CANCEL_WINDOW = 2
+# A slot commit's refresh waits from D+1. The update goes to the gate in C+5 and the gate answers
+# four cycles later when no order done is in its way, so D+1 is C+10.
+REFRESH_WAIT = 10
 # Margins where the model does not know the port's timing
 HOST_MARGIN = 16
 UNKNOWN_START = 60
@@ -368,12 +371,17 @@ class Token:
     early: bool = False
     shown: int = None
     cycle0: int = None
+    size_decided: int = None
+    size_shown: int = None
 
 
-def merge_order(tokens):
-    """Shown cycles on ext_book_token as the interface's merge order gives them."""
+def merge_order(tokens, holds=frozenset()):
+    """Shown cycles on ext_book_token as the interface's merge order gives them. `holds` are the
+    cycles with book_ext_hold set, and no waiting token is shown in a kept cycle, one that follows
+    a cycle with the hold set that showed a token."""
     by_cycle = {}
     for token in tokens:
+        token.live = token.early = False
         by_cycle.setdefault(token.decided, []).append(token)
     waiting = {arb.CTX_LIVE_A: [], arb.CTX_LIVE_B: [], arb.CTX_BUF: []}
     taken = set()
@@ -403,7 +411,7 @@ def merge_order(tokens):
         elif live:
             live[0].shown = cycle + 1
             taken.add(cycle + 1)
-        if cycle not in taken:
+        if cycle not in taken and not (cycle - 1 in holds and cycle - 1 in taken):
             heads = [queue[0] for queue in waiting.values() if queue and queue[0].decided < cycle]
             if heads:
                 oldest = min(heads, key=lambda t: (t.decided, t.context))
@@ -411,6 +419,19 @@ def merge_order(tokens):
                 oldest.shown = cycle
                 taken.add(cycle)
         cycle += 1
+    return tokens
+
+
+def size_order(tokens):
+    """Shown cycles on ext_book_size. The skid takes a cycle's size tokens in decision order,
+    line A, line B, then the buffer, and shows one a cycle from the cycle after the decision."""
+    free = None
+    for token in sorted(tokens, key=lambda t: (t.size_decided, t.context)):
+        shown = token.size_decided + 1
+        if free is not None:
+            shown = max(shown, free)
+        token.size_shown = shown
+        free = shown + 1
     return tokens
 
 
@@ -521,8 +542,10 @@ class Model:
             return None
         if cfg.get("channel", 0) != self.delivery.frame.channel:
             # A row has one open writer, so the price token and the size token of a message on
-            # another channel's instrument are both dropped, counted and reported. The size
-            # token comes first when its last size field lands ahead of the deciding price.
+            # another channel's instrument are both dropped, counted and reported. Both raise
+            # their events three cycles after they are shown, and the price event goes first in
+            # a tie. The size token is never decided before the price token, so it comes first
+            # only when the price token waited in the merge.
             channels = (self.delivery.frame.channel << 32) | cfg.get("channel", 0)
             if message.two_sided:
                 prices = (message.bid_price << 32) | message.ask_price
@@ -532,7 +555,7 @@ class Model:
                 prices, sizes = message.price << shift, message.size << shift
             price_event = dict(flags=0, aux=self.book_aux(message), data0=channels, data1=prices)
             size_event = dict(flags=8, aux=self.size_aux(), data0=channels, data1=sizes)
-            size_first = max(end for _, end in message.size_ends) < message.price_end
+            size_first = self.token.size_shown < self.token.shown
             for fields in (size_event, price_event) if size_first else (price_event, size_event):
                 self.event("CHANNEL_MISMATCH", "BOOK", message.instrument, **fields)
             self.channel_mismatches += 2
@@ -592,10 +615,10 @@ class Model:
         return value, mask
 
     def size_aux(self):
-        """Channel, open and pool id of a size token. The size path's timing is not modelled,
-        so the open bit is compared only far from the frame's verdict."""
+        """Channel, open and pool id of a size token. The skid is modelled without the verdicts
+        that empty its places, so the open bit is compared only far from the frame's verdict."""
         delivery = self.delivery
-        open_value, open_mask = self.open_bit(self.token.shown, 12)
+        open_value, open_mask = self.open_bit(self.token.size_shown, 12)
         value = (delivery.frame.channel << 8) | (open_value << 2) | (delivery.epoch or 0)
         return value, 0x300 | (open_mask << 2) | (3 if delivery.epoch_sure else 0)
 
@@ -862,15 +885,20 @@ class Model:
         delivery.msg_events = msg_events
         tokens = []
         for message in messages:
+            # The size token waits for the prices as well as for the last size field
+            last = max([message.price_end] + [end for _, end in message.size_ends])
             if delivery.timed:
                 cycle0 = frame.payload_byte_cycle(message.price_end)
                 decided = cycle0 + DECIDED
+                size_decided = frame.payload_byte_cycle(last) + DECIDED
             else:
                 # The model does not time a buffered frame's beats, so its tokens only keep
                 # their order behind the frame's first part
                 cycle0 = None
                 decided = delivery.open_cycle + DECIDED + message.price_end // arb.MERGED_BYTES
-            tokens.append(Token(delivery, message, decided, delivery.context, cycle0=cycle0))
+                size_decided = delivery.open_cycle + DECIDED + last // arb.MERGED_BYTES
+            tokens.append(Token(delivery, message, decided, delivery.context, cycle0=cycle0,
+                                size_decided=size_decided))
         return tokens
 
     def schedule(self, cycle, priority, kind, item):
@@ -889,6 +917,7 @@ class Model:
                 self.schedule(delivery.close_cycle, 0, "verdict", delivery)
             self.schedule(delivery.open_cycle, 1, "open", delivery)
         merge_order(tokens)
+        size_order(tokens)
         self.tokens = tokens
         for token in tokens:
             self.schedule(token.shown + LANE_READ, 2, "token", token)
@@ -990,6 +1019,56 @@ class Model:
         """Frames whose ids are open in `cycle`."""
         return [d for d in self.deliveries if d.epoch is not None and d.open_cycle <= cycle
                 < d.close_cycle]
+
+    # Host cycles of the book's RAMs
+    def host_accesses(self, requests):
+        """Host cycles of table reads and slot commits that wait from the cycles W of `requests`,
+        each (W, kind) with kind "read", "commit" or "commit_refresh", in the order the book takes
+        them. A host cycle shows no token. A cycle that the host takes and that is kept is lost to
+        the waiting tokens, and the book allows two lost cycles in a stretch, which starts in a
+        cycle that shows no token, is not kept and follows one with an empty bad mask. An access
+        raises book_ext_hold from W when the stretch has lost at most one cycle by W-1 (none for a
+        commit's old-entry read), and then takes W if it shows no token, otherwise the first later
+        cycle that no live token takes. Otherwise it takes the first cycle from W on that starts
+        a stretch. Returns (table cycle, refresh cycle or None) for each request and leaves the
+        tokens shown as the holds move them."""
+        bad = {d.close_cycle for d in self.deliveries if d.epoch is not None and not d.good}
+        holds = set()
+        lost = set()
+
+        def take(wait_from, budget):
+            merge_order(self.tokens, holds)
+            shown = {t.shown for t in self.tokens}
+            kept = {c + 1 for c in holds if c in shown}
+
+            def starts(cycle):
+                return cycle not in shown and cycle not in kept and cycle - 1 not in bad
+
+            begin = wait_from - 1
+            while begin > 0 and not starts(begin):
+                begin -= 1
+            if len([c for c in lost if begin <= c < wait_from]) > budget:
+                cycle = wait_from
+                while not starts(cycle):
+                    cycle += 1
+                return cycle
+            cycle = wait_from
+            if cycle in shown:
+                live = {t.shown for t in self.tokens if t.live}
+                cycle += 1
+                while cycle in live:
+                    cycle += 1
+                lost.add(cycle)
+            holds.update(range(wait_from, cycle + 1))
+            return cycle
+
+        taken = []
+        for wait_from, kind in requests:
+            table = take(wait_from, 0 if kind != "read" else 1)
+            refresh = take(table + REFRESH_WAIT, 1) if kind == "commit_refresh" else None
+            taken.append((table, refresh))
+        merge_order(self.tokens, holds)
+        return taken
 
     def run_token(self, token):
         delivery = token.delivery
