@@ -189,8 +189,19 @@ that hit each point in the last measured run, with the top-level tests first.
      - EVT_PARITY from the book with flag bit 0, 1, 2 or 3 (the size row, bit 3 alone), or with bits
        3 and 1 (the size path's band copy).
      - risk_parity_book; unit: tbt_book_parity_inject, tbt_book_parity_injection,
-       tbt_book_band_copy_parity; unit tests only: ``parity_book_size_row``,
-       ``parity_book_band_copy``
+       tbt_book_band_copy_parity; unit tests only: ``parity_book_size_row``
+   * - ``hold_keeps_buffer_waiting``, ``hold_keeps_live_context_waiting``
+     - A kept cycle (``book_ext_hold`` set and a token shown in the cycle before) holds back a
+       waiting token of the buffer context or of a live context.
+     - remap_refresh (buffer), host_live_tokens (live context); unit:
+       tbt_msg_extract_hold_waiting, tbt_msg_extract_hold_buffer and more
+   * - ``hold_passes_live``, ``hold_passes_early``
+     - A live token, or line A's early token, is shown in a kept cycle.
+     - host_live_tokens; unit: tbt_msg_extract_hold_live_early and more; unit tests only:
+       ``hold_passes_early``
+   * - ``host_cycle_passes_waiting``
+     - A waiting token is shown in the cycle after the host's, which is not kept.
+     - remap_refresh; unit: tbt_msg_extract_hold_pairs_saturated and more
    * - ``parity_lane_mirror``, ``parity_lane_bank``, ``parity_lane_limits``
      - EVT_PARITY from a lane for its mirror, parameter bank or limits.
      - risk_parity_lane; unit: tbt_pair_lane_host_window, tbt_pair_lane_parity_inject and more
