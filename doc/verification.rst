@@ -276,12 +276,12 @@ that hit each point in the last measured run, with the top-level tests first.
 
 The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
 ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
-the coverage run over 421 passing runs counted them there as well as in the unit tests. The table
-above still names only the unit tests for these four. ``parity_order_host_store`` is reached in
-unit tests only. The cases standing_full and remap_hold reach ``standing_table_near_full`` and
-``pair_remap_held`` at the top level, because the last four orders of standing_full find the table
-full and remap_hold reads REMAP_WAIT without REMAP_A after the refresh. No coverage run has counted
-them there yet.
+the coverage run over 457 passing runs counted them there as well as in the unit tests. The table
+above still names only the unit tests for these four. The cases standing_full and remap_hold reach
+``standing_table_near_full`` and ``pair_remap_held`` at the top level, because the last four orders
+of standing_full find the table full and remap_hold reads REMAP_WAIT without REMAP_A after the
+refresh, and that run counted both there. ``parity_order_host_store``, ``hold_passes_early`` and
+``unit_event_queue_full`` (a unit's point by design) are reached in unit tests only.
 
 The other points are outcomes that only the reference model can tell, such as a latency measured
 from a frame's start lane or a decision exactly on a threshold. The post-check writes the ones a
@@ -403,9 +403,9 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 ``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
-The figures below are of the coverage step of ``.ci/run`` on this tree, over 421 passing runs
-of every test listed, unit and top level, with the exclusions above. The two listed failing tests
-were run and not counted.
+The figures below are of the coverage step of ``.ci/run`` on this tree, over 457 passing runs
+of every test listed, unit and top level, with the exclusions above. The listed failing test was
+run and not counted.
 
 .. list-table::
    :header-rows: 1
@@ -415,8 +415,8 @@ were run and not counted.
      - Lines hit
      - Branches hit
    * - ``tbt_book``
-     - 665 of 665 (100.0%)
-     - 239 of 242 (98.8%)
+     - 668 of 668 (100.0%)
+     - 237 of 240 (98.8%)
    * - ``tbt_ctrl``
      - 227 of 229 (99.1%)
      - 79 of 80 (98.8%)
@@ -427,7 +427,7 @@ were run and not counted.
      - 965 of 984 (98.1%)
      - 273 of 278 (98.2%)
    * - ``tbt_msg_extract``
-     - 607 of 607 (100.0%)
+     - 609 of 609 (100.0%)
      - 143 of 146 (97.9%)
    * - ``tbt_order``
      - 912 of 922 (98.9%)
@@ -457,8 +457,8 @@ were run and not counted.
      - 14 of 14 (100.0%)
      - 0 of 0
    * - Block
-     - 5,915 of 5,993 (98.7%)
-     - 1,651 of 1,682 (98.2%)
+     - 5,920 of 5,998 (98.7%)
+     - 1,649 of 1,680 (98.2%)
 
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
@@ -1123,28 +1123,28 @@ the proof covers, so a proof with cut points also holds for the real design.
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 48 s (smtbmc, yices)
+     - 35 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
        same bounds hold from h+W+3 and h+W+5.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 65 s (smtbmc, yices)
+     - 48 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
        ``ord_all_queue`` and on ``risk_ord_push`` together
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
-     - 173 s (abc pdr, one output)
+     - 111 s (abc pdr, one output)
    * - ``book_rollback``
      - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
        committed copy is as before the frame, and every checked read from V+2 on merges into
        exactly that state (view and committed copy)
      - ``tbt_book_array`` (the price and the size rows)
      - 5 steps
-     - 71 s (smtbmc, yices)
+     - 54 s (smtbmc, yices)
    * - ``risk_rollback``
      - While a bad frame is open and up to its rollback, no write reaches the risk gate's position
        table, slot table or lane mirrors, and no bucket level falls other than to its depth
@@ -1153,7 +1153,8 @@ the proof covers, so a proof with cut points also holds for the real design.
      - 2 s (smtbmc, yices)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
-nothing else running, where all nine runs passed in 3 minutes. Much of each run is the elaboration
+nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
+112 s. Much of each run is the elaboration
 through ``read_slang``. ``risk_order_pass`` has one output for all its assertions (ABC's ``orpos``
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
