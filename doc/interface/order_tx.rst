@@ -396,7 +396,8 @@ bits [7:0] of word i.
      - RW
      - 0x00000000
      - Bit 0 inverts the parity stored by the next body commit, bit 1 that of the next header
-       commit. Each bit clears itself when its write is made.
+       commit and bit 2 that of the next host frame store row. Each bit clears itself when its
+       write is made.
    * - 0x0100
      - BODY_STAGE
      - RW
@@ -493,6 +494,12 @@ order that reads the body or the bank is cancelled before its start word, its pa
 EVT_PARITY and EVT_ORDER_ABORT are raised, exactly as for a real parity error. A BODY_LOAD of that
 body answers with an error. Committing the body or header again, with the bit clear, repairs it.
 Writing 0 takes back an injection that has not been used.
+
+Bit 2 inverts the parity of the second beat of the next row written to the host frame store, and
+clears in the cycle of that row's write. The frame that holds the row is aborted at that beat's
+word, with the abort word in place of the word, and EVT_PARITY reports the host store with the
+frame's session, as for a real fault. Only the stored row is wrong, so the next frame written over that
+row is good.
 
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^
