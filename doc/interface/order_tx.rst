@@ -495,11 +495,12 @@ EVT_PARITY and EVT_ORDER_ABORT are raised, exactly as for a real parity error. A
 body answers with an error. Committing the body or header again, with the bit clear, repairs it.
 Writing 0 takes back an injection that has not been used.
 
-Bit 2 inverts the parity of the second beat of the next row written to the host frame store, and
+Bit 2 inverts the parity of the first beat of the next row written to the host frame store, and
 clears in the cycle of that row's write. The frame that holds the row is aborted at that beat's
 word, with the abort word in place of the word, and EVT_PARITY reports the host store with the
-frame's session, as for a real fault. Only the stored row is wrong, so the next frame written over that
-row is good.
+frame's session, as for a real fault. The beat of row r of a frame is its data word 4r, so a fault
+in the first row aborts the frame right after its start word. Only the stored row is wrong, so the
+next frame written over that row is good.
 
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^
