@@ -41,7 +41,11 @@ module tbt_order_host
     input logic                               events_host_unverified,
     input logic [$clog2(ORDER_QUEUE_DEPTH):0] queue_host_used,
     input logic [      $clog2(STORE_DESCS):0] store_host_frames,
-    input logic [             STORE_ADDR_W:0] store_host_words
+    input logic [             STORE_ADDR_W:0] store_host_words,
+
+    // Parity injection into the host frame store
+    output logic host_store_inject,
+    input  logic store_host_row_written
 );
 
   localparam int unsigned INST_ADDR_W = (NUM_INSTRUMENTS_P > 1) ? $clog2(NUM_INSTRUMENTS_P) : 1;
@@ -116,6 +120,7 @@ module tbt_order_host
   logic [31:0] unverified_sends_q;
   logic inject_body_q;
   logic inject_header_q;
+  logic inject_store_q;
   logic write_inject;
 
   logic take;
@@ -213,7 +218,7 @@ module tbt_order_host
         REG_HOST_FRAMES_DROPPED: read_data = host_frames_dropped_q;
         REG_PARITY_ERRORS: read_data = parity_errors_q;
         REG_UNVERIFIED_SENDS: read_data = unverified_sends_q;
-        REG_PARITY_INJECT: read_data = {30'd0, inject_header_q, inject_body_q};
+        REG_PARITY_INJECT: read_data = {29'd0, inject_store_q, inject_header_q, inject_body_q};
         REG_BODY_SUM: read_data = {16'd0, body_sum_q};
         REG_PATCH_SIDE: read_data = patch_side_q;
         REG_PATCH_FIELDS: read_data = patch_fields_q;
@@ -481,9 +486,11 @@ module tbt_order_host
     if (!rst_n) begin
       inject_body_q   <= 1'b0;
       inject_header_q <= 1'b0;
+      inject_store_q  <= 1'b0;
     end else if (write_inject) begin
       inject_body_q   <= host_req.wdata[0];
       inject_header_q <= host_req.wdata[1];
+      inject_store_q  <= host_req.wdata[2];
     end else begin
       if (ram_we) begin
         inject_body_q <= 1'b0;
@@ -491,8 +498,13 @@ module tbt_order_host
       if (bank_write) begin
         inject_header_q <= 1'b0;
       end
+      if (store_host_row_written) begin
+        inject_store_q <= 1'b0;
+      end
     end
   end
+
+  assign host_store_inject = inject_store_q;
 
   // Event counters
   always_ff @(posedge clk or negedge rst_n) begin

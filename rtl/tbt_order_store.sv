@@ -15,6 +15,9 @@ module tbt_order_store
     input  logic        s_axis_host_tvalid,
     output logic        s_axis_host_tready,
 
+    input  logic host_store_inject,
+    output logic store_host_row_written,
+
     input  logic                              build_store_re,
     input  logic           [STORE_ADDR_W-1:0] build_store_addr,
     output logic           [            64:0] store_build_word,
@@ -80,12 +83,14 @@ module tbt_order_store
   logic           [  STORE_ROW_W:0] used_opened;
   logic           [  STORE_ROW_W:0] used_rewound;
   logic           [   ROW_BITS-1:0] ram_rdata;
+  logic           [   ROW_BITS-1:0] ram_wdata;
   tbt_host_desc_t                   finished;
 
   // The transmit side reads a row for the first word of every four, and the other three come
   // from the row register, so the ingress has the RAM three cycles in four.
   assign read_row = build_store_re && (build_store_addr[1:0] == 2'd0);
   assign pending_write = pending_q.valid && !read_row;
+  assign store_host_row_written = pending_write;
 
   // Accept beats while there is room and the pending row can move on
   assign lane = beats_q[1:0];
@@ -133,6 +138,11 @@ module tbt_order_store
     end
   end
 
+  // An injected fault inverts the parity of the row's first beat, the one beat every row has
+  assign ram_wdata = {
+    pending_q.data[ROW_BITS-1:65], pending_q.data[64] ^ host_store_inject, pending_q.data[63:0]
+  };
+
   // Store RAM, 128 rows of four beats
   tbt_ram_1rw #(
       .DEPTH(STORE_WORDS / 4),
@@ -142,7 +152,7 @@ module tbt_order_store
       .en   (read_row || pending_write),
       .we   (!read_row),
       .addr (read_row ? build_store_addr[STORE_ADDR_W-1:2] : pending_q.row),
-      .wdata(pending_q.data),
+      .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
 

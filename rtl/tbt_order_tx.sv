@@ -65,6 +65,8 @@ module tbt_order_tx
   logic [FRAME_LEN_W-1:0] store_events_drop_bytes;
   logic [$clog2(STORE_DESCS):0] store_host_frames;
   logic [STORE_ADDR_W:0] store_host_words;
+  logic host_store_inject;
+  logic store_host_row_written;
 
   // Tables
   logic build_host_body_re;
@@ -134,6 +136,8 @@ module tbt_order_tx
       .s_axis_host_tuser        (s_axis_host_tuser),
       .s_axis_host_tvalid       (s_axis_host_tvalid),
       .s_axis_host_tready       (s_axis_host_tready),
+      .host_store_inject        (host_store_inject),
+      .store_host_row_written   (store_host_row_written),
       .build_store_re           (build_store_re),
       .build_store_addr         (build_store_addr),
       .store_build_word         (store_build_word),
@@ -199,7 +203,9 @@ module tbt_order_tx
       .events_host_unverified(events_host_unverified),
       .queue_host_used(queue_used),
       .store_host_frames(store_host_frames),
-      .store_host_words(store_host_words)
+      .store_host_words(store_host_words),
+      .host_store_inject(host_store_inject),
+      .store_host_row_written(store_host_row_written)
   );
 
   tbt_order_build #(

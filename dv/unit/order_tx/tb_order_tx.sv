@@ -370,6 +370,25 @@ module tb_order_tx;
     end
   end
 
+  // Port words while port_log is set
+  logic port_log;
+  logic [71:0] port_words[$];
+
+  always @(negedge clk) begin
+    if (rst_n && port_log) port_words.push_back({ord_txc, ord_txd});
+  end
+
+  // Store rows written with an injected parity fault, and the cycle of each write
+  int unsigned inject_rows[$];
+  int unsigned inject_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_store.store_host_row_written && dut.u_host.host_store_inject) begin
+      inject_rows.push_back(dut.u_store.pending_q.row);
+      inject_cycles.push_back(cycle);
+    end
+  end
+
   // Completions, halts, samples and events
   tbt_order_done_t dones[$];
   int unsigned done_cycles[$];
@@ -533,6 +552,7 @@ module tb_order_tx;
     s_axis_host_tuser = '0;
     evt_ready = 1'b1;
     evt_backpressure = 1'b0;
+    port_log = 1'b0;
     cycle = 0;
     time_all_cycle = '0;
     time_all_tod = '0;

@@ -1510,6 +1510,183 @@ task automatic test_verify_two_ids();
   wait_idle();
 endtask
 
+// Beats from..to-1 of a host frame, without gaps
+task automatic send_host_beats(input int unsigned index, input int unsigned from,
+                               input int unsigned to);
+  logic [63:0] head;
+  int unsigned length;
+  int unsigned beats;
+  head = host_beats[host_first[index]];
+  length = head[15:0];
+  beats = (length + 7) / 8;
+  for (int b = from; b < to; b++) begin
+    @(negedge clk);
+    s_axis_host_tvalid = 1'b1;
+    s_axis_host_tdata = host_beats[host_first[index]+1+b];
+    s_axis_host_tlast = b == beats - 1;
+    s_axis_host_tuser = head[50:48];
+    s_axis_host_tkeep = (b == beats - 1 && length % 8 != 0) ? 8'((1 << (length % 8)) - 1) : 8'hFF;
+    do @(posedge clk); while (!s_axis_host_tready);
+  end
+  @(negedge clk);
+  s_axis_host_tvalid = 1'b0;
+  s_axis_host_tlast  = 1'b0;
+endtask
+
+// Running CRC-32 register after the given bytes, as the abort word carries it
+function automatic logic [31:0] crc_state(input logic [63:0] words[$]);
+  logic [31:0] state;
+  state = '1;
+  foreach (words[w]) begin
+    for (int b = 0; b < 8; b++) begin
+      state ^= 32'(words[w][8*b+:8]);
+      for (int k = 0; k < 8; k++) state = state[0] ? (state >> 1) ^ 32'hEDB88320 : state >> 1;
+    end
+  end
+  return state;
+endfunction
+
+// The logged frame: start word, the first data words of the host frame, the abort word in place
+// of data word `bad`, and idles after it
+task automatic check_store_abort(input int unsigned index, input int unsigned bad);
+  logic [63:0] sent[$];
+  int start;
+  int unsigned idles;
+  start = -1;
+  foreach (port_words[i]) begin
+    if (start < 0 && port_words[i][71:64] == 8'h01 && port_words[i][7:0] == XGMII_START) start = i;
+  end
+  if (start < 0) begin
+    fail("no start word for the host frame");
+    return;
+  end
+  for (int k = 0; k < bad; k++) sent.push_back(host_beats[host_first[index]+1+k]);
+  if (port_words.size() < start + bad + 4) begin
+    fail("port log too short");
+    return;
+  end
+  foreach (sent[k]) begin
+    if (port_words[start+1+k] != {8'h00, sent[k]}) begin
+      fail($sformatf("data word %0d is %h, expected %h", k, port_words[start+1+k], sent[k]));
+    end
+  end
+  if (port_words[start+1+bad] != {8'hF0, XGMII_IDLE, XGMII_IDLE, XGMII_TERM, XGMII_ERROR,
+                                   crc_state(sent)}) begin
+    fail($sformatf("data word %0d is %h, not the abort word", bad, port_words[start+1+bad]));
+  end
+  idles = 0;
+  for (int i = start + 2 + bad; i < port_words.size(); i++) begin
+    if (port_words[i] != {8'hFF, {8{XGMII_IDLE}}}) begin
+      fail($sformatf("word %h on the port %0d words after the abort", port_words[i],
+                     i - start - 1 - bad));
+      break;
+    end
+    idles++;
+  end
+  if (idles < 2) fail($sformatf("%0d idle words after the abort", idles));
+endtask
+
+// EVT_PARITY of the host store for the frame's session, and no other event since `from`
+task automatic check_store_event(input int unsigned from, input int unsigned session);
+  if (events.size() != from + 1) begin
+    fail($sformatf("%0d events for one aborted host frame", events.size() - from));
+  end else if (events[from].code != EVT_PARITY || events[from].unit != UNIT_ORDER
+      || events[from].flags != 4'd5 || events[from].id != 16'(session)
+      || events[from].aux != 32'(session) << 8 || events[from].data0 != '0
+      || events[from].data1 != '0) begin
+    fail($sformatf("host store event %p", events[from]));
+  end
+endtask
+
+// PARITY_INJECT bit 2: the next row written to the host frame store has its first beat's parity
+// inverted, the frame aborts at that beat's word and the bit clears; writing 0 takes it back
+task automatic test_host_store_inject();
+  int unsigned frame;
+  logic [63:0] head;
+  logic [31:0] value;
+  logic [31:0] errors_before;
+  int unsigned events_before;
+  int unsigned first_row;
+
+  frame = 9;
+  head = host_beats[host_first[frame]];
+  if ((head[15:0] + 31) / 32 < 2) fail("host frame of one row");
+  wait_idle();
+  host_read(REG_PARITY_ERRORS, errors_before);
+
+  // Fault in the frame's first row, so the abort word follows the start word
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h0) fail($sformatf("PARITY_INJECT reads %h before the test", value));
+  host_write(REG_PARITY_INJECT, 32'h4);
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h4) fail($sformatf("PARITY_INJECT reads %h after writing 4", value));
+  events_before = events.size();
+  first_row = dut.u_store.write_row_q;
+  port_words.delete();
+  port_log = 1'b1;
+  send_host_frame(frame, 1'b0);
+  expect_host(frame, "aborted");
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h0) fail($sformatf("PARITY_INJECT reads %h after the row write", value));
+  wait_idle();
+  port_log = 1'b0;
+  check_store_abort(frame, 0);
+  check_store_event(events_before, head[49:48]);
+  if (inject_rows.size() != 1 || inject_rows[0] != first_row) begin
+    fail("the injection did not hit the frame's first row");
+  end
+  host_read(REG_PARITY_ERRORS, value);
+  if (value != errors_before + 1) begin
+    fail($sformatf("PARITY_ERRORS moved by %0d", value - errors_before));
+  end
+
+  // The next frames are good, the long one written over every row of the store
+  send_host_frame(frame, 1'b0);
+  expect_host(frame, "sent");
+  wait_idle();
+  send_host_frame(12, 1'b0);
+  expect_host(12, "sent");
+  wait_idle(20000);
+
+  // Fault in the second row: set the bit once the first row is in
+  events_before = events.size();
+  first_row = dut.u_store.write_row_q;
+  port_words.delete();
+  port_log = 1'b1;
+  send_host_beats(frame, 0, 4);
+  repeat (4) @(negedge clk);
+  host_write(REG_PARITY_INJECT, 32'h4);
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h4) fail($sformatf("PARITY_INJECT reads %h with a frame half in", value));
+  send_host_beats(frame, 4, (head[15:0] + 7) / 8);
+  expect_host(frame, "aborted");
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h0) fail($sformatf("PARITY_INJECT reads %h after the row write", value));
+  wait_idle();
+  port_log = 1'b0;
+  check_store_abort(frame, 4);
+  check_store_event(events_before, head[49:48]);
+  if (inject_rows.size() != 2 || inject_rows[1] != first_row + 1) begin
+    fail("the injection did not hit the frame's second row");
+  end
+
+  // A write of 0 takes the injection back
+  events_before = events.size();
+  host_write(REG_PARITY_INJECT, 32'h4);
+  host_write(REG_PARITY_INJECT, 32'h0);
+  host_read(REG_PARITY_INJECT, value);
+  if (value != 32'h0) fail($sformatf("PARITY_INJECT reads %h after writing 0", value));
+  send_host_frame(frame, 1'b0);
+  expect_host(frame, "sent");
+  wait_idle();
+  if (inject_rows.size() != 2) fail("a taken-back injection hit a row");
+  if (events.size() != events_before) fail("event for a good host frame");
+  host_read(REG_PARITY_ERRORS, value);
+  if (value != errors_before + 2) begin
+    fail($sformatf("PARITY_ERRORS moved by %0d", value - errors_before));
+  end
+endtask
+
 task automatic run_test(input string name);
   epoch_now = 2'd1;
   case (name)
@@ -1537,6 +1714,7 @@ task automatic run_test(input string name);
     "standing_full": test_standing_full();
     "two_verdicts": test_two_verdicts();
     "verify_two_ids": test_verify_two_ids();
+    "host_store_inject": test_host_store_inject();
     default: fail({"unknown test ", name});
   endcase
 endtask
