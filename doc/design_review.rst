@@ -119,7 +119,7 @@ test does not exist yet says so.
      - medium
      - The frame is aborted, the pair halted and an event raised.
      - ``tbt_order_tx_parity_abort``, ``tbt_order_tx_parity_inject``,
-       ``top_risk_parity_order``
+       ``tbt_order_tx_host_store_inject``, ``top_risk_parity_order``
    * - DR-15
      - The lines swap the lead, and the first copy of N+1 arrives on B while A's N is still live on
        the merged stream. N+1 waits, and its orders miss cycle 26.
