@@ -132,6 +132,22 @@ def fcs_check(report, frames):
                  + (f" (frames {wrong})" if wrong else ""))
 
 
+def abort_word(report, label, want, got):
+    """A frame aborted at a known word: the bytes before it as expected, then the abort word's
+    four bytes, the CRC register over those bytes without the final inversion."""
+    sent = want.abort_data_bytes - 4
+    wire = want.wire_bytes()[:sent]
+    data = got["data"]
+    report.check(len(data) == want.abort_data_bytes,
+                 f"{label} abort word after {sent} data bytes (seen {len(data) - 4})")
+    report.check(data[:sent] == wire, f"{label} bytes before the abort word"
+                 + ("" if data[:sent] == wire else
+                    f"\n  expected {wire.hex()}\n  seen     {data[:sent].hex()}"))
+    crc = (zlib.crc32(wire) ^ 0xFFFFFFFF).to_bytes(4, "little")
+    report.check(data[sent:] == crc, f"{label} abort word holds the running CRC {crc.hex()} "
+                 f"(seen {data[sent:].hex()})")
+
+
 def compare_orders(report, expected, frames, covers):
     seen = [f for f in frames]
     report.check(len(seen) == len(expected),
@@ -139,9 +155,11 @@ def compare_orders(report, expected, frames, covers):
     for index, (want, got) in enumerate(zip(expected, seen)):
         label = f"frame {index} ({want.label})"
         if want.aborted:
-            if report.check(got["error"], f"{label} aborted"):
+            if report.check(got["error"], f"{label} aborted") and want.tag != "host":
                 covers.add("fcs_bad_on_wire")
-            if getattr(want, "abort_data_bytes", None) is not None:
+            if getattr(want, "abort_prefix", False):
+                abort_word(report, label, want, got)
+            elif getattr(want, "abort_data_bytes", None) is not None:
                 report.check(len(got["data"]) == want.abort_data_bytes,
                              f"{label} abort word in the cycle after the verdict "
                              f"({want.abort_data_bytes} bytes before /E/, seen {len(got['data'])})")

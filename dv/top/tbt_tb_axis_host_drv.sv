@@ -24,6 +24,7 @@ module tbt_tb_axis_host_drv (
   logic [2:0] user;
   logic [7:0] keep;
   logic [63:0] data;
+  int resume;
   string line;
   bit cut;
 
@@ -65,10 +66,23 @@ module tbt_tb_axis_host_drv (
       // A frame that reset cuts is given up, and its remaining beats are skipped
       cut = 1'b0;
       for (int beat = 0; beat < beats; beat++) begin
-        if (!next_line(line) || $sscanf(line, "%h %h", keep, data) != 2) begin
-          $fatal(1, "FAIL truncated host frame file %s", path);
-        end
+        // A beat line may end with the first cycle in which that beat is offered
+        resume = 0;
+        if (!next_line(line)) $fatal(1, "FAIL truncated host frame file %s", path);
+        code = $sscanf(line, "%h %h %d", keep, data, resume);
+        if (code < 2) $fatal(1, "FAIL truncated host frame file %s", path);
         if (cut) continue;
+        while (cycle < resume - 1) begin
+          tvalid <= 1'b0;
+          tlast  <= 1'b0;
+          @(posedge clk);
+          if (in_reset) cut = 1'b1;
+        end
+        if (cut) begin
+          $fwrite(log_file, "%0d cut %0d\n", cycle, beat);
+          while (in_reset) @(posedge clk);
+          continue;
+        end
         tdata  <= data;
         tkeep  <= keep;
         tuser  <= user;

@@ -69,6 +69,12 @@ CANCEL_WINDOW = 2
 REFRESH_WAIT = 10
 # Margins where the model does not know the port's timing
 HOST_MARGIN = 16
+# Host frame store: four beats to a row, and a row write may wait behind reads and stalls
+ROW_BEATS = 4
+ROW_SLACK = 8
+HOST_STORE_PARITY = 5
+# A timed register write has acted within this many cycles of its script cycle
+WRITE_LANDING = 12
 UNKNOWN_START = 60
 IDLE_MARGIN = 100
 
@@ -511,6 +517,10 @@ class Model:
         self.gate_cycle = None
         self.now = 0
         self.channel_mismatches = 0
+        self.host_guess = None
+        self.bad_rows = {}
+        self.host_log = []
+        self.parity_log = []
 
     # Instrument slots: pair p lives in lane p mod 4 at row p div 4
     def slots(self, instrument):
@@ -782,6 +792,7 @@ class Model:
                          if t.cycle >= max(begin, loaded) and (end is None or t.end_cycle() < end)]
             self.host_pending = [f for f in self.scenario.host_frames
                                  if f.cycle >= begin and (end is None or f.cycle < end)]
+            self.store_faults(begin, end)
             self.run_segment(transfers)
             self.advance_orders(None)
             self.drain_timeline(None)
@@ -791,32 +802,92 @@ class Model:
             self.order_events = []
         return self.expected
 
+    def store_faults(self, begin, end):
+        """The row of each host frame that takes a PARITY_INJECT bit 2 write of the order window,
+        which is the next row written after the write acts."""
+        self.bad_rows = {}
+        injects = sorted(a["cycle"] for a in self.config.get("timeline", [])
+                         if a["op"] == "store_inject" and a["cycle"] >= begin
+                         and (end is None or a["cycle"] < end))
+        rows = []
+        for host in self.host_pending:
+            offers = host.offers()
+            for first in range(0, len(offers), ROW_BEATS):
+                last = min(first + ROW_BEATS, len(offers)) - 1
+                rows.append((offers[last] + 1, host, first // ROW_BEATS))
+        for inject in injects:
+            landed = inject + WRITE_LANDING
+            for written, host, row in rows:
+                if written + ROW_SLACK >= inject and written <= landed:
+                    raise ModelError(f"store injection at {inject} meets the write of row {row} "
+                                     f"of the host frame at {host.cycle}")
+            later = [(written, host, row) for written, host, row in rows if written > landed]
+            if later:
+                _, host, row = later[0]
+                self.bad_rows.setdefault(id(host), row)
+
     def flush_host(self, before):
-        """Host frames stored before `before` (all when None) go out ahead of later orders."""
+        """Host frames that start ahead of the order starting in `before` (all when None). A
+        ready order goes first, so a frame that waits for the port starts when the port frees,
+        and one that finds the port idle starts at an estimate."""
         while self.host_pending:
             host = self.host_pending[0]
-            beats = (len(host.frame) + 7) // 8
-            ready = host.cycle + beats + HOST_STORE_CYCLES
-            if before is not None and ready >= before:
+            ready = host.offers()[-1] + 1 + HOST_STORE_CYCLES
+            start = max(self.port_free, ready)
+            idle = before is not None and self.port_free < before
+            if idle and abs(ready - before) <= HOST_MARGIN:
+                raise ModelError(f"host frame at {host.cycle}, ready near {ready}, meets the order "
+                                 f"start at {before} on an idle port")
+            if before is not None and start >= before:
                 return
             self.host_pending.pop(0)
+            exact = self.port_known and self.port_free != self.host_guess and \
+                ready + HOST_MARGIN <= self.port_free
             frame = host.frame
+            row = self.bad_rows.get(id(host))
             if host.patch and host.session in self.session_state:
                 frame = order.patch_host_frame(frame, self.session_state[host.session]["snd_nxt"])
-                advance = order.tcp_payload_length(frame)
-                sstate = self.session_state[host.session]
-                sstate["snd_nxt"] = (sstate["snd_nxt"] + advance) & 0xFFFFFFFF
-            start = max(self.port_free, ready)
-            words = order.frame_words(order.with_fcs(frame)) + 1 + HOST_MARGIN
+                if row is None:
+                    advance = order.tcp_payload_length(frame)
+                    sstate = self.session_state[host.session]
+                    sstate["snd_nxt"] = (sstate["snd_nxt"] + advance) & 0xFFFFFFFF
+            words = order.frame_words(order.with_fcs(frame)) + 1
             if self.reset_at is not None and start >= self.reset_at:
                 continue
             expected = ExpectedOrder(f"host frame session {host.session}", frame, host.session,
-                                     tag="host")
+                                     start_cycle=start if exact else None, tag="host")
             self.expected.orders.append(expected)
+            margin = 0 if exact else HOST_MARGIN
+            if row is not None:
+                # The abort word takes the place of the row's first beat, data word 4r
+                abort = start + 1 + ROW_BEATS * row
+                words = ROW_BEATS * row + ABORT_GAP
+                expected.aborted = True
+                expected.abort_data_bytes = 8 * ROW_BEATS * row + 4
+                expected.abort_prefix = True
+                expected.label += f", row {row} bad"
+                self.order_event(abort, "PARITY", host.session, flags=HOST_STORE_PARITY,
+                                 aux=host.session << 8, data0=0, data1=0)
+                self.parity_log.append((abort, margin))
+                self.host_log.append((abort, False, margin))
+            else:
+                self.host_log.append((start + order.fcs_word(order.with_fcs(frame)), True, margin))
+            words += margin
             if self.reset_at is not None and start + words > self.reset_at:
                 expected.aborted = True
                 continue
             self.port_free = start + words
+            self.host_guess = None if exact else self.port_free
+
+    def store_counts_at(self, cycle):
+        """HOST_FRAMES_SENT and PARITY_ERRORS of the order window as a read in `cycle` finds
+        them."""
+        for when, margin in [(c, m) for c, _, m in self.host_log] + self.parity_log:
+            if cycle - 2 - margin <= when <= cycle + WRITE_LANDING + 2 + margin:
+                raise ModelError(f"order window count read at {cycle} meets a frame end at {when}")
+        sent = sum(1 for when, good, _ in self.host_log if good and when < cycle)
+        parity = sum(1 for when, _ in self.parity_log if when < cycle)
+        return sent, parity
 
     # Receive and arbitration
     def make_arbiter(self, channels):
@@ -1368,6 +1439,7 @@ class Model:
             if parity_flags is not None:
                 self.order_event(start, "PARITY", ident, flags=parity_flags, aux=aux, data0=0,
                                  data1=0)
+                self.parity_log.append((start, 0))
             self.port_free = start + START_TO_WORD
             self.order_done(entry)
             return

@@ -23,6 +23,16 @@ class HostFrame:
     session: int
     patch: bool
     frame: bytes
+    # Beat index to the first cycle in which that beat is offered, for frames sent with a pause
+    gaps: dict = field(default_factory=dict)
+
+    def offers(self):
+        """Cycle in which each beat is first offered, if the store takes every beat at once."""
+        cycles = []
+        for beat in range((len(self.frame) + 7) // 8):
+            cycle = self.cycle if not cycles else cycles[-1] + 1
+            cycles.append(max(cycle, self.gaps.get(beat, cycle)))
+        return cycles
 
 
 @dataclass
@@ -80,16 +90,25 @@ class Scenario:
             beats = [frame.frame[i:i + 8] for i in range(0, len(frame.frame), 8)]
             user = (int(frame.patch) << 2) | frame.session
             host.append(f"H {frame.cycle} {user:x} {len(beats)}")
-            for beat in beats:
+            for index, beat in enumerate(beats):
                 keep = (1 << len(beat)) - 1
-                host.append(f"{keep:02x} {int.from_bytes(beat.ljust(8, bytes(1)), 'little'):016x}")
+                line = f"{keep:02x} {int.from_bytes(beat.ljust(8, bytes(1)), 'little'):016x}"
+                if index in frame.gaps:
+                    line += f" {frame.gaps[index]}"
+                host.append(line)
         (folder / "host.txt").write_text("\n".join(host) + "\n")
         control = [banner, f"END {self.end_cycle} 0"]
         control += [f"RESET {a} {r}" for a, r in self.resets]
         (folder / "control.txt").write_text("\n".join(control) + "\n")
+        host_frames = []
+        for frame in self.host_frames:
+            entry = {"cycle": frame.cycle, "session": frame.session, "patch": frame.patch,
+                     "frame": frame.frame.hex()}
+            if frame.gaps:
+                entry["gaps"] = [[beat, cycle] for beat, cycle in sorted(frame.gaps.items())]
+            host_frames.append(entry)
         meta = {"generated_by": self.generator, "name": self.name, "config": self.config,
-                "host_frames": [{"cycle": f.cycle, "session": f.session, "patch": f.patch,
-                                 "frame": f.frame.hex()} for f in self.host_frames],
+                "host_frames": host_frames,
                 "resets": self.resets, "end_cycle": self.end_cycle}
         (folder / "scenario.json").write_text(json.dumps(meta, sort_keys=True) + "\n")
 
@@ -101,7 +120,8 @@ def load(folder):
     scenario = Scenario(meta["name"], meta["generated_by"], meta["config"])
     scenario.resets = [tuple(r) for r in meta["resets"]]
     scenario.end_cycle = meta["end_cycle"]
-    scenario.host_frames = [HostFrame(f["cycle"], f["session"], f["patch"], bytes.fromhex(f["frame"]))
+    scenario.host_frames = [HostFrame(f["cycle"], f["session"], f["patch"],
+                                      bytes.fromhex(f["frame"]), dict(f.get("gaps", [])))
                             for f in meta["host_frames"]]
     rows = [line.split() for line in (folder / "schedule.txt").read_text().splitlines()
             if line and not line.startswith("#")]
