@@ -1384,6 +1384,9 @@ class Model:
             self.flush_host(start)
             if self.port_free > start:
                 continue
+            # Behind a host frame that started at an estimate, the order's start is not known
+            if self.port_free == self.host_guess and self.ready_cycle(entry) < decision:
+                self.port_known = False
             self.forced = None
             if not entry.last_leg:
                 following = [e for e in self.queue if e.action == entry.action and e is not entry]
