@@ -172,10 +172,8 @@ Verification gaps
   files did not change. They do not cover the line arbiter's start decision at a frame's first word
   (now also at one cycle on both lines), the withdrawal of a tentative frame or a known-good replay
   that moves its channel on after its last part.
-- ``parity_order_host_store`` is reached only by unit tests, not at the top level, because the
-  order window's PARITY_INJECT has no bit for the host frame store. ``hold_passes_early`` (line A's
-  early token shown in a cycle kept by the book's hold) is reached only by the extractor's unit
-  tests. ``unit_event_queue_full`` is a unit's point by design.
+- ``hold_passes_early`` (line A's early token shown in a cycle kept by the book's hold) is reached
+  only by the extractor's unit tests. ``unit_event_queue_full`` is a unit's point by design.
 - Frames of the usual length allow about 11 standing orders at once, because every frame closes
   within about 190 cycles of its first word and orders leave 18 cycles apart. A replay does not
   help, since a replay known good takes no id, and one that catches up with its writer is only a

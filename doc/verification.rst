@@ -34,7 +34,8 @@ compiled in, so the units' assertions run in every top-level test as well as in 
      - Runs the register script: writes, checked reads, polls and accesses that must answer
        SLVERR, each at or after a given cycle.
    * - ``tbt_tb_axis_host_drv``
-     - Sends host frames on ``s_axis_host``.
+     - Sends host frames on ``s_axis_host``. A beat can be held back to a given cycle, so that a
+       register write lands between two rows of one frame.
    * - ``tbt_tb_evt_mon``
      - Takes event records with random backpressure from a fixed seed, checks ``tlast`` on the
        fourth beat and logs every record.
@@ -98,6 +99,22 @@ every pair for both copies) from the update that finds it, and a leg moved while
 depended on are open holds its pair until the last of them has its verdict. The model collects
 those frames from the pair's versions and from the open frames that wrote the old instrument
 before the mark, and refuses a case with a token of the new instrument before the refresh.
+
+The host frame store case is written by ``dv/top/gen_store_cases.py`` and checked by
+``dv/top/check_run.py``. The model finds the row that a write of PARITY_INJECT bit 2 reaches from
+the cycles in which the source offers the beats. A row is taken to be written in the cycle after its
+last beat is offered, or up to 8 cycles later when the store holds ``tready`` low, and the write
+acts within 12 cycles of its scripted cycle, so a case in which a row's write may meet the injection
+is refused. The frame holding the row ends with the abort word in place of data word 4r, its
+EVT_PARITY comes with the abort word, and its session's ``snd_nxt`` stays where it was, so the next
+flagged frame of that session reuses the sequence number. For such a frame the post-check compares
+the bytes before the abort word and the four bytes in it, which must be the CRC register over those
+bytes without its final inversion. A host frame that is listed while the port is busy starts exactly
+when the port frees unless an order is ready then, and its start is checked. A frame that finds the
+port idle starts at an estimate 8 cycles after its last beat, so neither its start nor that of an
+order waiting behind it is checked, and a case in which that estimate comes within 16 cycles of an
+order's start is refused. HOST_FRAMES_SENT counts the frames whose last FCS byte left, and
+PARITY_ERRORS counts the aborted frame.
 
 The flow tests (throughput, feed health, the event queue, resets and error counters) are written by
 ``dv/top/gen_flow_cases.py`` and checked by ``dv/top/check_flow.py``. Their model,
@@ -212,8 +229,8 @@ that hit each point in the last measured run, with the top-level tests first.
      - risk_parity_risk; unit: tbt_risk_parity
    * - ``parity_order_body``, ``parity_order_header``, ``parity_order_host_store``
      - EVT_PARITY from the order builder for a body, a session header or a host frame's store word.
-     - review_dr21, risk_dr21, risk_parity_order; unit: tbt_order_tx_cancel_restart,
-       tbt_order_tx_parity_abort and more; unit tests only: ``parity_order_host_store``
+     - review_dr21, risk_dr21, risk_parity_order, parity_host_store; unit:
+       tbt_order_tx_cancel_restart, tbt_order_tx_parity_abort and more
    * - ``abort_verdict_on_wire``
      - EVT_ORDER_ABORT for a bad verdict after the order's start word left (time of day set).
      - fcs_before, forwarding, live_cross_pair, review_dr21 and more; unit:
@@ -280,8 +297,8 @@ the coverage run over 457 passing runs counted them there as well as in the unit
 above still names only the unit tests for these four. The cases standing_full and remap_hold reach
 ``standing_table_near_full`` and ``pair_remap_held`` at the top level, because the last four orders
 of standing_full find the table full and remap_hold reads REMAP_WAIT without REMAP_A after the
-refresh, and that run counted both there. ``parity_order_host_store``, ``hold_passes_early`` and
-``unit_event_queue_full`` (a unit's point by design) are reached in unit tests only.
+refresh, and that run counted both there. ``hold_passes_early`` and ``unit_event_queue_full`` (a
+unit's point by design) are reached in unit tests only.
 
 The other points are outcomes that only the reference model can tell, such as a latency measured
 from a frame's start lane or a decision exactly on a threshold. The post-check writes the ones a
@@ -797,6 +814,17 @@ Tests
        port latency puts every answer exactly where the model's host cycles put it. Every order
        at 26 cycles, the remapped pair trading on its instrument afterwards, the entries read
        back and every row of the three channels
+   * - parity_host_store
+     - PARITY_INJECT bit 2 of the order window written and read back while a four-row host frame
+       of session 0 waits between its second and third rows, with four legs on the port. Two more
+       legs are pushed while that frame is on the port and a good frame of session 0 follows
+       them. Later the bit is written again before the first beat of a two-row frame of session
+       1, which is listed with a good frame ahead of it and one behind it while six legs go out.
+     - The first frame's 64 bytes, sequence number patched, then the abort word with the running
+       CRC, and the second's abort word right after its start word. EVT_PARITY with flags 5 and
+       the session, the bit read back as 0 after each use, HOST_FRAMES_SENT and PARITY_ERRORS,
+       the sequence numbers continuous over the good frames, and every order and host frame start
+       exact, orders right after an abort word's two idles and after a host frame's idle word
 
 Risk gate unit tests
 ^^^^^^^^^^^^^^^^^^^^
@@ -969,6 +997,11 @@ the test runner and from Verilator 5.052 with the same options and random initia
        feed and the commit with a refresh 4 cycles later, each exactly where the model's host
        cycles put it. The traffic repeats every two cycles, so only the register port latency's
        parity is fixed by the fit
+   * - parity_host_store
+     - pass
+     - not run
+     - The abort words held the running CRC as the model gives it, and every host frame listed
+       behind orders started in the cycle the port freed
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass
