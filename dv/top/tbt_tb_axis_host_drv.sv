@@ -66,11 +66,12 @@ module tbt_tb_axis_host_drv (
       // A frame that reset cuts is given up, and its remaining beats are skipped
       cut = 1'b0;
       for (int beat = 0; beat < beats; beat++) begin
-        // A beat line may end with the first cycle in which that beat is offered
-        resume = 0;
-        if (!next_line(line)) $fatal(1, "FAIL truncated host frame file %s", path);
-        code = $sscanf(line, "%h %h %d", keep, data, resume);
-        if (code < 2) $fatal(1, "FAIL truncated host frame file %s", path);
+        if (!next_line(line) || $sscanf(line, "%h %h", keep, data) != 2) begin
+          $fatal(1, "FAIL truncated host frame file %s", path);
+        end
+        // A beat line may end with the first cycle in which that beat is offered. Verilator
+        // returns -1 rather than 2 when the line has no third field.
+        if ($sscanf(line, "%h %h %d", keep, data, resume) != 3) resume = 0;
         if (cut) continue;
         while (cycle < resume - 1) begin
           tvalid <= 1'b0;
