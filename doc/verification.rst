@@ -999,9 +999,10 @@ the test runner and from Verilator 5.052 with the same options and random initia
        parity is fixed by the fit
    * - parity_host_store
      - pass
-     - not run
+     - pass
      - The abort words held the running CRC as the model gives it, and every host frame listed
-       behind orders started in the cycle the port freed
+       behind orders started in the cycle the port freed. The Verilator result is from the
+       coverage build, which counted ``parity_order_host_store`` twice
    * - risk_pending_timeout, risk_parity_size, risk_adjust_race, risk_dr21_channels,
        blank_overrun
      - pass
