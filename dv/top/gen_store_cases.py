@@ -60,9 +60,8 @@ def trigger(case, pairs, cycle0, seq, tag):
 
 
 def store_counts(host, cycle):
-    cycle = host.read(cycle, "HOST_FRAMES_SENT", lambda m: m.store_counts_at(cycle)[0])
-    at = cycle
-    return host.read(cycle, "PARITY_ERRORS", lambda m: m.store_counts_at(at)[1])
+    after = host.read(cycle, "HOST_FRAMES_SENT", lambda m: m.store_counts_at(cycle)[0])
+    return host.read(after, "PARITY_ERRORS", lambda m: m.store_counts_at(after)[1])
 
 
 def inject(host, cycle):
