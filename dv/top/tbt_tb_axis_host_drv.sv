@@ -24,6 +24,7 @@ module tbt_tb_axis_host_drv (
   logic [2:0] user;
   logic [7:0] keep;
   logic [63:0] data;
+  int resume;
   string line;
   bit cut;
 
@@ -68,7 +69,21 @@ module tbt_tb_axis_host_drv (
         if (!next_line(line) || $sscanf(line, "%h %h", keep, data) != 2) begin
           $fatal(1, "FAIL truncated host frame file %s", path);
         end
+        // A beat line may end with the first cycle in which that beat is offered. Verilator
+        // returns -1 rather than 2 when the line has no third field.
+        if ($sscanf(line, "%h %h %d", keep, data, resume) != 3) resume = 0;
         if (cut) continue;
+        while (cycle < resume - 1) begin
+          tvalid <= 1'b0;
+          tlast  <= 1'b0;
+          @(posedge clk);
+          if (in_reset) cut = 1'b1;
+        end
+        if (cut) begin
+          $fwrite(log_file, "%0d cut %0d\n", cycle, beat);
+          while (in_reset) @(posedge clk);
+          continue;
+        end
         tdata  <= data;
         tkeep  <= keep;
         tuser  <= user;
