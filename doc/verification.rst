@@ -198,9 +198,9 @@ that hit each point in the last measured run, with the top-level tests first.
        ``risk_fail_global_tokens``, ``risk_fail_queue_full``, ``risk_fail_kill``,
        ``risk_fail_heartbeat``
      - A risk result fails with that reason bit, one point per bit of ``tbt_risk_reason_t``.
-     - risk_parity_risk, risk_lanes, risk_limits, review_dr19 and more; unit: tbt_risk_parity,
-       tbt_risk_random_lanes and more; unit tests only: ``risk_fail_price``,
-       ``risk_fail_queue_full``
+     - risk_parity_risk, risk_lanes, risk_limits, review_dr19, risk_fail_price (``risk_fail_price``),
+       queue_full (``risk_fail_queue_full``) and more; unit: tbt_risk_parity,
+       tbt_risk_random_lanes and more
    * - ``parity_book_price_row``, ``parity_book_instrument_limits``,
        ``parity_book_instrument_slots``, ``parity_book_size_row``, ``parity_book_band_copy``
      - EVT_PARITY from the book with flag bit 0, 1, 2 or 3 (the size row, bit 3 alone), or with bits
@@ -241,7 +241,7 @@ that hit each point in the last measured run, with the top-level tests first.
    * - ``abort_body_parity``, ``abort_header_parity``, ``abort_no_header``
      - EVT_ORDER_ABORT for the other causes, one point each.
      - review_dr21, risk_dr21, risk_parity_order; unit: tbt_order_tx_cancel_restart,
-       tbt_order_tx_parity_abort and more; unit tests only: ``abort_no_header``
+       tbt_order_tx_parity_abort and more; ``abort_no_header``: abort_no_header
    * - ``unverified_send``
      - EVT_UNVERIFIED_SEND: a bad verdict after the order's FCS left.
      - fcs_after, live_cross_pair, live_two_verdicts; unit: tbt_order_tx_abort_on_wire,
@@ -264,7 +264,7 @@ that hit each point in the last measured run, with the top-level tests first.
      - unit: tbt_msg_extract_event_drops
    * - ``order_queue_full``
      - The order queue has no free entry.
-     - unit: tbt_risk_early, tbt_risk_queue_full and more
+     - queue_full; unit: tbt_risk_early, tbt_risk_queue_full and more
    * - ``reset_mid_feed``
      - Reset asserted while both lines carry a frame.
      - reset_mid, reset_points
@@ -293,8 +293,7 @@ that hit each point in the last measured run, with the top-level tests first.
 
 The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
 ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
-the coverage run over 457 passing runs counted them there as well as in the unit tests. The table
-above still names only the unit tests for these four. The cases standing_full and remap_hold reach
+the coverage run over 457 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
 ``standing_table_near_full`` and ``pair_remap_held`` at the top level, because the last four orders
 of standing_full find the table full and remap_hold reads REMAP_WAIT without REMAP_A after the
 refresh, and that run counted both there. ``hold_passes_early`` and ``unit_event_queue_full`` (a
