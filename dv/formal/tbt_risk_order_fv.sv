@@ -156,17 +156,23 @@ module tbt_risk_order_fv
   end
 
   // Lane actions: a lane's own pairs, one action in flight a pair
-  logic [NUM_PAIRS_P-1:0] acted_q;
-  logic [NUM_PAIRS_P-1:0] acted_2q;
+  localparam int unsigned WINDOW = 3;
+
   logic [NUM_PAIRS_P-1:0] acted;
+  tbt_emask_t [NUM_PAIRS_P-1:0] acted_dep;
   logic [NUM_PAIRS_P-1:0] listed;
+  logic [NUM_PAIRS_P-1:0] listed_q;
 
   always_comb begin
-    acted  = '0;
-    listed = '0;
+    acted     = '0;
+    acted_dep = '0;
+    listed    = '0;
     for (int lane = 0; lane < NUM_LANES_P; lane++) begin
       for (int pair = 0; pair < NUM_PAIRS_P; pair++) begin
-        acted[pair] |= lane_risk_action[lane].valid && lane_risk_action[lane].pair == PAIR_W'(pair);
+        if (lane_risk_action[lane].valid && lane_risk_action[lane].pair == PAIR_W'(pair)) begin
+          acted[pair] = 1'b1;
+          acted_dep[pair] |= lane_risk_action[lane].dep;
+        end
       end
     end
     for (int i = 0; i < ORDER_QUEUE_DEPTH; i++) begin
@@ -177,8 +183,30 @@ module tbt_risk_order_fv
   end
 
   always_ff @(posedge clk) begin
-    acted_q  <= rst_n ? acted : '0;
-    acted_2q <= rst_n ? acted_q : '0;
+    listed_q <= rst_n ? listed : '0;
+  end
+
+  // Actions of the last three cycles that no bad verdict has removed, good ids cleared as they come
+  logic [WINDOW-1:0][NUM_PAIRS_P-1:0] pending_q;
+  tbt_emask_t [WINDOW-1:0][NUM_PAIRS_P-1:0] pending_dep_q;
+
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < NUM_PAIRS_P; pair++) begin
+      if (!rst_n) begin
+        for (int age = 0; age < WINDOW; age++) begin
+          pending_q[age][pair] <= 1'b0;
+          pending_dep_q[age][pair] <= '0;
+        end
+      end else begin
+        pending_q[0][pair] <= acted[pair] && ((acted_dep[pair] & arb_all_verdict.bad) == '0);
+        pending_dep_q[0][pair] <= acted_dep[pair] & ~arb_all_verdict.good;
+        for (int age = 1; age < WINDOW; age++) begin
+          pending_q[age][pair] <= pending_q[age-1][pair]
+              && ((pending_dep_q[age-1][pair] & arb_all_verdict.bad) == '0);
+          pending_dep_q[age][pair] <= pending_dep_q[age-1][pair] & ~arb_all_verdict.good;
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -202,7 +230,7 @@ module tbt_risk_order_fv
         end
       end
       if (PROOF == 3) begin
-        assume ((acted & (acted_q | acted_2q | listed)) == '0);
+        assume ((acted & (pending_q[0] | pending_q[1] | pending_q[2] | listed_q)) == '0);
       end
     end
   end
@@ -419,13 +447,13 @@ module tbt_risk_order_fv
         end
       end
 
-      // The gate's pipeline holds only actions the harness has seen
+      // The gate's pipeline holds only actions the harness has seen and no bad verdict removed
       for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_stage
         always_comb begin
           if (rst_n && u_risk.b_active[lane]) begin
             stage_seen :
             assert (u_risk.b_action[lane].pair < PAIR_W'(NUM_PAIRS_P)
-                    && acted_q[u_risk.b_action[lane].pair[0]]);
+                    && pending_q[0][u_risk.b_action[lane].pair[0]]);
           end
         end
       end
@@ -435,7 +463,7 @@ module tbt_risk_order_fv
           if (rst_n && risk_ord_push[slot].valid) begin
             push_seen :
             assert (risk_ord_push[slot].pair < PAIR_W'(NUM_PAIRS_P)
-                    && acted_2q[risk_ord_push[slot].pair[0]]
+                    && pending_q[1][risk_ord_push[slot].pair[0]]
                     && risk_ord_push[slot].pair == u_risk.u_push.push_body[slot^1].pair);
           end
         end
