@@ -1074,10 +1074,10 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        the end no version and no mirror flag is left.
 
 The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
-position read, one action in flight per pair (no second action in the two cycles before the risk
-result unless a bad verdict has removed the first, and no action while ``ord_all_queue`` holds an
-order of the pair), no action from a refresh record or from a decision in the cycle after a remap
-of the pair's row, at most two ids in an action's mask, versions nested (at most two, none with
+position read, one action in flight per pair (no second action in the three cycles after an action
+unless a bad verdict has removed the first, and no action while ``ord_all_queue`` holds an order of
+the pair), no action from a refresh record or from a decision in the cycle after a remap of the
+pair's row, at most two ids in an action's mask, versions nested (at most two, none with
 an empty mask, the older mask strictly inside the newer), verdict masks that share no bit, and the
 host and event handshakes. It also asserts that every update writing a cooldown deadline leaves its
 version disarmed, which the cooldown compare taken one cycle early relies on, that the gap bits of

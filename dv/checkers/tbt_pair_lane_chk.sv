@@ -100,15 +100,16 @@ module tbt_pair_lane_chk
       lane_risk_action.valid |-> lane_risk_action.leg[0].valid
           && (lane_risk_action.action != ACT_NONE) && !lane_risk_action.shadow);
 
-  // At most one action per pair in flight: the risk result comes two cycles later. Only a bad
-  // verdict on the first action's mask frees the pair earlier.
+  // At most one action per pair in flight: the risk result comes two cycles later, and the
+  // decision in that cycle still sees the action in flight. Only a bad verdict on the first
+  // action's mask frees the pair earlier.
   typedef struct packed {
     logic              valid;
     logic [PAIR_W-1:0] pair;
     tbt_emask_t        dep;
   } recent_t;
 
-  recent_t recent[2];
+  recent_t recent[3];
 
   function automatic recent_t recent_verdict(input recent_t entry, input tbt_verdict_t verdict);
     recent_t next;
@@ -124,6 +125,7 @@ module tbt_pair_lane_chk
     if (!rst_n) begin
       recent[0] <= '0;
       recent[1] <= '0;
+      recent[2] <= '0;
     end else begin
       recent[0] <= recent_verdict(
           '{
@@ -134,13 +136,15 @@ module tbt_pair_lane_chk
           arb_all_verdict
       );
       recent[1] <= recent_verdict(recent[0], arb_all_verdict);
+      recent[2] <= recent_verdict(recent[1], arb_all_verdict);
     end
   end
 
   one_action_per_pair :
   assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> !(
       (recent[0].valid && (recent[0].pair == lane_risk_action.pair))
-      || (recent[1].valid && (recent[1].pair == lane_risk_action.pair))));
+      || (recent[1].valid && (recent[1].pair == lane_risk_action.pair))
+      || (recent[2].valid && (recent[2].pair == lane_risk_action.pair))));
 
   // A decision depends on at most two frames, one per channel of the pair's legs
   action_dep_two_ids :
