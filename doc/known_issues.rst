@@ -26,14 +26,15 @@ Features not yet built
   earlier RTL (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and were not repeated on this
   tree, because the reduced ``tbt_top`` took about 90 minutes to
   synthesize on the loaded machine.
-- Two of the five formal properties are not proved in full, and a third only under an unproved
-  rule. Delivery once and in order is proved to a depth of 10 cycles only, without gaps, host
-  writes or wrap. State after a bad frame is proved for the book's rows and for the risk gate's
+- Two of the five formal properties are not proved in full, and a third is proved in two halves
+  joined by hand. Delivery once and in order is proved to a depth of 10 cycles only, without gaps,
+  host writes or wrap. State after a bad frame is proved for the book's rows and for the risk gate's
   positions, slot rows, mirrors and buckets, but the order builder's part (queue and ``snd_nxt``)
-  does not close and the lanes' mirrors and pair versions have no harness. The FCS part of the
-  frame end proof does not close, so the FCS is checked in simulation only. One pending action a
-  pair is proved only under the lanes' rule, which has no proof of its own. The verification plan's
-  Formal proofs section gives each one's state.
+  does not close and the lanes' mirrors and pair versions have no harness. The FCS part of the frame
+  end proof does not close, so the FCS is checked in simulation only. One pending action a pair is
+  proved for one lane and for the gate and order builder under the lane's rule, and the gate's half
+  still takes the pairs, instruments and sessions of the lanes' actions as given. The verification
+  plan's Formal proofs section gives each one's state.
 
 Targets not yet met or measured
 -------------------------------

@@ -1103,7 +1103,7 @@ matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Four close by k-induction, whose length is given, and one by
+given with it under Delivery proof. Four close by k-induction, whose length is given, and two by
 property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
@@ -1138,6 +1138,13 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
      - 111 s (abc pdr, one output)
+   * - ``lane_one_pending``
+     - A lane shows no action of a pair in the three cycles after an action of that pair unless a
+       bad verdict has met the first action's mask since it was shown, and none in the cycle after
+       one in which ``ord_all_queue`` listed the pair
+     - ``tbt_pair_lane`` at one row, and at two rows in ``lane_one_pending_rows``
+     - PDR, unbounded
+     - 22 s and 38 s (abc pdr, one output), see below
    * - ``book_rollback``
      - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
        committed copy is as before the frame, and every checked read from V+2 on merges into
@@ -1210,12 +1217,12 @@ follow them.
 
 For the pass and pending checks the gate's limit checks (the set results ``ahead_ok`` and their
 reasons ``ahead_reason``, one per subset of the actions ahead) are cut points, so the gate may pass or fail any action, and only the lanes' rule keeps a
-pair to one action: a lane shows no action of a pair that acted in either of the two cycles before
-or that ``ord_all_queue`` lists. That is the pair lane section's rule without its exception for a
-first action removed by a bad verdict. A counter per pair adds the legs
+pair to one action. The harness assumes exactly the rule that ``lane_one_pending`` proves for a
+lane, exception included. A counter per pair adds the legs
 pushed and takes off the legs whose FCS left (``ord_risk_done`` with ``aborted`` clear), and it
 must stay at or above the pair's listed entries. The harness proves with it that the gate's
-pipeline holds only actions it has seen, that at most one listed entry is started, that the order
+pipeline holds only actions it has seen and that no bad verdict has removed since, so the gate
+drops a removed action before it can reach the queue, that at most one listed entry is started, that the order
 on the wire and every ``ord_risk_done`` are listed as started, and the builder invariants of
 ``order_frame``.
 
@@ -1244,6 +1251,41 @@ what a check sees after the frame is ``ord_all_queue``, which is the order build
 property (see below). The pushes of the last two cycles that the gate's sums hold are not covered.
 The cover proof ``risk_rollback_cover`` reaches an aborted done in the window with tokens in the
 global bucket.
+
+``tbt_pair_lane_fv`` holds one pair lane (lane 1). ``lane_one_pending`` builds it with one row,
+which is what every lane has at the proof sizes, and ``lane_one_pending_rows`` with two, so that
+pairs 1 and 5 share the lane's state machines. The lane number only names the pairs. Reset is
+asserted in the first cycle only. The good and bad verdict masks share no bit, and a host request
+holds until it is answered. Every other input is free in every cycle, which covers the book's
+messages, limits and remaps with any id of the pool (the epoch field can only name one of the four),
+the channel status, the risk results, the positions, ``ord_all_queue`` and the halt input. The risk
+results need no rule, because a result only clears flags, and the lane takes one only in cycle 23 of
+its own action, when the decision of that cycle has already read the action in flight. The read data
+of the lane's three RAMs, the exact compares and the reported z, the pre-check results with their
+headroom, the cooldown compare taken a cycle ahead of the decision (``ahead_s11``) and the deadline
+compare of the timeout scan (``scan_expired``) are cut points. The decision therefore meets any z,
+any parameter, mirror and limit word, and any cooldown and timeout, and the cycle count and the
+deadlines drop out of the proof. The rest of the lane is the RTL, including the context pipeline,
+the mirror flags, the remap marks, the host window and the versions.
+
+The monitor keeps the lane's actions of the last three cycles with their pair and mask. Like the
+lane, it drops an action when a bad verdict meets its mask and clears good ids as they come. The
+proof asserts that every action names a pair of the lane, that no kept action of the last three
+cycles has its pair, and that ``ord_all_queue`` did not list the pair in the cycle before, which is
+the decision's cycle 20. The window is three cycles because the decision in the cycle of the risk
+result still reads the action in flight, and the composition needs all three. A passed action shown
+in cycle a is pushed in a+2 and listed from a+3, so a second action shown in a+3 has passed the
+queue check of a+2. With a window of two cycles assumed for the lanes, ``risk_order_pass`` fails on
+that trace (three legs of pair 1 listed and pushed), and with a window of four the lane proof fails.
+Without the exception the lane proof fails too. In simulation the same rule is
+``one_action_per_pair`` and ``no_action_while_queued`` of ``tbt_pair_lane_chk``. The cover run
+``lane_one_pending_cover`` (depth 21) reaches an action, a second action of its pair one, two and
+three cycles after a first one that a bad verdict removed, and a decision that would act but for
+``ord_all_queue``, so the assertions are not met vacuously.
+
+The run times of the lane proofs were measured apart from the CI step, one run of each on a shared
+machine, as the processor time that sby reports. The cover run took 78 s (smtbmc with boolector). On
+that machine ``risk_order_pass`` took 159 s, against 192 s with its former assumption.
 
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
@@ -1288,10 +1330,13 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   results for equal inputs held in different registers, which the SAT-based engines find hard.
   ``order_frame`` proves the frame's end and length only, and the FCS is checked in simulation by
   ``frame_fcs_or_abort``.
-* One pending action a pair is proved (``risk_order_pass``) under the lanes' rule that a lane shows
-  no action of a pair that acted in either of the two cycles before or that ``ord_all_queue``
-  lists. No proof of that rule on ``tbt_pair_lane`` exists yet, so the two halves do not compose
-  into a proof of the whole property.
+* One pending action a pair is proved in two halves that compose. ``lane_one_pending`` proves the
+  lanes' rule on ``tbt_pair_lane``, and ``risk_order_pass`` proves the gate and the order builder
+  under exactly that rule. The halves are joined by hand, not in one proof over ``tbt_top``, and
+  the other assumptions ``risk_order_pass`` makes of the lanes' actions have no proof. These are
+  that an action's pair is below the pair count, so that lanes 2 and 3 stay idle at 2 pairs, and
+  that its legs name instruments and sessions that exist. Both come from the book and the host's
+  tables.
 
 Delivery proof
 ^^^^^^^^^^^^^^
