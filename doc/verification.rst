@@ -1144,7 +1144,7 @@ the proof covers, so a proof with cut points also holds for the real design.
        one in which ``ord_all_queue`` listed the pair
      - ``tbt_pair_lane`` at one row, and at two rows in ``lane_one_pending_rows``
      - PDR, unbounded
-     - 22 s and 38 s (abc pdr, one output), see below
+     - 29 s and 33 s (abc pdr, one output), see below
    * - ``book_rollback``
      - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
        committed copy is as before the frame, and every checked read from V+2 on merges into
@@ -1283,9 +1283,10 @@ Without the exception the lane proof fails too. In simulation the same rule is
 three cycles after a first one that a bad verdict removed, and a decision that would act but for
 ``ord_all_queue``, so the assertions are not met vacuously.
 
-The run times of the lane proofs were measured apart from the CI step, one run of each on a shared
-machine, as the processor time that sby reports. The cover run took 78 s (smtbmc with boolector). On
-that machine ``risk_order_pass`` took 159 s, against 192 s with its former assumption.
+The run times of the lane proofs are those that ``make formal`` gave with ``FORMAL_JOBS=1`` on a
+shared machine, outside the CI step. The cover run took 86 s there (smtbmc with boolector), and
+``risk_order_pass`` took 151 s, against 190 s for one run with its former assumption on the same
+machine.
 
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
