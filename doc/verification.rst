@@ -1259,14 +1259,14 @@ asserted in the first cycle only. The good and bad verdict masks share no bit, a
 holds until it is answered. Every other input is free in every cycle, which covers the book's
 messages, limits and remaps with any id of the pool (the epoch field can only name one of the four),
 the channel status, the risk results, the positions, ``ord_all_queue`` and the halt input. The risk
-results need no rule, because a result only clears flags, and the lane takes one only in cycle 23 of
-its own action, when the decision of that cycle has already read the action in flight. The read data
-of the lane's three RAMs, the exact compares and the reported z, the pre-check results with their
-headroom, the cooldown compare taken a cycle ahead of the decision (``ahead_s11``) and the deadline
-compare of the timeout scan (``scan_expired``) are cut points. The decision therefore meets any z,
-any parameter, mirror and limit word, and any cooldown and timeout, and the cycle count and the
-deadlines drop out of the proof. The rest of the lane is the RTL, including the context pipeline,
-the mirror flags, the remap marks, the host window and the versions.
+results need no rule, because the lane takes one only in cycle 23 of its own action, and the
+decision of that cycle has already read the action in flight. The read data of the lane's three
+RAMs, the exact compares and the reported z, the pre-check results with their headroom, the cooldown
+compare taken a cycle ahead of the decision (``ahead_s11``) and the deadline compare of the timeout
+scan (``scan_expired``) are cut points. The decision therefore meets any z, any parameter, mirror
+and limit word, and any cooldown and timeout, and the cycle count and the deadlines drop out of the
+proof. The rest of the lane is the RTL, including the context pipeline, the mirror flags, the remap
+marks, the host window and the versions.
 
 The monitor keeps the lane's actions of the last three cycles with their pair and mask. Like the
 lane, it drops an action when a bad verdict meets its mask and clears good ids as they come. The
