@@ -1,0 +1,514 @@
+// Lane mirrors and pair versions after a bad frame equal those before it
+module tbt_pair_lane_rollback_fv
+  import tbt_pkg::*;
+  import tbt_pair_lane_pkg::*;
+#(
+    parameter int unsigned NUM_ROWS_P        = 2,
+    parameter int unsigned NUM_INSTRUMENTS_P = 4
+) (
+    input logic                                                       clk,
+    input tbt_book_lane_t                                             book_lane_msg,
+    input tbt_verdict_t                                               arb_all_verdict,
+    input logic                                                       host_mirror_inject,
+    input logic                                                       host_mirror_reset,
+    input logic               [       ROW_W-1:0]                      host_row,
+    input logic               [  DEADLINE_W-1:0]                      ctx_cooldown_s11,
+    input logic               [  DEADLINE_W-1:0]                      ctx_timeout_s11,
+    input logic               [       ROW_W-1:0]                      ctx_row_s11,
+    input tbt_lane_ctx_t                                              ctx_s12,
+    input logic                                                       remap_s12,
+    input tbt_lane_compare_t                                          compare_s12,
+    input logic               [      ZREP_W-1:0]                      z_report_s12,
+    input logic                                                       z_saturated_s12,
+    input tbt_lane_precheck_t [             1:0][1:0]                 order_s12,
+    input logic signed        [             1:0][1:0][HEADROOM_W-1:0] headroom_s12,
+    input tbt_chan_status_t   [NUM_CHANNELS-1:0]                      arb_all_chan_status,
+    input tbt_risk_result_t                                           risk_lane_result,
+    input logic                                                       queue_busy_s12,
+    input logic                                                       ord_lane_halt_valid,
+    input logic               [      PAIR_W-1:0]                      ord_lane_halt_pair,
+    input tbt_pair_cmd_t                                              host_cmd,
+    input logic               [  DEADLINE_W-1:0]                      host_cooldown,
+    input logic               [  DEADLINE_W-1:0]                      host_timeout,
+    input logic                                                       frame_open,
+    input logic               [     EPOCH_W-1:0]                      frame_epoch
+);
+
+  localparam int unsigned ROW_ADDR_W = (NUM_ROWS_P > 1) ? $clog2(NUM_ROWS_P) : 1;
+  localparam int unsigned MIRROR_W = $bits(tbt_lane_mirror_t);
+
+  logic rst_n;
+  logic started_q;
+
+  // Reset in the first cycle only
+  initial started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  // Lane entry, cycle 8, as tbt_pair_lane takes a message
+  logic msg_take;
+  logic msg_bad;
+  logic [ROW_ADDR_W-1:0] msg_row;
+  logic [NUM_ROWS_P-1:0] mirror_written;
+  logic msg_written;
+
+  assign msg_row = ROW_ADDR_W'(book_lane_msg.slot.row);
+  assign msg_bad = book_lane_msg.open && arb_all_verdict.bad[book_lane_msg.epoch];
+  assign msg_take = book_lane_msg.valid && book_lane_msg.slot.valid
+      && (32'(book_lane_msg.slot.row) < NUM_ROWS_P) && (!msg_bad || book_lane_msg.refresh);
+
+  always_comb begin
+    msg_written = 1'b0;
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      if (msg_row == ROW_ADDR_W'(r)) begin
+        msg_written = mirror_written[r];
+      end
+    end
+  end
+
+  tbt_lane_msg_t                  msg_s1;
+  logic          [  HPRICE_W-1:0] mid_s1;
+  logic          [  HPRICE_W-1:0] committed_mid_s1;
+  logic                           refresh_s1;
+  logic                           speculative_s1;
+  logic                           bad_s1;
+  logic          [NUM_ROWS_P-1:0] row_hit_s1;
+  logic                           valid_s1;
+  logic                           open_s1;
+  logic                           written_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= msg_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msg_take) begin
+      msg_s1 <= '{
+          epoch: book_lane_msg.epoch,
+          channel: book_lane_msg.channel,
+          instrument: book_lane_msg.instrument,
+          session: book_lane_msg.session,
+          slot: book_lane_msg.slot,
+          inhibit: book_lane_msg.inhibit,
+          top: book_lane_msg.top,
+          committed: book_lane_msg.committed
+      };
+      mid_s1 <= HPRICE_W'(book_lane_msg.top.bid_price) + HPRICE_W'(book_lane_msg.top.ask_price);
+      committed_mid_s1 <= HPRICE_W'(book_lane_msg.committed.bid_price)
+          + HPRICE_W'(book_lane_msg.committed.ask_price);
+      refresh_s1 <= book_lane_msg.refresh;
+      speculative_s1 <= book_lane_msg.speculative;
+      bad_s1 <= msg_bad;
+      for (int r = 0; r < NUM_ROWS_P; r++) begin
+        row_hit_s1[r] <= msg_row == ROW_ADDR_W'(r);
+      end
+      open_s1 <= book_lane_msg.open && !arb_all_verdict.good[book_lane_msg.epoch]
+          && !arb_all_verdict.bad[book_lane_msg.epoch];
+      written_s1 <= msg_written;
+    end
+  end
+
+  // Mirror RAM and merge
+  logic                [NUM_ROWS_P-1:0][        1:0]              mirror_committed;
+  logic                [NUM_ROWS_P-1:0][        1:0]              mirror_flag;
+  logic                [NUM_ROWS_P-1:0][        1:0][EPOCH_W-1:0] mirror_writer;
+  tbt_lane_mirror_t                                               mirror_read_s1;
+  logic                                                           mirror_write;
+  logic                [ROW_ADDR_W-1:0]                           mirror_write_row;
+  tbt_lane_mirror_t                                               mirror_write_data;
+  logic                [           1:0]                           committed_now_s1;
+  logic                [           1:0]                           flag_now_s1;
+  logic                [           1:0][EPOCH_W-1:0]              writer_s1;
+  logic                                                           squash_s1;
+  tbt_emask_t                                                     dep_s1;
+  tbt_lane_leg_t       [           1:0]                           merged_s1;
+  logic                [           1:0]                           leg_parity_error_s1;
+  tbt_lane_committed_t [           1:0]                           committed_top_s1;
+
+  tbt_ram_1r1w #(
+      .DEPTH(NUM_ROWS_P),
+      .WIDTH(MIRROR_W)
+  ) u_mirror_ram (
+      .clk  (clk),
+      .we   (mirror_write),
+      .waddr(mirror_write_row),
+      .wdata(mirror_write_data),
+      .re   (msg_take),
+      .raddr(msg_row),
+      .rdata(mirror_read_s1)
+  );
+
+  always_comb begin
+    committed_now_s1 = '0;
+    flag_now_s1      = '0;
+    writer_s1        = '0;
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      if (row_hit_s1[r]) begin
+        committed_now_s1 = mirror_committed[r];
+        flag_now_s1      = mirror_flag[r];
+        writer_s1        = mirror_writer[r];
+      end
+    end
+    for (int leg = 0; leg < 2; leg++) begin
+      if (flag_now_s1[leg] && arb_all_verdict.good[writer_s1[leg]]) begin
+        committed_now_s1[leg] = !committed_now_s1[leg];
+      end
+      if (arb_all_verdict.good[writer_s1[leg]] || arb_all_verdict.bad[writer_s1[leg]]) begin
+        flag_now_s1[leg] = 1'b0;
+      end
+    end
+  end
+
+  tbt_pair_lane_mirror #(
+      .NUM_ROWS(NUM_ROWS_P)
+  ) u_mirror (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .valid_s1           (valid_s1),
+      .msg_s1             (msg_s1),
+      .mid_s1             (mid_s1),
+      .committed_mid_s1   (committed_mid_s1),
+      .refresh_s1         (refresh_s1),
+      .speculative_s1     (speculative_s1),
+      .bad_s1             (bad_s1),
+      .open_s1            (open_s1),
+      .written_s1         (written_s1),
+      .row_hit_s1         (row_hit_s1),
+      .mirror_read_s1     (mirror_read_s1),
+      .committed_now_s1   (committed_now_s1),
+      .flag_now_s1        (flag_now_s1),
+      .writer_s1          (writer_s1),
+      .arb_all_verdict    (arb_all_verdict),
+      .host_mirror_inject (host_mirror_inject),
+      .mirror_committed   (mirror_committed),
+      .mirror_flag        (mirror_flag),
+      .mirror_writer      (mirror_writer),
+      .squash_s1          (squash_s1),
+      .dep_s1             (dep_s1),
+      .merged_s1          (merged_s1),
+      .leg_parity_error_s1(leg_parity_error_s1),
+      .committed_top_s1   (committed_top_s1),
+      .mirror_write       (mirror_write),
+      .mirror_write_row   (mirror_write_row),
+      .mirror_write_data  (mirror_write_data)
+  );
+
+  for (genvar r = 0; r < NUM_ROWS_P; r++) begin : g_written
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mirror_written[r] <= 1'b0;
+      end else if (mirror_write && row_hit_s1[r]) begin
+        mirror_written[r] <= 1'b1;
+      end else if (host_mirror_reset && (ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r))) begin
+        mirror_written[r] <= 1'b0;
+      end
+    end
+  end
+
+  // Trigger state machines. The math, the pre-checks and the decision's context are free inputs.
+  logic             [           7:0] fsm_host_status;
+  logic                              fsm_host_status_flag;
+  tbt_emask_t       [NUM_ROWS_P-1:0] fsm_remap_mask;
+  tbt_lane_action_t                  lane_risk_action;
+  logic                              fsm_evt_valid;
+  tbt_event_t                        fsm_evt;
+  logic                              fsm_timeout_evt_valid;
+  tbt_event_t                        fsm_timeout_evt;
+
+  tbt_pair_lane_fsm #(
+      .LANE    (0),
+      .NUM_ROWS(NUM_ROWS_P)
+  ) u_fsm (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctx_cooldown_s11        (ctx_cooldown_s11),
+      .ctx_timeout_s11         (ctx_timeout_s11),
+      .ctx_row_s11             (ctx_row_s11),
+      .ctx_s12                 (ctx_s12),
+      .lane_fsm_remap_s12      (remap_s12),
+      .math_fsm_compare_s12    (compare_s12),
+      .math_fsm_z_report_s12   (z_report_s12),
+      .math_fsm_z_saturated_s12(z_saturated_s12),
+      .check_fsm_order_s12     (order_s12),
+      .check_fsm_headroom_s12  (headroom_s12),
+      .arb_all_verdict         (arb_all_verdict),
+      .arb_all_chan_status     (arb_all_chan_status),
+      .risk_lane_result        (risk_lane_result),
+      .queue_fsm_busy_s12      (queue_busy_s12),
+      .ord_lane_halt_valid     (ord_lane_halt_valid),
+      .ord_lane_halt_pair      (ord_lane_halt_pair),
+      .host_fsm_cmd            (host_cmd),
+      .host_fsm_cooldown       (host_cooldown),
+      .host_fsm_timeout        (host_timeout),
+      .host_fsm_status_row     (host_row),
+      .fsm_host_status         (fsm_host_status),
+      .fsm_host_status_flag    (fsm_host_status_flag),
+      .fsm_remap_mask          (fsm_remap_mask),
+      .lane_risk_action        (lane_risk_action),
+      .fsm_evt_valid           (fsm_evt_valid),
+      .fsm_evt                 (fsm_evt),
+      .fsm_timeout_evt_valid   (fsm_timeout_evt_valid),
+      .fsm_timeout_evt         (fsm_timeout_evt)
+  );
+
+  // Input rules
+  always_comb begin
+    if (rst_n) begin
+      assume ((arb_all_verdict.good & arb_all_verdict.bad) == '0);
+      assume (!msg_take || (book_lane_msg.instrument < INST_W'(NUM_INSTRUMENTS_P)));
+    end
+  end
+
+  // Mirror entries as a read sees them. The RAM already holds every earlier write, and a row
+  // never written reads as zero.
+  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] seen_view;
+  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] seen_committed;
+  tbt_lane_mirror_t [NUM_ROWS_P-1:0] seen_word;
+
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      seen_word[r] = mirror_written[r] ? tbt_lane_mirror_t'(u_mirror_ram.g_flops.mem[r]) : '0;
+      for (int leg = 0; leg < 2; leg++) begin
+        seen_view[r][leg] = seen_word[r][mirror_committed[r][leg]^mirror_flag[r][leg]][leg];
+        seen_committed[r][leg] = seen_word[r][mirror_committed[r][leg]][leg];
+      end
+    end
+  end
+
+  // Trigger state versions, well formed in every cycle
+  tbt_lane_versions_t pair_ver[NUM_ROWS_P];
+
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      pair_ver[r] = u_fsm.pair_ver[r];
+    end
+  end
+
+  for (genvar r = 0; r < NUM_ROWS_P; r++) begin : g_form
+    always_comb begin
+      if (rst_n) begin
+        versions_form :
+        assert (pair_ver[r].count <= 2'd2 && pair_ver[r].mask[0] == '0
+                && (pair_ver[r].count < 2'd1 || pair_ver[r].mask[1] != '0)
+                && (pair_ver[r].count < 2'd2
+                    || (pair_ver[r].mask[2] != '0 && pair_ver[r].mask[2] != pair_ver[r].mask[1])));
+      end
+    end
+  end
+
+  // The last mirror write is in the RAM by the next cycle
+  always_comb begin
+    if (rst_n && u_mirror.mirror_valid_s2) begin
+      forward_current : assert (seen_word[u_mirror.mirror_row_s2] == u_mirror.mirror_word_s2);
+    end
+  end
+
+  // Bad frame window. It opens at a cycle the solver picks with no message in cycle 9, no host
+  // command on its way and nothing in the mirror or the versions naming the frame's id, and
+  // closes at the first bad verdict on that id (V). The state is checked in V+1. In the window
+  // every message taken is an open message of the frame, never a refresh, and never on a leg
+  // that another frame holds open. Every decision and every risk result depends on the frame,
+  // there is no good verdict and no bad one other than the frame's, and the host and the order
+  // builder send no command, halt or mirror reset.
+  typedef enum logic [1:0] {
+    ROLL_IDLE,
+    ROLL_OPEN,
+    ROLL_CHECK
+  } roll_e;
+
+  roll_e roll_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic opening;
+  logic in_window;
+  logic [EPOCH_W-1:0] epoch;
+  logic frame_named;
+  logic msg_leg_flag;
+  logic [EPOCH_W-1:0] msg_leg_writer;
+
+  always_comb begin
+    frame_named = 1'b0;
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      for (int leg = 0; leg < 2; leg++) begin
+        frame_named |= mirror_flag[r][leg] && mirror_writer[r][leg] == frame_epoch;
+      end
+      for (int k = 1; k < NUM_VERSIONS; k++) begin
+        frame_named |= k <= int'(pair_ver[r].count) && pair_ver[r].mask[k][frame_epoch];
+      end
+    end
+  end
+
+  always_comb begin
+    msg_leg_flag   = 1'b0;
+    msg_leg_writer = '0;
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      if (msg_row == ROW_ADDR_W'(r)) begin
+        msg_leg_flag   = mirror_flag[r][book_lane_msg.slot.leg];
+        msg_leg_writer = mirror_writer[r][book_lane_msg.slot.leg];
+      end
+    end
+  end
+
+  assign opening = roll_q == ROLL_IDLE && frame_open && !valid_s1 && !u_fsm.host_cmd_q.valid
+      && !frame_named;
+  assign in_window = opening || roll_q == ROLL_OPEN;
+  assign epoch = opening ? frame_epoch : epoch_q;
+
+  always_comb begin
+    if (rst_n && in_window) begin
+      assume (arb_all_verdict.good == '0);
+      assume ((arb_all_verdict.bad & ~epoch_bit(epoch)) == '0);
+      assume (!msg_take
+              || (book_lane_msg.open && book_lane_msg.epoch == epoch && !book_lane_msg.refresh
+                  && (!msg_leg_flag || msg_leg_writer == epoch)));
+      assume (!ctx_s12.valid || ctx_s12.dep[epoch]);
+      assume (!risk_lane_result.valid || risk_lane_result.dep[epoch]);
+      assume (!host_cmd.valid && !ord_lane_halt_valid && !host_mirror_reset);
+    end
+  end
+
+  // Recorded state. The timeout scan clears expired deadlines and halts timed-out pairs in every
+  // version whatever its frame, so the recorded versions take the scan too.
+  tbt_lane_versions_t before_ver[NUM_ROWS_P];
+  logic [NUM_ROWS_P-1:0][1:0] before_committed;
+  logic [NUM_ROWS_P-1:0][1:0] before_flag;
+  logic [NUM_ROWS_P-1:0][1:0][EPOCH_W-1:0] before_writer;
+  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] before_view;
+  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] before_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      roll_q  <= ROLL_IDLE;
+      epoch_q <= '0;
+    end else begin
+      if (opening) begin
+        epoch_q          <= frame_epoch;
+        before_committed <= mirror_committed;
+        before_flag      <= mirror_flag;
+        before_writer    <= mirror_writer;
+        before_view      <= seen_view;
+        before_entry     <= seen_committed;
+      end
+      for (int r = 0; r < NUM_ROWS_P; r++) begin
+        before_ver[r] <= scan_versions(
+            opening ? pair_ver[r] : before_ver[r],
+            32'(u_fsm.scan_row) == r,
+            u_fsm.scan_expired,
+            u_fsm.scan_halts
+        );
+      end
+      case (roll_q)
+        ROLL_IDLE:
+        roll_q <= opening ? (arb_all_verdict.bad[frame_epoch] ? ROLL_CHECK : ROLL_OPEN) : ROLL_IDLE;
+        ROLL_OPEN: roll_q <= arb_all_verdict.bad[epoch_q] ? ROLL_CHECK : ROLL_OPEN;
+        default: roll_q <= ROLL_IDLE;
+      endcase
+    end
+  end
+
+  // In the window the versions recorded keep their place and value, every newer one depends on
+  // the frame, and the mirror changes only in the speculative slots of legs the frame holds open
+  for (genvar r = 0; r < NUM_ROWS_P; r++) begin : g_row
+    always_comb begin
+      if (rst_n && roll_q == ROLL_OPEN) begin
+        window_count : assert (pair_ver[r].count >= before_ver[r].count);
+      end
+      if (rst_n && roll_q == ROLL_CHECK) begin
+        after_count : assert (pair_ver[r].count == before_ver[r].count);
+      end
+    end
+
+    for (genvar k = 0; k < NUM_VERSIONS; k++) begin : g_version
+      always_comb begin
+        if (rst_n && roll_q == ROLL_OPEN && k <= int'(before_ver[r].count)) begin
+          window_kept :
+          assert (pair_ver[r].value[k] == before_ver[r].value[k]
+                  && pair_ver[r].mask[k] == before_ver[r].mask[k] && !pair_ver[r].mask[k][epoch_q]);
+        end
+        if (rst_n && roll_q == ROLL_OPEN && k > int'(before_ver[r].count)
+            && k <= int'(pair_ver[r].count)) begin
+          window_frame_version : assert (pair_ver[r].mask[k][epoch_q]);
+        end
+        if (rst_n && roll_q == ROLL_CHECK && k <= int'(before_ver[r].count)) begin
+          after_version :
+          assert (pair_ver[r].value[k] == before_ver[r].value[k]
+                  && pair_ver[r].mask[k] == before_ver[r].mask[k]);
+        end
+      end
+    end
+
+    for (genvar leg = 0; leg < 2; leg++) begin : g_leg
+      logic frame_leg;
+
+      assign frame_leg = mirror_flag[r][leg] && mirror_writer[r][leg] == epoch_q;
+
+      always_comb begin
+        if (rst_n && roll_q == ROLL_OPEN) begin
+          window_pointer : assert (mirror_committed[r][leg] == before_committed[r][leg]);
+          window_entry : assert (seen_committed[r][leg] == before_entry[r][leg]);
+          window_recorded :
+          assert (before_flag[r][leg] || before_view[r][leg] == before_entry[r][leg]);
+          window_frame_leg : assert (!frame_leg || !before_flag[r][leg]);
+          window_other_leg :
+          assert (frame_leg
+                  || (mirror_flag[r][leg] == before_flag[r][leg]
+                      && (!mirror_flag[r][leg] || mirror_writer[r][leg] == before_writer[r][leg])
+                      && seen_view[r][leg] == before_view[r][leg]));
+        end
+        if (rst_n && roll_q == ROLL_CHECK) begin
+          after_pointer : assert (mirror_committed[r][leg] == before_committed[r][leg]);
+          after_flag :
+          assert (mirror_flag[r][leg] == before_flag[r][leg]
+                  && (!mirror_flag[r][leg] || mirror_writer[r][leg] == before_writer[r][leg]));
+          after_view : assert (seen_view[r][leg] == before_view[r][leg]);
+          after_entry : assert (seen_committed[r][leg] == before_entry[r][leg]);
+        end
+      end
+    end
+  end
+
+  // The message in the merge is the frame's, and its word is the row as it stands
+  always_comb begin
+    if (rst_n && roll_q == ROLL_OPEN && valid_s1) begin
+      window_merge :
+      assert (open_s1 && msg_s1.epoch == epoch_q && !refresh_s1
+              && u_mirror.word_s1 == seen_word[u_mirror.row_s1]);
+    end
+    if (rst_n && roll_q == ROLL_CHECK) begin
+      after_idle : assert (!valid_s1 && !u_mirror.mirror_valid_s2);
+    end
+  end
+
+  // The window reaches V+1 after the frame added a version, and after it held a mirror leg open
+  logic added_q;
+  logic held_q;
+  logic added_now;
+  logic held_now;
+
+  always_comb begin
+    added_now = 1'b0;
+    held_now  = 1'b0;
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      added_now |= pair_ver[r].count > before_ver[r].count;
+      for (int leg = 0; leg < 2; leg++) begin
+        held_now |= mirror_flag[r][leg] && mirror_writer[r][leg] == epoch_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    added_q <= rst_n && roll_q == ROLL_OPEN && (added_q || added_now);
+    held_q  <= rst_n && roll_q == ROLL_OPEN && (held_q || held_now);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      version_rolled_back : cover (roll_q == ROLL_CHECK && added_q);
+      mirror_rolled_back : cover (roll_q == ROLL_CHECK && held_q);
+    end
+  end
+
+endmodule
