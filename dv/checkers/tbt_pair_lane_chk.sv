@@ -278,3 +278,125 @@ bind tbt_pair_lane tbt_pair_lane_chk #(
     .update_result      (u_fsm.update_result),
     .chan_blocked_s12   (u_fsm.u_decide.chan_blocked_s12)
 );
+
+// Rollback: an open write leaves the committed slot of its leg and the other leg as its read saw
+// them, a bad verdict on a leg's open writer drops the flag and keeps the pointer, and a bad
+// verdict drops every version that holds a bad id and leaves the older ones in place
+module tbt_pair_lane_rollback_chk
+  import tbt_pkg::*;
+  import tbt_pair_lane_pkg::*;
+#(
+    parameter int unsigned NUM_ROWS = NUM_PAIRS / NUM_LANES
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input tbt_verdict_t                                        arb_all_verdict,
+    input logic               [NUM_ROWS-1:0][1:0]              mirror_committed,
+    input logic               [NUM_ROWS-1:0][1:0]              mirror_flag,
+    input logic               [NUM_ROWS-1:0][1:0][EPOCH_W-1:0] mirror_writer,
+    input logic                                                mirror_write,
+    input logic                                                write_open_s1,
+    input logic                                                refresh_s1,
+    input logic               [NUM_ROWS-1:0]                   row_hit_s1,
+    input tbt_leg_e                                            leg_s1,
+    input logic               [         1:0]                   committed_now_s1,
+    input tbt_lane_mirror_t                                    word_s1,
+    input tbt_lane_mirror_t                                    mirror_write_data,
+    input tbt_lane_versions_t                                  versions         [NUM_ROWS]
+);
+
+  logic own_slot;
+
+  assign own_slot = committed_now_s1[leg_s1];
+
+  rollback_open_write_keeps_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mirror_write && write_open_s1 && !refresh_s1 |->
+      mirror_write_data[own_slot][leg_s1] == word_s1[own_slot][leg_s1]
+      && mirror_write_data[0][!leg_s1] == word_s1[0][!leg_s1]
+      && mirror_write_data[1][!leg_s1] == word_s1[1][!leg_s1]);
+
+  // Verdict of the cycle before
+  tbt_emask_t bad_q;
+  logic       no_good_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_q     <= '0;
+      no_good_q <= 1'b0;
+    end else begin
+      bad_q     <= arb_all_verdict.bad;
+      no_good_q <= arb_all_verdict.good == '0;
+    end
+  end
+
+  for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
+    for (genvar leg = 0; leg < 2; leg++) begin : g_leg
+      logic rolled_back;
+      logic rolled_back_q;
+      logic committed_q;
+
+      assign rolled_back = mirror_flag[r][leg] && arb_all_verdict.bad[mirror_writer[r][leg]]
+          && !(mirror_write && write_open_s1 && row_hit_s1[r] && (leg_s1 == tbt_leg_e'(leg)));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rolled_back_q <= 1'b0;
+        end else begin
+          rolled_back_q <= rolled_back;
+        end
+      end
+
+      always_ff @(posedge clk) committed_q <= mirror_committed[r][leg];
+
+      rollback_bad_keeps_pointer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rolled_back_q |-> !mirror_flag[r][leg] && (mirror_committed[r][leg] == committed_q));
+    end
+
+    logic               [1:0] kept;
+    logic               [1:0] kept_q;
+    tbt_lane_versions_t       versions_q;
+
+    assign kept = newest_kept(
+        versions[r].count, versions[r].mask[NUM_VERSIONS-1:1], arb_all_verdict.bad
+    );
+
+    always_ff @(posedge clk) begin
+      kept_q     <= kept;
+      versions_q <= versions[r];
+    end
+
+    rollback_drops_bad_versions :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (versions[r].count < 2'd1 || (versions[r].mask[1] & bad_q) == '0)
+        && (versions[r].count < 2'd2 || (versions[r].mask[2] & bad_q) == '0));
+
+    rollback_keeps_clean_versions :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        no_good_q |-> versions[r].count >= kept_q
+        && (kept_q < 2'd1 || versions[r].mask[1] == versions_q.mask[1])
+        && (kept_q < 2'd2 || versions[r].mask[2] == versions_q.mask[2]));
+  end
+
+endmodule
+
+bind tbt_pair_lane tbt_pair_lane_rollback_chk #(
+    .NUM_ROWS(NUM_ROWS)
+) u_pair_lane_rollback_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .arb_all_verdict  (arb_all_verdict),
+    .mirror_committed (mirror_committed),
+    .mirror_flag      (mirror_flag),
+    .mirror_writer    (mirror_writer),
+    .mirror_write     (mirror_write),
+    .write_open_s1    (u_mirror.write_open_s1),
+    .refresh_s1       (refresh_s1),
+    .row_hit_s1       (row_hit_s1),
+    .leg_s1           (msg_s1.slot.leg),
+    .committed_now_s1 (committed_now_s1),
+    .word_s1          (u_mirror.word_s1),
+    .mirror_write_data(mirror_write_data),
+    .versions         (u_fsm.pair_ver)
+);
