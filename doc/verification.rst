@@ -1103,7 +1103,7 @@ matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Four close by k-induction, whose length is given, and one by
+given with it under Delivery proof. Five close by k-induction, whose length is given, and one by
 property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
@@ -1151,6 +1151,15 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_risk_host`` (tables and buckets of the risk gate)
      - 3 steps
      - 2 s (smtbmc, yices)
+   * - ``lane_rollback``
+     - After a bad verdict on a frame in cycle V, every pair of a lane has from V+1 the committed
+       and speculative versions it had before the frame's first write, and every leg mirror entry
+       has its pointer, flag and open writer as before and reads as before (view and committed
+       copy)
+     - ``tbt_pair_lane_mirror`` and ``tbt_pair_lane_fsm`` with the mirror RAM (2 pairs in one
+       lane)
+     - 2 steps
+     - 28 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
@@ -1159,6 +1168,9 @@ through ``read_slang``. ``risk_order_pass`` has one output for all its assertion
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
 followed the machine's load, and one run of the whole target in CI timed out at 900 s.
+``lane_rollback`` came later, and its time and the 7 s of its cover run were measured with
+``make formal FORMAL=lane_rollback FORMAL_JOBS=1`` on a shared machine. With yices in place of
+bitwuzla its induction step took about three minutes.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -1182,6 +1194,15 @@ The same properties in simulation are these bound checker assertions:
        bound to ``tbt_book_array``, adds ``rollback_open_write_keeps_committed`` and
        ``rollback_bad_keeps_pointer``. These are the two rules the book proof rests on. The
        committed copy as a read sees it is compared in the proof only.
+   * - ``tbt_pair_lane_chk``
+     - Its ``tbt_pair_lane_rollback_chk``, bound to ``tbt_pair_lane``, asserts the rules the lane
+       proof rests on: ``rollback_open_write_keeps_committed`` (an open write keeps its leg's
+       committed slot and both slots of the other leg as its read saw them),
+       ``rollback_bad_keeps_pointer`` (a bad verdict on a leg's open writer clears the flag and
+       keeps the pointer), ``rollback_drops_bad_versions`` and ``rollback_keeps_clean_versions``
+       (a bad verdict drops every version that holds a bad id, and without a good verdict the
+       older versions keep their place and mask). The state before the frame is compared in the
+       proof only.
 
 Harnesses and assumptions
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1245,6 +1266,35 @@ property (see below). The pushes of the last two cycles that the gate's sums hol
 The cover proof ``risk_rollback_cover`` reaches an aborted done in the window with tokens in the
 global bucket.
 
+``tbt_pair_lane_rollback_fv`` holds a lane's leg mirror (``tbt_pair_lane_mirror`` with its merge
+and the mirror RAM) and its trigger state machines (``tbt_pair_lane_fsm`` with the decision). The
+lane is built with two rows, so both pairs of the proof size sit in it. The harness takes a message
+into cycle 9 as ``tbt_pair_lane`` does, with the row's pointers and flags after the cycle's verdict
+and the row-written flags, and the instrument is one of 4. Everything the lane computes between the
+merge and the decision is left out: the decision's context (``ctx_s12``, its mask included), the
+compares and report of z, the pre-checks, the channel status and the cooldown and timeout values
+are free inputs, so any decision may be taken. Outside the window risk results, host commands and
+halts are free as well, and in every cycle the good and bad masks share no bit.
+
+The harness opens a window at a cycle the solver picks with no message in cycle 9, no host command
+on its way and no mirror flag or version naming the frame's id (F). It records every pair's
+versions and every mirror leg's pointer, flag, writer, view and committed copy as a read would see
+them. Up to the first bad verdict on F (V) the other frames are quiet. Every message taken is an
+open message of F that is not a refresh and does not go to a leg that another frame holds open,
+every decision and every risk result has F in its mask, no good verdict comes and no bad one other
+than F's, and the host and the order builder send no command, halt or MIRROR_RESET. PARITY_INJECT
+of the mirror stays free, because it only marks the message's own write. The timeout scan goes on,
+and since it clears deadlines and halts pairs in every version whatever its frame, the recorded
+versions take its changes too. In V+1 the harness checks that every pair has its recorded versions
+(count, masks and values, deadlines included), that every leg has its recorded pointer, flag and
+writer and reads as before, and that no mirror write is in flight, so the next message reads that
+state. It proves with the property that the versions are well formed (at most two speculative
+ones, none with an empty mask, the two never equal), that in the window the recorded versions keep
+their place and every newer one holds F, that a leg F holds open was not flagged before and every
+other leg is unchanged, and that the word a merge starts from is the row as it stands. The cover
+proof ``lane_rollback_cover`` reaches V+1 after F added a version and after F held a mirror leg
+open.
+
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
 from w+2 and the queue offers nothing while it is high, and its start word enters the transmit
@@ -1264,7 +1314,8 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   (see Delivery proof), and gaps, host writes of CHAN_EXPECTED, wrap and long frames are outside
   the proof.
 * State after a bad frame equal to the state before it is proved for the book rows
-  (``book_rollback``) and the risk gate's tables and buckets (``risk_rollback``) only. The order
+  (``book_rollback``), the risk gate's tables and buckets (``risk_rollback``) and the lanes'
+  mirrors and pair versions (``lane_rollback``) only, the last while no other frame writes. The order
   builder's part (queue and ``snd_nxt``, ``order_rollback``) has a harness that opens a window at
   a cycle the solver picks with the queue empty, lets only the frame's orders in (from lanes 0 and
   1, the only lanes that act at 2 pairs), and checks two cycles after the frame's bad verdict that
@@ -1277,7 +1328,12 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   other order started, removes only a started order, and removes the started order in the cycle a
   bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
   base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
-  ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps. The lane mirrors and pair versions have no harness.
+  ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps.
+  For the lanes, the writes of other frames inside the window are outside the proof (messages,
+  decisions and risk results of a second open frame, closed writes and verdicts on other ids), as
+  are host commands, halts, MIRROR_RESET and refresh records. A refresh writes its leg's committed
+  slot by design, so a bad verdict on its frame leaves the new instrument's committed prices
+  behind.
 * A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
   before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
   invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC
