@@ -1153,13 +1153,13 @@ the proof covers, so a proof with cut points also holds for the real design.
      - 2 s (smtbmc, yices)
    * - ``lane_rollback``
      - After a bad verdict on a frame in cycle V, every pair of a lane has from V+1 the committed
-       and speculative versions it had before the frame's first write, and every leg mirror entry
-       has its pointer, flag and open writer as before and reads as before (view and committed
-       copy)
+       and speculative versions it had before the frame's first write, with the window's risk
+       results, host commands, halts and timeout scan applied, and every leg mirror entry has its
+       pointer, flag and open writer as before and reads as before (view and committed copy)
      - ``tbt_pair_lane_mirror`` and ``tbt_pair_lane_fsm`` with the mirror RAM (2 pairs in one
        lane)
      - 2 steps
-     - 28 s (smtbmc, bitwuzla)
+     - 31 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
@@ -1168,7 +1168,7 @@ through ``read_slang``. ``risk_order_pass`` has one output for all its assertion
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
 followed the machine's load, and one run of the whole target in CI timed out at 900 s.
-``lane_rollback`` came later, and its time and the 7 s of its cover run were measured with
+``lane_rollback`` came later, and its time and the 9 s of its cover run were measured with
 ``make formal FORMAL=lane_rollback FORMAL_JOBS=1`` on a shared machine. With yices in place of
 bitwuzla its induction step took about three minutes.
 
@@ -1273,27 +1273,28 @@ into cycle 9 as ``tbt_pair_lane`` does, with the row's pointers and flags after 
 and the row-written flags, and the instrument is one of 4. Everything the lane computes between the
 merge and the decision is left out: the decision's context (``ctx_s12``, its mask included), the
 compares and report of z, the pre-checks, the channel status and the cooldown and timeout values
-are free inputs, so any decision may be taken. Outside the window risk results, host commands and
-halts are free as well, and in every cycle the good and bad masks share no bit.
+are free inputs, so any decision may be taken. Risk results, host commands and halts are free as
+well, and the good and bad masks share no bit.
 
-The harness opens a window at a cycle the solver picks with no message in cycle 9, no host command
-on its way and no mirror flag or version naming the frame's id (F). It records every pair's
-versions and every mirror leg's pointer, flag, writer, view and committed copy as a read would see
-them. Up to the first bad verdict on F (V) the other frames are quiet. Every message taken is an
-open message of F that is not a refresh and does not go to a leg that another frame holds open,
-every decision and every risk result has F in its mask, no good verdict comes and no bad one other
-than F's, and the host and the order builder send no command, halt or MIRROR_RESET. PARITY_INJECT
-of the mirror stays free, because it only marks the message's own write. The timeout scan goes on,
-and since it clears deadlines and halts pairs in every version whatever its frame, the recorded
-versions take its changes too. In V+1 the harness checks that every pair has its recorded versions
+The harness opens a window at a cycle the solver picks with no message in cycle 9 and no mirror
+flag or version naming the frame's id (F). It records every pair's versions and every mirror leg's
+pointer, flag, writer, view and committed copy as a read would see them. Up to the first bad
+verdict on F (V) the other frames write nothing. Every message taken is an open message of F that
+is not a refresh and does not go to a leg that another frame holds open, every decision has F in
+its mask, no good verdict comes and no bad one other than F's, and the host sends no MIRROR_RESET.
+PARITY_INJECT of the mirror stays free, because it only marks the message's own write. Risk
+results, host commands, halts and the timeout scan go on. The specification writes each of them
+into every version it reaches from that version's own value, whatever its frame, so the harness
+applies them to the recorded versions by the same rules (a risk result only to the versions that
+hold its action), and a halt given while F is open must stay through the rollback. In V+1 the harness checks that every pair has its recorded versions
 (count, masks and values, deadlines included), that every leg has its recorded pointer, flag and
 writer and reads as before, and that no mirror write is in flight, so the next message reads that
 state. It proves with the property that the versions are well formed (at most two speculative
 ones, none with an empty mask, the two never equal), that in the window the recorded versions keep
 their place and every newer one holds F, that a leg F holds open was not flagged before and every
 other leg is unchanged, and that the word a merge starts from is the row as it stands. The cover
-proof ``lane_rollback_cover`` reaches V+1 after F added a version and after F held a mirror leg
-open.
+proof ``lane_rollback_cover`` reaches V+1 after F added a version, after F held a mirror leg open,
+and after a host command or halt reached a pair with a version of F.
 
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
@@ -1329,11 +1330,10 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
   base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
   ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps.
-  For the lanes, the writes of other frames inside the window are outside the proof (messages,
-  decisions and risk results of a second open frame, closed writes and verdicts on other ids), as
-  are host commands, halts, MIRROR_RESET and refresh records. A refresh writes its leg's committed
-  slot by design, so a bad verdict on its frame leaves the new instrument's committed prices
-  behind.
+  For the lanes, the writes of other frames inside the window are outside the proof (the messages
+  and decisions of a second open frame, closed writes and verdicts on other ids), as are
+  MIRROR_RESET and refresh records. A refresh writes its leg's committed slot by design, so a bad verdict on
+  its frame leaves the new instrument's committed prices behind.
 * A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
   before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
   invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC

@@ -307,13 +307,12 @@ module tbt_pair_lane_rollback_fv
     end
   end
 
-  // Bad frame window. It opens at a cycle the solver picks with no message in cycle 9, no host
-  // command on its way and nothing in the mirror or the versions naming the frame's id, and
-  // closes at the first bad verdict on that id (V). The state is checked in V+1. In the window
-  // every message taken is an open message of the frame, never a refresh, and never on a leg
-  // that another frame holds open. Every decision and every risk result depends on the frame,
-  // there is no good verdict and no bad one other than the frame's, and the host and the order
-  // builder send no command, halt or mirror reset.
+  // Bad frame window. It opens at a cycle the solver picks with no message in cycle 9 and nothing
+  // in the mirror or the versions naming the frame's id, and closes at the first bad verdict on
+  // that id (V). The state is checked in V+1. In the window every message taken is an open
+  // message of the frame, never a refresh, and never on a leg that another frame holds open.
+  // Every decision depends on the frame, there is no good verdict and no bad one other than the
+  // frame's, and the host sends no mirror reset.
   typedef enum logic [1:0] {
     ROLL_IDLE,
     ROLL_OPEN,
@@ -352,8 +351,7 @@ module tbt_pair_lane_rollback_fv
     end
   end
 
-  assign opening = roll_q == ROLL_IDLE && frame_open && !valid_s1 && !u_fsm.host_cmd_q.valid
-      && !frame_named;
+  assign opening = roll_q == ROLL_IDLE && frame_open && !valid_s1 && !frame_named;
   assign in_window = opening || roll_q == ROLL_OPEN;
   assign epoch = opening ? frame_epoch : epoch_q;
 
@@ -365,13 +363,41 @@ module tbt_pair_lane_rollback_fv
               || (book_lane_msg.open && book_lane_msg.epoch == epoch && !book_lane_msg.refresh
                   && (!msg_leg_flag || msg_leg_writer == epoch)));
       assume (!ctx_s12.valid || ctx_s12.dep[epoch]);
-      assume (!risk_lane_result.valid || risk_lane_result.dep[epoch]);
-      assume (!host_cmd.valid && !ord_lane_halt_valid && !host_mirror_reset);
+      assume (!host_mirror_reset);
     end
   end
 
-  // Recorded state. The timeout scan clears expired deadlines and halts timed-out pairs in every
-  // version whatever its frame, so the recorded versions take the scan too.
+  // Recorded state. The timeout scan, risk results, host commands and halts write the versions
+  // whatever their frame, so the recorded versions take them too, by the specification's rules.
+  function automatic tbt_lane_versions_t recorded_next(input tbt_lane_versions_t versions,
+                                                       input int row);
+    tbt_lane_versions_t next;
+    next =
+        scan_versions(versions, 32'(u_fsm.scan_row) == row, u_fsm.scan_expired, u_fsm.scan_halts);
+    for (int k = 0; k < NUM_VERSIONS; k++) begin
+      if (k <= int'(next.count)) begin
+        if (u_fsm.update_hit[1] && u_fsm.risk_update.row == ROW_W'(row) && next.value[k].in_flight
+            && (u_fsm.risk_update.dep & ~next.mask[k]) == '0) begin
+          next.value[k] = apply_update(next.value[k], u_fsm.risk_update.op);
+        end
+        if (u_fsm.update_hit[2] && u_fsm.host_update.row == ROW_W'(row)) begin
+          if (writes_deadline(
+                  next.value[k].state, u_fsm.host_update.op.kind, u_fsm.host_update.op.state
+              )) begin
+            next.value[k] = apply_update(next.value[k], u_fsm.host_update.op);
+            next.value[k].deadline = u_fsm.host_deadline;
+          end else begin
+            next.value[k] = apply_update(next.value[k], u_fsm.host_update.op);
+          end
+        end
+        if (u_fsm.update_hit[3] && u_fsm.halt_update.row == ROW_W'(row)) begin
+          next.value[k].halt = 1'b1;
+        end
+      end
+    end
+    return next;
+  endfunction
+
   tbt_lane_versions_t before_ver[NUM_ROWS_P];
   logic [NUM_ROWS_P-1:0][1:0] before_committed;
   logic [NUM_ROWS_P-1:0][1:0] before_flag;
@@ -393,12 +419,7 @@ module tbt_pair_lane_rollback_fv
         before_entry     <= seen_committed;
       end
       for (int r = 0; r < NUM_ROWS_P; r++) begin
-        before_ver[r] <= scan_versions(
-            opening ? pair_ver[r] : before_ver[r],
-            32'(u_fsm.scan_row) == r,
-            u_fsm.scan_expired,
-            u_fsm.scan_halts
-        );
+        before_ver[r] <= recorded_next(opening ? pair_ver[r] : before_ver[r], r);
       end
       case (roll_q)
         ROLL_IDLE:
@@ -482,17 +503,24 @@ module tbt_pair_lane_rollback_fv
     end
   end
 
-  // The window reaches V+1 after the frame added a version, and after it held a mirror leg open
+  // The window reaches V+1 after the frame added a version, after it held a mirror leg open, and
+  // after a host command or halt reached a pair with a version of the frame
   logic added_q;
   logic held_q;
+  logic commanded_q;
   logic added_now;
   logic held_now;
+  logic commanded_now;
 
   always_comb begin
     added_now = 1'b0;
-    held_now  = 1'b0;
+    held_now = 1'b0;
+    commanded_now = 1'b0;
     for (int r = 0; r < NUM_ROWS_P; r++) begin
       added_now |= pair_ver[r].count > before_ver[r].count;
+      commanded_now |= pair_ver[r].count > before_ver[r].count
+          && ((u_fsm.update_hit[2] && u_fsm.host_update.row == ROW_W'(r))
+              || (u_fsm.update_hit[3] && u_fsm.halt_update.row == ROW_W'(r)));
       for (int leg = 0; leg < 2; leg++) begin
         held_now |= mirror_flag[r][leg] && mirror_writer[r][leg] == epoch_q;
       end
@@ -501,13 +529,15 @@ module tbt_pair_lane_rollback_fv
 
   always_ff @(posedge clk) begin
     added_q <= rst_n && roll_q == ROLL_OPEN && (added_q || added_now);
-    held_q  <= rst_n && roll_q == ROLL_OPEN && (held_q || held_now);
+    held_q <= rst_n && roll_q == ROLL_OPEN && (held_q || held_now);
+    commanded_q <= rst_n && roll_q == ROLL_OPEN && (commanded_q || commanded_now);
   end
 
   always_comb begin
     if (rst_n) begin
       version_rolled_back : cover (roll_q == ROLL_CHECK && added_q);
       mirror_rolled_back : cover (roll_q == ROLL_CHECK && held_q);
+      command_kept : cover (roll_q == ROLL_CHECK && commanded_q);
     end
   end
 
