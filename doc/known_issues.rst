@@ -29,8 +29,9 @@ Features not yet built
 - Two of the five formal properties are not proved in full, and a third only under an unproved
   rule. Delivery once and in order is proved to a depth of 10 cycles only, without gaps, host
   writes or wrap. State after a bad frame is proved for the book's rows, for the risk gate's
-  positions, slot rows, mirrors and buckets, and for the lanes' mirrors and pair versions while no
-  other frame writes, but the order builder's part (queue and ``snd_nxt``) does not close. The FCS
+  positions, slot rows, mirrors and buckets, and for the lanes' mirrors and pair versions without
+  MIRROR_RESET or refresh records, but the order builder's part (queue and ``snd_nxt``) does not
+  close. The FCS
   part of the frame end proof does not close, so the FCS is checked in simulation only. One pending
   action a pair is proved only under the lanes' rule, which has no proof of its own. The
   verification plan's Formal proofs section gives each one's state.
@@ -111,6 +112,11 @@ Weaknesses found by reasoning
   words, so a test of it sees the whole quote dropped and two EVT_PARITY events.
 - A host that commits a slot on a new instrument before clearing it on the old one leaves that pair
   marked until the new instrument is committed again.
+- A lane's MIRROR_RESET that meets a message of the row in the message's cycle 8 or 9 is lost, as
+  the pair lane section's meeting table gives it: the message writes back the word it read, so the
+  row stays valid with both legs from before the reset. When the message's frame then turns bad,
+  the rollback leaves that old word, not the reset row. A bounded run of the lane rollback harness
+  with resets let into its window shows the merge taking the old word.
 - The line arbiter can show a channel's gap for a single cycle, when a held ahead-frame is followed
   a cycle later by the expected frame's start. The lanes then hold back the decisions of exactly
   the next cycle on that channel's pairs (``tbt_pair_lane_gap``, checker assertions

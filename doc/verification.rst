@@ -1152,14 +1152,14 @@ the proof covers, so a proof with cut points also holds for the real design.
      - 3 steps
      - 2 s (smtbmc, yices)
    * - ``lane_rollback``
-     - After a bad verdict on a frame in cycle V, every pair of a lane has from V+1 the committed
-       and speculative versions it had before the frame's first write, with the window's risk
-       results, host commands, halts and timeout scan applied, and every leg mirror entry has its
-       pointer, flag and open writer as before and reads as before (view and committed copy)
+     - After a bad verdict on a frame in cycle V, every pair of a lane has from V+1 the versions
+       it would have had if the frame had written nothing, and every leg mirror entry reads as it
+       would have (view, committed copy, flag and open writer). The other frames, the host and
+       the order builder go on meanwhile.
      - ``tbt_pair_lane_mirror`` and ``tbt_pair_lane_fsm`` with the mirror RAM (2 pairs in one
        lane)
      - 2 steps
-     - 31 s (smtbmc, bitwuzla)
+     - 100 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
@@ -1168,9 +1168,9 @@ through ``read_slang``. ``risk_order_pass`` has one output for all its assertion
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
 followed the machine's load, and one run of the whole target in CI timed out at 900 s.
-``lane_rollback`` came later, and its time and the 9 s of its cover run were measured with
-``make formal FORMAL=lane_rollback FORMAL_JOBS=1`` on a shared machine. With yices in place of
-bitwuzla its induction step took about three minutes.
+``lane_rollback`` came later, and its time and the 15 s of its cover run were measured with
+``make formal FORMAL=lane_rollback FORMAL_JOBS=1`` on a shared machine. Its induction is quicker
+with bitwuzla than with yices, and ``abc pdr`` did not close it in 10 minutes.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -1277,24 +1277,28 @@ are free inputs, so any decision may be taken. Risk results, host commands and h
 well, and the good and bad masks share no bit.
 
 The harness opens a window at a cycle the solver picks with no message in cycle 9 and no mirror
-flag or version naming the frame's id (F). It records every pair's versions and every mirror leg's
-pointer, flag, writer, view and committed copy as a read would see them. Up to the first bad
-verdict on F (V) the other frames write nothing. Every message taken is an open message of F that
-is not a refresh and does not go to a leg that another frame holds open, every decision has F in
-its mask, no good verdict comes and no bad one other than F's, and the host sends no MIRROR_RESET.
-PARITY_INJECT of the mirror stays free, because it only marks the message's own write. Risk
-results, host commands, halts and the timeout scan go on. The specification writes each of them
-into every version it reaches from that version's own value, whatever its frame, so the harness
-applies them to the recorded versions by the same rules (a risk result only to the versions that
-hold its action), and a halt given while F is open must stay through the rollback. In V+1 the harness checks that every pair has its recorded versions
-(count, masks and values, deadlines included), that every leg has its recorded pointer, flag and
-writer and reads as before, and that no mirror write is in flight, so the next message reads that
-state. It proves with the property that the versions are well formed (at most two speculative
-ones, none with an empty mask, the two never equal), that in the window the recorded versions keep
-their place and every newer one holds F, that a leg F holds open was not flagged before and every
-other leg is unchanged, and that the word a merge starts from is the row as it stands. The cover
-proof ``lane_rollback_cover`` reaches V+1 after F added a version, after F held a mirror leg open,
-and after a host command or halt reached a pair with a version of F.
+flag or version naming the frame's id (F), and closes it at the first bad verdict on F (V). It
+records every pair's versions and every mirror leg's view, committed copy, flag and open writer as
+a read would see them. To that record it applies every write of the window except F's, by the
+rules of the pair lane section: each message's write unless the message is open in F, each
+decision unless its mask holds F, the verdicts on other ids, and the risk results, host commands,
+halts and timeout scan, which reach every version from its own value. A decision that read a
+version of F holds F in its mask, so it goes with F, as the specification says. The verdict, the
+decision's version rule and the mirror rules are written out in the harness apart from the RTL's,
+and only the operations on one version (``apply_update`` and ``scan_versions`` of the lane's
+package) are shared. In the window F gets no good verdict, no refresh record is taken, F's
+messages go to no leg that another frame holds open, and the host sends no MIRROR_RESET.
+PARITY_INJECT of the mirror stays free, because it only marks the message's own write.
+
+In V+1 the harness checks that every pair's versions equal the record (count, masks and values,
+deadlines included) and that every leg reads as the record (view, committed copy, flag and, while
+the flag is set, writer). It proves with the property that the versions are well formed (at most
+two speculative ones, none with an empty mask, the two never equal), that in the window the
+record's versions are the pair's oldest and every newer one holds F, that only the legs F holds
+open differ from the record and those only in their view, and that the word a merge starts from is
+the row as it stands. The cover proof ``lane_rollback_cover`` reaches V+1 after F added a version,
+after F held a mirror leg open, after a host command or halt reached a pair with a version of F,
+and after a decision and a mirror write of another frame in the window.
 
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
@@ -1316,7 +1320,7 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   the proof.
 * State after a bad frame equal to the state before it is proved for the book rows
   (``book_rollback``), the risk gate's tables and buckets (``risk_rollback``) and the lanes'
-  mirrors and pair versions (``lane_rollback``) only, the last while no other frame writes. The order
+  mirrors and pair versions (``lane_rollback``) only. The order
   builder's part (queue and ``snd_nxt``, ``order_rollback``) has a harness that opens a window at
   a cycle the solver picks with the queue empty, lets only the frame's orders in (from lanes 0 and
   1, the only lanes that act at 2 pairs), and checks two cycles after the frame's bad verdict that
@@ -1330,10 +1334,10 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
   base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
   ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps.
-  For the lanes, the writes of other frames inside the window are outside the proof (the messages
-  and decisions of a second open frame, closed writes and verdicts on other ids), as are
-  MIRROR_RESET and refresh records. A refresh writes its leg's committed slot by design, so a bad verdict on
-  its frame leaves the new instrument's committed prices behind.
+  For the lanes, MIRROR_RESET and refresh records inside the window are outside the proof. A
+  refresh writes its leg's committed slot by design, so a bad verdict on its frame leaves the new
+  instrument's committed prices behind. A MIRROR_RESET that meets a message of its row in the
+  message's cycle 8 or 9 is lost to the message's write (see Known issues).
 * A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
   before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
   invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC

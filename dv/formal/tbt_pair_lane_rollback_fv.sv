@@ -265,9 +265,9 @@ module tbt_pair_lane_rollback_fv
 
   // Mirror entries as a read sees them. The RAM already holds every earlier write, and a row
   // never written reads as zero.
-  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] seen_view;
-  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] seen_committed;
-  tbt_lane_mirror_t [NUM_ROWS_P-1:0] seen_word;
+  tbt_lane_leg_t    [NUM_ROWS_P-1:0][1:0] seen_view;
+  tbt_lane_leg_t    [NUM_ROWS_P-1:0][1:0] seen_committed;
+  tbt_lane_mirror_t [NUM_ROWS_P-1:0]      seen_word;
 
   always_comb begin
     for (int r = 0; r < NUM_ROWS_P; r++) begin
@@ -308,25 +308,23 @@ module tbt_pair_lane_rollback_fv
   end
 
   // Bad frame window. It opens at a cycle the solver picks with no message in cycle 9 and nothing
-  // in the mirror or the versions naming the frame's id, and closes at the first bad verdict on
-  // that id (V). The state is checked in V+1. In the window every message taken is an open
-  // message of the frame, never a refresh, and never on a leg that another frame holds open.
-  // Every decision depends on the frame, there is no good verdict and no bad one other than the
-  // frame's, and the host sends no mirror reset.
+  // in the mirror or the versions naming the frame's id (F), and closes at the first bad verdict
+  // on F (V). The state is checked in V+1. In the window no refresh is taken, F gets no good
+  // verdict, F's messages never go to a leg that another frame holds open, and the host resets
+  // no mirror row. Other frames, the rest of the host window and the order builder go on.
   typedef enum logic [1:0] {
     ROLL_IDLE,
     ROLL_OPEN,
     ROLL_CHECK
   } roll_e;
 
-  roll_e roll_q;
-  logic [EPOCH_W-1:0] epoch_q;
-  logic opening;
-  logic in_window;
-  logic [EPOCH_W-1:0] epoch;
-  logic frame_named;
-  logic msg_leg_flag;
-  logic [EPOCH_W-1:0] msg_leg_writer;
+  roll_e               roll_q;
+  logic  [EPOCH_W-1:0] epoch_q;
+  logic                opening;
+  logic                in_window;
+  logic  [EPOCH_W-1:0] epoch;
+  logic                frame_named;
+  logic                frame_write;
 
   always_comb begin
     frame_named = 1'b0;
@@ -340,40 +338,88 @@ module tbt_pair_lane_rollback_fv
     end
   end
 
-  always_comb begin
-    msg_leg_flag   = 1'b0;
-    msg_leg_writer = '0;
-    for (int r = 0; r < NUM_ROWS_P; r++) begin
-      if (msg_row == ROW_ADDR_W'(r)) begin
-        msg_leg_flag   = mirror_flag[r][book_lane_msg.slot.leg];
-        msg_leg_writer = mirror_writer[r][book_lane_msg.slot.leg];
-      end
-    end
-  end
-
   assign opening = roll_q == ROLL_IDLE && frame_open && !valid_s1 && !frame_named;
   assign in_window = opening || roll_q == ROLL_OPEN;
   assign epoch = opening ? frame_epoch : epoch_q;
+  assign frame_write = valid_s1 && open_s1 && msg_s1.epoch == epoch;
 
   always_comb begin
     if (rst_n && in_window) begin
-      assume (arb_all_verdict.good == '0);
-      assume ((arb_all_verdict.bad & ~epoch_bit(epoch)) == '0);
-      assume (!msg_take
-              || (book_lane_msg.open && book_lane_msg.epoch == epoch && !book_lane_msg.refresh
-                  && (!msg_leg_flag || msg_leg_writer == epoch)));
-      assume (!ctx_s12.valid || ctx_s12.dep[epoch]);
+      assume (!arb_all_verdict.good[epoch]);
+      assume (!msg_take || !book_lane_msg.refresh);
+      assume (!frame_write || !flag_now_s1[msg_s1.slot.leg] || writer_s1[msg_s1.slot.leg] == epoch);
       assume (!host_mirror_reset);
     end
   end
 
-  // Recorded state. The timeout scan, risk results, host commands and halts write the versions
-  // whatever their frame, so the recorded versions take them too, by the specification's rules.
+  // Recorded state: the mirror and the versions as they would be had F written nothing. Every
+  // other write is applied to it. The verdict, decision and mirror rules are written out here
+  // apart from the RTL's, and only the operations on one version are the package's. A decision
+  // is F's when its mask holds F, and a message's write when the message is open in F.
+  typedef struct packed {
+    tbt_lane_leg_t      view;
+    tbt_lane_leg_t      entry;
+    logic               flag;
+    logic [EPOCH_W-1:0] writer;
+  } record_leg_t;
+
+  function automatic tbt_lane_versions_t verdict_rule(input tbt_lane_versions_t versions,
+                                                      input tbt_verdict_t verdict);
+    tbt_lane_versions_t next;
+    next = versions;
+    if (next.count >= 2'd1 && (next.mask[1] & verdict.bad) != '0) begin
+      next.count = 2'd0;
+    end else if (next.count == 2'd2 && (next.mask[2] & verdict.bad) != '0) begin
+      next.count = 2'd1;
+    end
+    next.mask[1] = next.mask[1] & ~verdict.good;
+    next.mask[2] = next.mask[2] & ~verdict.good;
+    if (next.count == 2'd2 && next.mask[2] == '0) begin
+      next.value[0] = next.value[2];
+      next.count = 2'd0;
+    end else if (next.count >= 2'd1 && next.mask[1] == '0) begin
+      next.value[0] = next.value[1];
+      next.value[1] = next.value[2];
+      next.mask[1] = next.mask[2];
+      next.count = next.count - 2'd1;
+    end else if (next.count == 2'd2 && next.mask[1] == next.mask[2]) begin
+      next.value[1] = next.value[2];
+      next.count = 2'd1;
+    end
+    next.mask[0] = '0;
+    return next;
+  endfunction
+
   function automatic tbt_lane_versions_t recorded_next(input tbt_lane_versions_t versions,
                                                        input int row);
-    tbt_lane_versions_t next;
-    next =
-        scan_versions(versions, 32'(u_fsm.scan_row) == row, u_fsm.scan_expired, u_fsm.scan_halts);
+    tbt_lane_versions_t       next;
+    tbt_lane_update_t         decision;
+    logic               [1:0] newest;
+    decision = u_fsm.decision_update;
+    next = verdict_rule(
+        scan_versions(
+            versions, 32'(u_fsm.scan_row) == row, u_fsm.scan_expired, u_fsm.scan_halts
+        ),
+        arb_all_verdict
+    );
+    newest = next.count;
+    if (u_fsm.update_hit[0] && decision.row == ROW_W'(row) && !decision.dep[epoch]) begin
+      if (decision.dep == version_mask(next.mask, newest)) begin
+        for (int k = 0; k < NUM_VERSIONS; k++) begin
+          if (k == int'(newest)) begin
+            next.value[k] = apply_update(next.value[k], decision.op);
+          end
+        end
+      end else if (newest != 2'd2) begin
+        for (int k = 1; k < NUM_VERSIONS; k++) begin
+          if (k == int'(newest) + 1) begin
+            next.value[k] = apply_update(version_value(next.value, newest), decision.op);
+            next.mask[k]  = decision.dep;
+          end
+        end
+        next.count = newest + 2'd1;
+      end
+    end
     for (int k = 0; k < NUM_VERSIONS; k++) begin
       if (k <= int'(next.count)) begin
         if (u_fsm.update_hit[1] && u_fsm.risk_update.row == ROW_W'(row) && next.value[k].in_flight
@@ -381,14 +427,7 @@ module tbt_pair_lane_rollback_fv
           next.value[k] = apply_update(next.value[k], u_fsm.risk_update.op);
         end
         if (u_fsm.update_hit[2] && u_fsm.host_update.row == ROW_W'(row)) begin
-          if (writes_deadline(
-                  next.value[k].state, u_fsm.host_update.op.kind, u_fsm.host_update.op.state
-              )) begin
-            next.value[k] = apply_update(next.value[k], u_fsm.host_update.op);
-            next.value[k].deadline = u_fsm.host_deadline;
-          end else begin
-            next.value[k] = apply_update(next.value[k], u_fsm.host_update.op);
-          end
+          next.value[k] = apply_update(next.value[k], u_fsm.host_update.op);
         end
         if (u_fsm.update_hit[3] && u_fsm.halt_update.row == ROW_W'(row)) begin
           next.value[k].halt = 1'b1;
@@ -398,12 +437,54 @@ module tbt_pair_lane_rollback_fv
     return next;
   endfunction
 
-  tbt_lane_versions_t before_ver[NUM_ROWS_P];
-  logic [NUM_ROWS_P-1:0][1:0] before_committed;
-  logic [NUM_ROWS_P-1:0][1:0] before_flag;
-  logic [NUM_ROWS_P-1:0][1:0][EPOCH_W-1:0] before_writer;
-  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] before_view;
-  tbt_lane_leg_t [NUM_ROWS_P-1:0][1:0] before_entry;
+  function automatic record_leg_t record_leg_next(input record_leg_t leg_state, input logic written,
+                                                  input logic reset);
+    record_leg_t next;
+    next = leg_state;
+    if (next.flag && arb_all_verdict.good[next.writer]) begin
+      next.entry = next.view;
+      next.flag  = 1'b0;
+    end else if (next.flag && arb_all_verdict.bad[next.writer]) begin
+      next.view = next.entry;
+      next.flag = 1'b0;
+    end
+    if (written && u_mirror.write_open_s1) begin
+      next.view   = u_mirror.u_merge.own_leg;
+      next.flag   = 1'b1;
+      next.writer = msg_s1.epoch;
+    end else if (written) begin
+      next.view  = u_mirror.u_merge.own_leg;
+      next.entry = u_mirror.u_merge.own_leg;
+    end
+    if (reset) begin
+      next.view  = '0;
+      next.entry = '0;
+    end
+    return next;
+  endfunction
+
+  // A writer id counts only while its flag is set
+  function automatic logic same_leg(input record_leg_t seen, input record_leg_t recorded);
+    return seen.view == recorded.view && seen.entry == recorded.entry
+        && seen.flag == recorded.flag && (!seen.flag || seen.writer == recorded.writer);
+  endfunction
+
+  tbt_lane_versions_t                       before_ver [NUM_ROWS_P];
+  record_leg_t        [NUM_ROWS_P-1:0][1:0] before_leg;
+  record_leg_t        [NUM_ROWS_P-1:0][1:0] seen_leg;
+
+  always_comb begin
+    for (int r = 0; r < NUM_ROWS_P; r++) begin
+      for (int leg = 0; leg < 2; leg++) begin
+        seen_leg[r][leg] = '{
+            view: seen_view[r][leg],
+            entry: seen_committed[r][leg],
+            flag: mirror_flag[r][leg],
+            writer: mirror_writer[r][leg]
+        };
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -411,15 +492,19 @@ module tbt_pair_lane_rollback_fv
       epoch_q <= '0;
     end else begin
       if (opening) begin
-        epoch_q          <= frame_epoch;
-        before_committed <= mirror_committed;
-        before_flag      <= mirror_flag;
-        before_writer    <= mirror_writer;
-        before_view      <= seen_view;
-        before_entry     <= seen_committed;
+        epoch_q <= frame_epoch;
       end
       for (int r = 0; r < NUM_ROWS_P; r++) begin
+        logic row_write;
+        row_write = mirror_write && row_hit_s1[r];
         before_ver[r] <= recorded_next(opening ? pair_ver[r] : before_ver[r], r);
+        for (int leg = 0; leg < 2; leg++) begin
+          before_leg[r][leg] <= record_leg_next(
+              opening ? seen_leg[r][leg] : before_leg[r][leg],
+              row_write && msg_s1.slot.leg == tbt_leg_e'(leg) && !frame_write,
+              host_mirror_reset && ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r) && !row_write
+          );
+        end
       end
       case (roll_q)
         ROLL_IDLE:
@@ -430,8 +515,8 @@ module tbt_pair_lane_rollback_fv
     end
   end
 
-  // In the window the versions recorded keep their place and value, every newer one depends on
-  // the frame, and the mirror changes only in the speculative slots of legs the frame holds open
+  // In the window the recorded versions are the oldest ones and every newer one holds F, and
+  // only the legs F holds open differ from the record, in their view alone
   for (genvar r = 0; r < NUM_ROWS_P; r++) begin : g_row
     always_comb begin
       if (rst_n && roll_q == ROLL_OPEN) begin
@@ -468,49 +553,37 @@ module tbt_pair_lane_rollback_fv
 
       always_comb begin
         if (rst_n && roll_q == ROLL_OPEN) begin
-          window_pointer : assert (mirror_committed[r][leg] == before_committed[r][leg]);
-          window_entry : assert (seen_committed[r][leg] == before_entry[r][leg]);
-          window_recorded :
-          assert (before_flag[r][leg] || before_view[r][leg] == before_entry[r][leg]);
-          window_frame_leg : assert (!frame_leg || !before_flag[r][leg]);
-          window_other_leg :
-          assert (frame_leg
-                  || (mirror_flag[r][leg] == before_flag[r][leg]
-                      && (!mirror_flag[r][leg] || mirror_writer[r][leg] == before_writer[r][leg])
-                      && seen_view[r][leg] == before_view[r][leg]));
+          window_frame_leg :
+          assert (!frame_leg
+                  || (!before_leg[r][leg].flag && before_leg[r][leg].view == before_leg[r][leg].entry
+                      && seen_committed[r][leg] == before_leg[r][leg].entry));
+          window_other_leg : assert (frame_leg || same_leg(seen_leg[r][leg], before_leg[r][leg]));
         end
         if (rst_n && roll_q == ROLL_CHECK) begin
-          after_pointer : assert (mirror_committed[r][leg] == before_committed[r][leg]);
-          after_flag :
-          assert (mirror_flag[r][leg] == before_flag[r][leg]
-                  && (!mirror_flag[r][leg] || mirror_writer[r][leg] == before_writer[r][leg]));
-          after_view : assert (seen_view[r][leg] == before_view[r][leg]);
-          after_entry : assert (seen_committed[r][leg] == before_entry[r][leg]);
+          after_leg : assert (same_leg(seen_leg[r][leg], before_leg[r][leg]));
         end
       end
     end
   end
 
-  // The message in the merge is the frame's, and its word is the row as it stands
+  // A merge starts from the row as it stands
   always_comb begin
-    if (rst_n && roll_q == ROLL_OPEN && valid_s1) begin
-      window_merge :
-      assert (open_s1 && msg_s1.epoch == epoch_q && !refresh_s1
-              && u_mirror.word_s1 == seen_word[u_mirror.row_s1]);
-    end
-    if (rst_n && roll_q == ROLL_CHECK) begin
-      after_idle : assert (!valid_s1 && !u_mirror.mirror_valid_s2);
+    if (rst_n && (roll_q == ROLL_OPEN || roll_q == ROLL_CHECK) && valid_s1) begin
+      window_merge : assert (!refresh_s1 && u_mirror.word_s1 == seen_word[u_mirror.row_s1]);
     end
   end
 
-  // The window reaches V+1 after the frame added a version, after it held a mirror leg open, and
-  // after a host command or halt reached a pair with a version of the frame
+  // The window reaches V+1 after F added a version, after F held a mirror leg open, after a host
+  // command or halt reached a pair with a version of F, and after another frame's decision and
+  // mirror write
   logic added_q;
   logic held_q;
   logic commanded_q;
+  logic others_q;
   logic added_now;
   logic held_now;
   logic commanded_now;
+  logic others_now;
 
   always_comb begin
     added_now = 1'b0;
@@ -525,12 +598,15 @@ module tbt_pair_lane_rollback_fv
         held_now |= mirror_flag[r][leg] && mirror_writer[r][leg] == epoch_q;
       end
     end
+    others_now = u_fsm.update_hit[0] && !u_fsm.decision_update.dep[epoch_q] && mirror_write
+        && !frame_write;
   end
 
   always_ff @(posedge clk) begin
     added_q <= rst_n && roll_q == ROLL_OPEN && (added_q || added_now);
     held_q <= rst_n && roll_q == ROLL_OPEN && (held_q || held_now);
     commanded_q <= rst_n && roll_q == ROLL_OPEN && (commanded_q || commanded_now);
+    others_q <= rst_n && roll_q == ROLL_OPEN && (others_q || others_now);
   end
 
   always_comb begin
@@ -538,6 +614,7 @@ module tbt_pair_lane_rollback_fv
       version_rolled_back : cover (roll_q == ROLL_CHECK && added_q);
       mirror_rolled_back : cover (roll_q == ROLL_CHECK && held_q);
       command_kept : cover (roll_q == ROLL_CHECK && commanded_q);
+      others_kept : cover (roll_q == ROLL_CHECK && added_q && held_q && others_q);
     end
   end
 
