@@ -30,8 +30,7 @@ Features not yet built
   rule. Delivery once and in order is proved to a depth of 10 cycles only, without gaps, host
   writes or wrap. State after a bad frame is proved for the book's rows, for the risk gate's
   positions, slot rows, mirrors and buckets, and for the lanes' mirrors and pair versions without
-  MIRROR_RESET or refresh records, but the order builder's part (queue and ``snd_nxt``) does not
-  close. The FCS
+  MIRROR_RESET, but the order builder's part (queue and ``snd_nxt``) does not close. The FCS
   part of the frame end proof does not close, so the FCS is checked in simulation only. One pending
   action a pair is proved only under the lanes' rule, which has no proof of its own. The
   verification plan's Formal proofs section gives each one's state.

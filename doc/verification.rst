@@ -1159,7 +1159,7 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_pair_lane_mirror`` and ``tbt_pair_lane_fsm`` with the mirror RAM (2 pairs in one
        lane)
      - 2 steps
-     - 100 s (smtbmc, bitwuzla)
+     - 108 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
@@ -1168,7 +1168,7 @@ through ``read_slang``. ``risk_order_pass`` has one output for all its assertion
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
 followed the machine's load, and one run of the whole target in CI timed out at 900 s.
-``lane_rollback`` came later, and its time and the 15 s of its cover run were measured with
+``lane_rollback`` came later, and its time and the 17 s of its cover run were measured with
 ``make formal FORMAL=lane_rollback FORMAL_JOBS=1`` on a shared machine. Its induction is quicker
 with bitwuzla than with yices, and ``abc pdr`` did not close it in 10 minutes.
 
@@ -1286,9 +1286,11 @@ halts and timeout scan, which reach every version from its own value. A decision
 version of F holds F in its mask, so it goes with F, as the specification says. The verdict, the
 decision's version rule and the mirror rules are written out in the harness apart from the RTL's,
 and only the operations on one version (``apply_update`` and ``scan_versions`` of the lane's
-package) are shared. In the window F gets no good verdict, no refresh record is taken, F's
-messages go to no leg that another frame holds open, and the host sends no MIRROR_RESET.
-PARITY_INJECT of the mirror stays free, because it only marks the message's own write.
+package) are shared. A refresh record of F still writes the committed top it carries into its
+leg's committed slot, which the rollback keeps by design, so the record takes that part of it. In
+the window F gets no good verdict, F's messages go to no leg that another frame holds open, and
+the host sends no MIRROR_RESET. PARITY_INJECT of the mirror stays free, because it only marks the
+message's own write.
 
 In V+1 the harness checks that every pair's versions equal the record (count, masks and values,
 deadlines included) and that every leg reads as the record (view, committed copy, flag and, while
@@ -1298,7 +1300,8 @@ record's versions are the pair's oldest and every newer one holds F, that only t
 open differ from the record and those only in their view, and that the word a merge starts from is
 the row as it stands. The cover proof ``lane_rollback_cover`` reaches V+1 after F added a version,
 after F held a mirror leg open, after a host command or halt reached a pair with a version of F,
-and after a decision and a mirror write of another frame in the window.
+after a decision and a mirror write of another frame in the window, and after a refresh record of
+F.
 
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
@@ -1334,10 +1337,9 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
   base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
   ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps.
-  For the lanes, MIRROR_RESET and refresh records inside the window are outside the proof. A
-  refresh writes its leg's committed slot by design, so a bad verdict on its frame leaves the new
-  instrument's committed prices behind. A MIRROR_RESET that meets a message of its row in the
-  message's cycle 8 or 9 is lost to the message's write (see Known issues).
+  For the lanes, MIRROR_RESET inside the window is outside the proof, because a MIRROR_RESET
+  that meets a message of its row in the message's cycle 8 or 9 is lost to the message's write
+  (see Known issues).
 * A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
   before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
   invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC

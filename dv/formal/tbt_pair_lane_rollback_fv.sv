@@ -309,9 +309,9 @@ module tbt_pair_lane_rollback_fv
 
   // Bad frame window. It opens at a cycle the solver picks with no message in cycle 9 and nothing
   // in the mirror or the versions naming the frame's id (F), and closes at the first bad verdict
-  // on F (V). The state is checked in V+1. In the window no refresh is taken, F gets no good
-  // verdict, F's messages never go to a leg that another frame holds open, and the host resets
-  // no mirror row. Other frames, the rest of the host window and the order builder go on.
+  // on F (V). The state is checked in V+1. In the window F gets no good verdict, F's messages
+  // never go to a leg that another frame holds open, and the host resets no mirror row. Other
+  // frames, the rest of the host window and the order builder go on.
   typedef enum logic [1:0] {
     ROLL_IDLE,
     ROLL_OPEN,
@@ -346,7 +346,6 @@ module tbt_pair_lane_rollback_fv
   always_comb begin
     if (rst_n && in_window) begin
       assume (!arb_all_verdict.good[epoch]);
-      assume (!msg_take || !book_lane_msg.refresh);
       assume (!frame_write || !flag_now_s1[msg_s1.slot.leg] || writer_s1[msg_s1.slot.leg] == epoch);
       assume (!host_mirror_reset);
     end
@@ -355,7 +354,8 @@ module tbt_pair_lane_rollback_fv
   // Recorded state: the mirror and the versions as they would be had F written nothing. Every
   // other write is applied to it. The verdict, decision and mirror rules are written out here
   // apart from the RTL's, and only the operations on one version are the package's. A decision
-  // is F's when its mask holds F, and a message's write when the message is open in F.
+  // is F's when its mask holds F, and a message's write when the message is open in F. A refresh
+  // record of F still writes the committed top it carries, which the rollback keeps.
   typedef struct packed {
     tbt_lane_leg_t      view;
     tbt_lane_leg_t      entry;
@@ -448,10 +448,16 @@ module tbt_pair_lane_rollback_fv
       next.view = next.entry;
       next.flag = 1'b0;
     end
-    if (written && u_mirror.write_open_s1) begin
+    if (written && frame_write && u_mirror.write_open_s1) begin
+      next.view  = u_mirror.u_merge.own_committed_leg;
+      next.entry = u_mirror.u_merge.own_committed_leg;
+    end else if (written && u_mirror.write_open_s1) begin
       next.view   = u_mirror.u_merge.own_leg;
       next.flag   = 1'b1;
       next.writer = msg_s1.epoch;
+      if (refresh_s1) begin
+        next.entry = u_mirror.u_merge.own_committed_leg;
+      end
     end else if (written) begin
       next.view  = u_mirror.u_merge.own_leg;
       next.entry = u_mirror.u_merge.own_leg;
@@ -501,7 +507,7 @@ module tbt_pair_lane_rollback_fv
         for (int leg = 0; leg < 2; leg++) begin
           before_leg[r][leg] <= record_leg_next(
               opening ? seen_leg[r][leg] : before_leg[r][leg],
-              row_write && msg_s1.slot.leg == tbt_leg_e'(leg) && !frame_write,
+              row_write && msg_s1.slot.leg == tbt_leg_e'(leg) && (!frame_write || refresh_s1),
               host_mirror_reset && ROW_ADDR_W'(host_row) == ROW_ADDR_W'(r) && !row_write
           );
         end
@@ -569,17 +575,18 @@ module tbt_pair_lane_rollback_fv
   // A merge starts from the row as it stands
   always_comb begin
     if (rst_n && (roll_q == ROLL_OPEN || roll_q == ROLL_CHECK) && valid_s1) begin
-      window_merge : assert (!refresh_s1 && u_mirror.word_s1 == seen_word[u_mirror.row_s1]);
+      window_merge : assert (u_mirror.word_s1 == seen_word[u_mirror.row_s1]);
     end
   end
 
   // The window reaches V+1 after F added a version, after F held a mirror leg open, after a host
-  // command or halt reached a pair with a version of F, and after another frame's decision and
-  // mirror write
+  // command or halt reached a pair with a version of F, after another frame's decision and
+  // mirror write, and after a refresh record of F
   logic added_q;
   logic held_q;
   logic commanded_q;
   logic others_q;
+  logic refreshed_q;
   logic added_now;
   logic held_now;
   logic commanded_now;
@@ -607,6 +614,8 @@ module tbt_pair_lane_rollback_fv
     held_q <= rst_n && roll_q == ROLL_OPEN && (held_q || held_now);
     commanded_q <= rst_n && roll_q == ROLL_OPEN && (commanded_q || commanded_now);
     others_q <= rst_n && roll_q == ROLL_OPEN && (others_q || others_now);
+    refreshed_q <= rst_n && roll_q == ROLL_OPEN
+        && (refreshed_q || (mirror_write && frame_write && refresh_s1 && u_mirror.write_open_s1));
   end
 
   always_comb begin
@@ -615,6 +624,7 @@ module tbt_pair_lane_rollback_fv
       mirror_rolled_back : cover (roll_q == ROLL_CHECK && held_q);
       command_kept : cover (roll_q == ROLL_CHECK && commanded_q);
       others_kept : cover (roll_q == ROLL_CHECK && added_q && held_q && others_q);
+      refresh_kept : cover (roll_q == ROLL_CHECK && refreshed_q);
     end
   end
 
