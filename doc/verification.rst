@@ -1272,8 +1272,8 @@ lane is built with two rows, so both pairs of the proof size sit in it. The harn
 into cycle 9 as ``tbt_pair_lane`` does, with the row's pointers and flags after the cycle's verdict
 and the row-written flags, and the instrument is one of 4. Everything the lane computes between the
 merge and the decision is left out: the decision's context (``ctx_s12``, its mask included), the
-compares and report of z, the pre-checks, the channel status and the cooldown and timeout values
-are free inputs, so any decision may be taken. Risk results, host commands and halts are free as
+compares and report of z, the pre-checks, the remap mark, the channel status and the cooldown and
+timeout values are free inputs, so any decision may be taken. Risk results, host commands and halts are free as
 well, and the good and bad masks share no bit.
 
 The harness opens a window at a cycle the solver picks with no message in cycle 9 and no mirror
