@@ -31,7 +31,8 @@ Features not yet built
   writes or wrap. State after a bad frame is proved for the book's rows and for the risk gate's
   positions, slot rows, mirrors and buckets, but the order builder's part (queue and ``snd_nxt``)
   does not close and the lanes' mirrors and pair versions have no harness. The FCS part of the
-  frame end proof does not close, so the FCS is checked in simulation only. One pending action a
+  frame end proof holds at the port only given the CRC step of one frame word, whose own proof
+  does not close, so the FCS value is checked in full in simulation only. One pending action a
   pair is proved only under the lanes' rule, which has no proof of its own. The verification plan's
   Formal proofs section gives each one's state.
 

@@ -1124,7 +1124,7 @@ instruments, 2 pairs, 2 sessions, 2 replay frames). Yosys reads the RTL through 
 the flop models of the RAM wrappers. A harness module instantiates the units, drives every input
 the composition does not own from free values, and holds those values to the specification's input
 rules with ``assume`` statements. Because the proofs take only immediate assertions, each property
-is written as small monitors (counters, shadow registers, a CRC over the port) and one assertion on
+is written as small monitors (counters, shadow registers, a reference CRC) and one assertion on
 their state. The same property is written as concurrent SVA in the unit's bound checker, so the
 simulator checks it in every unit and top-level test.
 
@@ -1136,7 +1136,7 @@ matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Four close by k-induction, whose length is given, and one by
+given with it under Delivery proof. Five close by k-induction, whose length is given, and one by
 property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
@@ -1157,6 +1157,14 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_order_tx``
      - 4 steps
      - 35 s (smtbmc, yices)
+   * - ``order_fcs``
+     - In every order frame on ``ord_txd`` the transmit MAC's CRC register is all ones at the /S/
+       word and changes only by the data words the MAC takes, whose bytes are on the port in the
+       first lanes of the next word. The four bytes before the /T/ are the inverted register, or
+       the frame ends in an abort word.
+     - ``tbt_order_tx``
+     - 4 steps
+     - 46 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
@@ -1187,7 +1195,8 @@ the proof covers, so a proof with cut points also holds for the real design.
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
-112 s. Much of each run is the elaboration
+112 s. ``order_fcs`` was timed alone with ``make formal FORMAL=order_fcs FORMAL_JOBS=1`` on the same
+machine while other jobs kept about 13 of its eight cores busy. Much of each run is the elaboration
 through ``read_slang``. ``risk_order_pass`` has one output for all its assertions (ABC's ``orpos``
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
@@ -1229,6 +1238,26 @@ host frame store and of the body RAM are cut points, so the body words are free 
 errors included. The harness proves with the property that no host frame is listed, that the
 builder's context is an order of 15 data words, that the start word waits in the MAC's input
 register only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
+
+``tbt_order_fcs_fv`` holds ``tbt_order_tx_fv`` with its frame settings, so it has the same input
+rules, port monitor and invariants. It adds shadow registers one cycle deep: the builder's word and
+its CRC share, the word in the MAC's input register, and the MAC's CRC register before the word and
+its update for it. With these it proves that a data word in the MAC's input register is the
+builder's word of the cycle before with that word's share, and that the CRC register is all ones at
+the /S/ word and afterwards changes only by the MAC's update for a data word it takes. The taken
+word's bytes must be in the first lanes of the next port word. The lanes after them, up to the
+first control lane, are FCS bytes, counted across words, and each must equal its byte of the
+inverted CRC register. No word is taken after the first FCS byte, the first control lane of a frame
+word holds /T/ or /E/, and the /T/ comes after exactly four FCS bytes. Words with /E/ are left out,
+since that is the abort word, whose four bytes are the CRC not inverted.
+
+Together with the CRC step of one word (``order_crc_word``, below) this gives the FCS. The register
+starts at all ones, each taken word moves it by the byte-serial CRC-32 over exactly the bytes that
+the port shows for that word, in port order, and the FCS bytes are the inverted result, so the FCS
+is the CRC-32 of the frame's data bytes. In simulation ``frame_fcs_or_abort`` in
+``tbt_order_tx_chk`` checks the same end. For example, an order frame takes 14 words of 8 bytes and
+one of 6, and the port shows those 118 bytes, then FCS bytes 0 and 1 in lanes 6 and 7 and FCS bytes
+2 and 3 with /T/ in the next word.
 
 ``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``.
 The risk gate is built for 2 pairs with its pair-count parameter. The lanes' actions are free
@@ -1311,16 +1340,18 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
   base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
   ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps. The lane mirrors and pair versions have no harness.
-* A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
-  before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
-  invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC
-  as the state's share and the data's share, as the MAC does, which equals the byte-serial CRC
-  because the CRC is linear. That identity is taken as given. Its base case passes at 4 steps,
-  but the induction step was still undecided after 4 minutes with yices and 5 minutes with
-  bitwuzla. Each step needs the solver to show that two copies of the CRC network give equal
-  results for equal inputs held in different registers, which the SAT-based engines find hard.
-  ``order_frame`` proves the frame's end and length only, and the FCS is checked in simulation by
-  ``frame_fcs_or_abort``.
+* The CRC step of one frame word (``order_crc_word``), which ``order_fcs`` needs to give a good
+  FCS. Its harness ``tbt_order_crc_fv`` feeds the builder's word with its data share straight into
+  a transmit MAC, cuts the word and the MAC's CRC register to free values, and asserts that the
+  MAC's next CRC for a data word of 1 to 8 bytes equals a bit-serial CRC-32 written in the harness
+  (reflected, polynomial 0xEDB88320). For every byte count it also asserts that the serial CRC is
+  the XOR of the state's share and the data's share. The identity holds because the CRC is linear
+  over GF(2), but the SAT-based solvers find such XOR networks hard. ``python3 dv/formal/run.py
+  --open`` stopped it undecided after 5 minutes with yices, and ABC's ``iprove`` on the same model
+  did not finish in 4 minutes. The builder selects the data share by byte count before the MAC
+  adds the state's share, so the per-count XORs that the step assertions name are not nodes of
+  the RTL and do not guide the prover. Until this closes, the FCS is proved at the port given the
+  identity, and its value is checked in simulation by ``frame_fcs_or_abort``.
 * One pending action a pair is proved (``risk_order_pass``) under the lanes' rule that a lane shows
   no action of a pair that acted in either of the two cycles before or that ``ord_all_queue``
   lists. No proof of that rule on ``tbt_pair_lane`` exists yet, so the two halves do not compose
