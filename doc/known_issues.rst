@@ -31,7 +31,8 @@ Features not yet built
   host writes or wrap. State after a bad frame is proved for the book's rows, for the risk gate's
   positions, slot rows, mirrors and buckets, and for the lanes' mirrors and pair versions without
   MIRROR_RESET, but the order builder's part (queue and ``snd_nxt``) does not close. The FCS part
-  of the frame end proof does not close, so the FCS is checked in simulation only. One pending
+  of the frame end proof holds at the port only given the CRC step of one frame word, whose own
+  proof does not close, so the FCS value is checked in full in simulation only. One pending
   action a pair is proved for one lane and for the gate and order builder under the lane's rule,
   and the gate's half still takes the pairs, instruments and sessions of the lanes' actions as
   given. The verification plan's Formal proofs section gives each one's state.
