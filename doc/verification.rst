@@ -1103,7 +1103,7 @@ matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Four close by k-induction, whose length is given, and one by
+given with it under Delivery proof. Five close by k-induction, whose length is given, and one by
 property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
@@ -1151,6 +1151,12 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_risk_host`` (tables and buckets of the risk gate)
      - 3 steps
      - 2 s (smtbmc, yices)
+   * - ``order_rollback``
+     - Two cycles after a bad verdict on a frame (V+2) the order queue is empty again, and
+       ``snd_nxt`` of every session is as before the frame unless an order's FCS had already left
+     - ``tbt_order_tx``
+     - 5 steps
+     - 77 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
@@ -1159,6 +1165,9 @@ through ``read_slang``. ``risk_order_pass`` has one output for all its assertion
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
 followed the machine's load, and one run of the whole target in CI timed out at 900 s.
+``order_rollback`` and its cover run were timed apart, each alone on a loaded machine with
+``make formal FORMAL=order_rollback FORMAL_JOBS=1``, in 77 s and 56 s. The rollback proof needs
+bitwuzla, because with yices its induction step at 3 steps was still undecided after 15 minutes.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -1245,6 +1254,19 @@ property (see below). The pushes of the last two cycles that the gate's sums hol
 The cover proof ``risk_rollback_cover`` reaches an aborted done in the window with tokens in the
 global bucket.
 
+For ``order_rollback`` the order builder's harness opens a window at a cycle the solver picks in
+which the queue is empty, and records ``snd_nxt`` of both sessions. The frame's id is free and
+taken at the open. Up to the first bad verdict on the frame (V) every push depends on the frame
+and no good verdict for it comes. From V+1 nothing is pushed, and the host window is idle from the
+open to V+2. Only lanes 0 and 1 push, which are the lanes that act at 2 pairs. The session header
+banks are a cut point too, so an order may find its header missing or with a parity fault. An
+order whose FCS has left (``ord_risk_done`` with ``aborted`` clear) commits ``snd_nxt`` and
+stands, so the property allows a changed ``snd_nxt`` after one. The harness proves with it that
+in the window only the frame's orders are listed or sent, that at most one listed entry is started
+and it is the order the builder sends or the one ``ord_risk_done`` shows, and the builder and MAC
+invariants of ``order_frame``. The cover proof ``order_rollback_cover`` reaches the check at V+2
+after a bad verdict that met a started order of the frame on its way with its other leg listed.
+
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
 from w+2 and the queue offers nothing while it is high, and its start word enters the transmit
@@ -1264,20 +1286,9 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   (see Delivery proof), and gaps, host writes of CHAN_EXPECTED, wrap and long frames are outside
   the proof.
 * State after a bad frame equal to the state before it is proved for the book rows
-  (``book_rollback``) and the risk gate's tables and buckets (``risk_rollback``) only. The order
-  builder's part (queue and ``snd_nxt``, ``order_rollback``) has a harness that opens a window at
-  a cycle the solver picks with the queue empty, lets only the frame's orders in (from lanes 0 and
-  1, the only lanes that act at 2 pairs), and checks two cycles after the frame's bad verdict that
-  the queue is empty and ``snd_nxt`` is unchanged unless an order's FCS had already left. The
-  events unit's room signal and the session header banks are cut points there. Its base case
-  passes at 5 steps, but the induction step was still undecided when ``python3 dv/formal/run.py
-  --open`` stopped it after 15 minutes at 3 steps, and a run at 5 steps was stopped undecided
-  after 6 minutes, so nothing is claimed for it. A smaller harness of the queue alone
-  (``queue_rollback``) takes the builder as its rules: it starts the queue's choice only with no
-  other order started, removes only a started order, and removes the started order in the cycle a
-  bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
-  base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
-  ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps. The lane mirrors and pair versions have no harness.
+  (``book_rollback``), the risk gate's tables and buckets (``risk_rollback``) and the order
+  builder's queue and ``snd_nxt`` (``order_rollback``) only. The lane mirrors and pair versions
+  have no harness.
 * A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
   before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
   invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC

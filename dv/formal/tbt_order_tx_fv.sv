@@ -449,6 +449,26 @@ module tbt_order_tx_fv
           after_snd_nxt : assert (standing || snd_nxt == snd_nxt_before_q);
         end
       end
+
+      // The bad verdict meets a started order of the frame on its way, with its other leg listed,
+      // and the check two cycles later is reached
+      logic in_flight_hit;
+      logic in_flight_hit_q;
+
+      assign in_flight_hit = roll_q == ROLL_OPEN && bad_seen && started_count != '0
+          && u_dut.u_build.live_q && u_dut.u_build.ctx_order_q
+          && ord_risk_free <= (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH - 2);
+
+      always_ff @(posedge clk) begin
+        in_flight_hit_q <= rst_n && (in_flight_hit_q || in_flight_hit);
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          rollback_in_flight :
+          cover (roll_q == ROLL_CHECK && check_age_q == 2'd1 && in_flight_hit_q);
+        end
+      end
     end
   endgenerate
 
