@@ -30,10 +30,9 @@ Features not yet built
   rule. Delivery once and in order is proved to a depth of 10 cycles only, without gaps, host
   writes or wrap. State after a bad frame is proved for the book's rows, for the risk gate's
   positions, slot rows, mirrors and buckets and for the order builder's queue and ``snd_nxt``, but
-  the lanes' mirrors and pair versions have no harness. The FCS part of the
-  frame end proof does not close, so the FCS is checked in simulation only. One pending action a
-  pair is proved only under the lanes' rule, which has no proof of its own. The verification plan's
-  Formal proofs section gives each one's state.
+  the lanes' mirrors and pair versions have no harness. One pending action a pair is proved only
+  under the lanes' rule, which has no proof of its own. The verification plan's Formal proofs
+  section gives each one's state.
 
 Targets not yet met or measured
 -------------------------------

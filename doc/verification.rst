@@ -1103,7 +1103,7 @@ matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Five close by k-induction, whose length is given, and one by
+given with it under Delivery proof. Six close by k-induction, whose length is given, and one by
 property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
@@ -1157,6 +1157,12 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_order_tx``
      - 5 steps
      - 77 s (smtbmc, bitwuzla)
+   * - ``order_fcs``
+     - Every order frame on ``ord_txd`` without an /E/ ends with the four bytes before its /T/
+       equal to the FCS of its data bytes
+     - ``tbt_order_tx``
+     - 4 steps
+     - 99 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
@@ -1165,9 +1171,11 @@ through ``read_slang``. ``risk_order_pass`` has one output for all its assertion
 ahead of ``pdr``), which makes its search take the same path on every run. With one output per
 assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
 followed the machine's load, and one run of the whole target in CI timed out at 900 s.
-``order_rollback`` and its cover run were timed apart, each alone on a loaded machine with
-``make formal FORMAL=order_rollback FORMAL_JOBS=1``, in 77 s and 56 s. The rollback proof needs
-bitwuzla, because with yices its induction step at 3 steps was still undecided after 15 minutes.
+``order_rollback`` and ``order_fcs`` and their cover runs were timed apart on a loaded machine, one
+run at a time (``make formal FORMAL=order_rollback FORMAL_JOBS=1``, and the same for
+``order_fcs``). The proofs took 77 s and 99 s and the cover runs 56 s and 177 s. Both proofs need
+bitwuzla. With yices the rollback proof's induction step at 3 steps was still undecided after 15
+minutes, and that of ``order_fcs`` after 5 minutes.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -1205,6 +1213,26 @@ host frame store and of the body RAM are cut points, so the body words are free 
 errors included. The harness proves with the property that no host frame is listed, that the
 builder's context is an order of 15 data words, that the start word waits in the MAC's input
 register only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
+
+For ``order_fcs`` the FCS is checked against the transmit MAC's running CRC, one port word at a
+time, and the harness keeps no CRC of its own. At the /S/ the MAC's CRC must hold the initial
+value. After each data word it must equal the CRC before the word advanced over the word's data
+bytes on ``ord_txd``, and the four bytes before the /T/ must equal the inverted CRC after the last
+data byte. The steps chain from the /S/ to the /T/, so together they state that the FCS is the CRC
+of every data byte on the port. Which bytes of a word are data shows only in the next word, where a
+/T/ in lanes 0 to 3 means that the word ended with FCS bytes, so each step is checked one word
+late. A step is formed as the transmit MAC forms it, from the CRC before the word run over zero
+bytes (the state's share) and the word's bytes run from a zero CRC (the data's share). The two are
+XORed, which equals the byte-serial CRC because the CRC is linear, and that identity is taken as
+given. The harness forms the state's share from the MAC's CRC register in the cycle the MAC takes
+the word, for every byte count, and holds it until the step is checked. With a CRC register of the
+monitor's own, the induction had to show two copies of the CRC network equal, and it was still
+undecided after 5 minutes with yices and with bitwuzla. Frames with an /E/ are exempt, because the
+receiver drops them. The session header banks are a cut point, so an order needs no header commit
+from the host before it, which keeps the cover run short. The harness proves with the property that the builder gives every data word
+its data's share, that the MAC holds the inverted CRC as the FCS from the last data word to the
+tail word, and the invariants of ``order_frame``. The cover proof ``order_fcs_cover`` reaches the
+/T/ of an order frame without an /E/.
 
 ``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``.
 The risk gate is built for 2 pairs with its pair-count parameter. The lanes' actions are free
@@ -1289,16 +1317,6 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   (``book_rollback``), the risk gate's tables and buckets (``risk_rollback``) and the order
   builder's queue and ``snd_nxt`` (``order_rollback``) only. The lane mirrors and pair versions
   have no harness.
-* A good FCS at the end of every order frame (``order_fcs``). The monitor takes the four bytes
-  before each /T/ as the FCS and runs its own CRC over the data bytes on ``ord_txd``, and the
-  invariants tie it to the transmit MAC's running CRC word by word. The monitor forms a word's CRC
-  as the state's share and the data's share, as the MAC does, which equals the byte-serial CRC
-  because the CRC is linear. That identity is taken as given. Its base case passes at 4 steps,
-  but the induction step was still undecided after 4 minutes with yices and 5 minutes with
-  bitwuzla. Each step needs the solver to show that two copies of the CRC network give equal
-  results for equal inputs held in different registers, which the SAT-based engines find hard.
-  ``order_frame`` proves the frame's end and length only, and the FCS is checked in simulation by
-  ``frame_fcs_or_abort``.
 * One pending action a pair is proved (``risk_order_pass``) under the lanes' rule that a lane shows
   no action of a pair that acted in either of the two cycles before or that ``ord_all_queue``
   lists. No proof of that rule on ``tbt_pair_lane`` exists yet, so the two halves do not compose

@@ -117,30 +117,31 @@ module tbt_order_tx_fv
     end
   end
 
-  // Frame monitor. It runs the CRC over every port byte that it takes as data, and at the /T/ it
-  // takes the four bytes before the /T/ as the FCS, so a word whose last lanes turn out to hold
-  // FCS bytes is taken again from the CRC before it.
+  // Frame monitor. The FCS is checked against the transmit MAC's running CRC, one port word at a
+  // time. The CRC must hold the initial value at the /S/, and after each data word it must equal
+  // the CRC before the word advanced over the word's data bytes on the port. A /T/ in lanes 0 to 3
+  // shows that the word before it ended with FCS bytes, so each step is checked one word late.
+  //
+  // A step is split into the state's share and the data's share as the MAC splits it, which
+  // equals the byte-serial CRC because the CRC is linear. We take that identity as given. The
+  // state's share is formed from the MAC's own CRC register, because the solvers could not prove
+  // two copies of the CRC network equal by induction.
   logic start_word;
   logic [7:0] term_lanes;
   logic [7:0] error_lanes;
   logic in_frame_q;
   logic error_seen_q;
   logic [4:0] words_q;
-  logic [31:0] crc_q;
-  logic [31:0] crc_prev_q;
-  logic [63:0] prev_q;
-  logic [31:0] crc_end;
-  logic [31:0] crc_data;
+  logic data_prev_q;
+  logic [63:0] port_prev_q;
+  logic [31:0] mac_crc_prev_q;
+  logic [8:0][31:0] share_q;
+  logic [8:0][31:0] share_prev_q;
+  logic [31:0] crc_after;
+  logic [31:0] crc_expected;
+  logic last_seen;
   logic [31:0] fcs_port;
   logic fcs_good;
-
-  // The CRC of a word as the state's share and the data's share, in the form the transmit MAC
-  // uses. The CRC is linear over GF(2), so this equals the byte-serial CRC. We take that identity
-  // as given, because the solvers do not prove it for 96 free bits within the time budget.
-  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [63:0] data,
-                                           input logic [7:0] keep);
-    return crc32_bytes(crc, 64'd0, keep) ^ crc32_bytes(32'd0, data, keep);
-  endfunction
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
@@ -150,24 +151,30 @@ module tbt_order_tx_fv
   end
 
   assign start_word = (ord_txc == 8'h01) && (ord_txd[7:0] == XGMII_START);
-  assign crc_end = crc_word(crc_q, ord_txd, 8'hFF);
 
-  // FCS check at the /T/ in lane k
+  // Last step and FCS at the /T/ in lane k
   always_comb begin
-    crc_data = '0;
+    crc_after = '0;
+    crc_expected = '0;
+    last_seen = 1'b0;
     fcs_port = '0;
     for (int k = 0; k < 8; k++) begin
       if (term_lanes[k] && (term_lanes & 8'((1 << k) - 1)) == '0) begin
         if (k >= 4) begin
-          crc_data = crc_word(crc_q, ord_txd, 8'((1 << (k - 4)) - 1));
+          crc_after = u_dut.u_mac.crc_q;
+          crc_expected = share_q[k-4] ^ crc32_bytes(32'd0, ord_txd, 8'((1 << (k - 4)) - 1));
+          last_seen = 1'b1;
           fcs_port = ord_txd[8*(k-4)+:32];
         end else begin
-          crc_data = crc_word(crc_prev_q, prev_q, 8'((1 << (k + 4)) - 1));
-          fcs_port = 32'({ord_txd, prev_q} >> (64 + 8 * k - 32));
+          crc_after = mac_crc_prev_q;
+          crc_expected = share_prev_q[k+4] ^
+              crc32_bytes(32'd0, port_prev_q, 8'((1 << (k + 4)) - 1));
+          last_seen = data_prev_q;
+          fcs_port = 32'({ord_txd, port_prev_q} >> (64 + 8 * k - 32));
         end
       end
     end
-    fcs_good = fcs_port == ~crc_data;
+    fcs_good = last_seen && fcs_port == ~crc_after;
   end
 
   always_ff @(posedge clk) begin
@@ -175,24 +182,25 @@ module tbt_order_tx_fv
       in_frame_q <= 1'b0;
       error_seen_q <= 1'b0;
       words_q <= '0;
-      crc_q <= '1;
-      crc_prev_q <= '1;
-      prev_q <= '0;
     end else if (start_word && !in_frame_q) begin
       in_frame_q <= 1'b1;
       error_seen_q <= 1'b0;
       words_q <= '0;
-      crc_q <= '1;
-      crc_prev_q <= '1;
-      prev_q <= '0;
     end else if (in_frame_q) begin
       in_frame_q <= term_lanes == '0;
       error_seen_q <= error_seen_q || (error_lanes != '0);
       words_q <= (words_q == '1) ? words_q : words_q + 5'd1;
-      crc_q <= crc_end;
-      crc_prev_q <= crc_q;
-      prev_q <= ord_txd;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    data_prev_q <= rst_n && in_frame_q && ord_txc == '0;
+    port_prev_q <= ord_txd;
+    mac_crc_prev_q <= u_dut.u_mac.crc_q;
+    for (int m = 0; m <= 8; m++) begin
+      share_q[m] <= crc32_bytes(u_dut.u_mac.crc_q, 64'd0, 8'((1 << m) - 1));
+    end
+    share_prev_q <= share_q;
   end
 
   // Invariants the induction needs: no host frame is ever listed, so the builder only sends
@@ -215,9 +223,8 @@ module tbt_order_tx_fv
     end
   end
 
-  // The port monitor follows the MAC: open while the MAC held a frame a cycle ago, and its CRC
-  // equals the MAC's running CRC word by word. The last data word holds 6 data bytes and the
-  // first two FCS bytes, and the tail word the other two.
+  // The port monitor follows the MAC: open while the MAC held a frame a cycle ago. The last data
+  // word holds 6 data bytes and the first two FCS bytes, and the tail word the other two.
   logic mac_open_q;
   logic [31:0] mac_crc;
   logic [31:0] mac_fcs;
@@ -257,20 +264,30 @@ module tbt_order_tx_fv
           ));
       end
       if (in_frame_q && u_dut.u_mac.in_frame_q) begin
-        if (CHECK_FCS) begin
-          crc_full : assert (u_dut.u_mac.pending_q != '0 || crc_end == mac_crc);
-          crc_last :
+        if (CHECK_FCS)
+          fcs_low :
           assert (u_dut.u_mac.pending_q == '0
-                  || (crc_word(crc_q, ord_txd, 8'h3F) == mac_crc
-                      && ord_txd[63:48] == mac_fcs[15:0] && ord_txc == '0));
-        end
+                  || (ord_txd[63:48] == mac_fcs[15:0] && ord_txc == '0));
         words_data : assert (ord_txc != '0 || words_q + 5'd3 == 5'(u_dut.u_build.word_q));
       end
       if (CHECK_FCS && in_frame_q && !u_dut.u_mac.in_frame_q && error_lanes == '0) begin
-        crc_tail :
-        assert (crc_word(crc_prev_q, prev_q, 8'h3F) == mac_crc && mac_fcs == ~mac_crc
-                && prev_q[63:48] == mac_fcs[15:0]);
+        fcs_tail : assert (mac_fcs == ~mac_crc && port_prev_q[63:48] == mac_fcs[15:0]);
         tail_word : assert (term_lanes == 8'h04 && ord_txd[15:0] == mac_fcs[31:16]);
+      end
+    end
+  end
+
+  // The CRC steps and the FCS. A frame with an /E/ is exempt, because the receiver drops it.
+  always_comb begin
+    if (rst_n && PROOF == 4 && CHECK_FCS) begin
+      if (start_word && !in_frame_q) crc_start : assert (mac_crc == 32'hFFFF_FFFF);
+      if (in_frame_q && data_prev_q && !error_seen_q && error_lanes == '0
+          && term_lanes[3:0] == '0) begin
+        crc_step :
+        assert (mac_crc_prev_q == (share_prev_q[8] ^ crc32_bytes(32'd0, port_prev_q, 8'hFF)));
+      end
+      if (in_frame_q && last_seen && !error_seen_q && error_lanes == '0) begin
+        crc_last : assert (crc_after == crc_expected);
       end
     end
   end
@@ -282,6 +299,13 @@ module tbt_order_tx_fv
       if (term_lanes != '0) begin
         if (CHECK_FCS) frame_end_good : assert (fcs_good || error_seen_q || error_lanes != '0);
       end
+    end
+  end
+
+  // An order frame ends without an /E/, so its FCS is checked
+  always_comb begin
+    if (rst_n && PROOF == 4 && CHECK_FCS) begin
+      fcs_checked : cover (in_frame_q && term_lanes != '0 && !error_seen_q && error_lanes == '0);
     end
   end
 

@@ -1,6 +1,6 @@
 [options]
-mode prove
-depth 4
+mode cover
+depth 22
 
 [engines]
 smtbmc yices
@@ -12,22 +12,23 @@ proc
 flatten
 cutpoint w:u_dut.u_store.ram_rdata
 cutpoint w:u_dut.u_host.ram_rdata
+cutpoint w:u_dut.host_build_bank
 prep -top tbt_order_tx_fv
 
 [files]
-../../../rtl/tbt_pkg.sv
-../../../rtl/tbt_ram_1rw.sv
-../../../rtl/tbt_ram_1rw_tiles.sv
-../../../rtl/tbt_ram_1r1w.sv
-../../../rtl/tbt_ram_1r1w_tiles.sv
-../../../rtl/tbt_reset_sync.sv
-../../../rtl/tbt_fifo.sv
-../../../rtl/tbt_order_pkg.sv
-../../../rtl/tbt_order_queue.sv
-../../../rtl/tbt_order_store.sv
-../../../rtl/tbt_order_host.sv
-../../../rtl/tbt_order_build.sv
-../../../rtl/tbt_order_mac.sv
-../../../rtl/tbt_order_events.sv
-../../../rtl/tbt_order_tx.sv
-../tbt_order_tx_fv.sv
+../../rtl/tbt_pkg.sv
+../../rtl/tbt_ram_1rw.sv
+../../rtl/tbt_ram_1rw_tiles.sv
+../../rtl/tbt_ram_1r1w.sv
+../../rtl/tbt_ram_1r1w_tiles.sv
+../../rtl/tbt_reset_sync.sv
+../../rtl/tbt_fifo.sv
+../../rtl/tbt_order_pkg.sv
+../../rtl/tbt_order_queue.sv
+../../rtl/tbt_order_store.sv
+../../rtl/tbt_order_host.sv
+../../rtl/tbt_order_build.sv
+../../rtl/tbt_order_mac.sv
+../../rtl/tbt_order_events.sv
+../../rtl/tbt_order_tx.sv
+tbt_order_tx_fv.sv
