@@ -26,16 +26,16 @@ Features not yet built
   earlier RTL (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and were not repeated on this
   tree, because the reduced ``tbt_top`` took about 90 minutes to
   synthesize on the loaded machine.
-- Two of the five formal properties are not proved in full, and a third is proved in two halves
-  joined by hand. Delivery once and in order is proved to a depth of 10 cycles only, without gaps,
-  host writes or wrap. State after a bad frame is proved for the book's rows, for the risk gate's
-  positions, slot rows, mirrors and buckets, and for the lanes' mirrors and pair versions without
-  MIRROR_RESET, but the order builder's part (queue and ``snd_nxt``) does not close. The FCS part
-  of the frame end proof holds at the port only given the CRC step of one frame word, whose own
-  proof does not close, so the FCS value is checked in full in simulation only. One pending
-  action a pair is proved for one lane and for the gate and order builder under the lane's rule,
-  and the gate's half still takes the pairs, instruments and sessions of the lanes' actions as
-  given. The verification plan's Formal proofs section gives each one's state.
+- One of the five formal properties is not proved in full, and two others rest on a rule taken as
+  given or are proved in halves joined by hand. Delivery once and in order is proved to a depth of
+  10 cycles only, without gaps, host writes or wrap. State after a bad frame is proved for the
+  book's rows, the risk gate's positions, slot rows, mirrors and buckets, the lanes' mirrors and
+  pair versions (without MIRROR_RESET) and the order builder's queue and ``snd_nxt``. The FCS of
+  an order frame is proved given the CRC step of one frame word (the state's share XOR the data's
+  share equals the byte-serial CRC), whose own proof does not close. One pending action a pair is
+  proved for one lane and for the gate and order builder under the lane's rule, and the gate's
+  half still takes the pairs, instruments and sessions of the lanes' actions as given. The
+  verification plan's Formal proofs section gives each one's state.
 
 Targets not yet met or measured
 -------------------------------

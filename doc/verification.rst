@@ -1136,7 +1136,7 @@ matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
 state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Six close by k-induction, whose length is given, and two by
+given with it under Delivery proof. Seven close by k-induction, whose length is given, and two by
 property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
@@ -1208,6 +1208,18 @@ the proof covers, so a proof with cut points also holds for the real design.
        lane)
      - 2 steps
      - 108 s (smtbmc, bitwuzla)
+   * - ``order_rollback``
+     - Two cycles after a bad verdict on a frame (V+2) the order queue is empty again, and
+       ``snd_nxt`` of every session is as before the frame unless an order's FCS had already left
+     - ``tbt_order_tx``
+     - 5 steps
+     - 77 s (smtbmc, bitwuzla)
+   * - ``order_fcs``
+     - Every order frame on ``ord_txd`` without an /E/ ends with the four bytes before its /T/
+       equal to the FCS of its data bytes
+     - ``tbt_order_tx``
+     - 4 steps
+     - 99 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
 nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
@@ -1220,6 +1232,12 @@ followed the machine's load, and one run of the whole target in CI timed out at 
 ``lane_rollback`` came later, and its time and the 17 s of its cover run were measured with
 ``make formal FORMAL=lane_rollback FORMAL_JOBS=1`` on a shared machine. Its induction is quicker
 with bitwuzla than with yices, and ``abc pdr`` did not close it in 10 minutes.
+
+``order_rollback`` and ``order_fcs`` and their cover runs were timed apart on a loaded machine, one
+run at a time (``make formal FORMAL=order_rollback FORMAL_JOBS=1``, and the same for
+``order_fcs``). The proofs took 77 s and 99 s and the cover runs 56 s and 177 s. Both proofs need
+bitwuzla. With yices the rollback proof's induction step at 3 steps was still undecided after 15
+minutes, and that of ``order_fcs`` after 5 minutes.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -1267,25 +1285,27 @@ errors included. The harness proves with the property that no host frame is list
 builder's context is an order of 15 data words, that the start word waits in the MAC's input
 register only at word 1 of a live frame, and that the MAC holds a frame only while the builder sends one.
 
-``tbt_order_fcs_fv`` holds ``tbt_order_tx_fv`` with its frame settings, so it has the same input
-rules, port monitor and invariants. It adds shadow registers one cycle deep: the builder's word and
-its CRC share, the word in the MAC's input register, and the MAC's CRC register before the word and
-its update for it. With these it proves that a data word in the MAC's input register is the
-builder's word of the cycle before with that word's share, and that the CRC register is all ones at
-the /S/ word and afterwards changes only by the MAC's update for a data word it takes. The taken
-word's bytes must be in the first lanes of the next port word. The lanes after them, up to the
-first control lane, are FCS bytes, counted across words, and each must equal its byte of the
-inverted CRC register. No word is taken after the first FCS byte, the first control lane of a frame
-word holds /T/ or /E/, and the /T/ comes after exactly four FCS bytes. Words with /E/ are left out,
-since that is the abort word, whose four bytes are the CRC not inverted.
-
-Together with the CRC step of one word (``order_crc_word``, below) this gives the FCS. The register
-starts at all ones, each taken word moves it by the byte-serial CRC-32 over exactly the bytes that
-the port shows for that word, in port order, and the FCS bytes are the inverted result, so the FCS
-is the CRC-32 of the frame's data bytes. In simulation ``frame_fcs_or_abort`` in
-``tbt_order_tx_chk`` checks the same end. For example, an order frame takes 14 words of 8 bytes and
-one of 6, and the port shows those 118 bytes, then FCS bytes 0 and 1 in lanes 6 and 7 and FCS bytes
-2 and 3 with /T/ in the next word.
+For ``order_fcs`` the FCS is checked against the transmit MAC's running CRC, one port word at a
+time, and the harness keeps no CRC of its own. At the /S/ the MAC's CRC must hold the initial
+value. After each data word it must equal the CRC before the word advanced over the word's data
+bytes on ``ord_txd``, and the four bytes before the /T/ must equal the inverted CRC after the last
+data byte. The steps chain from the /S/ to the /T/, so together they state that the FCS is the CRC
+of every data byte on the port. Which bytes of a word are data shows only in the next word, where a
+/T/ in lanes 0 to 3 means that the word ended with FCS bytes, so each step is checked one word
+late. A step is formed as the transmit MAC forms it, from the CRC before the word run over zero
+bytes (the state's share) and the word's bytes run from a zero CRC (the data's share). The two are
+XORed, which equals the byte-serial CRC because the CRC is linear, and that identity is taken as
+given. The harness forms the state's share from the MAC's CRC register in the cycle the MAC takes
+the word, for every byte count, and holds it until the step is checked. With a CRC register of the
+monitor's own, the induction had to show two copies of the CRC network equal, and it was still
+undecided after 5 minutes with yices and with bitwuzla. Frames with an /E/ are exempt, because the
+receiver drops them. The session header banks are a cut point, so an order needs no header commit
+from the host before it, which keeps the cover run short. The harness proves with the property that the builder gives every data word
+its data's share, that the MAC holds the inverted CRC as the FCS from the last data word to the
+tail word, and the invariants of ``order_frame``. The cover proof ``order_fcs_cover`` reaches the
+/T/ of an order frame without an /E/.
+The identity has a harness of its own, ``order_crc_word``, which does not close yet (see
+Properties without a proof yet).
 
 ``tbt_risk_order_fv`` holds the risk gate and the order builder, connected as in ``tbt_top``.
 The risk gate is built for 2 pairs with its pair-count parameter. The lanes' actions are free
@@ -1408,6 +1428,19 @@ after F held a mirror leg open, after a host command or halt reached a pair with
 after a decision and a mirror write of another frame in the window, and after a refresh record of
 F.
 
+For ``order_rollback`` the order builder's harness opens a window at a cycle the solver picks in
+which the queue is empty, and records ``snd_nxt`` of both sessions. The frame's id is free and
+taken at the open. Up to the first bad verdict on the frame (V) every push depends on the frame
+and no good verdict for it comes. From V+1 nothing is pushed, and the host window is idle from the
+open to V+2. Only lanes 0 and 1 push, which are the lanes that act at 2 pairs. The session header
+banks are a cut point too, so an order may find its header missing or with a parity fault. An
+order whose FCS has left (``ord_risk_done`` with ``aborted`` clear) commits ``snd_nxt`` and
+stands, so the property allows a changed ``snd_nxt`` after one. The harness proves with it that
+in the window only the frame's orders are listed or sent, that at most one listed entry is started
+and it is the order the builder sends or the one ``ord_risk_done`` shows, and the builder and MAC
+invariants of ``order_frame``. The cover proof ``order_rollback_cover`` reaches the check at V+2
+after a bad verdict that met a started order of the frame on its way with its other leg listed.
+
 The last /S/ word of a new order is in w+3 (h+W+4 for a lapse), as the risk gate's section of the
 specification gives it. An order starts at the latest in w+1, because ``risk_ord_kill`` is high
 from w+2 and the queue offers nothing while it is high, and its start word enters the transmit
@@ -1427,24 +1460,11 @@ target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
   (see Delivery proof), and gaps, host writes of CHAN_EXPECTED, wrap and long frames are outside
   the proof.
 * State after a bad frame equal to the state before it is proved for the book rows
-  (``book_rollback``), the risk gate's tables and buckets (``risk_rollback``) and the lanes'
-  mirrors and pair versions (``lane_rollback``) only. The order
-  builder's part (queue and ``snd_nxt``, ``order_rollback``) has a harness that opens a window at
-  a cycle the solver picks with the queue empty, lets only the frame's orders in (from lanes 0 and
-  1, the only lanes that act at 2 pairs), and checks two cycles after the frame's bad verdict that
-  the queue is empty and ``snd_nxt`` is unchanged unless an order's FCS had already left. The
-  events unit's room signal and the session header banks are cut points there. Its base case
-  passes at 5 steps, but the induction step was still undecided when ``python3 dv/formal/run.py
-  --open`` stopped it after 15 minutes at 3 steps, and a run at 5 steps was stopped undecided
-  after 6 minutes, so nothing is claimed for it. A smaller harness of the queue alone
-  (``queue_rollback``) takes the builder as its rules: it starts the queue's choice only with no
-  other order started, removes only a started order, and removes the started order in the cycle a
-  bad verdict meets its dep. The frame is id 0 there, since the queue treats every id alike. Its
-  base case passes, but its induction step was still undecided after 5 minutes at 4 steps, and
-  ``python3 dv/formal/run.py --open`` stopped it after 15 minutes at 2 steps.
-  For the lanes, MIRROR_RESET inside the window is outside the proof, because a MIRROR_RESET
-  that meets a message of its row in the message's cycle 8 or 9 is lost to the message's write
-  (see Known issues).
+  (``book_rollback``), the risk gate's tables and buckets (``risk_rollback``), the lanes'
+  mirrors and pair versions (``lane_rollback``) and the order builder's queue and ``snd_nxt``
+  (``order_rollback``). For the lanes, MIRROR_RESET inside the window is outside the proof,
+  because a MIRROR_RESET that meets a message of its row in the message's cycle 8 or 9 is lost to
+  the message's write (see Known issues).
 * The CRC step of one frame word (``order_crc_word``), which ``order_fcs`` needs to give a good
   FCS. Its harness ``tbt_order_crc_fv`` feeds the builder's word with its data share straight into
   a transmit MAC, cuts the word and the MAC's CRC register to free values, and asserts that the

@@ -2,17 +2,20 @@
 mode prove
 depth 4
 
+# With yices the induction step was still undecided after 5 minutes, and bitwuzla closes it in
+# under a minute
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang tbt_pkg.sv tbt_ram_1rw.sv tbt_ram_1rw_tiles.sv tbt_ram_1r1w.sv tbt_ram_1r1w_tiles.sv tbt_reset_sync.sv tbt_fifo.sv tbt_order_pkg.sv tbt_order_queue.sv tbt_order_store.sv tbt_order_host.sv tbt_order_build.sv tbt_order_mac.sv tbt_order_events.sv tbt_order_tx.sv tbt_order_tx_fv.sv tbt_order_fcs_fv.sv --top tbt_order_fcs_fv
-hierarchy -top tbt_order_fcs_fv
+read_slang tbt_pkg.sv tbt_ram_1rw.sv tbt_ram_1rw_tiles.sv tbt_ram_1r1w.sv tbt_ram_1r1w_tiles.sv tbt_reset_sync.sv tbt_fifo.sv tbt_order_pkg.sv tbt_order_queue.sv tbt_order_store.sv tbt_order_host.sv tbt_order_build.sv tbt_order_mac.sv tbt_order_events.sv tbt_order_tx.sv tbt_order_tx_fv.sv --top tbt_order_tx_fv -G PROOF=4 -G CHECK_FCS=1
+hierarchy -top tbt_order_tx_fv
 proc
 flatten
-cutpoint w:u_frame.u_dut.u_store.ram_rdata
-cutpoint w:u_frame.u_dut.u_host.ram_rdata
-prep -top tbt_order_fcs_fv
+cutpoint w:u_dut.u_store.ram_rdata
+cutpoint w:u_dut.u_host.ram_rdata
+cutpoint w:u_dut.host_build_bank
+prep -top tbt_order_tx_fv
 
 [files]
 ../../rtl/tbt_pkg.sv
@@ -31,4 +34,3 @@ prep -top tbt_order_fcs_fv
 ../../rtl/tbt_order_events.sv
 ../../rtl/tbt_order_tx.sv
 tbt_order_tx_fv.sv
-tbt_order_fcs_fv.sv
