@@ -157,6 +157,13 @@ Listed failing tests
 Verification gaps
 -----------------
 
+- The reference model starts a host frame that finds the order port idle at an estimate, 8 cycles
+  after its last beat, so neither its start nor that of an order waiting behind it is checked, and
+  it refuses a case in which that estimate comes within 16 cycles of an order's start. A host frame
+  listed while the port is busy starts exactly when the port frees and is checked.
+- A PARITY_INJECT bit 2 whose next store row belongs to a host frame that is later dropped as too
+  long is used up by that row, and nothing is aborted. This follows the order builder section's
+  rule, but no test covers it.
 - In ``top_throughput`` the model leaves free to go live or be replayed every frame whose first
   word comes within 16 cycles of its estimate of the end of a replay that catches up with its
   writer, so CHAN_REPLAYS is read as a range and the start cycles of about 39 orders are not
