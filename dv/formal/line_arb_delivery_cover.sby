@@ -1,6 +1,7 @@
 [options]
 mode cover
 depth 10
+vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -6,8 +6,19 @@ module tbt_line_arb_fv
     parameter int unsigned USED_CHANNELS = 2,
     parameter int unsigned REPLAY_BYTES_P = 512,
     parameter int unsigned REPLAY_FRAMES_P = 2,
-    localparam int unsigned NUM_LINES_FV = 2,
-    localparam int unsigned TAG_W = 2
+    parameter int unsigned TAG_W = 2,
+    // Number of tag 0
+    parameter logic [SEQ_W-1:0] BASE = '0,
+    // Host writes of CHAN_EXPECTED, to a number of a tag, in any cycle
+    parameter bit HOST_WRITES = 1'b0,
+    // Move the expected number to the one each EVT_GAP names
+    parameter bit FOLLOW_GAPS = 1'b0,
+    // Longest frame in words, 0 for no limit
+    parameter int unsigned MAX_WORDS = 0,
+    parameter bit READY_ALWAYS = 1'b0,
+    // Step a cover run must reach, 0 for none
+    parameter int unsigned REACH_STEP = 0,
+    localparam int unsigned NUM_LINES_FV = 2
 ) (
     input logic                                   clk,
     input logic [NUM_LINES_FV-1:0]                word_valid,
@@ -18,11 +29,15 @@ module tbt_line_arb_fv
     input logic [NUM_LINES_FV-1:0]                seq_valid,
     input logic [NUM_LINES_FV-1:0]                verdict_valid,
     input logic [NUM_LINES_FV-1:0]                verdict_good,
-    input logic                                   ext_arb_ready
+    input logic                                   ext_arb_ready,
+    input logic                                   host_valid,
+    input logic [   CHANNEL_W-1:0]                host_channel,
+    input logic [       TAG_W-1:0]                host_tag
 );
 
   localparam int unsigned TAG_LSB = 56;
   localparam int unsigned IDLE_WORDS = 2;
+  localparam int unsigned WORD_COUNT_W = 4;
 
   logic rst_n;
   logic started_q;
@@ -37,13 +52,13 @@ module tbt_line_arb_fv
   tbt_rx_seq_t seq[NUM_LINES_FV];
   logic [NUM_LINES_FV-1:0] frame_start;
 
-
   logic [NUM_LINES_FV-1:0] in_frame_q;
   logic [NUM_LINES_FV-1:0] had_frame_q;
   logic [NUM_LINES_FV-1:0] landed_q;
   logic [NUM_LINES_FV-1:0] judged_q;
   logic [NUM_LINES_FV-1:0] last_due_q;
   logic [1:0] idle_q[NUM_LINES_FV];
+  logic [WORD_COUNT_W-1:0] words_q[NUM_LINES_FV];
   logic [TAG_W-1:0] tag_q[NUM_LINES_FV];
   logic [OFFSET_W-1:0] offset_q[NUM_LINES_FV];
   logic [CHANNEL_W-1:0] channel_q[NUM_LINES_FV];
@@ -72,7 +87,7 @@ module tbt_line_arb_fv
     assign seq[l] = '{
             valid: seq_valid[l],
             channel: channel[l],
-            seq: SEQ_W'(beat[l].sof ? tag[l] : tag_q[l])
+            seq: BASE + SEQ_W'(beat[l].sof ? tag[l] : tag_q[l])
         };
 
     always_ff @(posedge clk) begin
@@ -83,6 +98,7 @@ module tbt_line_arb_fv
         judged_q[l]    <= 1'b0;
         last_due_q[l]  <= 1'b0;
         idle_q[l]      <= 2'(IDLE_WORDS);
+        words_q[l]     <= '0;
         tag_q[l]       <= '0;
         channel_q[l]   <= '0;
         offset_q[l]    <= '0;
@@ -92,11 +108,13 @@ module tbt_line_arb_fv
           had_frame_q[l] <= 1'b1;
           landed_q[l]    <= seq_valid[l];
           judged_q[l]    <= 1'b0;
+          words_q[l]     <= WORD_COUNT_W'(1);
           tag_q[l]       <= tag[l];
           channel_q[l]   <= beat[l].channel;
         end else begin
           landed_q[l] <= landed_q[l] || seq_valid[l];
           judged_q[l] <= judged_q[l] || verdict[l].valid;
+          if (beat[l].valid && (words_q[l] != '1)) words_q[l] <= words_q[l] + 1'b1;
         end
         if (beat[l].valid) in_frame_q[l] <= !beat[l].eof;
         last_due_q[l] <= verdict[l].valid && (in_frame_q[l] || frame_start[l]) && !beat[l].eof;
@@ -112,6 +130,10 @@ module tbt_line_arb_fv
         assume (!in_frame_q[l] || beat[l].valid);
         assume (word_channel[l] < CHANNEL_W'(USED_CHANNELS));
         assume (word_valid[l] || (!word_sof[l] && !word_eof[l]));
+        if (MAX_WORDS != 0) begin
+          assume (!beat[l].valid || beat[l].eof
+                  || ((beat[l].sof ? WORD_COUNT_W'(0) : words_q[l]) < WORD_COUNT_W'(MAX_WORDS - 1)));
+        end
 
         // A new frame only after the last one's verdict and the idle words between frames
         assume (!frame_start[l] || !had_frame_q[l] || judged_q[l]);
@@ -132,8 +154,52 @@ module tbt_line_arb_fv
     end
   end
 
-  // Design
+  if (READY_ALWAYS) begin : g_ready
+    always_comb if (rst_n) assume (ext_arb_ready);
+  end
+
+  // Host writes of CHAN_EXPECTED, each held until it is answered
+  tbt_host_req_t host_req;
   tbt_host_rsp_t host_rsp;
+  logic [SEQ_W-1:0] host_value;
+  logic host_valid_q;
+  logic [CHANNEL_W-1:0] host_channel_q;
+  logic [TAG_W-1:0] host_tag_q;
+  logic host_answered_q;
+  logic host_held;
+
+  assign host_value = BASE + SEQ_W'(host_tag);
+  assign host_req = '{
+          valid: host_valid,
+          write: 1'b1,
+          addr: 16'h0104 + {host_channel, 5'h00},
+          wdata: host_value
+      };
+  assign host_held = host_valid_q && !host_answered_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_valid_q    <= 1'b0;
+      host_answered_q <= 1'b0;
+    end else begin
+      host_valid_q    <= host_valid;
+      host_answered_q <= host_rsp.ready;
+    end
+    host_channel_q <= host_channel;
+    host_tag_q     <= host_tag;
+  end
+
+  always_comb begin
+    if (rst_n && HOST_WRITES) begin
+      assume (!host_valid || (host_channel < CHANNEL_W'(USED_CHANNELS)));
+      assume (!host_held
+              || (host_valid && (host_channel == host_channel_q) && (host_tag == host_tag_q)));
+    end else begin
+      assume (!host_valid);
+    end
+  end
+
+  // Design
   tbt_event_t evt;
   logic evt_valid;
   logic evt_drop;
@@ -149,7 +215,7 @@ module tbt_line_arb_fv
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .host_req             ('0),
+      .host_req             (host_req),
       .host_rsp             (host_rsp),
       .evt                  (evt),
       .evt_valid            (evt_valid),
@@ -185,6 +251,8 @@ module tbt_line_arb_fv
   logic [NUM_CTX-1:0] good_now;
   logic [NUM_CTX-1:0] ended_now;
   logic [NUM_CTX-1:0] done_before;
+  logic [NUM_CTX-1:0] failed_now;
+  logic [NUM_CTX-1:0] passed_now;
   logic [EPOCH_W-1:0] epoch_now[NUM_CTX];
   logic [TAG_W-1:0] tag_now[NUM_CTX];
   logic [CHANNEL_W-1:0] channel_now[NUM_CTX];
@@ -194,6 +262,8 @@ module tbt_line_arb_fv
     for (int x = 0; x < NUM_CTX; x++) begin
       taken[x] = merged[x].valid && ((x != CTX_BUF) || ext_arb_ready);
       done_before[x] = ended_q[x] && judged_ctx_q[x];
+      failed_now[x] = 1'b0;
+      passed_now[x] = 1'b0;
       if (taken[x] && merged[x].sof) begin
         open_now[x]    = merged[x].open;
         judged_now[x]  = !merged[x].open;
@@ -215,6 +285,8 @@ module tbt_line_arb_fv
           && (broadcast.good[epoch_now[x]] || broadcast.bad[epoch_now[x]])) begin
         judged_now[x] = 1'b1;
         good_now[x]   = broadcast.good[epoch_now[x]];
+        failed_now[x] = broadcast.bad[epoch_now[x]];
+        passed_now[x] = broadcast.good[epoch_now[x]];
       end
       if (taken[x] && merged[x].eof) ended_now[x] = 1'b1;
       commit[x] = ended_now[x] && judged_now[x] && good_now[x]
@@ -246,42 +318,230 @@ module tbt_line_arb_fv
     end
   end
 
-  // Next expected number of each channel. The gap window stays at its reset value, far longer
-  // than the proof depth, so no gap can move it.
-  localparam int unsigned COUNT_W = 4;
-  logic [COUNT_W-1:0] expected_q[NUM_CHANNELS_P];
+  // A frame closes, and its channel's expected number moves, when its id is broadcast good, or in
+  // the cycle after its last part is taken for a replay shown known good. A live frame's verdict
+  // can come one word before its last part, so the close is not always the cycle of the delivery.
+  logic [NUM_CTX-1:0] known_commit_q;
+  logic [NUM_CTX-1:0] closing;
+  logic [TAG_W-1:0] closing_tag[NUM_CTX];
+  logic [CHANNEL_W-1:0] closing_channel[NUM_CTX];
+  logic [SEQ_W-1:0] closing_seq[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) known_commit_q <= '0;
+    else known_commit_q <= commit & ~open_now;
+  end
+
+  always_comb begin
+    for (int x = 0; x < NUM_CTX; x++) begin
+      closing[x] = known_commit_q[x] || passed_now[x];
+      closing_tag[x] = known_commit_q[x] ? tag_ctx_q[x] : tag_now[x];
+      closing_channel[x] = known_commit_q[x] ? channel_ctx_q[x] : channel_now[x];
+      closing_seq[x] = BASE + SEQ_W'(closing_tag[x]);
+    end
+  end
+
+  // Deliveries, closes, host writes and gaps of each channel in this cycle
+  logic [NUM_CHANNELS_P-1:0] delivered;
+  logic [SEQ_W-1:0] channel_seq[NUM_CHANNELS_P];
+  logic [NUM_CHANNELS_P-1:0] closed;
+  logic [SEQ_W-1:0] closed_seq[NUM_CHANNELS_P];
+  logic [NUM_CHANNELS_P-1:0] host_write;
+  logic [NUM_CHANNELS_P-1:0] gap_moved;
+  logic [SEQ_W-1:0] gap_from;
+  logic [SEQ_W-1:0] gap_to;
+  logic [SEQ_W-1:0] gap_distance;
+  logic [SEQ_W-1:0] gap_tag;
+
+  always_comb begin
+    delivered = '0;
+    closed = '0;
+    host_write = '0;
+    gap_moved = '0;
+    for (int c = 0; c < NUM_CHANNELS_P; c++) begin
+      channel_seq[c] = '0;
+      closed_seq[c]  = '0;
+    end
+    for (int x = 0; x < NUM_CTX; x++) begin
+      if (commit[x]) begin
+        delivered[channel_now[x]]   = 1'b1;
+        channel_seq[channel_now[x]] = BASE + SEQ_W'(tag_now[x]);
+      end
+      if (closing[x]) begin
+        closed[closing_channel[x]]     = 1'b1;
+        closed_seq[closing_channel[x]] = closing_seq[x];
+      end
+    end
+    if (host_valid && host_rsp.ready) host_write[host_channel] = 1'b1;
+    gap_from = SEQ_W'(evt.data0);
+    gap_to = SEQ_W'(evt.data1);
+    gap_distance = gap_to - gap_from;
+    gap_tag = gap_to - BASE;
+    if (FOLLOW_GAPS && evt_valid && (evt.code == EVT_GAP)) gap_moved[CHANNEL_W'(evt.id)] = 1'b1;
+  end
+
+  // Next expected number of each channel. A close advances it only from its own number, and a
+  // host write wins over a close in the same cycle, as in the arbiter. A resolved gap moves it to
+  // the number its EVT_GAP names.
+  logic [SEQ_W-1:0] expected_q[NUM_CHANNELS_P];
+  logic [SEQ_W-1:0] advanced  [NUM_CHANNELS_P];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS_P; c++) begin
+      advanced[c] = expected_q[c];
+      if (closed[c] && (closed_seq[c] == expected_q[c])) advanced[c] = expected_q[c] + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CHANNELS_P; c++) expected_q[c] <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS_P; c++) begin
-        for (int x = 0; x < NUM_CTX; x++) begin
-          if (commit[x] && (channel_now[x] == CHANNEL_W'(c))) expected_q[c] <= expected_q[c] + 1'b1;
+        expected_q[c] <= advanced[c];
+        if (gap_moved[c]) expected_q[c] <= gap_to;
+        if (host_write[c]) expected_q[c] <= host_value;
+      end
+    end
+  end
+
+  // A frame already in flight at a host write still closes with its own number, which was the
+  // channel's expected number at that write or at an earlier one since the last close. We keep
+  // those numbers as a mask over the tags and accept one of them for the next close.
+  logic [2**TAG_W-1:0] excused_q[NUM_CHANNELS_P];
+  logic [SEQ_W-1:0] advanced_tag[NUM_CHANNELS_P];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS_P; c++) advanced_tag[c] = advanced[c] - BASE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CHANNELS_P; c++) excused_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS_P; c++) begin
+        if (closed[c]) excused_q[c] <= '0;
+        if (host_write[c]) begin
+          excused_q[c] <= (closed[c] ? '0 : excused_q[c])
+              | ((advanced_tag[c] < SEQ_W'(2 ** TAG_W)) ? (2 ** TAG_W)'(1) << advanced_tag[c] : '0);
         end
       end
     end
   end
 
-  // Each good delivery is its channel's next expected number, and one channel delivers one frame
-  // a cycle at most
+  // Tags of each channel whose good verdict a line has shown
+  logic [2**TAG_W-1:0] good_seen_q[NUM_CHANNELS_P];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CHANNELS_P; c++) good_seen_q[c] <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LINES_FV; l++) begin
+        if (verdict[l].valid && verdict[l].good) good_seen_q[channel_q[l]][tag_q[l]] <= 1'b1;
+      end
+    end
+  end
+
+  // Each good close is its channel's next expected number, or after a host write a number the
+  // write may have overtaken, and one channel delivers and closes one frame a cycle at most
   always_comb begin
     if (rst_n) begin
       for (int x = 0; x < NUM_CTX; x++) begin
-        assert (!commit[x] || (COUNT_W'(tag_now[x]) == expected_q[channel_now[x]]));
+        assert (!closing[x] || (closing_seq[x] == expected_q[closing_channel[x]])
+                || excused_q[closing_channel[x]][closing_tag[x]]);
         for (int y = x + 1; y < NUM_CTX; y++) begin
           assert (!(commit[x] && commit[y] && (channel_now[x] == channel_now[y])));
+          assert (!(closing[x] && closing[y] && (closing_channel[x] == closing_channel[y])));
         end
       end
     end
   end
 
-  // Deliveries the depth reaches, checked by line_arb_delivery_cover
+  // A gap starts from the expected number and moves ahead to a number that arrived good
+  always_comb begin
+    if (rst_n && FOLLOW_GAPS && evt_valid && (evt.code == EVT_GAP)) begin
+      assert (gap_from == expected_q[CHANNEL_W'(evt.id)]);
+      assert ((gap_distance != '0) && !gap_distance[SEQ_W-1]);
+      assert ((gap_tag < SEQ_W'(2 ** TAG_W)) && good_seen_q[CHANNEL_W'(evt.id)][TAG_W'(gap_tag)]);
+    end
+  end
+
+  // Events for the cover run. A run that skips the per-step check of its assumptions relies on
+  // REACH_STEP to show that they can still be met at its last step.
+  logic [4:0] step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) step_q <= 5'd1;
+    else if (step_q != '1) step_q <= step_q + 1'b1;
+  end
+
+  logic [NUM_CHANNELS_P-1:0] last_valid_q;
+  logic [SEQ_W-1:0] last_seq_q[NUM_CHANNELS_P];
+  logic [NUM_CHANNELS_P-1:0] gap_seen_q;
+  logic [NUM_CHANNELS_P-1:0] written_q;
+  logic [NUM_CHANNELS_P-1:0] failed_valid_q;
+  logic [TAG_W-1:0] failed_tag_q[NUM_CHANNELS_P];
+  logic [NUM_CHANNELS_P-1:0] standby_sent_q;
+  logic [NUM_CHANNELS_P-1:0] standby_sent;
+
+  always_comb begin
+    standby_sent = '0;
+    if (commit[CTX_BUF] && failed_valid_q[channel_now[CTX_BUF]]
+        && (tag_now[CTX_BUF] == failed_tag_q[channel_now[CTX_BUF]])) begin
+      standby_sent[channel_now[CTX_BUF]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid_q   <= '0;
+      gap_seen_q     <= '0;
+      written_q      <= '0;
+      failed_valid_q <= '0;
+      standby_sent_q <= '0;
+      for (int c = 0; c < NUM_CHANNELS_P; c++) begin
+        last_seq_q[c]   <= '0;
+        failed_tag_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS_P; c++) begin
+        if (delivered[c]) begin
+          last_valid_q[c] <= 1'b1;
+          last_seq_q[c] <= channel_seq[c];
+          gap_seen_q[c] <= 1'b0;
+          standby_sent_q[c] <= standby_sent[c];
+        end
+        if (closed[c]) written_q[c] <= 1'b0;
+        if (gap_moved[c]) gap_seen_q[c] <= 1'b1;
+        if (host_write[c]) written_q[c] <= 1'b1;
+      end
+      // A live winner whose verdict was bad
+      for (int l = 0; l < NUM_LINES_FV; l++) begin
+        if (failed_now[l] && verdict[l].valid && !verdict[l].good) begin
+          failed_valid_q[channel_now[l]] <= 1'b1;
+          failed_tag_q[channel_now[l]]   <= tag_now[l];
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      cover (commit[CTX_BUF]);
-      cover (commit[CTX_LIVE_B]);
-      cover (expected_q[0] == COUNT_W'(2));
+      if (!HOST_WRITES && !FOLLOW_GAPS) begin
+        cover (commit[CTX_BUF]);
+        cover (commit[CTX_LIVE_B]);
+        cover (expected_q[0] == SEQ_W'(2));
+      end
+      if (FOLLOW_GAPS && !HOST_WRITES) begin
+        cover (delivered[0] && gap_seen_q[0]);
+        cover (delivered[0] && standby_sent_q[0]);
+      end
+      if (REACH_STEP != 0) cover (step_q == 5'(REACH_STEP));
+      if (HOST_WRITES) begin
+        cover (delivered[0] && last_valid_q[0] && (last_seq_q[0] == '1));
+        cover (closed[0] && written_q[0] && (closed_seq[0] == expected_q[0]));
+        cover (closed[0] && written_q[0] && (closed_seq[0] != expected_q[0]));
+      end
     end
   end
 
