@@ -12,6 +12,8 @@ hierarchy -top tbt_line_arb_fv
 proc
 flatten
 prep -top tbt_line_arb_fv
+memory_map
+opt -fast
 
 [files]
 ../../rtl/tbt_pkg.sv

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 13
+depth 15
 
 [engines]
 smtbmc --nopresat bitwuzla
@@ -11,6 +11,8 @@ hierarchy -top tbt_line_arb_fv
 proc
 flatten
 prep -top tbt_line_arb_fv
+memory_map
+opt -fast
 
 [files]
 ../../rtl/tbt_pkg.sv

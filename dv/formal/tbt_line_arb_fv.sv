@@ -513,7 +513,7 @@ module tbt_line_arb_fv
         end
         if (closed[c]) written_q[c] <= 1'b0;
         if (gap_moved[c]) gap_seen_q[c] <= 1'b1;
-        if (host_write[c]) written_q[c] <= 1'b1;
+        if (host_write[c] && (host_value != advanced[c])) written_q[c] <= 1'b1;
       end
       // A live winner whose verdict was bad
       for (int l = 0; l < NUM_LINES_FV; l++) begin
