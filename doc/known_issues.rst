@@ -27,8 +27,10 @@ Features not yet built
   tree, because the reduced ``tbt_top`` took about 90 minutes to
   synthesize on the loaded machine.
 - Two of the five formal properties are not proved in full, and a third only under an unproved
-  rule. Delivery once and in order is proved to a depth of 10 cycles only, without gaps, host
-  writes or wrap. State after a bad frame is proved for the book's rows and for the risk gate's
+  rule. Delivery once and in order is proved to a bounded depth only: 13 cycles for frames of any
+  length, 17 cycles with expiring gaps and 15 with host writes of CHAN_EXPECTED and the wrap of the
+  sequence number, the last two on one channel with one-word frames. State after a bad frame is
+  proved for the book's rows and for the risk gate's
   positions, slot rows, mirrors and buckets, but the order builder's part (queue and ``snd_nxt``)
   does not close and the lanes' mirrors and pair versions have no harness. The FCS part of the
   frame end proof does not close, so the FCS is checked in simulation only. One pending action a

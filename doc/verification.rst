@@ -1260,9 +1260,11 @@ These properties of the requirements have no proof in ``make formal`` yet, and n
 pass. The proofs that have a harness but do not close are kept in ``dv/formal/open``, outside the
 target, and ``python3 dv/formal/run.py --open`` runs them with the same rules.
 
-* Delivery once and in order across both lines and replay is proved to a depth of 10 cycles only
-  (see Delivery proof), and gaps, host writes of CHAN_EXPECTED, wrap and long frames are outside
-  the proof.
+* Delivery once and in order across both lines and replay is proved only up to a depth (see
+  Delivery proof). Frames of any length are covered to 13 cycles, expiring gap windows to 17
+  cycles, and host writes of CHAN_EXPECTED in any cycle with the wrap of the sequence number to 15
+  cycles, the last two on one channel with one-word frames. A gap window that runs out while the
+  host writes is not covered, and no induction proof exists.
 * State after a bad frame equal to the state before it is proved for the book rows
   (``book_rollback``) and the risk gate's tables and buckets (``risk_rollback``) only. The order
   builder's part (queue and ``snd_nxt``, ``order_rollback``) has a harness that opens a window at
@@ -1301,56 +1303,128 @@ in sequence order, whichever line it came from and whether it left live or from 
 The harness ``tbt_line_arb_fv`` holds ``tbt_line_arb`` with its two ``tbt_replay_buf`` instances,
 as ``tbt_top`` does, at 4 channels (the channel field keeps its width), 2 descriptor slots and
 512 bytes a line. That is the smallest buffer the arbiter takes, because a single 256-byte page
-leaves the page index with no bits. Unlike the proofs above, this one is bounded.
+leaves the page index with no bits. ``line_arb_gap`` and ``line_arb_host`` run the same harness
+with parameters that add expiring gap windows, host writes of CHAN_EXPECTED and the wrap of the
+sequence numbers, and keep the depth in reach by narrowing the traffic. Unlike the proofs above,
+all three are bounded.
 
 The two receive MACs are free inputs under their rules from the interface specification. Reset is
 asserted in the first cycle only. Each line sends one frame at a time, its words back to back from
 ``sof`` to ``eof``, with ``mac_arb_frame_start`` on the ``sof`` word and at least two idle words
 before the next frame. The sequence field lands at most once, on a word of the frame. The verdict
 comes once, after the ``sof`` word and at most one word before ``eof``, is good only once the
-sequence field has landed, and comes before the next frame starts. Frames use channels 0 and 1.
-Every frame starts in lane 2 (offset -2) and carries its sequence number in lane 7 of every word,
-and the numbers are kept to 0 to 3, so no wrap is reached. A bad frame may carry any number. The
-host window is idle and ``evt_ready`` is high, so the gap windows keep their reset value of 0x700
-cycles and run out far beyond the depth. The monitor does not follow gaps, so an early gap on
-buffer exhaustion within the depth would fail the proof. ``ext_arb_ready`` is free.
+sequence field has landed, and comes before the next frame starts. Every frame starts in lane 2
+(offset -2) and carries a tag in lane 7 of every word, and its sequence number is a fixed base plus
+the tag. The monitor reads the tag back from the merged stream, so it knows the full 32-bit number
+of every frame it sees. A bad frame may carry any tag. ``evt_ready`` is high.
 
 The monitor follows each context of ``arb_ext_beat_c3``. A frame starts with a taken ``sof`` part,
-takes its number from lane 7 of that part, and is delivered once its ``eof`` part has been taken
-and its id has been broadcast good, or at once for a replay known good. Bad, withdrawn and cut-off
-frames are never delivered. The harness keeps its own next expected number per channel, starting
-at 0 and advanced by each delivery, and asserts that every delivered number equals it and that no
-two contexts deliver one channel in a cycle. This rules out a duplicate, a reorder or a lost
-number within the depth. The same harness has cover statements, and ``line_arb_delivery_cover``
-shows that the depth reaches a delivery from a replay buffer, a delivery from line B's live context
-and a second delivery of one channel, so the assertions are not met vacuously.
+takes its tag from lane 7 of that part, and is delivered once its ``eof`` part has been taken and
+its id has been broadcast good, or at once for a replay known good. Bad, withdrawn and cut-off
+frames are never delivered. The monitor keeps its own 32-bit expected number per channel, starting
+at 0. It moves that number when the arbiter does, which is when a frame closes. A frame closes in
+the cycle its id is broadcast good, or in the cycle after its last part is taken for a replay known
+good. A live
+frame's verdict can come one word before its last part, so the close and the delivery are not
+always in one cycle, and a host write between them changes the outcome. At every close the monitor
+asserts that the frame's number is the channel's expected number and then advances it by one. It
+also asserts that no two contexts deliver, or close, one channel in a cycle. This rules out a
+duplicate, a reorder or a lost number within the depth.
+
+In ``line_arb_delivery`` the host is idle, so the gap windows keep their reset value of 0x700
+cycles and run out far beyond the depth. That run does not follow gaps, so an early gap on a full
+buffer within its depth would fail it.
+
+In ``line_arb_host`` the host writes CHAN_EXPECTED of channel 0 in any cycle, each request held
+until it is answered, with one of the eight numbers the frames can carry. The base is 0xFFFFFFFC,
+so tags 0 to 7 are the numbers 0xFFFFFFFC to 3. The numbers 0xFFFFFFFC to 0xFFFFFFFF are behind
+the reset value 0 until a write moves the expected number below the wrap. A write takes effect at the end of
+the cycle of its answer and wins over a close in that cycle, as the specification gives it. A frame
+that was already in flight at the write still closes with its own number, and in that case the
+expected number only moves if it still equals that number. The bound checker does not compare the
+first delivery after a write. The proof is stricter: the monitor records the expected number at
+each write since the last close, and the next close must carry one of those numbers or the new
+expected number. A frame in flight can carry nothing else, because it went in flight with the
+expected number of its time.
+
+In ``line_arb_gap`` the gap window that the registers give the gap logic is a cut point, so a
+window can run out in any cycle while it runs, which covers every value the host can write. The
+monitor follows EVT_GAP, which names the expected number before the gap and the new one. At each
+event it asserts that the old number is its own expected number, that the new number is ahead of
+it (0 < d < 2^31) and that a line has shown a good verdict for a frame of that number, and it then
+takes the new number. An expired gap that finds no frame raises no event and changes nothing. The
+monitor does not check that the new number is the held frame with the smallest d. The unit tests
+check that. ``line_arb_host`` follows EVT_GAP in the same way for early gaps on a full buffer.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 20 12 22
+   :widths: 18 30 24 10 18
 
    * - Proof
-     - Property
-     - Composition
+     - Property or cover
+     - Traffic
      - Depth
      - Run time (engine)
    * - ``line_arb_delivery``
-     - Every frame delivered good on the merged stream carries its channel's next expected number,
-       and one channel delivers one frame a cycle at most
-     - ``tbt_line_arb`` with two ``tbt_replay_buf`` (2 slots, 512 bytes)
-     - 10 steps (BMC)
-     - 139 s (smtbmc, bitwuzla)
+     - Every frame that closes good carries its channel's next expected number, and one channel
+       delivers and closes one frame a cycle at most
+     - Channels 0 and 1, frames of any length, ``ext_arb_ready`` free, tags 0 to 3 from 0, host
+       idle, gap windows at their reset value
+     - 13 steps (BMC)
+     - 201 s (smtbmc, bitwuzla)
    * - ``line_arb_delivery_cover``
      - A replay, a live frame of line B and two frames of one channel are delivered
      - as above
      - 10 steps (cover)
-     - 194 s (smtbmc, bitwuzla)
+     - 24 s (smtbmc, bitwuzla)
+   * - ``line_arb_gap``
+     - As ``line_arb_delivery``, and every EVT_GAP starts from the expected number and moves it
+       ahead to a number that arrived good
+     - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0, host idle, gap
+       window a cut point
+     - 17 steps (BMC)
+     - 249 s (smtbmc, bitwuzla, ``--nopresat``)
+   * - ``line_arb_gap_cover``
+     - A delivery after a gap resolves, a winner whose verdict is bad, the replay of its standby
+       and the channel's next frame, and the last step
+     - as above
+     - 17 steps (cover)
+     - 86 s (smtbmc, bitwuzla)
+   * - ``line_arb_host``
+     - As ``line_arb_gap``, with the host's numbers accepted as described above
+     - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0xFFFFFFFC, host
+       writes of CHAN_EXPECTED in any cycle, gap windows at their reset value
+     - 15 steps (BMC)
+     - 235 s (smtbmc, bitwuzla, ``--nopresat``)
+   * - ``line_arb_host_cover``
+     - A delivery of 0 right after one of 0xFFFFFFFF, a host write that changes the expected
+       number followed by a close of the written number, a frame in flight that closes with its
+       own number after such a write, and the last step
+     - as above
+     - 15 steps (cover)
+     - 60 s (smtbmc, bitwuzla)
 
-The run times were measured with ``make formal FORMAL=line_arb_delivery FORMAL_JOBS=1`` on a
-shared machine, which ran both in 5.5 minutes. Each step took about twice as long as the one
-before, so we stopped at 10, three steps past the first replay delivery. Gaps, host writes of
-CHAN_EXPECTED, long frames, other start lanes and wrap of the sequence numbers are covered in
-simulation only.
+Each run was measured with its own command, ``make formal FORMAL='^name$' FORMAL_JOBS=1`` (for
+example ``make formal FORMAL='^line_arb_gap$' FORMAL_JOBS=1``), up to three at a time on a shared
+machine with 8 cores. sby gave each run's process time within a few seconds of its wall time, so the
+times are those of one core. The scripts map the memories to flops (``memory_map``) after
+``prep``, because the solver's arrays for the 256-bit replay RAM lines made each step about three
+times slower (a run of ``line_arb_gap`` to 15 steps took 380 s without it, and 131 s with it).
+``--nopresat`` leaves out the check that the assumptions can still be met at each step, so both
+cover runs have a cover point on the last step of their BMC run (steps 16 and 14).
+``line_arb_gap_cover`` reaches its delivery after a gap at step 14 and the next frame after a
+failing winner's standby at step 12.
+
+Each step of a BMC run still takes longer than the one before, so the depths are what fits in five
+minutes. One-word frames and a single channel are what make the events fit. A gap that runs out at
+once still takes the walk over the four descriptors, the move, the re-sort and the replay's four
+cycles before its frame is delivered, at step 14. Frames longer than one word on the gap and host
+runs, more than one channel together with gaps or host writes, ``ext_arb_ready``
+low while a gap resolves, a host write that falls between a gap's move and its EVT_GAP (the event
+is raised a few cycles after the move, so the monitor would take a number the host has already
+overwritten, and no such trace exists within the depth), and every trace longer than the depths
+are covered in simulation only. A k-induction proof would need invariants that tie the monitor to
+the descriptors, the replay readers and the contexts, and there are none yet.
 
 In simulation the bound checker ``tbt_line_arb_chk`` asserts the same rule with
 ``delivered_in_order`` and ``one_delivery_per_channel``. It takes a live frame's number from its
