@@ -1407,13 +1407,14 @@ check that. ``line_arb_host`` follows EVT_GAP in the same way for early gaps on 
 Each run was measured with its own command, ``make formal FORMAL='^name$' FORMAL_JOBS=1`` (for
 example ``make formal FORMAL='^line_arb_gap$' FORMAL_JOBS=1``), up to three at a time on a shared
 machine with 8 cores. sby gave each run's process time within a few seconds of its wall time, so the
-times are those of one core. The scripts map the memories to flops (``memory_map``) after
-``prep``, because the solver's arrays for the 256-bit replay RAM lines made each step about three
-times slower (a run of ``line_arb_gap`` to 15 steps took 380 s without it, and 131 s with it).
-``--nopresat`` leaves out the check that the assumptions can still be met at each step, so both
-cover runs have a cover point on the last step of their BMC run (steps 16 and 14).
-``line_arb_gap_cover`` reaches its delivery after a gap at step 14 and the next frame after a
-failing winner's standby at step 12.
+times are those of one core. Run one after another with ``make formal FORMAL='^line_arb_'
+FORMAL_JOBS=1``, all six passed in 729 s, each in less than the time given. The scripts map the
+memories to flops (``memory_map``) after ``prep``, because the solver's arrays for the 256-bit
+replay RAM lines made each step about three times slower (a run of ``line_arb_gap`` to 15 steps took
+380 s without it, and 131 s with it). ``--nopresat`` leaves out the check that the assumptions can
+still be met at each step, so both cover runs have a cover point on the last step of their BMC run
+(steps 16 and 14). ``line_arb_gap_cover`` reaches its delivery after a gap at step 14 and the next
+frame after a failing winner's standby at step 12.
 
 Each step of a BMC run still takes longer than the one before, so the depths are what fits in five
 minutes. One-word frames and a single channel are what make the events fit. A gap that runs out at
