@@ -314,7 +314,7 @@ pnr-equiv:
 		$(PNR_UNIT_DIR)/equiv '$(PNR_UNIT_PARAMS)' $(PNR_EQUIV_WALL_S) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 
 # Formal proofs at the proof sizes, one sby run each (dv/formal/*.sby)
-FORMAL_JOBS ?= 8
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 FORMAL ?=
 

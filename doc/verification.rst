@@ -1128,7 +1128,7 @@ is written as small monitors (counters, shadow registers, a reference CRC) and o
 their state. The same property is written as concurrent SVA in the unit's bound checker, so the
 simulator checks it in every unit and top-level test.
 
-``dv/formal/run.py`` runs every ``.sby`` file in parallel (``FORMAL_JOBS``, 8 by default) and passes
+``dv/formal/run.py`` runs every ``.sby`` file in parallel (``FORMAL_JOBS``, one a core by default) and passes
 a proof only when sby exits with a pass. A failed, undecided or timed-out proof
 (``FORMAL_TIMEOUT``, 900 s each), or one that does not build, fails the target, which ends with the
 usual ``N passed, N failed`` line. ``make formal FORMAL=order_frame`` runs the proofs whose name
