@@ -293,7 +293,7 @@ that hit each point in the last measured run, with the top-level tests first.
 
 The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
 ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
-the coverage run over 457 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
+the coverage run over 460 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
 ``standing_table_near_full`` and ``pair_remap_held`` at the top level, because the last four orders
 of standing_full find the table full and remap_hold reads REMAP_WAIT without REMAP_A after the
 refresh, and that run counted both there. ``hold_passes_early`` and ``unit_event_queue_full`` (a
@@ -419,7 +419,7 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 ``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
-The figures below are of the coverage step of ``.ci/run`` on this tree, over 457 passing runs
+The figures below are of the coverage step of ``.ci/run`` on this tree, over 460 passing runs
 of every test listed, unit and top level, with the exclusions above. The listed failing test was
 run and not counted.
 
@@ -446,8 +446,8 @@ run and not counted.
      - 609 of 609 (100.0%)
      - 143 of 146 (97.9%)
    * - ``tbt_order``
-     - 912 of 922 (98.9%)
-     - 274 of 278 (98.6%)
+     - 916 of 926 (98.9%)
+     - 276 of 280 (98.6%)
    * - ``tbt_pair_lane``
      - 951 of 968 (98.2%)
      - 236 of 240 (98.3%)
@@ -473,8 +473,8 @@ run and not counted.
      - 14 of 14 (100.0%)
      - 0 of 0
    * - Block
-     - 5,920 of 5,998 (98.7%)
-     - 1,649 of 1,680 (98.2%)
+     - 5,924 of 6,002 (98.7%)
+     - 1,651 of 1,682 (98.2%)
 
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
@@ -1135,8 +1135,8 @@ usual ``N passed, N failed`` line. ``make formal FORMAL=order_frame`` runs the p
 matches.
 
 Every proof in the table below is unbounded (sby ``mode prove``), so it holds for every reachable
-state, not only up to a depth. The delivery proof of the line arbiter is bounded, and its depth is
-given with it under Delivery proof. Seven close by k-induction, whose length is given, and two by
+state, not only up to a depth. The delivery proofs of the line arbiter are bounded, and their depths
+are given under Delivery proof. Seven close by k-induction, whose length is given, and two by
 property-directed reachability (``abc pdr``, over one output that is the OR of every assertion). Where the units' own state does not make the property
 inductive, the harness asserts the needed invariants as well, and they are proved with it. Cut
 points (Yosys ``cutpoint``) replace a signal by a free value in every cycle. That only widens what
@@ -1156,43 +1156,35 @@ the proof covers, so a proof with cut points also holds for the real design.
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 35 s (smtbmc, yices)
-   * - ``order_fcs``
-     - In every order frame on ``ord_txd`` the transmit MAC's CRC register is all ones at the /S/
-       word and changes only by the data words the MAC takes, whose bytes are on the port in the
-       first lanes of the next word. The four bytes before the /T/ are the inverted register, or
-       the frame ends in an abort word.
-     - ``tbt_order_tx``
-     - 4 steps
-     - 46 s (smtbmc, yices)
+     - 50 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
        same bounds hold from h+W+3 and h+W+5.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 48 s (smtbmc, yices)
+     - 61 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
        ``ord_all_queue`` and on ``risk_ord_push`` together
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
-     - 111 s (abc pdr, one output)
+     - 177 s (abc pdr, one output)
    * - ``lane_one_pending``
      - A lane shows no action of a pair in the three cycles after an action of that pair unless a
        bad verdict has met the first action's mask since it was shown, and none in the cycle after
        one in which ``ord_all_queue`` listed the pair
      - ``tbt_pair_lane`` at one row, and at two rows in ``lane_one_pending_rows``
      - PDR, unbounded
-     - 29 s and 33 s (abc pdr, one output), see below
+     - 28 s and 38 s (abc pdr, one output)
    * - ``book_rollback``
      - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
        committed copy is as before the frame, and every checked read from V+2 on merges into
        exactly that state (view and committed copy)
      - ``tbt_book_array`` (the price and the size rows)
      - 5 steps
-     - 54 s (smtbmc, yices)
+     - 75 s (smtbmc, yices)
    * - ``risk_rollback``
      - While a bad frame is open and up to its rollback, no write reaches the risk gate's position
        table, slot table or lane mirrors, and no bucket level falls other than to its depth
@@ -1213,31 +1205,27 @@ the proof covers, so a proof with cut points also holds for the real design.
        ``snd_nxt`` of every session is as before the frame unless an order's FCS had already left
      - ``tbt_order_tx``
      - 5 steps
-     - 77 s (smtbmc, bitwuzla)
+     - 73 s (smtbmc, bitwuzla)
    * - ``order_fcs``
      - Every order frame on ``ord_txd`` without an /E/ ends with the four bytes before its /T/
        equal to the FCS of its data bytes
      - ``tbt_order_tx``
      - 4 steps
-     - 99 s (smtbmc, bitwuzla)
+     - 91 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
-nothing else running, where all nine runs passed, the longest (the delivery proof's cover run) in
-112 s. ``order_fcs`` was timed alone with ``make formal FORMAL=order_fcs FORMAL_JOBS=1`` on the same
-machine while other jobs kept about 13 of its eight cores busy. Much of each run is the elaboration
-through ``read_slang``. ``risk_order_pass`` has one output for all its assertions (ABC's ``orpos``
-ahead of ``pdr``), which makes its search take the same path on every run. With one output per
-assertion, ``pdr`` gives each output a time limit and retries it in a later pass, so its run time
-followed the machine's load, and one run of the whole target in CI timed out at 900 s.
-``lane_rollback`` came later, and its time and the 17 s of its cover run were measured with
-``make formal FORMAL=lane_rollback FORMAL_JOBS=1`` on a shared machine. Its induction is quicker
-with bitwuzla than with yices, and ``abc pdr`` did not close it in 10 minutes.
-
-``order_rollback`` and ``order_fcs`` and their cover runs were timed apart on a loaded machine, one
-run at a time (``make formal FORMAL=order_rollback FORMAL_JOBS=1``, and the same for
-``order_fcs``). The proofs took 77 s and 99 s and the cover runs 56 s and 177 s. Both proofs need
-bitwuzla. With yices the rollback proof's induction step at 3 steps was still undecided after 15
-minutes, and that of ``order_fcs`` after 5 minutes.
+nothing else running, where all 22 runs passed, the longest (``line_arb_gap``) in 239 s. The cover
+runs took 2 s (``book_rollback_cover``), 81 s (``lane_one_pending_cover``, smtbmc with boolector),
+15 s (``lane_rollback_cover``), 52 s (``order_rollback_cover``), 165 s (``order_fcs_cover``) and
+2 s (``risk_rollback_cover``). Much of each run is the elaboration through ``read_slang``. Each run
+takes one core, so the step runs one proof a core and needs about 31 minutes of one core in all.
+``risk_order_pass`` has one output for all its assertions (ABC's ``orpos`` ahead of ``pdr``), which
+makes its search take the same path on every run. With one output per assertion, ``pdr`` gives each
+output a time limit and retries it in a later pass, so its run time followed the machine's load, and
+one run of the whole target in CI timed out at 900 s. ``lane_rollback``, ``order_rollback`` and
+``order_fcs`` need bitwuzla. With yices the induction step of ``lane_rollback`` took more than 7
+minutes, that of ``order_rollback`` at 3 steps was still undecided after 15 minutes and that of
+``order_fcs`` after 5 minutes, and ``abc pdr`` did not close ``lane_rollback`` in 10 minutes.
 
 The same properties in simulation are these bound checker assertions:
 
@@ -1385,11 +1373,6 @@ Without the exception the lane proof fails too. In simulation the same rule is
 ``lane_one_pending_cover`` (depth 21) reaches an action, a second action of its pair one, two and
 three cycles after a first one that a bad verdict removed, and a decision that would act but for
 ``ord_all_queue``, so the assertions are not met vacuously.
-
-The run times of the lane proofs are those that ``make formal`` gave with ``FORMAL_JOBS=1`` on a
-shared machine, outside the CI step. The cover run took 86 s there (smtbmc with boolector), and
-``risk_order_pass`` took 151 s, against 190 s for one run with its former assumption on the same
-machine.
 
 ``tbt_pair_lane_rollback_fv`` holds a lane's leg mirror (``tbt_pair_lane_mirror`` with its merge
 and the mirror RAM) and its trigger state machines (``tbt_pair_lane_fsm`` with the decision). The
@@ -1563,44 +1546,42 @@ check that. ``line_arb_host`` follows EVT_GAP in the same way for early gaps on 
      - Channels 0 and 1, frames of any length, ``ext_arb_ready`` free, tags 0 to 3 from 0, host
        idle, gap windows at their reset value
      - 13 steps (BMC)
-     - 201 s (smtbmc, bitwuzla)
+     - 208 s (smtbmc, bitwuzla)
    * - ``line_arb_delivery_cover``
      - A replay, a live frame of line B and two frames of one channel are delivered
      - as above
      - 10 steps (cover)
-     - 24 s (smtbmc, bitwuzla)
+     - 28 s (smtbmc, bitwuzla)
    * - ``line_arb_gap``
      - As ``line_arb_delivery``, and every EVT_GAP starts from the expected number and moves it
        ahead to a number that arrived good
      - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0, host idle, gap
        window a cut point
      - 17 steps (BMC)
-     - 249 s (smtbmc, bitwuzla, ``--nopresat``)
+     - 239 s (smtbmc, bitwuzla, ``--nopresat``)
    * - ``line_arb_gap_cover``
      - A delivery after a gap resolves, a winner whose verdict is bad, the replay of its standby
        and the channel's next frame, and the last step
      - as above
      - 17 steps (cover)
-     - 86 s (smtbmc, bitwuzla)
+     - 76 s (smtbmc, bitwuzla)
    * - ``line_arb_host``
      - As ``line_arb_gap``, with the host's numbers accepted as described above
      - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0xFFFFFFFC, host
        writes of CHAN_EXPECTED in any cycle, gap windows at their reset value
      - 15 steps (BMC)
-     - 235 s (smtbmc, bitwuzla, ``--nopresat``)
+     - 233 s (smtbmc, bitwuzla, ``--nopresat``)
    * - ``line_arb_host_cover``
      - A delivery of 0 right after one of 0xFFFFFFFF, a host write that changes the expected
        number followed by a close of the written number, a frame in flight that closes with its
        own number after such a write, and the last step
      - as above
      - 15 steps (cover)
-     - 60 s (smtbmc, bitwuzla)
+     - 57 s (smtbmc, bitwuzla)
 
-Each run was measured with its own command, ``make formal FORMAL='^name$' FORMAL_JOBS=1`` (for
-example ``make formal FORMAL='^line_arb_gap$' FORMAL_JOBS=1``), up to three at a time on a shared
-machine with 8 cores. sby gave each run's process time within a few seconds of its wall time, so the
-times are those of one core. Run one after another with ``make formal FORMAL='^line_arb_'
-FORMAL_JOBS=1``, all six passed in 729 s, each in less than the time given. The scripts map the
+The times are those of the formal step of ``.ci/run`` on this tree (see Formal proofs), where each
+run had a core of its own. Run one after another on a shared machine with ``make formal
+FORMAL='^line_arb_' FORMAL_JOBS=1``, all six passed in 729 s. The scripts map the
 memories to flops (``memory_map``) after ``prep``, because the solver's arrays for the 256-bit
 replay RAM lines made each step about three times slower (a run of ``line_arb_gap`` to 15 steps took
 380 s without it, and 131 s with it). ``--nopresat`` leaves out the check that the assumptions can
