@@ -465,10 +465,12 @@ package tbt_pkg;
   } tbt_leg_order_t;
 
   // Lane to risk gate, at the decision. dep: the deciding message's own open epoch and every open
-  // epoch whose speculative state the decision read
+  // epoch whose speculative state the decision read; replay: the deciding message came from a
+  // buffer, so its orders are not timed in the histogram
   typedef struct packed {
     logic                 valid;
     logic                 early;
+    logic                 replay;
     tbt_emask_t           dep;
     logic [EPOCH_W-1:0]   epoch;
     logic [CHANNEL_W-1:0] channel;
@@ -494,12 +496,14 @@ package tbt_pkg;
 
   // Order queue entry, a flop table in the order builder. dep: ids still without a verdict that
   // the order depends on (verified when empty); verify: the deciding channel's verify mode;
-  // last_leg: the action's last order, so that its legs start back to back
+  // last_leg: the action's last order, so that its legs start back to back; replay: as in the
+  // lane's action
   typedef struct packed {
     logic                    valid;
     logic                    started;
     logic                    verify;
     logic                    early;
+    logic                    replay;
     logic                    last_leg;
     tbt_emask_t              dep;
     logic [EPOCH_W-1:0]      epoch;
