@@ -869,6 +869,10 @@ result is on that side, so a test that misses its boundary fails.
      - Reviews DR-21 and DR-19.
    * - tbt_risk_parity
      - Parity injected into every table, with only the touched pairs stopped until the repair.
+   * - tbt_risk_parity_inject_write, tbt_risk_parity_inject_meet
+     - PARITY_INJECT read back after a write of each bit and of 0, an injection taken back and one
+       left in place, and writes taken one, two and three cycles after an order done, whose
+       position write comes in the second.
    * - tbt_risk_squash_stages, tbt_risk_two_verdicts, tbt_risk_early
      - Bad verdicts in cycles 21 to 23, two verdicts in one cycle, and early actions beside nominal
        ones.

@@ -111,13 +111,10 @@ module tbt_risk_host
   tbt_pair_slot_t [NUM_LANES-1:0] op_slots_read;
   logic                           inject_write;
   logic           [          3:0] pos_inject;
-  logic           [          3:0] pos_inject_set;
   logic                           pos_parity_error;
   logic                           slot_parity_error;
 
   assign inject_write = host_write && host_req.addr == PARITY_INJECT;
-  assign pos_inject_set = inject_write
-      ? {host_req.wdata[INJECT_SLOT_COPY], host_req.wdata[2:0]} : '0;
 
   tbt_risk_pos #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
@@ -140,7 +137,8 @@ module tbt_risk_host
       .host_op_error      (op_error),
       .host_op_pos        (op_pos),
       .host_op_slots_read (op_slots_read),
-      .inject_set         (pos_inject_set),
+      .inject_write       (inject_write),
+      .inject_value       ({host_req.wdata[INJECT_SLOT_COPY], host_req.wdata[2:0]}),
       .inject             (pos_inject),
       .pair_inhibit       (pair_inhibit),
       .parity_error       (pos_parity_error),
@@ -376,16 +374,15 @@ module tbt_risk_host
     if (!rst_n) begin
       inject_pair_table <= 1'b0;
       inject_global     <= 1'b0;
+    end else if (inject_write) begin
+      inject_pair_table <= host_req.wdata[INJECT_PAIR_TABLE];
+      inject_global     <= host_req.wdata[INJECT_GLOBAL];
     end else begin
       if (table_write) begin
         inject_pair_table <= 1'b0;
-      end else if (inject_write) begin
-        inject_pair_table <= host_req.wdata[INJECT_PAIR_TABLE];
       end
       if (global_write) begin
         inject_global <= 1'b0;
-      end else if (inject_write) begin
-        inject_global <= host_req.wdata[INJECT_GLOBAL];
       end
     end
   end

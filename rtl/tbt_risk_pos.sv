@@ -32,7 +32,8 @@ module tbt_risk_pos
     output logic signed     [    POS_W-1:0] host_op_pos,
     output tbt_pair_slot_t  [NUM_LANES-1:0] host_op_slots_read,
     // Parity
-    input  logic            [          3:0] inject_set,
+    input  logic                            inject_write,
+    input  logic            [          3:0] inject_value,
     output logic            [          3:0] inject,
     output logic            [NUM_PAIRS-1:0] pair_inhibit,
     output logic                            parity_error,
@@ -228,12 +229,15 @@ module tbt_risk_pos
       .rdata(slot_rdata)
   );
 
-  // Injection: a bit is used by the next write of its table
+  // Injection: a bit is used by the next write of its table. A host write
+  // replaces every bit, also in a cycle whose table write takes the old ones.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject <= '0;
+    end else if (inject_write) begin
+      inject <= inject_value;
     end else begin
-      inject <= (inject | inject_set) & ~{slot_we, mirror_we_any, slot_we, pos_we};
+      inject <= inject & ~{slot_we, mirror_we_any, slot_we, pos_we};
     end
   end
 

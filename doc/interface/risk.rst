@@ -513,7 +513,8 @@ an error.
      - 0x00000000
      - Inverts the parity of the next write of a table. Bit 0 positions, bit 1 slots (both
        copies), bit 2 mirrors, bit 3 pair table, bit 4 global bucket, bit 5 slots (second copy
-       only). Each bit clears when used.
+       only). Each bit clears when used. A write replaces every bit, so 0 takes back an unused
+       injection. A write in the cycle of a use is kept, and that use takes the bit held before.
    * - 0x0020
      - GLOBAL_DEPTH
      - RW

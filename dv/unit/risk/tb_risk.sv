@@ -1406,6 +1406,154 @@ module tb_risk;
     if (parity_counts == 0) fail("no parity error counted for statistics");
   endtask
 
+  // Instrument 170 is leg A of pair 21 (lane 1, row 5)
+  function automatic tbt_pair_slot_t [NUM_LANES-1:0] inject_slots();
+    tbt_pair_slot_t [NUM_LANES-1:0] slots;
+    slots = '0;
+    slots[1] = '{valid: 1'b1, row: 6'd5, leg: LEG_A};
+    return slots;
+  endfunction
+
+  task automatic map_inject_instrument();
+    map_slots(170, inject_slots());
+    adjust(170, 9);
+  endtask
+
+  // An update of 170 answers OKAY and finds no parity error
+  task automatic expect_clean_update(input string after);
+    logic [31:0] data;
+    int events;
+    events = parity_events;
+    adjust(170, 1);
+    idle(6);
+    if (parity_events != events) fail($sformatf("EVT_PARITY %s", after));
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 21), data);
+    if (pair_faulted(data)) fail($sformatf("pair 21 stopped %s", after));
+  endtask
+
+  // An update of 170 finds its position bad, and POS_SET repairs it
+  task automatic expect_bad_position(input string after);
+    logic [31:0] data;
+    int events;
+    events = parity_events;
+    adjust_error(170, 1);
+    idle(6);
+    if (parity_events == events) fail($sformatf("no EVT_PARITY %s", after));
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 21), data);
+    if (!data[16]) fail($sformatf("pair 21 not stopped %s", after));
+    host_write(ADJUST_QTY, 32'd9);
+    host_write(POS_SET, 32'd170);
+    model.position[170] = 9;
+    idle(4);
+  endtask
+
+  // Every PARITY_INJECT bit reads back as written, a write of 0 takes back an
+  // unused injection, and an injection left in place is used exactly once
+  task automatic test_parity_inject_write();
+    logic [31:0] data;
+    int events;
+    map_inject_instrument();
+
+    for (int bit_index = 0; bit_index < 6; bit_index++) begin
+      host_write(PARITY_INJECT, 32'd1 << bit_index);
+      host_read(PARITY_INJECT, data);
+      if (data !== 32'd1 << bit_index) begin
+        fail($sformatf("PARITY_INJECT %h after a write of %h", data, 32'd1 << bit_index));
+      end
+      host_write(PARITY_INJECT, 32'h0);
+      host_read(PARITY_INJECT, data);
+      if (data !== 32'h0) fail($sformatf("PARITY_INJECT %h after bit %0d was taken back", data, bit_index));
+    end
+    host_write(PARITY_INJECT, 32'h3F);
+    host_write(PARITY_INJECT, 32'h01);
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'h01) fail($sformatf("PARITY_INJECT %h after 0x3F and then 0x01", data));
+
+    // Bit 0 left in place: the next position write takes it, and only that one
+    adjust(170, 2);
+    host_read(PARITY_INJECT, data);
+    if (data !== 32'h0) fail($sformatf("PARITY_INJECT %h after its use", data));
+    expect_bad_position("after an injection left in place");
+    expect_clean_update("after the repair");
+
+    // Bit 0 taken back alone, as the case that was seen to corrupt
+    host_write(PARITY_INJECT, 32'h01);
+    host_write(PARITY_INJECT, 32'h0);
+    expect_clean_update("after bit 0 was taken back");
+    expect_clean_update("on the second update after bit 0 was taken back");
+
+    // Every bit taken back, then a write of every table
+    host_write(PARITY_INJECT, 32'h3F);
+    host_write(PARITY_INJECT, 32'h0);
+    events = parity_events;
+    map_slots(170, inject_slots());
+    expect_clean_update("after every bit was taken back");
+    @(negedge clk);
+    lane_risk_pos_rd[1] = '{valid: 1'b1, row: 6'd5};
+    @(negedge clk);
+    lane_risk_pos_rd = '0;
+    host_write(PAIR_TABLE_BASE + 16'(4 * 21), {8'd0, 8'd10, 16'd1});
+    host_write(GLOBAL_DEPTH, 32'd10);
+    expect_clean_update("on the second update after every bit was taken back");
+    if (parity_events != events) fail("EVT_PARITY after every bit was taken back");
+    host_read(PARITY_FAULT, data);
+    if (data !== 32'h0) fail($sformatf("PARITY_FAULT %h after every bit was taken back", data));
+    host_read(PAIR_LEVEL_BASE + 16'(4 * 21), data);
+    if (data[17]) fail("pair 21 row error after bit 3 was taken back");
+  endtask
+
+  // A PARITY_INJECT write taken k cycles after an order done on 170. The
+  // order's position write is in the second of them, so at k = 2 the two
+  // meet: that write uses the bit held before, and the written value stays.
+  task automatic test_parity_inject_meet();
+    logic [31:0] data;
+    map_inject_instrument();
+    for (int armed = 0; armed < 2; armed++) begin
+      for (int k = 1; k <= 3; k++) begin
+        bit used;
+        bit kept;
+        logic [31:0] written;
+        written = armed ? 32'h0 : 32'h01;
+        used = armed ? k >= 2 : k < 2;
+        kept = !armed && k >= 2;
+        if (armed) host_write(PARITY_INJECT, 32'h01);
+
+        @(negedge clk);
+        ord_risk_done = '0;
+        ord_risk_done.valid = 1'b1;
+        ord_risk_done.instrument = INST_W'(170);
+        ord_risk_done.qty = QTY_W'(3);
+        ord_risk_done.pair = PAIR_W'(21);
+        for (int step = 1; step <= k; step++) begin
+          @(negedge clk);
+          ord_risk_done = '0;
+        end
+        host_req = '0;
+        host_req.valid = 1'b1;
+        host_req.write = 1'b1;
+        host_req.addr = PARITY_INJECT;
+        host_req.wdata = written;
+        do begin
+          @(posedge clk);
+        end while (!host_rsp.ready);
+        @(negedge clk);
+        host_req = '0;
+        idle(4);
+
+        host_read(PARITY_INJECT, data);
+        if (data !== (kept ? 32'h01 : 32'h0)) begin
+          fail($sformatf("PARITY_INJECT %h after a write of %h at done+%0d", data, written, k));
+        end
+        if (kept) host_write(PARITY_INJECT, 32'h0);
+        if (used) begin
+          expect_bad_position($sformatf("after a write of %h at done+%0d", written, k));
+        end else begin
+          expect_clean_update($sformatf("after a write of %h at done+%0d", written, k));
+        end
+      end
+    end
+  endtask
+
   // Kill and lapse: from the cycle the gate takes the write (or the lapse
   // shows) to the last push and to risk_ord_kill, with a message every cycle
   task automatic test_stop_bound();
@@ -2025,6 +2173,8 @@ module tb_risk;
       "two_verdicts": test_two_verdicts();
       "early": test_early();
       "parity": test_parity();
+      "parity_inject_write": test_parity_inject_write();
+      "parity_inject_meet": test_parity_inject_meet();
       "stop_bound": test_stop_bound();
       "widest_sums": test_widest_sums();
       "widest_subsets": test_widest_subsets();
