@@ -873,6 +873,8 @@ result is on that side, so a test that misses its boundary fails.
      - PARITY_INJECT read back after a write of each bit and of 0, an injection taken back and one
        left in place, and writes taken one, two and three cycles after an order done, whose
        position write comes in the second.
+   * - tbt_risk_replay
+     - Actions with and without the replay mark, early or not, and the mark of each pushed leg.
    * - tbt_risk_squash_stages, tbt_risk_two_verdicts, tbt_risk_early
      - Bad verdicts in cycles 21 to 23, two verdicts in one cycle, and early actions beside nominal
        ones.

@@ -62,6 +62,7 @@ module tbt_risk_push
         push_body[2*lane+leg].started <= 1'b0;
         push_body[2*lane+leg].verify <= arb_all_chan_status[b_action[lane].channel].verify_mode;
         push_body[2*lane+leg].early <= b_action[lane].early;
+        push_body[2*lane+leg].replay <= b_action[lane].replay;
         push_body[2*lane+leg].dep <= b_dep[lane];
         push_body[2*lane+leg].channel <= b_action[lane].channel;
         push_body[2*lane+leg].instrument <= b_action[lane].leg[leg].instrument;

@@ -118,7 +118,7 @@ Each pushed entry is filled in as follows.
      - The leg's.
    * - ``qty``
      - The leg's quantity, signed (positive to buy, negative to sell).
-   * - ``pair``, ``stamp``, ``epoch``, ``channel``, ``early``
+   * - ``pair``, ``stamp``, ``epoch``, ``channel``, ``early``, ``replay``
      - The action's.
    * - ``dep``
      - The action's mask, less the good ids shown in cycles 21 and 22.

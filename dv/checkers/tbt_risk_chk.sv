@@ -62,7 +62,7 @@ module tbt_risk_chk
         lane_risk_action[lane].pair[PAIR_W-1:LANE_W], LAT_RISK
     ));
 
-    // Both legs of an action go or neither
+    // Both legs of an action go or neither, each with its replay mark
     for (genvar leg = 0; leg < 2; leg++) begin : g_leg
       push_with_pass :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,6 +73,12 @@ module tbt_risk_chk
           risk_lane_result[lane].valid && risk_lane_result[lane].pass
               |-> risk_ord_push[2*lane+leg].valid == $past(
           lane_risk_action[lane].leg[leg].valid, LAT_RISK
+      ));
+
+      push_replay :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          risk_ord_push[2*lane+leg].valid |-> risk_ord_push[2*lane+leg].replay == $past(
+          lane_risk_action[lane].replay, LAT_RISK
       ));
     end
 

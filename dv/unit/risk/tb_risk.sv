@@ -1554,6 +1554,46 @@ module tb_risk;
     end
   endtask
 
+  // Every pushed entry carries its action's replay mark, early or not
+  task automatic test_replay();
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    int marked;
+    int unmarked;
+    events_lossy = 1;
+    queue_on = 1;
+    queue_drain = 1;
+    marked = 0;
+    unmarked = 0;
+    fill_buckets(1000, 60);
+    for (int round = 0; round < 120; round++) begin
+      acts = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if ($urandom_range(0, 1) == 0) begin
+          acts[lane] = make_action(lane, $urandom_range(0, 3), 2'($urandom_range(0, 2)),
+                                   make_leg(180 + lane, ORDER_BUY, 1, 1000),
+                                   make_leg(184 + lane, ORDER_SELL, 1, 1000));
+          if ($urandom_range(0, 2) == 0) acts[lane].leg[1].valid = 1'b0;
+          acts[lane].replay = 1'($urandom);
+          acts[lane].early = 1'($urandom);
+        end
+      end
+      @(negedge clk);
+      lane_risk_action = acts;
+      foreach (risk_ord_push[slot]) begin
+        if (risk_ord_push[slot].valid && risk_ord_push[slot].replay) marked++;
+        if (risk_ord_push[slot].valid && !risk_ord_push[slot].replay) unmarked++;
+      end
+      @(negedge clk);
+      lane_risk_action = '0;
+      foreach (risk_ord_push[slot]) begin
+        if (risk_ord_push[slot].valid && risk_ord_push[slot].replay) marked++;
+        if (risk_ord_push[slot].valid && !risk_ord_push[slot].replay) unmarked++;
+      end
+    end
+    idle(40);
+    if (marked == 0 || unmarked == 0) fail($sformatf("%0d replayed and %0d live pushes", marked, unmarked));
+  endtask
+
   // Kill and lapse: from the cycle the gate takes the write (or the lapse
   // shows) to the last push and to risk_ord_kill, with a message every cycle
   task automatic test_stop_bound();
@@ -2091,6 +2131,7 @@ module tb_risk;
           if ($urandom_range(0, 19) == 0) acts[lane].action = ACT_NONE;
           if ($urandom_range(0, 19) == 0) acts[lane].shadow = 1'b1;
           acts[lane].early = 1'($urandom);
+          acts[lane].replay = 1'($urandom);
           if ($urandom_range(0, 3) == 0) acts[lane].dep = '0;
           else if ($urandom_range(0, 2) == 0) acts[lane].dep[$urandom_range(0, NUM_EPOCHS - 1)] = 1'b1;
         end
@@ -2175,6 +2216,7 @@ module tb_risk;
       "parity": test_parity();
       "parity_inject_write": test_parity_inject_write();
       "parity_inject_meet": test_parity_inject_meet();
+      "replay": test_replay();
       "stop_bound": test_stop_bound();
       "widest_sums": test_widest_sums();
       "widest_subsets": test_widest_subsets();

@@ -241,6 +241,7 @@ package tb_risk_model_pkg;
               entry.valid = 1;
               entry.verify = status[act.channel].verify_mode;
               entry.early = act.early;
+              entry.replay = act.replay;
               entry.last_leg = leg == 1 || !act.leg[1].valid;
               entry.dep = act.dep;
               entry.epoch = act.epoch;
