@@ -4,7 +4,7 @@ import copy
 import heapq
 from dataclasses import dataclass, field
 
-from . import arb, extract, order, rx, xgmii, zmath
+from . import arb, extract, order, rx, scenario, xgmii, zmath
 
 TICK_TO_TRADE = 26
 UNIT = {"CTRL": 0x0, "RX_A": 0x1, "RX_B": 0x2, "ARB": 0x3, "EXTRACT": 0x4, "BOOK": 0x5,
@@ -77,6 +77,9 @@ HOST_STORE_PARITY = 5
 WRITE_LANDING = 12
 UNKNOWN_START = 60
 IDLE_MARGIN = 100
+# Time of day increment at reset, 2.56 ns
+TOD_INCR_NS = 2
+TOD_INCR_FRAC = 0x8F5C28F6
 
 
 class ModelError(Exception):
@@ -190,6 +193,26 @@ class PairState:
     pending_since: int = 0
     leg_a: Top = field(default_factory=Top)
     leg_b: Top = field(default_factory=Top)
+
+
+def time_of_day(steps):
+    """Nanoseconds after `steps` increments from reset. The fraction's carry reaches the count one
+    cycle late, so the carries of the first steps - 1 increments are in."""
+    if steps <= 0:
+        return 0
+    return TOD_INCR_NS * steps + (((steps - 1) * TOD_INCR_FRAC) >> 32)
+
+
+def leg_present(top, select):
+    """Whether the sides the price select uses are all present: the bid, the ask, or both for
+    the mid."""
+    bid = top.bid_valid and top.bid != 0
+    ask = top.ask_valid and top.ask != 0
+    if select == zmath.PRICE_SEL_BID:
+        return bid
+    if select == zmath.PRICE_SEL_ASK:
+        return ask
+    return bid and ask
 
 
 TRIGGER_FIELDS_SKIP = ("leg_a", "leg_b")
@@ -635,9 +658,10 @@ class Model:
     # Pair lane decision on exact compares
     def decide(self, cfg, pstate, now, inhibited=False):
         """Returns (action, z in 2^-40 or None); sets armed when a quiet z is inside the window."""
-        legs = (pstate.leg_a, pstate.leg_b)
-        if not all(leg.bid_valid or leg.ask_valid for leg in legs):
-            return ACT_NONE, None
+        # A side with a zero price is absent, and so is a leg whose chosen price needs it
+        for leg, select in ((pstate.leg_a, cfg["price_sel_a"]), (pstate.leg_b, cfg["price_sel_b"])):
+            if not leg_present(leg, select):
+                return ACT_NONE, None
         price_a = zmath.half_ticks(pstate.leg_a.bid, pstate.leg_a.ask, cfg["price_sel_a"])
         price_b = zmath.half_ticks(pstate.leg_b.bid, pstate.leg_b.ask, cfg["price_sel_b"])
         r = zmath.residual(price_a, price_b, cfg["beta"], cfg["mu"])
@@ -1307,6 +1331,30 @@ class Model:
             return FLAT if filled else EXIT_PENDING
         return pstate.state
 
+    def start_time(self, start):
+        """Time of day in an order's start word cycle, for cases that compare it. Cases that
+        write the time registers leave it out."""
+        if not self.config.get("time_of_day") or start is None:
+            return None
+        releases = [release for _, release in sorted(self.scenario.resets)]
+        release = releases[self.segment - 1] if self.segment else scenario.FIRST_RELEASE
+        return time_of_day(start - (scenario.first_ready_cycle(release) - 1))
+
+    def hist_samples(self):
+        """Tick-to-trade histogram samples after run(): for every order of a live frame whose
+        start word left, the cycles from cycle 0 of its deciding price to its start word. An
+        order of a replayed or held frame is not sampled."""
+        samples = []
+        for entry in self.entries:
+            if entry.outcome not in ("sent", "unverified", "aborted"):
+                continue
+            if entry.delivery.source != "live":
+                continue
+            if entry.cycle0 is None or entry.start is None:
+                raise ModelError(f"{entry.label}: an order of a live frame without a timed start")
+            samples.append(entry.start - entry.cycle0)
+        return samples
+
     def take_ip_id(self, session):
         """Every frame that starts uses the session's IPv4 ID, an aborted one included."""
         sstate = self.session_state[session]
@@ -1486,7 +1534,7 @@ class Model:
             entry.live = False
             self.expected.counters["ORDERS_ABORTED"] += 1
             self.order_event(bad + 1, "ORDER_ABORT", order_id & 0xFFFF, flags=1, aux=aux,
-                             data1=epoch_field)
+                             data0=self.start_time(start), data1=epoch_field)
             self.order_done(entry)
             return
 
@@ -1522,6 +1570,7 @@ class Model:
         flags = int(unverified) if known and all(abs(v - fcs_cycle) > 1 for v in shown) else None
         stamp_mask = 0xFFFFFFFF | ((0xFFFF << 48) if latency_from is not None else 0)
         self.order_event(fcs_cycle, "ORDER_SENT", order_id & 0xFFFF, flags=flags, aux=aux,
+                         data0=self.start_time(start if known else None),
                          data1=(order_id | (TICK_TO_TRADE << 48), stamp_mask))
         if unverified or bad is not None:
             self.stand(entry, fcs_cycle, bad, aux, order_id,
