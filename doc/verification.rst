@@ -89,6 +89,15 @@ waited in the extractor has its orders timed from the cycle it is shown. The gat
 counts the entries listed in cycle 21 and the pushes of cycles 21 and 22, and a case in which a
 departure within a cycle of that sample would change the answer is refused.
 
+The cases of body sums, absent legs, abort times and replayed frames are written by
+``dv/top/gen_repair_cases.py`` and checked by ``dv/top/check_run.py``. For a leg the model takes a
+side with a zero price as absent, and the leg as absent when its price select needs that side (the
+bid, the ask, or either side for the mid). In these cases the model also gives data0 of
+EVT_ORDER_SENT and EVT_ORDER_ABORT, the time of day in the start word's cycle. It counts from 0 in
+cycle r+2 when ``rst_n`` is high from cycle r, adds 2 ns and the fraction 0x8F5C28F6 at every edge
+after it, and takes the fraction's carry one cycle late. The cases also read the tick-to-trade
+histogram, which the model fills with the orders of live frames whose start word left.
+
 The cases of pairs stopped or held for a while (a slot row of the risk gate with bad parity,
 standing orders past a full table and a remap hold) are written by ``dv/top/gen_hold_cases.py`` and
 checked by ``dv/top/check_run.py``. For them the model keeps the order builder's 16 standing
@@ -750,6 +759,32 @@ Tests
        pair.
      - EVT_ORDER_ABORT with reason 4 and no EVT_PARITY, nothing on the port, ORDERS_ABORTED 1, the
        next order with the following order ID
+   * - repair_body_sum
+     - Bodies of all 0xFF outside the patch fields of each session's descriptor (halfwords adding
+       up to 0x1900E6 for session 0) and one of random bytes from 0xC0 to 0xFF, each committed,
+       read back with BODY_SUM, loaded and read back again. Then pair 0 trades both legs on the
+       all-0xFF bodies and pair 1 the random body on session 0 right behind.
+     - BODY_SUM of each body (0x00FF for session 0's), every order's bytes and TCP checksum from
+       the model and tshark, the session's next order in sequence
+   * - repair_absent_remap
+     - Leg B of three armed pairs (lead-leg, shadow, both legs) moved to an instrument committed
+       and never quoted, then leg A's bid up by one tick, half a tick of the mid.
+     - No decision: no order, no EVT_SHADOW or EVT_RISK_FAIL, every pair FLAT
+   * - repair_absent_clear
+     - Leg B of four armed pairs, priced by the ask or the mid in lead-leg and shadow mode, cleared
+       with BOOK_CLEAR and quoted on the bid side only. Then leg B quoted on both sides and leg A
+       moved past the entry level.
+     - No decision on the bid-only quote and every pair FLAT, then the lead-leg pairs entering
+       with orders at 26 cycles and the shadow pairs with EVT_SHADOW
+   * - repair_abort_tod
+     - Four cut-through orders whose frames fail their FCS with the verdict in S-1, S, S+1 and S+2
+       of the order's start word S, then a good frame's order.
+     - The cancel in S-1 with data0 0, the abort word in V+1 with data0 the time of day of cycle S,
+       and the same time of day in EVT_ORDER_SENT of the good order
+   * - repair_hist_replay
+     - Pair 0 trades on a live frame. Pair 1's trigger frame fails its FCS on line A and its good
+       copy on line B, one cycle later, is held and replayed.
+     - TIME_HIST_COUNT, minimum, maximum and bins count the live frame's two orders only
    * - book_route_copy
      - Parity injected into the first copy of an instrument entry's channel, session and slots,
        into the second copy of another's, and into both copies of a third's, then a quote on each
