@@ -99,6 +99,7 @@ module tbt_order_build
   logic              [            31:0] ctx_order_id_q;
   logic              [STORE_ADDR_W-1:0] ctx_first_q;
   logic                                 ctx_patch_q;
+  logic                                 ctx_replay_q;
   logic              [            31:0] ctx_old_seq_q;
   logic              [            15:0] ctx_old_csum_q;
   logic              [            15:0] ctx_payload_q;
@@ -256,6 +257,7 @@ module tbt_order_build
       ctx_order_id_q <= '0;
       ctx_first_q <= '0;
       ctx_patch_q <= 1'b0;
+      ctx_replay_q <= 1'b0;
       ctx_old_seq_q <= '0;
       ctx_old_csum_q <= '0;
       ctx_payload_q <= '0;
@@ -275,6 +277,7 @@ module tbt_order_build
         ctx_order_id_q <= host_build_order_id;
         ctx_first_q <= store_build_desc.first;
         ctx_patch_q <= start_host && store_build_desc.patch;
+        ctx_replay_q <= queue_build_next.replay;
         ctx_old_seq_q <= store_build_desc.old_seq;
         ctx_old_csum_q <= store_build_desc.old_csum;
         ctx_payload_q <= store_build_desc.payload;
@@ -538,13 +541,15 @@ module tbt_order_build
         build_events_stamp <= ctx_stamp_q;
         build_events_session <= ctx_session_q;
         build_events_order_id <= ctx_order_id_q;
-        build_events_tod <= tod_start_q;
+        // In the start word's own cycle tod_start_q is not loaded yet, so an abort there takes the input
+        build_events_tod <= start_on_port_q ? time_all_tod : tod_start_q;
         build_events_latency <= latency_q;
       end
     end
   end
 
-  // Tick-to-trade sample in the cycle after the start word is on the port
+  // Tick-to-trade sample in the cycle after the start word is on the port. Orders of a replayed
+  // frame are not live, so they give no sample.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_on_port_q <= 1'b0;
@@ -554,7 +559,7 @@ module tbt_order_build
       ord_time_sample_cycles <= '0;
     end else begin
       start_on_port_q <= mac_build_start_loaded && ctx_order_q;
-      ord_time_sample_valid <= start_on_port_q;
+      ord_time_sample_valid <= start_on_port_q && !ctx_replay_q;
       if (start_any) begin
         tod_start_q <= '0;
         latency_q   <= '0;

@@ -91,7 +91,8 @@ module tbt_order_host
   logic [4:0] step_q;
   logic [INST_ADDR_W-1:0] target_q;
   logic [SESSION_W-1:0] target_session_q;
-  logic [19:0] sum_q;
+  // Unfolded sums: the 32 body halfwords reach 0x1FFFE0, the header terms much less
+  logic [20:0] sum_q;
   logic [20:0] ip_acc_q;
   logic [20:0] tcp_acc_q;
   tbt_host_rsp_t rsp_q;
@@ -245,7 +246,7 @@ module tbt_order_host
     return once[15:0] + {15'd0, once[16]};
   endfunction
 
-  assign sum_folded = fold20({1'b0, sum_q});
+  assign sum_folded = fold20(sum_q);
   assign ip_folded  = fold20(ip_acc_q);
   assign tcp_folded = fold20(tcp_acc_q);
 
@@ -368,7 +369,7 @@ module tbt_order_host
         end
 
         HOST_BODY_SUM: begin
-          sum_q  <= sum_q + 20'(stage_half_a) + 20'(stage_half_b);
+          sum_q  <= sum_q + 21'(stage_half_a) + 21'(stage_half_b);
           step_q <= step_q + 1'b1;
           if (step_q == 5'(BODY_STAGE_WORDS - 1)) begin
             state_q <= HOST_BODY_FOLD;

@@ -54,6 +54,7 @@ package tbt_order_pkg;
     logic [EPOCH_W-1:0]      epoch;
     logic [STAMP_W-1:0]      stamp;
     tbt_emask_t              dep;
+    logic                    replay;
   } tbt_order_next_t;
 
   // Where the order's fields go in the body

@@ -95,6 +95,7 @@ module tbt_order_queue
   assign queue_build_next.epoch = next_entry.epoch;
   assign queue_build_next.stamp = next_entry.stamp;
   assign queue_build_next.dep = next_entry.dep & ~arb_all_verdict.good;
+  assign queue_build_next.replay = next_entry.replay;
 
   // Updates in place: verdicts, hold, start marks and the removal of a finished order. A first
   // leg's partner is the entry right behind it, because both legs are pushed in one cycle.

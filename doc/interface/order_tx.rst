@@ -27,6 +27,7 @@ Ports
        22 with ``early`` set). ``started`` is ignored. ``dep`` holds the ids still without a
        verdict, ``verify`` marks an order of a channel in verify mode, ``last_leg`` marks the last
        order of its action and ``epoch`` is the deciding frame's id, reported in the events.
+       ``replay`` marks an order decided on a frame delivered from a buffer.
    * - ``risk_ord_kill``
      - in
      - Level. Drops every entry that has not started, and every push while it is high.
@@ -63,7 +64,7 @@ Ports
      - One pair a cycle to be set HALTED.
    * - ``ord_time_sample_valid``, ``ord_time_sample_cycles``
      - out
-     - Tick-to-trade sample of each order, one cycle after its start word.
+     - Tick-to-trade sample of each order with ``replay`` clear, one cycle after its start word.
    * - ``ord_time_stat``
      - out
      - Error pulses for time and statistics (``tbt_order_stat_t``), registered: ``aborted`` with
@@ -124,7 +125,8 @@ order is marked started from D+1, so at most one started entry is listed at a ti
 
 The tick-to-trade sample is the cycle counter in the start word's cycle minus the entry's
 ``stamp``, shown one cycle later. With the stamp taken in cycle 0 of the main path it is 26 for an
-order that found the port idle, early or not.
+order that found the port idle, early or not. An order with ``replay`` set belongs to a frame that
+is not live, so it gives no sample, although its EVT_ORDER_SENT still reports its cycles.
 
 Frame contents
 ^^^^^^^^^^^^^^

@@ -72,11 +72,21 @@ def main():
 
     instruments = [0, 1023] + rng.sample(range(1, 1023), NUM_BODIES - 2)
     bodies = []
-    for instrument in instruments + [instruments[2]]:
+    for instrument in instruments:
         body = bytearray(rng.getrandbits(8) for _ in range(BODY_BYTES))
         for position in patched:
             body[position] = 0
         bodies.append((instrument, bytes(body)))
+
+    # 0xFF wherever no session patches: the halfwords add up to more than 0xFFFFF
+    carry_instrument = min(set(range(1, 1023)) - set(instruments))
+    bodies.append((carry_instrument, bytes(0 if i in patched else 0xFF for i in range(BODY_BYTES))))
+
+    # A second version of body 2, last, for the commit race
+    body = bytearray(rng.getrandbits(8) for _ in range(BODY_BYTES))
+    for position in patched:
+        body[position] = 0
+    bodies.append((instruments[2], bytes(body)))
 
     with open(OUT / "sessions.memh", "w") as out:
         out.write(banner("//"))

@@ -1687,6 +1687,156 @@ task automatic test_host_store_inject();
   end
 endtask
 
+// Ones'-complement sums whose halfwords add up to 0x100000 or more
+function automatic logic [15:0] body_sum_of(input int unsigned index);
+  int unsigned total;
+  total = 0;
+  for (int w = 0; w < 16; w++) begin
+    logic [31:0] word;
+    word = body_words[17*index+1+w];
+    total += {word[7:0], word[15:8]};
+    total += {word[23:16], word[31:24]};
+  end
+  while (total > 32'hFFFF) total = (total & 32'hFFFF) + (total >> 16);
+  return 16'(total);
+endfunction
+
+task automatic test_body_sum_carry();
+  int unsigned spare;
+  int unsigned carry;
+  int unsigned push_cycle;
+  logic [31:0] value;
+
+  // Every byte 0xFF: 32 halfwords of 0xFFFF, the largest total (0x1FFFE0)
+  spare = 0;
+  for (int b = 0; b < num_bodies; b++) begin
+    for (int c = 0; c < num_bodies; c++) if (instrument_of(c) == spare) spare++;
+  end
+  for (int w = 0; w < 16; w++) host_write(REG_BODY_STAGE + 16'(4 * w), 32'hFFFF_FFFF);
+  host_write(REG_BODY_COMMIT, spare);
+  host_read(REG_BODY_SUM, value);
+  if (value != 32'hFFFF) fail($sformatf("BODY_SUM %h after the commit of an all-ones body", value));
+  host_write(REG_BODY_LOAD, spare);
+  host_read(REG_BODY_SUM, value);
+  if (value != 32'hFFFF) fail($sformatf("BODY_SUM %h after the load of an all-ones body", value));
+
+  // The stored sum of every loaded body
+  for (int b = 0; b < num_bodies - 1; b++) begin
+    host_write(REG_BODY_LOAD, instrument_of(b));
+    host_read(REG_BODY_SUM, value);
+    if (value != 32'(body_sum_of(b))) begin
+      fail($sformatf("BODY_SUM %h of instrument %0d, expected %h", value, instrument_of(b),
+                     body_sum_of(b)));
+    end
+  end
+
+  // Orders on the body of 0xFF outside the patches, in every session and on both sides
+  carry = num_bodies - 2;
+  for (int i = 0; i < 2 * SESSIONS; i++) begin
+    tbt_order_entry_t entry;
+    wait_idle();
+    entry = make_entry(carry, i % SESSIONS, (i < SESSIONS) ? 1000 + i : -1000 - i, $urandom(),
+                       epoch_now, 1'b0, i);
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    verdict(epoch_now, 1'b1);
+    epoch_now++;
+  end
+  wait_idle();
+endtask
+
+// EVT_ORDER_ABORT reports the time of day of the start word S, or 0 when the start word never left
+task automatic test_abort_tod();
+  int offsets[$] = '{-2, -1, 0, 1};
+  foreach (offsets[i]) begin
+    tbt_order_entry_t entry;
+    tbt_event_t abort_event;
+    int unsigned push_cycle;
+    int unsigned starts_before;
+    int unsigned aborts_before;
+    int unsigned start_cycle;
+    string outcome;
+    wait_idle();
+    repeat (20) @(negedge clk);
+    starts_before = starts.size();
+    aborts_before = count_events(EVT_ORDER_ABORT);
+    outcome = offsets[i] <= -2 ? "dropped" : offsets[i] <= -1 ? "cancelled" : "aborted";
+    entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), epoch_now,
+                       1'b0, 60 + i);
+    void'(add_expect(entry, outcome));
+    @(negedge clk);
+    risk_ord_push[0] = entry;
+    risk_ord_push[0].stamp = time_all_cycle - STAMP_W'(PUSH_CYCLE);
+    push_cycle = cycle;
+    @(negedge clk);
+    risk_ord_push = '0;
+    while (cycle < push_cycle + LAT_ORDER_TX + offsets[i]) @(negedge clk);
+    arb_all_verdict = verdict_of(epoch_now, 1'b0);
+    @(negedge clk);
+    arb_all_verdict = '0;
+    epoch_now++;
+    wait_idle();
+    repeat (20) @(negedge clk);
+
+    if (offsets[i] <= -2) begin
+      if (count_events(EVT_ORDER_ABORT) != aborts_before) fail("abort event for a dropped entry");
+      continue;
+    end
+    if (count_events(EVT_ORDER_ABORT) != aborts_before + 1) begin
+      fail($sformatf("no abort event for a verdict %0d cycles from S", offsets[i]));
+      continue;
+    end
+    foreach (events[e]) if (events[e].code == EVT_ORDER_ABORT) abort_event = events[e];
+    if (abort_event.flags != 4'(tbt_order_pkg::ABORT_VERDICT)) fail("abort event without the verdict reason");
+    if (offsets[i] < 0) begin
+      if (starts.size() != starts_before) fail("start word on the port for a cancelled order");
+      if (abort_event.data0 != '0) begin
+        fail($sformatf("abort data0 %h for an order that never left", abort_event.data0));
+      end
+    end else begin
+      start_cycle = starts.size() > starts_before ? starts[starts_before] : 0;
+      if (start_cycle != push_cycle + LAT_ORDER_TX) fail("start word not in S");
+      if (starts.size() > starts_before && abort_event.data0 != start_tods[starts_before]) begin
+        fail($sformatf("abort data0 %h for a verdict %0d cycles from S, start word at %h",
+                       abort_event.data0, offsets[i], start_tods[starts_before]));
+      end
+    end
+  end
+endtask
+
+// Only an entry with replay clear gives a tick-to-trade sample
+task automatic test_replay_sample();
+  logic replay[$] = '{1'b1, 1'b0, 1'b1};
+  int unsigned samples_before;
+  int unsigned sent_before;
+  samples_before = samples.size();
+  sent_before = count_events(EVT_ORDER_SENT);
+  foreach (replay[i]) begin
+    tbt_order_entry_t entry;
+    int unsigned push_cycle;
+    int unsigned samples_now;
+    wait_idle();
+    samples_now = samples.size();
+    entry = make_entry(i % (num_bodies - 1), i % SESSIONS, random_qty(), $urandom(), epoch_now,
+                       1'b0, 70 + i);
+    entry.replay = replay[i];
+    void'(add_expect(entry, "sent"));
+    push_one(entry, push_cycle);
+    verdict(epoch_now, 1'b1);
+    epoch_now++;
+    wait_idle();
+    if (samples.size() != samples_now + (replay[i] ? 0 : 1)) begin
+      fail($sformatf("%0d samples for an order with replay %0d", samples.size() - samples_now,
+                     replay[i]));
+    end
+  end
+  if (count_events(EVT_ORDER_SENT) != sent_before + replay.size()) fail("orders not all sent");
+  if (samples.size() != samples_before + 1) fail("not exactly one sample");
+  else if (samples[samples_before] != STAMP_W'(LAT_TICK_TO_TRADE)) begin
+    fail($sformatf("sample %0d cycles", samples[samples_before]));
+  end
+endtask
+
 task automatic run_test(input string name);
   epoch_now = 2'd1;
   case (name)
@@ -1715,6 +1865,9 @@ task automatic run_test(input string name);
     "two_verdicts": test_two_verdicts();
     "verify_two_ids": test_verify_two_ids();
     "host_store_inject": test_host_store_inject();
+    "body_sum_carry": test_body_sum_carry();
+    "abort_tod": test_abort_tod();
+    "replay_sample": test_replay_sample();
     default: fail({"unknown test ", name});
   endcase
 endtask
