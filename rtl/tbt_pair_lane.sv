@@ -294,6 +294,7 @@ module tbt_pair_lane
   tbt_lane_committed_t [             1:0]            committed_top_s2;
   tbt_limits_t         [             1:0]            limits_s2;
   logic                [             1:0]            limits_ok_s2;
+  tbt_price_sel_e      [             1:0]            select_s2;
   tbt_lane_ctx_t                                     ctx_next_s2;
 
   always_comb begin
@@ -337,10 +338,21 @@ module tbt_pair_lane
     hysteresis_s2 <= param_s1.hysteresis;
     qty_s2 <= {param_s1.qty_b, param_s1.qty_a};
     aggression_s2 <= param_s1.aggression;
+    select_s2 <= {param_s1.select_b, param_s1.select_a};
     legs_s2 <= merged_s1;
     committed_top_s2 <= committed_top_s1;
     limits_s2 <= limits_s1;
     limits_ok_s2 <= limits_ok_s1;
+  end
+
+  // Absent legs by their selected sides. The zero tests run on the registered legs in cycle 10, to
+  // keep them out of the merge cycle.
+  logic [1:0] present_s2;
+
+  always_comb begin
+    for (int leg = 0; leg < 2; leg++) begin
+      present_s2[leg] = leg_present(legs_s2[leg].bid, legs_s2[leg].ask, select_s2[leg]);
+    end
   end
 
   // Context pipeline, cycles 10 to 20. A message whose mask meets a bad id loses its decision, and
@@ -354,7 +366,9 @@ module tbt_pair_lane
       end
     end else begin
       ctx_pipe[2] <= ctx_next_s2;
-      for (int k = 3; k <= 12; k++) begin
+      ctx_pipe[3] <= ctx_verdict(ctx_pipe[2], arb_all_verdict);
+      ctx_pipe[3].z_valid <= ctx_pipe[2].z_valid && (present_s2 == 2'b11);
+      for (int k = 4; k <= 12; k++) begin
         ctx_pipe[k] <= ctx_verdict(ctx_pipe[k-1], arb_all_verdict);
       end
     end

@@ -449,6 +449,16 @@ package tbt_pair_lane_pkg;
     endcase
   endfunction
 
+  // A zero side is absent, and the mid needs both sides
+  function automatic logic leg_present(input logic [PRICE_W-1:0] bid, input logic [PRICE_W-1:0] ask,
+                                       input tbt_price_sel_e select);
+    case (select)
+      PRICE_SEL_BID: return bid != '0;
+      PRICE_SEL_ASK: return ask != '0;
+      default:       return (bid != '0) && (ask != '0);
+    endcase
+  endfunction
+
   // Verdict on a message in flight: a bad id drops its decision, and good ids leave its mask
   function automatic tbt_lane_ctx_t ctx_verdict(input tbt_lane_ctx_t ctx,
                                                 input tbt_verdict_t verdict);

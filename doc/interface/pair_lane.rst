@@ -107,7 +107,8 @@ is on ``book_lane_msg`` in cycle 8. An early message is one cycle ahead all the 
      - The message's leg is merged into the mirror and written back. The other leg's writer joins
        the message's mask. Leg prices in half ticks are selected.
    * - 10 to 14
-     - r = P_A * 2^24 - beta * P_B - mu.
+     - r = P_A * 2^24 - beta * P_B - mu. In cycle 10 the selected sides of both legs are tested for
+       zero.
    * - 15 to 18
      - z = r * (1/sigma). The position read is requested in cycle 18.
    * - 19
@@ -174,7 +175,10 @@ holds the newer word.
 
 A row that was never written (after reset, or after the host's MIRROR_RESET) reads with both legs
 absent. A leg whose parity fails reads as absent and raises EVT_PARITY, unless the message replaces
-that leg itself. The next message on that leg writes it again with good parity. While either leg is
+that leg itself. The next message on that leg writes it again with good parity. A leg is also
+absent while a side that its price select uses is zero: the bid for PRICE_SEL_BID, the ask for
+PRICE_SEL_ASK, and either side for PRICE_SEL_MID. A leg moved to an instrument that was never quoted,
+or quoted on one side after its book row was cleared, is therefore absent. While either leg is
 absent, z is not valid and the pair does not act.
 
 Math
@@ -1032,6 +1036,13 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        pair's versions at 0100 and 0110. REMAP_B and REMAP_WAIT are read back, a crossing of Z is
        held after the refresh while X and Y are open and while X alone is, and once both have
        closed good the next crossing enters with the mask 1000 on the new instrument.
+   * - tbt_pair_lane_absent_leg
+     - For each price select in lead leg only, shadow and both legs mode, with the pair armed: a
+       one-sided quote on leg B and then a leg A crossing, a one-sided leg A crossing and then a leg B
+       message, and leg B moved by a refresh of zeros to an instrument never quoted and then a leg A
+       crossing. None of them acts or raises an event, and the pair stays armed. With beta 0, a z
+       inside the rearm window while leg B is absent leaves the pair disarmed. Each case ends with
+       the absent leg quoted again and the pair entering short.
    * - tbt_pair_lane_gap
      - Pairs with leg A, leg B or both on channel 1 and one pair on channel 2. A gap on channel 1
        shown for one cycle holds back the decision of the next cycle only, through either leg,
@@ -1077,9 +1088,10 @@ The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every act
 position read, one action in flight per pair (no second action in the three cycles after an action
 unless a bad verdict has removed the first, and no action while ``ord_all_queue`` holds an order of
 the pair), no action from a refresh record or from a decision in the cycle after a remap of the
-pair's row, at most two ids in an action's mask, versions nested (at most two, none with
-an empty mask, the older mask strictly inside the newer), verdict masks that share no bit, and the
-host and event handshakes. It also asserts that every update writing a cooldown deadline leaves its
+pair's row, no action or arming from a message whose leg had a zero selected side in cycle 10, at
+most two ids in an action's mask, versions nested (at most two, none with an empty mask, the older
+mask strictly inside the newer), verdict masks that share no bit, and the host and event
+handshakes. It also asserts that every update writing a cooldown deadline leaves its
 version disarmed, which the cooldown compare taken one cycle early relies on, that the gap bits of
 ``arb_all_chan_status`` are known in every cycle, that no decision acts on a pair whose leg's
 channel showed a gap in the cycle before, and that the status register the decision uses holds the

@@ -25,6 +25,8 @@ module tbt_pair_lane_chk
     input tbt_chan_status_t   [     NUM_CHANNELS-1:0] arb_all_chan_status,
     input tbt_lane_versions_t                         versions           [NUM_ROWS],
     input tbt_lane_ctx_t                              ctx_s12,
+    input tbt_lane_leg_t      [                  1:0] legs_s2,
+    input tbt_price_sel_e     [                  1:0] select_s2,
     input tbt_lane_update_t                           decision_update,
     input logic               [                  3:0] update_hit,
     input tbt_lane_chain_t    [                  2:0] update_result,
@@ -85,6 +87,21 @@ module tbt_pair_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) lane_risk_action.valid |-> !$past(
       msg_take && book_lane_msg.refresh, LAT_LANE
   ));
+
+  // A leg whose selected side was zero in cycle 10 neither acts nor arms in cycle 20
+  logic absent_s2;
+
+  always_comb begin
+    absent_s2 = 1'b0;
+    for (int leg = 0; leg < 2; leg++) begin
+      absent_s2 |= (select_s2[leg] != PRICE_SEL_ASK) && (legs_s2[leg].bid == '0);
+      absent_s2 |= (select_s2[leg] != PRICE_SEL_BID) && (legs_s2[leg].ask == '0);
+    end
+  end
+
+  no_decision_on_absent_leg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_update.op.kind inside {OP_ACT, OP_ARM} |-> !$past(absent_s2, 10));
 
   // A remapped leg holds its pair from the next decision on
   no_action_after_remap :
@@ -277,6 +294,8 @@ bind tbt_pair_lane tbt_pair_lane_chk #(
     .arb_all_chan_status(arb_all_chan_status),
     .versions           (u_fsm.pair_ver),
     .ctx_s12            (u_fsm.ctx_s12),
+    .legs_s2            (legs_s2),
+    .select_s2          (select_s2),
     .decision_update    (u_fsm.decision_update),
     .update_hit         (u_fsm.update_hit),
     .update_result      (u_fsm.update_result),

@@ -2791,6 +2791,157 @@ module tb_pair_lane;
     $display("PASS gap: %0d actions", action_log.size());
   endtask
 
+  // Absent legs. A quote at x is priced 2 * x by every select, so leg A at BASE + 1 + step against
+  // leg B at BASE + 1 gives z = 2 * step. A one-sided quote leaves the selected side at zero. The
+  // flat bank (beta 0, mu at leg B's price) takes z from leg A alone, so that a z inside the rearm
+  // window can meet an absent leg B.
+  function automatic params_t absent_params(input logic [1:0] mode, input tbt_price_sel_e select,
+                                            input logic flat);
+    params_t p;
+    p          = fsm_params(mode);
+    p.select_a = select;
+    p.select_b = select;
+    if (flat) begin
+      p.beta = '0;
+      p.mu   = 48'(2 * BASE + 2) << 24;
+    end
+    return p;
+  endfunction
+
+  task automatic send_quote(input tbt_leg_e leg, input tbt_price_sel_e select,
+                            input logic [31:0] x);
+    case (select)
+      PRICE_SEL_BID: send(ROW, leg, x, x + 2, base_epoch, 1'b0);
+      PRICE_SEL_ASK: send(ROW, leg, x - 2, x, base_epoch, 1'b0);
+      default:       send(ROW, leg, x - 1, x + 1, base_epoch, 1'b0);
+    endcase
+  endtask
+
+  task automatic send_one_sided(input tbt_leg_e leg, input tbt_price_sel_e select,
+                                input logic [31:0] x);
+    case (select)
+      PRICE_SEL_BID: send(ROW, leg, '0, x + 2, base_epoch, 1'b0);
+      PRICE_SEL_ASK: send(ROW, leg, x - 2, '0, base_epoch, 1'b0);
+      default:       send(ROW, leg, x - 1, '0, base_epoch, 1'b0);
+    endcase
+  endtask
+
+  task automatic expect_armed(input logic armed, input string where);
+    logic [31:0] status;
+    repeat (LAT_LANE + 2) @(negedge clk);
+    read_status(ROW, status);
+    if (status[4] !== armed) fail($sformatf("%s: armed %b, expected %b", where, status[4], armed));
+  endtask
+
+  task automatic expect_held(input int unsigned sent, input int events_before, input string where);
+    expect_quiet(sent, where);
+    expect_state(ROW, PAIR_FLAT, where);
+    if (event_log.size() != events_before) fail($sformatf("%s: event raised", where));
+  endtask
+
+  // A short entry from the message sent in cycle sent, then the pair forced back to FLAT
+  task automatic expect_short_entry(input logic [1:0] mode, input int unsigned sent,
+                                    input int events_before, input string where);
+    if (mode == MODE_SHADOW) begin
+      expect_quiet(sent, where);
+      expect_state(ROW, PAIR_SHORT, where);
+      if (event_log.size() != events_before + 1 || event_log[events_before].code != EVT_SHADOW
+          || event_log[events_before].data0[23:0] != 24'h02_0000) begin
+        fail($sformatf("%s: shadow event", where));
+      end
+    end else begin
+      expect_action(sent, ACT_ENTER_SHORT, mode == MODE_BOTH_LEGS, where);
+      repeat (3) @(negedge clk);
+      expect_state(ROW, PAIR_ENTRY_PENDING, where);
+      if (event_log.size() != events_before) fail($sformatf("%s: event raised", where));
+    end
+    command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+  endtask
+
+  task automatic run_absent();
+    logic           [1:0] modes  [3];
+    tbt_price_sel_e       selects[3];
+    int unsigned          sent;
+    int                   events_before;
+    string                name;
+
+    modes   = '{MODE_LEAD_LEG, MODE_SHADOW, MODE_BOTH_LEGS};
+    selects = '{PRICE_SEL_BID, PRICE_SEL_ASK, PRICE_SEL_MID};
+
+    set_limits(ROW, LEG_A, wide_limits());
+    set_limits(ROW, LEG_B, wide_limits());
+    verdict('0, 1'b1);
+    base_epoch = '0;
+    foreach (modes[m]) begin
+      foreach (selects[s]) begin
+        name = $sformatf("mode %0d select %0d", modes[m], selects[s]);
+        load_params(ROW, absent_params(modes[m], selects[s], 1'b0));
+        swap_banks();
+        command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+        send_quote(LEG_B, selects[s], BASE + 1);
+
+        // Leg B one-sided while armed, then leg A crossing
+        send_quote(LEG_A, selects[s], BASE + 1);
+        expect_armed(1'b1, {name, ", armed"});
+        events_before = event_log.size();
+        sent = tick;
+        send_one_sided(LEG_B, selects[s], BASE + 1);
+        send_quote(LEG_A, selects[s], BASE + 2);
+        expect_held(sent, events_before, {name, ", leg B one-sided"});
+        expect_armed(1'b1, {name, ", still armed"});
+        sent = tick;
+        send_quote(LEG_B, selects[s], BASE + 1);
+        expect_short_entry(modes[m], sent, events_before, {name, ", leg B quoted again"});
+
+        // Leg A one-sided while armed, deciding itself and through a leg B message
+        send_quote(LEG_A, selects[s], BASE + 1);
+        expect_armed(1'b1, {name, ", armed again"});
+        events_before = event_log.size();
+        sent = tick;
+        send_one_sided(LEG_A, selects[s], BASE + 2);
+        send_quote(LEG_B, selects[s], BASE + 1);
+        expect_held(sent, events_before, {name, ", leg A one-sided"});
+        sent = tick;
+        send_quote(LEG_A, selects[s], BASE + 2);
+        expect_short_entry(modes[m], sent, events_before, {name, ", leg A quoted again"});
+
+        // Leg B moved to an instrument that was never quoted, then leg A crossing
+        send_quote(LEG_A, selects[s], BASE + 1);
+        expect_armed(1'b1, {name, ", armed before the remap"});
+        events_before = event_log.size();
+        remap(ROW, LEG_B);
+        set_limits(ROW, LEG_B, wide_limits());
+        refresh_leg_b(NEW_INSTRUMENT, '0, '0, '0, '0, base_epoch, 1'b0);
+        repeat (2) @(negedge clk);
+        sent = tick;
+        send_quote(LEG_A, selects[s], BASE + 2);
+        expect_held(sent - 3, events_before, {name, ", leg B never quoted"});
+        sent = tick;
+        send_quote(LEG_B, selects[s], BASE + 1);
+        expect_short_entry(modes[m], sent, events_before, {name, ", moved leg B quoted"});
+
+        // No arming while leg B is absent, with z inside the rearm window
+        load_params(ROW, absent_params(modes[m], selects[s], 1'b1));
+        swap_banks();
+        command(ROW, HCMD_FORCE_STATE, PAIR_FLAT);
+        send_one_sided(LEG_B, selects[s], BASE + 1);
+        send_quote(LEG_A, selects[s], BASE + 1);
+        expect_armed(1'b0, {name, ", z in the window with leg B absent"});
+        events_before = event_log.size();
+        sent = tick;
+        send_quote(LEG_A, selects[s], BASE + 2);
+        expect_held(sent, events_before, {name, ", crossing after no arming"});
+        send_quote(LEG_B, selects[s], BASE + 1);
+        send_quote(LEG_A, selects[s], BASE + 1);
+        expect_armed(1'b1, {name, ", armed once leg B is quoted"});
+        sent = tick;
+        send_quote(LEG_A, selects[s], BASE + 2);
+        expect_short_entry(modes[m], sent, events_before, {name, ", flat bank"});
+      end
+    end
+    $display("PASS absent: %0d actions, %0d events", action_log.size(), event_log.size());
+  endtask
+
   // Reset between tests, with a host access right behind it
   task automatic reset_lane();
     rst_n = 1'b0;
@@ -2859,10 +3010,11 @@ module tb_pair_lane;
     if (test_name == "live_random") run_live_random();
     if (test_name == "gap") run_gap();
     if (test_name == "remap_hold") run_remap_hold();
+    if (test_name == "absent") run_absent();
     if (!(test_name inside {"math", "all", "fsm", "precheck", "random", "host", "queue_confirm",
                             "queue_kill", "verdict", "deadline", "queue_credit", "remap", "inject",
                             "collar", "live_s12", "live_s15", "live_versions", "live_early", "live_random",
-                            "gap", "remap_hold"})) begin
+                            "gap", "remap_hold", "absent"})) begin
       fail($sformatf("unknown test %s", test_name));
     end
 
