@@ -87,6 +87,7 @@ module tbt_pair_lane
   logic          [HPRICE_W-1:0] mid_s1;
   logic          [HPRICE_W-1:0] committed_mid_s1;
   logic                         early_s1;
+  logic                         replay_s1;
   logic          [ STAMP_W-1:0] stamp_s1;
   logic                         refresh_s1;
   logic                         speculative_s1;
@@ -121,6 +122,7 @@ module tbt_pair_lane
       committed_mid_s1 <= HPRICE_W'(book_lane_msg.committed.bid_price)
           + HPRICE_W'(book_lane_msg.committed.ask_price);
       early_s1 <= book_lane_msg.early;
+      replay_s1 <= book_lane_msg.replay;
       stamp_s1 <= book_lane_msg.stamp;
       refresh_s1 <= book_lane_msg.refresh;
       speculative_s1 <= book_lane_msg.speculative;
@@ -301,6 +303,7 @@ module tbt_pair_lane
     ctx_next_s2 = '0;
     ctx_next_s2.valid = valid_s1 && !squash_s1 && !refresh_s1;
     ctx_next_s2.early = early_s1;
+    ctx_next_s2.replay = replay_s1;
     ctx_next_s2.dep = dep_s1;
     ctx_next_s2.epoch = msg_s1.epoch;
     ctx_next_s2.channel = msg_s1.channel;

@@ -157,6 +157,7 @@ module tbt_pair_lane_decide
     end else begin
       lane_risk_action.valid                <= act && !shadow;
       lane_risk_action.early                <= ctx_s12.early;
+      lane_risk_action.replay               <= ctx_s12.replay;
       lane_risk_action.dep                  <= dep_now;
       lane_risk_action.epoch                <= ctx_s12.epoch;
       lane_risk_action.channel              <= ctx_s12.channel;

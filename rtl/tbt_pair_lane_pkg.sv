@@ -101,6 +101,7 @@ package tbt_pair_lane_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 early;
+    logic                 replay;
     tbt_emask_t           dep;
     logic [EPOCH_W-1:0]   epoch;
     logic [CHANNEL_W-1:0] channel;

@@ -75,7 +75,7 @@ Ports
      - Halt request for a pair. The lane takes it when the pair is one of its own.
    * - ``lane_risk_action``
      - out
-     - The action in cycle 21, registered, with ``early`` and ``dep``.
+     - The action in cycle 21, registered, with ``early``, ``replay`` and ``dep``.
    * - ``lane_risk_pos_rd``
      - out
      - Position read request (valid and row) in cycle 18, registered.
@@ -410,11 +410,12 @@ Actions and pre-checks
 ^^^^^^^^^^^^^^^^^^^^^^
 
 ``lane_risk_action`` is valid in cycle 21 only when the decision acts outside shadow mode. It carries
-the message's ``early`` bit, epoch, channel and stamp, the decision's mask (``dep``), with the good
-ids of cycle 20 already cleared, the pair number (row * 4 + lane), the action, the reported
-z with its saturation flag, and one leg order per leg (``leg[0]`` is leg A). ``shadow`` is always
-clear. The leg B order is valid only in both legs mode. Each leg order carries its instrument,
-session, side, the pair's quantity for that leg, the price, the headroom and the pre-check failures.
+the message's ``early`` and ``replay`` bits, epoch, channel and stamp, the decision's mask
+(``dep``), with the good ids of cycle 20 already cleared, the pair number (row * 4 + lane), the
+action, the reported z with its saturation flag, and one leg order per leg (``leg[0]`` is leg A).
+``shadow`` is always clear. The leg B order is valid only in both legs mode. Each leg order carries
+its instrument, session, side, the pair's quantity for that leg, the price, the headroom and the
+pre-check failures.
 
 The price is the opposite touch moved by the pair's aggression (in ticks): a buy at ask + aggression
 and a sell at bid - aggression, from the leg's mirror after the merge. The pre-checks, against the
@@ -995,7 +996,8 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
    * - tbt_pair_lane_random_traffic
      - Random messages, epochs and verdicts (one in ten bad), risk results, host commands, halts,
        stale channels and event backpressure. Every action must come from the message 13 cycles
-       earlier with its epoch and stamp, and none from a message whose epoch turned bad first.
+       earlier with its epoch, stamp and ``replay`` bit, and none from a message whose epoch turned
+       bad first.
    * - tbt_pair_lane_verdict_cycles
      - A bad verdict in each of the 13 cycles of a message, of its own epoch (no action) and of
        another one (action), and a good verdict in each cycle of a rearm, of its own epoch (the
@@ -1078,11 +1080,12 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        cycle: both actions 13 cycles after their messages, with their own ``early`` bit and mask.
    * - tbt_pair_lane_live_random
      - Two channels (leg A on one, leg B on the other) with a frame of each open at once, 300
-       frames with ids from the pool, replays with ``open`` clear, verdicts of both frames in one
-       cycle, one in eight bad, risk results, host commands and halts. Every action comes 13 cycles
-       after its message, its mask holds the message's own id and the other leg's writer while
-       their frames are open, and no id that had a verdict or was given out after the message. At
-       the end no version and no mirror flag is left.
+       frames with ids from the pool, replays with ``open`` clear and ``replay`` set, verdicts of
+       both frames in one cycle, one in eight bad, risk results, host commands and halts. Every
+       action comes 13 cycles after its message with its ``replay`` bit, its mask holds the
+       message's own id and the other leg's writer while their frames are open, and no id that had
+       a verdict or was given out after the message. At the end no version and no mirror flag is
+       left.
 
 The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
 position read, one action in flight per pair (no second action in the three cycles after an action

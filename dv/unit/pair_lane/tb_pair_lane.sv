@@ -904,14 +904,15 @@ module tb_pair_lane;
   endtask
 
   // Random traffic: messages, verdicts, risk results, host commands, halts and event backpressure.
-  // Each action must come from the message 13 cycles earlier, carry its epoch and stamp, and
-  // never from a message whose epoch was already bad at its decision.
+  // Each action must come from the message 13 cycles earlier, carry its epoch, stamp and replay
+  // mark, and never from a message whose epoch was already bad at its decision.
   typedef struct {
     logic             valid;
     logic [ROW_W-1:0] row;
     logic [EPOCH_W-1:0] epoch;
     logic             open;
     logic             leg;
+    logic             replay;
     logic [15:0]      stamp;
   } sent_t;
 
@@ -925,12 +926,13 @@ module tb_pair_lane;
   always @(negedge clk) begin
     if (rst_n) begin
       sent_t sent;
-      sent.valid = book_lane_msg.valid && book_lane_msg.slot.valid;
-      sent.row   = book_lane_msg.slot.row;
-      sent.epoch = book_lane_msg.epoch;
-      sent.open  = book_lane_msg.open;
-      sent.leg   = book_lane_msg.slot.leg;
-      sent.stamp = book_lane_msg.stamp;
+      sent.valid  = book_lane_msg.valid && book_lane_msg.slot.valid;
+      sent.row    = book_lane_msg.slot.row;
+      sent.epoch  = book_lane_msg.epoch;
+      sent.open   = book_lane_msg.open;
+      sent.leg    = book_lane_msg.slot.leg;
+      sent.stamp  = book_lane_msg.stamp;
+      sent.replay = book_lane_msg.replay;
       if (sent.valid) sent_by_tick[tick] = sent;
       for (int id = 0; id < NUM_EPOCHS; id++) begin
         if (arb_all_verdict.bad[id]) bad_since[EPOCH_W'(id)] = tick;
@@ -939,7 +941,7 @@ module tb_pair_lane;
         sent = sent_by_tick[tick-LAT_LANE];
         random_actions++;
         if (lane_risk_action.pair != {sent.row, LANE_W'(LANE)} || lane_risk_action.epoch != sent.epoch
-            || lane_risk_action.stamp != sent.stamp) begin
+            || lane_risk_action.stamp != sent.stamp || lane_risk_action.replay != sent.replay) begin
           fail($sformatf(
                "action for pair %0d does not match the message 13 cycles before",
                lane_risk_action.pair
@@ -997,6 +999,7 @@ module tb_pair_lane;
               book_lane_msg.valid          = 1'b1;
               book_lane_msg.epoch          = epoch;
               book_lane_msg.open           = id_open(epoch);
+              book_lane_msg.replay         = $urandom_range(0, 3) == 0;
               book_lane_msg.stamp          = 16'(tick);
               book_lane_msg.slot.valid     = $urandom_range(0, 15) != 0;
               book_lane_msg.slot.row       = ROW_W'(row);
@@ -2499,6 +2502,7 @@ module tb_pair_lane;
             book_lane_msg.valid               = 1'b1;
             book_lane_msg.early               = channel == 0 && $urandom_range(0, 3) == 0;
             book_lane_msg.open                = !frame_replay[channel];
+            book_lane_msg.replay              = frame_replay[channel];
             book_lane_msg.epoch               = frame_replay[channel] ? '0 : frame_id[channel];
             book_lane_msg.channel             = CHANNEL_W'(channel);
             book_lane_msg.stamp               = 16'(tick);
