@@ -87,6 +87,7 @@ module tbt_pair_lane
   logic          [HPRICE_W-1:0] mid_s1;
   logic          [HPRICE_W-1:0] committed_mid_s1;
   logic                         early_s1;
+  logic                         replay_s1;
   logic          [ STAMP_W-1:0] stamp_s1;
   logic                         refresh_s1;
   logic                         speculative_s1;
@@ -121,6 +122,7 @@ module tbt_pair_lane
       committed_mid_s1 <= HPRICE_W'(book_lane_msg.committed.bid_price)
           + HPRICE_W'(book_lane_msg.committed.ask_price);
       early_s1 <= book_lane_msg.early;
+      replay_s1 <= book_lane_msg.replay;
       stamp_s1 <= book_lane_msg.stamp;
       refresh_s1 <= book_lane_msg.refresh;
       speculative_s1 <= book_lane_msg.speculative;
@@ -294,12 +296,14 @@ module tbt_pair_lane
   tbt_lane_committed_t [             1:0]            committed_top_s2;
   tbt_limits_t         [             1:0]            limits_s2;
   logic                [             1:0]            limits_ok_s2;
+  tbt_price_sel_e      [             1:0]            select_s2;
   tbt_lane_ctx_t                                     ctx_next_s2;
 
   always_comb begin
     ctx_next_s2 = '0;
     ctx_next_s2.valid = valid_s1 && !squash_s1 && !refresh_s1;
     ctx_next_s2.early = early_s1;
+    ctx_next_s2.replay = replay_s1;
     ctx_next_s2.dep = dep_s1;
     ctx_next_s2.epoch = msg_s1.epoch;
     ctx_next_s2.channel = msg_s1.channel;
@@ -337,10 +341,21 @@ module tbt_pair_lane
     hysteresis_s2 <= param_s1.hysteresis;
     qty_s2 <= {param_s1.qty_b, param_s1.qty_a};
     aggression_s2 <= param_s1.aggression;
+    select_s2 <= {param_s1.select_b, param_s1.select_a};
     legs_s2 <= merged_s1;
     committed_top_s2 <= committed_top_s1;
     limits_s2 <= limits_s1;
     limits_ok_s2 <= limits_ok_s1;
+  end
+
+  // Absent legs by their selected sides. The zero tests run on the registered legs in cycle 10, to
+  // keep them out of the merge cycle.
+  logic [1:0] present_s2;
+
+  always_comb begin
+    for (int leg = 0; leg < 2; leg++) begin
+      present_s2[leg] = leg_present(legs_s2[leg].bid, legs_s2[leg].ask, select_s2[leg]);
+    end
   end
 
   // Context pipeline, cycles 10 to 20. A message whose mask meets a bad id loses its decision, and
@@ -354,7 +369,9 @@ module tbt_pair_lane
       end
     end else begin
       ctx_pipe[2] <= ctx_next_s2;
-      for (int k = 3; k <= 12; k++) begin
+      ctx_pipe[3] <= ctx_verdict(ctx_pipe[2], arb_all_verdict);
+      ctx_pipe[3].z_valid <= ctx_pipe[2].z_valid && (present_s2 == 2'b11);
+      for (int k = 4; k <= 12; k++) begin
         ctx_pipe[k] <= ctx_verdict(ctx_pipe[k-1], arb_all_verdict);
       end
     end

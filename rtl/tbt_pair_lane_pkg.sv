@@ -101,6 +101,7 @@ package tbt_pair_lane_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 early;
+    logic                 replay;
     tbt_emask_t           dep;
     logic [EPOCH_W-1:0]   epoch;
     logic [CHANNEL_W-1:0] channel;
@@ -446,6 +447,16 @@ package tbt_pair_lane_pkg;
       PRICE_SEL_BID: return {bid, 1'b0};
       PRICE_SEL_ASK: return {ask, 1'b0};
       default:       return mid;
+    endcase
+  endfunction
+
+  // A zero side is absent, and the mid needs both sides
+  function automatic logic leg_present(input logic [PRICE_W-1:0] bid, input logic [PRICE_W-1:0] ask,
+                                       input tbt_price_sel_e select);
+    case (select)
+      PRICE_SEL_BID: return bid != '0;
+      PRICE_SEL_ASK: return ask != '0;
+      default:       return (bid != '0) && (ask != '0);
     endcase
   endfunction
 

@@ -75,7 +75,7 @@ Ports
      - Halt request for a pair. The lane takes it when the pair is one of its own.
    * - ``lane_risk_action``
      - out
-     - The action in cycle 21, registered, with ``early`` and ``dep``.
+     - The action in cycle 21, registered, with ``early``, ``replay`` and ``dep``.
    * - ``lane_risk_pos_rd``
      - out
      - Position read request (valid and row) in cycle 18, registered.
@@ -107,7 +107,8 @@ is on ``book_lane_msg`` in cycle 8. An early message is one cycle ahead all the 
      - The message's leg is merged into the mirror and written back. The other leg's writer joins
        the message's mask. Leg prices in half ticks are selected.
    * - 10 to 14
-     - r = P_A * 2^24 - beta * P_B - mu.
+     - r = P_A * 2^24 - beta * P_B - mu. In cycle 10 the selected sides of both legs are tested for
+       zero.
    * - 15 to 18
      - z = r * (1/sigma). The position read is requested in cycle 18.
    * - 19
@@ -174,7 +175,10 @@ holds the newer word.
 
 A row that was never written (after reset, or after the host's MIRROR_RESET) reads with both legs
 absent. A leg whose parity fails reads as absent and raises EVT_PARITY, unless the message replaces
-that leg itself. The next message on that leg writes it again with good parity. While either leg is
+that leg itself. The next message on that leg writes it again with good parity. A leg is also
+absent while a side that its price select uses is zero: the bid for PRICE_SEL_BID, the ask for
+PRICE_SEL_ASK, and either side for PRICE_SEL_MID. A leg moved to an instrument that was never quoted,
+or quoted on one side after its book row was cleared, is therefore absent. While either leg is
 absent, z is not valid and the pair does not act.
 
 Math
@@ -406,11 +410,12 @@ Actions and pre-checks
 ^^^^^^^^^^^^^^^^^^^^^^
 
 ``lane_risk_action`` is valid in cycle 21 only when the decision acts outside shadow mode. It carries
-the message's ``early`` bit, epoch, channel and stamp, the decision's mask (``dep``), with the good
-ids of cycle 20 already cleared, the pair number (row * 4 + lane), the action, the reported
-z with its saturation flag, and one leg order per leg (``leg[0]`` is leg A). ``shadow`` is always
-clear. The leg B order is valid only in both legs mode. Each leg order carries its instrument,
-session, side, the pair's quantity for that leg, the price, the headroom and the pre-check failures.
+the message's ``early`` and ``replay`` bits, epoch, channel and stamp, the decision's mask
+(``dep``), with the good ids of cycle 20 already cleared, the pair number (row * 4 + lane), the
+action, the reported z with its saturation flag, and one leg order per leg (``leg[0]`` is leg A).
+``shadow`` is always clear. The leg B order is valid only in both legs mode. Each leg order carries
+its instrument, session, side, the pair's quantity for that leg, the price, the headroom and the
+pre-check failures.
 
 The price is the opposite touch moved by the pair's aggression (in ticks): a buy at ask + aggression
 and a sell at bid - aggression, from the leg's mirror after the merge. The pre-checks, against the
@@ -991,7 +996,8 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
    * - tbt_pair_lane_random_traffic
      - Random messages, epochs and verdicts (one in ten bad), risk results, host commands, halts,
        stale channels and event backpressure. Every action must come from the message 13 cycles
-       earlier with its epoch and stamp, and none from a message whose epoch turned bad first.
+       earlier with its epoch, stamp and ``replay`` bit, and none from a message whose epoch turned
+       bad first.
    * - tbt_pair_lane_verdict_cycles
      - A bad verdict in each of the 13 cycles of a message, of its own epoch (no action) and of
        another one (action), and a good verdict in each cycle of a rearm, of its own epoch (the
@@ -1032,6 +1038,13 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        pair's versions at 0100 and 0110. REMAP_B and REMAP_WAIT are read back, a crossing of Z is
        held after the refresh while X and Y are open and while X alone is, and once both have
        closed good the next crossing enters with the mask 1000 on the new instrument.
+   * - tbt_pair_lane_absent_leg
+     - For each price select in lead leg only, shadow and both legs mode, with the pair armed: a
+       one-sided quote on leg B and then a leg A crossing, a one-sided leg A crossing and then a leg B
+       message, and leg B moved by a refresh of zeros to an instrument never quoted and then a leg A
+       crossing. None of them acts or raises an event, and the pair stays armed. With beta 0, a z
+       inside the rearm window while leg B is absent leaves the pair disarmed. Each case ends with
+       the absent leg quoted again and the pair entering short.
    * - tbt_pair_lane_gap
      - Pairs with leg A, leg B or both on channel 1 and one pair on channel 2. A gap on channel 1
        shown for one cycle holds back the decision of the next cycle only, through either leg,
@@ -1067,19 +1080,21 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        cycle: both actions 13 cycles after their messages, with their own ``early`` bit and mask.
    * - tbt_pair_lane_live_random
      - Two channels (leg A on one, leg B on the other) with a frame of each open at once, 300
-       frames with ids from the pool, replays with ``open`` clear, verdicts of both frames in one
-       cycle, one in eight bad, risk results, host commands and halts. Every action comes 13 cycles
-       after its message, its mask holds the message's own id and the other leg's writer while
-       their frames are open, and no id that had a verdict or was given out after the message. At
-       the end no version and no mirror flag is left.
+       frames with ids from the pool, replays with ``open`` clear and ``replay`` set, verdicts of
+       both frames in one cycle, one in eight bad, risk results, host commands and halts. Every
+       action comes 13 cycles after its message with its ``replay`` bit, its mask holds the
+       message's own id and the other leg's writer while their frames are open, and no id that had
+       a verdict or was given out after the message. At the end no version and no mirror flag is
+       left.
 
 The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
 position read, one action in flight per pair (no second action in the three cycles after an action
 unless a bad verdict has removed the first, and no action while ``ord_all_queue`` holds an order of
 the pair), no action from a refresh record or from a decision in the cycle after a remap of the
-pair's row, at most two ids in an action's mask, versions nested (at most two, none with
-an empty mask, the older mask strictly inside the newer), verdict masks that share no bit, and the
-host and event handshakes. It also asserts that every update writing a cooldown deadline leaves its
+pair's row, no action or arming from a message whose leg had a zero selected side in cycle 10, at
+most two ids in an action's mask, versions nested (at most two, none with an empty mask, the older
+mask strictly inside the newer), verdict masks that share no bit, and the host and event
+handshakes. It also asserts that every update writing a cooldown deadline leaves its
 version disarmed, which the cooldown compare taken one cycle early relies on, that the gap bits of
 ``arb_all_chan_status`` are known in every cycle, that no decision acts on a pair whose leg's
 channel showed a gap in the cycle before, and that the status register the decision uses holds the
