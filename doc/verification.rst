@@ -133,6 +133,20 @@ matches each unit's events in order with such optional events taken or left out,
 register reads against ranges, the ``irq`` line at given register accesses, the cycle by which an
 event must have been taken, and the accesses that a reset must have cut.
 
+The bound cases are written by ``dv/top/gen_bound_cases.py``. In ``bound_cut`` frames are cut short
+on the wire so that their bad verdict comes with their first payload beat or one cycle before it,
+on either line, and the other line's good copies must then be delivered. The flow model reads a cut
+frame's headers from the wire and takes every byte past the UDP payload offset, its FCS bytes
+included, as payload. A frame whose bad verdict comes no later than its landing is dropped there.
+Its EVT_FRAME_BAD is compared on the line flag only, because the specification does not say
+whether a landing after the verdict is reported, while a frame that never lands must show the
+landed flag clear and data0 0. The ``bound_kill_*`` cases keep both lines busy with 16-byte two-sided quotes, line B half a
+frame behind line A, and write BOOK_READ, BOOK_CLEAR, INST_READ or HEARTBEAT with the kill right
+behind it. The register driver logs the cycle in which each write's address and data have both
+been taken (``axil_handshakes.txt``), and ``check_run.py`` allows no new /S/ word later than 16
+cycles after that cycle of the kill write. ``bound_parity_write`` reads back every bit of the risk
+gate's PARITY_INJECT and checks that an injection taken back with 0 leaves the next adjust alone.
+
 The testbench closes every port from reset assertion until the release has taken effect: with
 ``rst_n`` high from cycle r, no ready or valid may be high on the AXI ports before cycle r+3, and the
 order port must carry idles in cycle r+3. A register access or host frame that reset cuts is given

@@ -341,6 +341,36 @@ def stop_bound(report, run_dir, case, frames, landings, start_log):
               f"{reached} placings at the bound and {passed} one past it")
 
 
+def port_kill_bound(report, run_dir, case, frames, landings):
+    """New /S/ words after a kill, counted from the cycle the kill write's address and data have
+    both been taken on the register port, while another access may still be pending."""
+    kills = case.config.get("port_kills", [])
+    if not kills:
+        return
+    path = run_dir / "axil_handshakes.txt"
+    if not report.check(path.exists(), "register port handshakes axil_handshakes.txt written"):
+        return
+    handshakes = []
+    for line in path.read_text().splitlines():
+        cycle, address, value = line.split()
+        handshakes.append((int(cycle), int(address, 16), int(value, 16)))
+    starts = sorted(f["cycle"] for f in frames)
+    for kill in kills:
+        taken = [c for c, address, value in handshakes if address == RISK_CONTROL
+                 and value == kill["value"] and c >= kill["cycle"] - 1]
+        if not report.check(taken, f"kill write of cycle {kill['cycle']} taken on the port"):
+            continue
+        release = landings.get(("control", kill["release"]))
+        late = [s for s in starts if s > taken[0] + kill["bound"]
+                and (release is None or s <= release)]
+        before = [s for s in starts if s <= taken[0] + kill["bound"]]
+        print(f"MEASURED kill write of cycle {kill['cycle']} taken on the port in {taken[0]}, "
+              f"last /S/ up to the bound in {max(before) if before else None}")
+        report.check(not late, f"no new /S/ word later than {kill['bound']} cycles after the "
+                     f"kill write's handshake in {taken[0]}"
+                     + (f" (/S/ in {late})" if late else ""))
+
+
 def answer_bounds(report, run_dir, case):
     """Register writes that must answer within a number of cycles of their scripted cycle."""
     writes = register_writes(run_dir)
@@ -387,6 +417,7 @@ def main():
     compare_events(report, expected.events, read_events(run_dir / "events.txt"), case)
     stop_bound(report, run_dir, case, frames, landings, getattr(expected, "start_log", []))
     answer_bounds(report, run_dir, case)
+    port_kill_bound(report, run_dir, case, frames, landings)
     for note in expected.model_notes:
         print(f"NOTE {note}")
 

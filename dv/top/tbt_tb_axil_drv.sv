@@ -38,6 +38,7 @@ module tbt_tb_axil_drv #(
   string op;
   int file;
   int log_file;
+  int handshake_file;
   int at;
   int limit;
   int fields;
@@ -91,6 +92,7 @@ module tbt_tb_axil_drv #(
       waited++;
       if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite write to %05x not accepted", addr);
     end while (!(aw_done && w_done));
+    if (handshake_file != 0) $fwrite(handshake_file, "%0d %05x %08x\n", cycle, addr, data);
     while (!bvalid) begin
       @(posedge clk);
       if (in_reset) begin
@@ -157,11 +159,14 @@ module tbt_tb_axil_drv #(
     errors = 0;
     file = 0;
     log_file = 0;
+    handshake_file = 0;
     wait (case_dir != "" && run_dir != "");
     path = {case_dir, "/axil.txt"};
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "FAIL cannot open register script %s", path);
     log_file = $fopen({run_dir, "/axil_log.txt"}, "w");
+    // Cycle in which each write's address and data have both been taken
+    handshake_file = $fopen({run_dir, "/axil_handshakes.txt"}, "w");
     @(posedge clk);
     while (file != 0 && $fgets(
         line, file
@@ -225,6 +230,7 @@ module tbt_tb_axil_drv #(
     end
     if (file != 0) $fclose(file);
     $fflush(log_file);
+    $fflush(handshake_file);
     done = 1'b1;
   end
 

@@ -155,6 +155,9 @@ class Arbiter:
         sequence field lands. Frames of one channel that start in one cycle on both lines both
         start live, and their landings keep at most one."""
         frame.sof_cycle = cycle
+        if not frame.good and frame.verdict_cycle < cycle:
+            frame.tentative = False
+            return
         carried = any(d.frame.channel == channel and d.source == "replay"
                       and d.open_cycle <= cycle < d.close_cycle for d in self.deliveries)
         frame.tentative = (state.in_flight is None and not carried
@@ -192,6 +195,7 @@ class Arbiter:
             self._withdraw(frame, cycle)
         if not frame.good and not getattr(frame, "bad_reported", False):
             frame.bad_reported = True
+            frame.landed_before_verdict = getattr(frame, "landed", False)
             self.events.append(("FRAME_BAD", cycle, channel, frame))
         if frame is state.in_flight:
             state.in_flight = None
@@ -218,6 +222,9 @@ class Arbiter:
             state.held.remove(frame)
 
     def _seq_landed(self, channel, state, frame, cycle):
+        if self.known_bad(frame, cycle):
+            return
+        frame.landed = True
         d = distance(frame.seq, state.expected)
         winner = d == 0 and state.in_flight is None
         if getattr(frame, "tentative", False):
@@ -248,6 +255,17 @@ class Arbiter:
             state.held.append(frame)
             if state.gap_since is None and state.in_flight is None:
                 state.gap_since = cycle
+
+    @staticmethod
+    def known_bad(frame, cycle):
+        """A frame without a sequence number never lands, and one whose bad verdict came first
+        is dropped at its landing."""
+        if getattr(frame, "no_seq", False):
+            return True
+        if not frame.good and frame.verdict_cycle <= cycle:
+            frame.tentative = False
+            return True
+        return False
 
     def _landed_in_flight(self, channel, frame, cycle):
         """A landing that puts a frame in flight keeps a frame of the channel whose first beat

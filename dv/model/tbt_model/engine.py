@@ -926,8 +926,17 @@ class Model:
             if name == "FRAME_BAD":
                 reason = rx.reason_bits(detail.reasons)
                 exact = detail.reasons == ["fcs"]
-                self.event(name, "ARB", channel, flags=detail.line | (1 << 1),
-                           aux=reason if exact else None, data0=detail.seq, data1=0)
+                landed = getattr(detail, "landed_before_verdict", True)
+                if not landed and not getattr(detail, "no_seq", False):
+                    # The specification does not say whether a landing after the verdict is
+                    # reported, so only the line is compared
+                    flags, data0 = (detail.line, 0x1), None
+                elif landed:
+                    flags, data0 = detail.line | (1 << 1), detail.seq
+                else:
+                    flags, data0 = detail.line, 0
+                self.event(name, "ARB", channel, flags=flags, aux=reason if exact else None,
+                           data0=data0, data1=0)
             elif name == "REPLAY":
                 self.event(name, "ARB", channel, flags=detail.line, aux=self.replay_epoch(detail),
                            data0=detail.seq, data1=0)

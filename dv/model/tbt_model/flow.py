@@ -233,6 +233,8 @@ class FlowArbiter(arb.Arbiter):
         self._release_held(channel, state, end + 1)
 
     def _seq_landed(self, channel, state, frame, cycle):
+        if self.known_bad(frame, cycle):
+            return
         # The model closes a replay of a known-good frame at once, but its epoch is still open
         # until the replay ends, so the other line's copy landing meanwhile is its standby
         for replayed, _, closes in self.slot_frames:

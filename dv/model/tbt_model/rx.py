@@ -51,8 +51,9 @@ def receive(transfer, channels, seq_field, max_frame):
     """Classify one frame: ignored (not arbitrated) or matched with its verdict."""
     frame = RxFrame(transfer)
     frame.fcs_cycle = transfer.fcs_cycle()
-    data = transfer.frame
+    # Headers are read from the wire, where a frame cut short may end inside them
     wire = transfer.wire_bytes()
+    data = wire
     if transfer.lane not in (0, 4):
         frame.ignored = True
         frame.ignore_reason = "start lane"
@@ -86,7 +87,14 @@ def receive(transfer, channels, seq_field, max_frame):
         return frame
     frame.channel = match[0]
     frame.payload_offset = udp + 8
-    frame.payload = data[udp + 8:udp + udp_length] if udp_length >= 8 else b""
+    frame.payload = transfer.frame[udp + 8:udp + udp_length] if udp_length >= 8 else b""
+
+    # A frame cut short before its predicted end is judged at its end word, and every byte past
+    # the payload offset, its FCS bytes included, counts as payload
+    predicted = max(MIN_FRAME, offset + ip_total + 4)
+    frame.cut = len(wire) < predicted
+    if frame.cut:
+        frame.payload = data[udp + 8:]
 
     # Verdict reasons
     if not xgmii.fcs_ok(wire):
@@ -97,19 +105,28 @@ def receive(transfer, channels, seq_field, max_frame):
         frame.reasons.append("ip_header")
     elif not ip_checksum_ok(ip_header):
         frame.reasons.append("ip_checksum")
-    if udp_length < 8 or udp + udp_length > len(data) or udp_length != ip_total - 4 * ihl:
+    if udp_length < 8 or udp_length != ip_total - 4 * ihl or (
+            not frame.cut and udp + udp_length > len(data)):
         frame.reasons.append("udp_length")
-    if len(wire) < MIN_FRAME:
+    offset_field, width, big_endian = seq_field
+    if len(wire) < MIN_FRAME or (frame.cut and len(wire) < udp + 8 + offset_field + width + 4):
         frame.reasons.append("runt")
     if len(wire) > max_frame:
         frame.reasons.append("oversize")
+    if frame.cut:
+        frame.reasons.append("truncated")
     frame.good = not frame.reasons
 
-    offset_field, width, big_endian = seq_field
     raw = frame.payload[offset_field:offset_field + width]
     frame.seq = int.from_bytes(raw, "big" if big_endian else "little")
     frame.seq_cycle = frame.payload_byte_cycle(offset_field + width - 1)
     frame.first_payload_cycle = frame.payload_byte_cycle(0)
+    if frame.cut and len(raw) < width:
+        frame.no_seq = True
+        frame.seq = 0
+    if frame.cut and not frame.payload:
+        # The only beat is the end word, which holds no payload byte
+        frame.first_payload_cycle = transfer.end_cycle()
     return frame
 
 
