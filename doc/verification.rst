@@ -1487,8 +1487,9 @@ The two receive MACs are free inputs under their rules from the interface specif
 asserted in the first cycle only. Each line sends one frame at a time, its words back to back from
 ``sof`` to ``eof``, with ``mac_arb_frame_start`` on the ``sof`` word and at least two idle words
 before the next frame. The sequence field lands at most once, on a word of the frame. The verdict
-comes once, after the ``sof`` word and at most one word before ``eof``, is good only once the
-sequence field has landed, and comes before the next frame starts. Every frame starts in lane 2
+comes once, at most one word before ``eof``, is good only once the sequence field has landed, and
+comes before the next frame starts. It may come with the ``sof`` word, or one cycle before a
+``sof`` word that is also the ``eof`` word, as for a frame cut short. Every frame starts in lane 2
 (offset -2) and carries a tag in lane 7 of every word, and its sequence number is a fixed base plus
 the tag. The monitor reads the tag back from the merged stream, so it knows the full 32-bit number
 of every frame it sees. A bad frame may carry any tag. ``evt_ready`` is high.

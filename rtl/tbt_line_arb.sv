@@ -74,8 +74,10 @@ module tbt_line_arb
   logic [NUM_CHANNELS-1:0] chan_stale_q;
   logic [NUM_CHANNELS-1:0] chan_stale_d;
   logic [NUM_LINES-1:0] line_landed;
-  logic [NUM_LINES-1:0][CHANNEL_W-1:0] line_channel;
-  logic [NUM_LINES-1:0][SEQ_W-1:0] line_seq;
+  logic [NUM_LINES-1:0] bad_landed;
+  logic [NUM_LINES-1:0][CHANNEL_W-1:0] bad_channel;
+  logic [NUM_LINES-1:0][SEQ_W-1:0] bad_seq;
+  tbt_rx_reason_t [NUM_LINES-1:0] bad_reason;
 
   // Live contexts
   logic [NUM_LINES-1:0] live_start;
@@ -339,8 +341,10 @@ module tbt_line_arb
       .chan_stale_q        (chan_stale_q),
       .chan_stale_d        (chan_stale_d),
       .line_landed         (line_landed),
-      .line_channel        (line_channel),
-      .line_seq            (line_seq),
+      .bad_landed          (bad_landed),
+      .bad_channel         (bad_channel),
+      .bad_seq             (bad_seq),
+      .bad_reason          (bad_reason),
       .count_duplicate     (count_duplicate),
       .count_gap           (count_gap),
       .count_bad           (count_bad),
@@ -570,10 +574,10 @@ module tbt_line_arb
       .count_overflow      (count_overflow),
       .count_line_duplicate(count_line_duplicate),
       .event_valid         (event_all),
-      .bad_landed          (line_landed),
-      .bad_channel         (line_channel),
-      .bad_seq             (line_seq),
-      .bad_reason          ({verdict_in[1].reason, verdict_in[0].reason}),
+      .bad_landed          (bad_landed),
+      .bad_channel         (bad_channel),
+      .bad_seq             (bad_seq),
+      .bad_reason          (bad_reason),
       .replay_line         (buf_line),
       .replay_chan         (buf_channel),
       .replay_epoch        (buf_first_epoch),

@@ -80,19 +80,23 @@ module tbt_line_arb_route
     input  logic [NUM_CHANNELS-1:0] host_stale_clear,
 
     // State
-    output desc_t                                   desc_q         [   NUM_LINES][REPLAY_FRAMES],
-    output logic  [       SEQ_W-1:0]                chan_expected  [NUM_CHANNELS],
-    output logic  [NUM_CHANNELS-1:0]                chan_busy_q,
-    output logic  [NUM_CHANNELS-1:0]                chan_busy_d,
-    output logic  [NUM_CHANNELS-1:0]                chan_buffered_q,
-    output logic  [NUM_CHANNELS-1:0]                chan_resort_q,
-    output logic  [NUM_CHANNELS-1:0]                chan_line_q,
-    output logic  [      SLOT_W-1:0]                chan_slot_q    [NUM_CHANNELS],
-    output logic  [NUM_CHANNELS-1:0]                chan_stale_q,
-    output logic  [NUM_CHANNELS-1:0]                chan_stale_d,
-    output logic  [   NUM_LINES-1:0]                line_landed,
-    output logic  [   NUM_LINES-1:0][CHANNEL_W-1:0] line_channel,
-    output logic  [   NUM_LINES-1:0][    SEQ_W-1:0] line_seq,
+    output desc_t                    desc_q         [   NUM_LINES][REPLAY_FRAMES],
+    output logic  [       SEQ_W-1:0] chan_expected  [NUM_CHANNELS],
+    output logic  [NUM_CHANNELS-1:0] chan_busy_q,
+    output logic  [NUM_CHANNELS-1:0] chan_busy_d,
+    output logic  [NUM_CHANNELS-1:0] chan_buffered_q,
+    output logic  [NUM_CHANNELS-1:0] chan_resort_q,
+    output logic  [NUM_CHANNELS-1:0] chan_line_q,
+    output logic  [      SLOT_W-1:0] chan_slot_q    [NUM_CHANNELS],
+    output logic  [NUM_CHANNELS-1:0] chan_stale_q,
+    output logic  [NUM_CHANNELS-1:0] chan_stale_d,
+    output logic  [   NUM_LINES-1:0] line_landed,
+
+    // Fields of this cycle's EVT_FRAME_BAD of each line
+    output logic           [NUM_LINES-1:0]                bad_landed,
+    output logic           [NUM_LINES-1:0][CHANNEL_W-1:0] bad_channel,
+    output logic           [NUM_LINES-1:0][    SEQ_W-1:0] bad_seq,
+    output tbt_rx_reason_t [NUM_LINES-1:0]                bad_reason,
 
     // Counts and events of this cycle
     output logic [              1:0] count_duplicate     [NUM_CHANNELS],
@@ -151,6 +155,8 @@ module tbt_line_arb_route
   logic [REPLAY_FRAMES-1:0] free_a[NUM_LINES];
   logic [NUM_LINES-1:0] withdraw_q;
   logic [NUM_LINES-1:0] withdraw_d;
+  tbt_rx_verdict_t early_q[NUM_LINES];
+  tbt_rx_verdict_t early_d[NUM_LINES];
 
   // Next state before the buffer context's requests. The steps below see each other's results in
   // this order.
@@ -175,6 +181,7 @@ module tbt_line_arb_route
     logic make_flight;
     logic [NUM_LINES-1:0] start_offer;
     logic [NUM_LINES-1:0] landed_now;
+    tbt_rx_verdict_t early;
 
     first_flight = 1'b0;
     first_store = 1'b0;
@@ -195,6 +202,8 @@ module tbt_line_arb_route
     desc_a = desc_q;
     chan_a = chan_q;
     withdraw_d = '0;
+    early_d = early_q;
+    early = '0;
 
     start_ready = '0;
     live_release = withdraw_q;
@@ -215,6 +224,12 @@ module tbt_line_arb_route
     count_gap = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) count_duplicate[c] = '0;
     count_line_duplicate = '0;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      bad_landed[l]  = line_q[l].landed;
+      bad_channel[l] = line_q[l].channel;
+      bad_seq[l]     = line_q[l].seq;
+      bad_reason[l]  = verdict_in[l].valid ? verdict_in[l].reason : '0;
+    end
     event_valid = '0;
     early_request = '0;
     move_taken = 1'b0;
@@ -236,6 +251,15 @@ module tbt_line_arb_route
       apply = 1'b0;
       apply_good = verdict_good;
       apply_slot = line_d[l].slot;
+
+      // A verdict that finds no record waiting for it belongs to the line's next frame. A cut
+      // frame's verdict can come with its sof beat or one cycle before it, so we keep it for the
+      // frame start below.
+      if (verdict_in[l].valid && !(line_d[l].active && !line_d[l].verdict_seen)
+          && !early_q[l].valid) begin
+        early_d[l] = verdict_in[l];
+      end
+
       if (verdict_now) begin
         line_d[l].verdict_seen = 1'b1;
         line_d[l].good = verdict_good;
@@ -335,6 +359,8 @@ module tbt_line_arb_route
         line_d[l].active = 1'b0;
       end
       if (beat[l].valid && beat[l].sof) begin
+        early = early_d[l];
+        early_d[l] = '0;
         line_d[l] = '{
             active: 1'b1,
             landed: 1'b0,
@@ -345,19 +371,29 @@ module tbt_line_arb_route
             channel: beat[l].channel,
             seq: '0,
             eof_seen: 1'b0,
-            verdict_seen: 1'b0,
-            good: 1'b0
+            verdict_seen: early.valid,
+            good: early.good
         };
+
+        // A frame judged already never starts live
         start_offer[l] = !chan_occupied[channel_index(beat[l].channel)] &&
             !chan_q[channel_index(beat[l].channel)].busy &&
-            !chan_q[channel_index(beat[l].channel)].resort && !ctx_busy[l];
+            !chan_q[channel_index(beat[l].channel)].resort && !ctx_busy[l] && !early.valid;
+        if (early.valid && !early.good) begin
+          count_bad[l] = 1'b1;
+          event_valid[EVT_BAD_A+l] = 1'b1;
+          bad_landed[l] = 1'b0;
+          bad_channel[l] = beat[l].channel;
+          bad_seq[l] = '0;
+          bad_reason[l] = early.reason;
+        end
         if (slot_found[l] && page_avail[l]) begin
           desc_a[l][slot_free[l]] = '{
               state: SLOT_PROV,
               channel: beat[l].channel,
               seq: '0,
-              known: 1'b0,
-              good: 1'b0,
+              known: early.valid,
+              good: early.good,
               second: 1'b0,
               started: 1'b0
           };
@@ -608,11 +644,13 @@ module tbt_line_arb_route
       end
       for (int c = 0; c < NUM_CHANNELS; c++) chan_q[c] <= '0;
       withdraw_q <= '0;
+      for (int l = 0; l < NUM_LINES; l++) early_q[l] <= '0;
     end else begin
       line_q <= line_d;
       desc_q <= desc_d;
       chan_q <= chan_d;
       withdraw_q <= withdraw_d;
+      early_q <= early_d;
     end
   end
 
@@ -631,9 +669,7 @@ module tbt_line_arb_route
       chan_stale_d[c] = chan_d[c].stale;
     end
     for (int l = 0; l < NUM_LINES; l++) begin
-      line_landed[l]  = line_q[l].landed;
-      line_channel[l] = line_q[l].channel;
-      line_seq[l]     = line_q[l].seq;
+      line_landed[l] = line_q[l].landed;
     end
   end
 

@@ -46,7 +46,10 @@ Ports
    * - ``mac_arb_verdict_a``, ``mac_arb_verdict_b``
      - in
      - Verdict of the frame on that line, valid in cycle F+1, where F is the cycle of the word holding
-       the last FCS byte on the feed port. It comes after the frame's ``sof`` beat.
+       the last FCS byte on the feed port. When the verdict word (see Verdict in the receive MAC
+       section) is the frame's first payload word or the next one, as for a frame cut short there,
+       the verdict comes one cycle before the ``sof`` beat or with it. A verdict that finds no frame
+       of its line waiting for one is kept for the line's next ``sof`` beat and applied there.
    * - ``mac_arb_frame_start_a``, ``mac_arb_frame_start_b``
      - in
      - Pulse with the ``sof`` beat of a matched frame. Restarts the silence window of the beat's
@@ -173,7 +176,8 @@ word later. The frame starts live when all of these hold in the cycle of its ``s
 * no context carries its channel,
 * its own line's live context holds no frame and no id,
 * if the sequence field lands in the same cycle, the frame is the winner, and otherwise no landing
-  of that cycle has just made another copy the channel's frame in flight.
+  of that cycle has just made another copy the channel's frame in flight,
+* its verdict has not come yet.
 
 Its first part, with ``sof``, is shown in the next cycle with a new epoch id, and every later word
 follows one cycle after it arrives. The landing confirms the frame when it is the winner. Any other
@@ -186,7 +190,9 @@ have reached the extractor before a withdrawal, because messages follow the sequ
 bad mask squashes nothing that a message wrote.
 
 A frame that does not start live at its ``sof`` beat never goes live. If it wins at its landing, it is
-stored and replayed as soon as nothing carries its channel. That happens in one case only: the
+stored and replayed as soon as nothing carries its channel. That happens in two cases. The first is
+a frame whose verdict has come by its ``sof`` beat. When that verdict is good, the frame carries at
+most 10 payload bytes, too few for a message, so its wait delays no order. In the second, the
 channel's previous frame closes in cycle c, the frame's ``sof`` beat comes in c+1, the cycle of the
 channel's re-sort, and its sequence field lands one word later, in c+2. A ``sof`` beat in c+2 or
 later starts live. This does not arise while every frame arrives good on both lines in sequence order
@@ -631,8 +637,10 @@ full is dropped and ``evt_drop`` pulses in the next cycle.
      - expected number
      - silence window
 
-EVT_FRAME_BAD is raised for every bad verdict. A frame on a line whose next ``sof`` arrives before
-its verdict is treated as bad, with reason 0.
+EVT_FRAME_BAD is raised for every bad verdict. A verdict that comes with or before its frame's
+``sof`` beat is counted and raised in the cycle of that beat, with the frame's channel, bit 1 of
+``flags`` clear and data0 zero. A frame on a line whose next ``sof`` arrives before its verdict is
+treated as bad, with reason 0.
 
 Tests
 ^^^^^
@@ -667,9 +675,22 @@ gives, and at least 8 such replays must be seen. The ``_backpressure`` variant a
 back buffer parts at random.
 
 At the end of every test the ``arb_time_stat`` pulses must add up to CHAN_DUPLICATES and CHAN_GAPS
-and to the number of times a channel's stale flag rose. In ``tbt_line_arb_silence_together`` no frame
-arrives and the four silence windows are written so that they run out in the same cycle, so four
-stale markings queue up and leave one a cycle.
+and to the number of times a channel's stale flag rose, and LINE_BAD_A and LINE_BAD_B must equal the
+bad copies sent on their line (except after the reset in ``tbt_line_arb_reset_mid_traffic``).
+
+In ``tbt_line_arb_silence_together`` no frame arrives and the four silence windows are written so
+that they run out in the same cycle, so four stale markings queue up and leave one a cycle.
+
+In ``tbt_line_arb_cut_frame_judged_at_start`` each line in turn carries frames cut short at 40 to
+55 bytes after a lane-0 start and at 44 to 51 bytes after a lane-4 start, untagged with a 20-byte
+IPv4 header, each right after a frame of another channel on that line. The verdict then comes one
+cycle before the ``sof`` beat (lane 0, up to 47 bytes) or with it. Each cut frame carries the
+channel's expected number, and that number and the next two follow good on the other line only.
+Each cut frame must raise its own EVT_FRAME_BAD within 30 cycles of its ``sof`` beat, with its
+channel and reason, and the three frames after it must be delivered.
+``tbt_line_arb_short_frames_judged_at_start`` mixes datagrams of 4 to 10 payload bytes, whose
+verdict comes with their ``sof`` beat, good or bad, into two channels on both lines with random
+skew, so that they win, wait as standbys and are held ahead.
 
 The directed tests of both lines live name the context each frame must be delivered from.
 

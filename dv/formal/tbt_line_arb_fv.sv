@@ -56,6 +56,10 @@ module tbt_line_arb_fv
   logic [NUM_LINES_FV-1:0] had_frame_q;
   logic [NUM_LINES_FV-1:0] landed_q;
   logic [NUM_LINES_FV-1:0] judged_q;
+  logic [NUM_LINES_FV-1:0] waiting;
+  logic [NUM_LINES_FV-1:0] early_now;
+  logic [NUM_LINES_FV-1:0] early_q;
+  logic [NUM_LINES_FV-1:0] early_good_q;
   logic [NUM_LINES_FV-1:0] last_due_q;
   logic [1:0] idle_q[NUM_LINES_FV];
   logic [WORD_COUNT_W-1:0] words_q[NUM_LINES_FV];
@@ -84,6 +88,11 @@ module tbt_line_arb_fv
             reason: verdict_good[l] ? 8'h00 : 8'h01
         };
     assign frame_start[l] = beat[l].valid && beat[l].sof;
+
+    // A verdict belongs to the open frame until it has one, and otherwise to the next frame,
+    // whose sof beat then comes in the next cycle
+    assign waiting[l] = had_frame_q[l] && !judged_q[l];
+    assign early_now[l] = verdict[l].valid && !frame_start[l] && !waiting[l];
     assign seq[l] = '{
             valid: seq_valid[l],
             channel: channel[l],
@@ -92,22 +101,24 @@ module tbt_line_arb_fv
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        in_frame_q[l]  <= 1'b0;
-        had_frame_q[l] <= 1'b0;
-        landed_q[l]    <= 1'b0;
-        judged_q[l]    <= 1'b0;
-        last_due_q[l]  <= 1'b0;
-        idle_q[l]      <= 2'(IDLE_WORDS);
-        words_q[l]     <= '0;
-        tag_q[l]       <= '0;
-        channel_q[l]   <= '0;
-        offset_q[l]    <= '0;
+        in_frame_q[l]   <= 1'b0;
+        had_frame_q[l]  <= 1'b0;
+        landed_q[l]     <= 1'b0;
+        judged_q[l]     <= 1'b0;
+        early_q[l]      <= 1'b0;
+        early_good_q[l] <= 1'b0;
+        last_due_q[l]   <= 1'b0;
+        idle_q[l]       <= 2'(IDLE_WORDS);
+        words_q[l]      <= '0;
+        tag_q[l]        <= '0;
+        channel_q[l]    <= '0;
+        offset_q[l]     <= '0;
       end else begin
         if (beat[l].valid) offset_q[l] <= beat[l].offset + OFFSET_W'(8);
         if (frame_start[l]) begin
           had_frame_q[l] <= 1'b1;
           landed_q[l]    <= seq_valid[l];
-          judged_q[l]    <= 1'b0;
+          judged_q[l]    <= early_q[l] || verdict[l].valid;
           words_q[l]     <= WORD_COUNT_W'(1);
           tag_q[l]       <= tag[l];
           channel_q[l]   <= beat[l].channel;
@@ -117,6 +128,8 @@ module tbt_line_arb_fv
           if (beat[l].valid && (words_q[l] != '1)) words_q[l] <= words_q[l] + 1'b1;
         end
         if (beat[l].valid) in_frame_q[l] <= !beat[l].eof;
+        early_q[l] <= early_now[l];
+        early_good_q[l] <= early_now[l] && verdict[l].good;
         last_due_q[l] <= verdict[l].valid && (in_frame_q[l] || frame_start[l]) && !beat[l].eof;
         if (beat[l].valid) idle_q[l] <= '0;
         else if (idle_q[l] != 2'(IDLE_WORDS)) idle_q[l] <= idle_q[l] + 2'd1;
@@ -142,12 +155,17 @@ module tbt_line_arb_fv
         // One sequence field, on a word of the frame
         assume (!seq_valid[l] || (beat[l].valid && (beat[l].sof || !landed_q[l])));
 
-        // One verdict, after the first word, at most one word before the last; good only once
-        // the sequence field has landed
-        assume (!verdict[l].valid || (had_frame_q[l] && !frame_start[l] && !judged_q[l]));
+        // One verdict, at most one word before the last; good only once the sequence field has
+        // landed. A cut frame's verdict may come with its sof beat, or one cycle before it when
+        // that beat is its only one.
+        assume (!verdict[l].valid
+                || (frame_start[l] ? !early_q[l] : (waiting[l] || !in_frame_q[l])));
+        assume (!early_q[l]
+                || (frame_start[l] && beat[l].eof && (!early_good_q[l] || seq_valid[l])));
         assume (!last_due_q[l] || (beat[l].valid && beat[l].eof));
-        assume (!(verdict[l].valid && verdict[l].good) || landed_q[l] || seq_valid[l]);
-        assume (!seq_valid[l] || !judged_q[l] || !verdict[l].valid);
+        assume (!(verdict[l].valid && verdict[l].good) || early_now[l] || seq_valid[l]
+                || (landed_q[l] && !frame_start[l]));
+        assume (!seq_valid[l] || !judged_q[l] || !verdict[l].valid || frame_start[l]);
       end else begin
         assume (!word_valid[l] && !seq_valid[l] && !verdict_valid[l]);
       end
@@ -437,7 +455,10 @@ module tbt_line_arb_fv
       for (int c = 0; c < NUM_CHANNELS_P; c++) good_seen_q[c] <= '0;
     end else begin
       for (int l = 0; l < NUM_LINES_FV; l++) begin
-        if (verdict[l].valid && verdict[l].good) good_seen_q[channel_q[l]][tag_q[l]] <= 1'b1;
+        if ((verdict[l].valid && verdict[l].good && !early_now[l])
+            || (frame_start[l] && early_good_q[l])) begin
+          good_seen_q[channel[l]][tag[l]] <= 1'b1;
+        end
       end
     end
   end

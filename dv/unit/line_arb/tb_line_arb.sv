@@ -64,6 +64,7 @@ module tb_line_arb;
   int frame_len[logic [33:0]];
   bit good_copy[logic [33:0]];
   int bad_copies;
+  int line_bad_copies[2];
   int failures;
   string scenario;
   int gap_window;
@@ -102,6 +103,14 @@ module tb_line_arb;
     failures++;
     $display("FAIL %s at cycle %0d", message, cycle);
   endtask
+
+  // Bad-frame events still expected on each line
+  typedef struct {
+    int channel;
+    logic [7:0] reason;
+    int deadline;
+  } cut_event_t;
+  cut_event_t cut_expect[2][$];
 
   // One copy of a datagram on one line. Its payload starts in lane 2, or 6 after a lane-4 start.
   task automatic place(int line, int channel, logic [31:0] seq, int len, int start, bit good,
@@ -152,12 +161,96 @@ module tb_line_arb;
     if (t + words > last_cycle) last_cycle = t + words;
     frame_len[key(channel, seq)] = len;
     if (good) good_copy[key(channel, seq)] = 1'b1;
-    else bad_copies++;
+    else begin
+      bad_copies++;
+      line_bad_copies[line]++;
+      if (scenario == "judged_at_start") begin
+        cut_expect[line].push_back('{channel: channel, reason: 8'h80, deadline: t + fcs_word + 30});
+      end
+    end
+  endtask
+
+  // A frame cut short at frame length cut_len, untagged with a 20-byte IPv4 header, so that its
+  // payload starts at frame byte 42. As the receive MAC sends it, its beats run from its first
+  // payload word to the end word, and its bad verdict follows the end word by one cycle, which is
+  // the cycle of the sof beat or the one before.
+  task automatic place_cut(int line, int channel, logic [31:0] seq, int cut_len, int start,
+                           bit lane4);
+    int t;
+    int first_offset;
+    int payload_bytes;
+    int end_word;
+    int seq_word;
+    logic [7:0] reason;
+    tbt_rx_beat_t b;
+    t = (start > line_free[line]) ? start : line_free[line];
+    first_offset = lane4 ? -6 : -2;
+    payload_bytes = (cut_len > 42) ? cut_len - 42 : 0;
+    end_word = (cut_len - 42 - first_offset) / 8;
+    seq_word = (3 - first_offset) / 8;
+    reason = (payload_bytes >= 4) ? 8'h81 : 8'h85;
+    for (int k = 0; k <= end_word; k++) begin
+      b = '0;
+      b.valid = 1'b1;
+      b.offset = 16'(first_offset + 8 * k);
+      b.sof = (k == 0);
+      b.eof = (k == end_word);
+      b.channel = 2'(channel);
+      for (int i = 0; i < 8; i++) begin
+        int offset;
+        offset = first_offset + 8 * k + i;
+        b.data[8*i+:8] = 8'($urandom);
+        if ((offset >= 0) && (offset < payload_bytes)) begin
+          b.keep[i] = 1'b1;
+          b.data[8*i+:8] = payload_byte(channel, seq, offset);
+        end
+      end
+      sched_beat[line][t+k] = b;
+    end
+    if (payload_bytes >= 4) begin
+      sched_seq[line][t+seq_word] = '{valid: 1'b1, channel: 2'(channel), seq: seq};
+    end
+    sched_verdict[line][t+end_word-1] = '{valid: 1'b1, good: 1'b0, reason: reason};
+    sched_start[line][t] = 1'b1;
+    line_free[line] = t + (payload_bytes + FRAME_OVERHEAD + 7) / 8;
+    if (t + end_word > last_cycle) last_cycle = t + end_word;
+    bad_copies++;
+    line_bad_copies[line]++;
+    cut_expect[line].push_back('{channel: channel, reason: reason, deadline: t + 30});
   endtask
 
   function automatic int random_len();
     return 24 + int'($urandom % 32'd400);
   endfunction
+
+  // Each cut frame raises its own EVT_FRAME_BAD soon after its verdict, before its sequence field
+  // has landed
+  task automatic check_cut_event(tbt_event_t record);
+    int line;
+    cut_event_t expected;
+    if ((scenario != "cut_start") && (scenario != "judged_at_start")) return;
+    line = int'(record.flags[0]);
+    if (cut_expect[line].size() == 0) begin
+      fail($sformatf("bad-frame event of line %0d for no cut frame", line));
+      return;
+    end
+    expected = cut_expect[line].pop_front();
+    if ((int'(record.id) != expected.channel) || record.flags[1] || (record.data0 != '0)
+        || (record.aux != 32'(expected.reason))) begin
+      fail($sformatf("bad-frame event of line %0d: channel %0d flags %0x aux %0x data0 %0x",
+                     line, record.id, record.flags, record.aux, record.data0));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if ((cut_expect[l].size() != 0) && (cycle > cut_expect[l][0].deadline)) begin
+        fail($sformatf("no bad-frame event of line %0d for its cut frame of channel %0d", l,
+                       cut_expect[l][0].channel));
+        void'(cut_expect[l].pop_front());
+      end
+    end
+  end
 
   // Output monitor, one frame record per context
   logic [7:0] got_byte[NUM_CTX][MAX_PAYLOAD];
@@ -442,7 +535,10 @@ module tb_line_arb;
               fail("gap event with a wrong new number");
           end
           EVT_STALE: stale_events[evt.id[CHANNEL_W-1:0]]++;
-          EVT_FRAME_BAD: bad_events++;
+          EVT_FRAME_BAD: begin
+            bad_events++;
+            check_cut_event(evt);
+          end
           EVT_REPLAY: replay_events++;
           default: ;
         endcase
@@ -1002,6 +1098,46 @@ module tb_line_arb;
           t += 30 + int'($urandom % 40);
         end
       end
+      "cut_start": begin
+        // A frame of a channel cut short on one line, then that number and the next two good on
+        // the other line only. The line's frame before it is of another channel.
+        int round;
+        round = 0;
+        for (int x = 0; x < 2; x++) begin
+          for (int lane4 = 0; lane4 < 2; lane4++) begin
+            for (int cut_len = lane4 ? 44 : 40; cut_len <= (lane4 ? 51 : 55); cut_len++) begin
+              int c;
+              int d;
+              c = round % 2;
+              d = 2 + round % 2;
+              published[d].push_back(seq[d]);
+              place(x, d, seq[d], 40 + int'($urandom % 60), t, 1'b1, 1'b0, round[1]);
+              place_cut(x, c, seq[c], cut_len, t + 5, lane4[0]);
+              for (int n = 0; n < 3; n++) begin
+                published[c].push_back(seq[c]);
+                place(1 - x, c, seq[c], random_len(), t + 60 + 150 * n, 1'b1, 1'b0, n[0]);
+                seq[c]++;
+              end
+              seq[d]++;
+              round++;
+              t += 560;
+            end
+          end
+        end
+      end
+      "judged_at_start": begin
+        // Short datagrams whose verdict comes with their sof beat, good or bad, among longer ones,
+        // so that they win, wait as standbys and are held ahead
+        for (int n = 0; n < 90; n++) begin
+          int len;
+          len = (((n % 3) == 0) && !n[0]) ? random_len() : 4 + int'($urandom % 7);
+          skew = int'($urandom % 40) - 20;
+          publish_both(n % 2, seq[n%2], len, ((n % 11) == 5) ? -1 : t + ((skew > 0) ? skew : 0),
+                       t + ((skew < 0) ? -skew : 0), (n % 4) != 1, (n % 4) != 3);
+          seq[n%2]++;
+          t += 20 + int'($urandom % 40);
+        end
+      end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
   endtask
@@ -1093,6 +1229,7 @@ module tb_line_arb;
     running = 1'b0;
     failures = 0;
     bad_copies = 0;
+    line_bad_copies = '{0, 0};
     last_cycle = 0;
     line_free[0] = 0;
     line_free[1] = 0;
@@ -1174,6 +1311,18 @@ module tb_line_arb;
     host_access(1'b0, 16'h0010, 32'd0, rdata);
     if (rdata != {16'(REPLAY_BYTES / 256), 16'(REPLAY_BYTES / 256)}) begin
       fail($sformatf("replay buffers not empty at the end: free pages %08x", rdata));
+    end
+    if (scenario != "reset") begin
+      for (int l = 0; l < 2; l++) begin
+        host_access(1'b0, 16'(4 * l), 32'd0, rdata);
+        if (rdata != 32'(line_bad_copies[l])) begin
+          fail($sformatf("LINE_BAD of line %0d reads %0d for %0d bad copies", l, rdata,
+                         line_bad_copies[l]));
+        end
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (cut_expect[l].size() != 0) fail("cut frames without their bad-frame event");
+      end
     end
     host_access(1'b0, 16'h0008, 32'd0, rdata);
     if (lossy ? (rdata == '0) : (rdata != '0)) begin
