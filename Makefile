@@ -174,8 +174,8 @@ PNR_EQUIV_WALL_S ?= 3600
 PNR_PERIOD_PS := 2560
 PNR_CORNERS := WC BC
 
-# A variable of the flow settings
-pnr_setting = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f $(PNR_CONFIG) \
+# A variable of the flow settings, with any further variables given to them
+pnr_setting = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f $(PNR_CONFIG) $(2) \
 	--eval 'print-setting: ; @echo $$($(1))' print-setting)
 
 # Each read once when first used
@@ -186,6 +186,7 @@ PNR_UNITS = $(eval PNR_UNITS := $(call pnr_setting,LAYOUT_UNITS))$(PNR_UNITS)
 UNIT ?= tbt_ctrl
 PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
 PNR_UNIT_PARAMS = $(eval PNR_UNIT_PARAMS := $(call pnr_setting,UNIT_PARAMS_$(UNIT)))$(PNR_UNIT_PARAMS)
+PNR_UNIT_SDC = $(eval PNR_UNIT_SDC := $(call pnr_setting,SDC_FILE,DESIGN_NAME=$(UNIT)))$(PNR_UNIT_SDC)
 PNR_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(UNIT)/base
 PNR_REPORTS = $(PNR_UNIT_DIR)/flow/reports/asap7/$(UNIT)/base
 PNR_LOGS = $(PNR_UNIT_DIR)/flow/logs/asap7/$(UNIT)/base
@@ -286,7 +287,7 @@ pnr-gate-reset:
 pnr-unit-synth:
 	@mkdir -p $(PNR_UNIT_DIR)/synth
 	@$(PYTHON) dv/run_tests.py flatten rtl/tbt_top.f $(PNR_UNIT_DIR)/synth/files.f
-	@if $(LAYOUT_SYNTH_RUN) $(UNIT) $(PNR_UNIT_DIR)/synth/files.f 'syn/tbt_top.sdc syn/time_data_pins.tcl' \
+	@if $(LAYOUT_SYNTH_RUN) $(UNIT) $(PNR_UNIT_DIR)/synth/files.f '$(PNR_UNIT_SDC) syn/time_data_pins.tcl' \
 		$(PNR_UNIT_DIR)/synth '$(ASAP7_DONT_USE)' '$(PNR_UNIT_PARAMS)' $(PNR_SYNTH_THREADS) \
 		$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1 \
 		&& [ -s $(PNR_UNIT_DIR)/synth/$(UNIT).v ]; \

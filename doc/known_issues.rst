@@ -20,7 +20,11 @@ Features not yet built
   its RTL (figures in the README).
   Each unit's ports carry the SDC's budget of 30% of the period, so the layout does not time the
   paths between units, which only the full-size ``make synth`` times. Lane 0 and receive line A
-  stand for the repeated units, and the reset synchronizer (two flops) is not laid out alone.
+  stand for the repeated units. The reset synchronizer (two flops) and the block's reset tree are
+  not laid out, and each unit's ``rst_n`` carries a budget for them instead (the synchronizer's
+  clock-to-Q and a quarter of the period). The unit layouts above were made while ``rst_n`` was
+  cut by a false path, so none of them timed recovery or removal, and none has been run again
+  with the unit SDC.
   ``make pnr`` has not been run as one call.
 - The gate-level ``top_one_pair`` and the reset check from unknown values passed on the netlist of
   earlier RTL (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and were not repeated on this

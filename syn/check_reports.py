@@ -8,7 +8,8 @@ import sys
 
 FIGURE_NAMES = {"cells", "macros", "cell_area_um2", "die_area_um2", "signal_nets", "unrouted_nets"}
 SLACK_NAMES = {"worst_slack", "total_negative_slack"}
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
+ASYNC_CHECKS = ("recovery", "removal")
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 
 DRC_LINE_STARTS = ("violation type:", "srcs:", "bbox", "comment:", "congestion information")
@@ -18,7 +19,10 @@ SDC_DELAY = re.compile(r"set_(input|output)_delay (" + NUMBER + r") -clock \[get
                        r"( -clock_fall)? -(min|max)( -add_delay)? \[get_ports \{([^}]+)\}\]$")
 SDC_CLOCK = re.compile(r"create_clock -name (\w+) -period (" + NUMBER + r") \[get_ports \{(\w+)\}\]$")
 SDC_RESET_PATH = re.compile(r"set_false_path -from \[get_ports \{rst_n\}\]$")
-SDC_OTHER = re.compile(r"(current_design \w+|set_propagated_clock \[get_clocks \{\w+\}\])$")
+SDC_DESIGN = re.compile(r"current_design (\w+)$")
+SDC_OTHER = re.compile(r"set_propagated_clock \[get_clocks \{\w+\}\]$")
+# Only here is rst_n the asynchronous chip input, ahead of the reset synchronizer
+ASYNC_RESET_DESIGNS = {"tbt_top"}
 PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([\w\\\[\]]+)\s*;")
 
 
@@ -48,12 +52,16 @@ def read_figures(path, corners, report):
         if len(words) == 4 and words[0] in SLACK_NAMES and words[1] in corners and words[2] in CHECKS \
                 and re.fullmatch(NUMBER, words[3]):
             figures[tuple(words[:3])] = float(words[3])
+        elif len(words) == 4 and words[0] == "checked_pins" and words[1] in corners \
+                and words[2] in ASYNC_CHECKS and words[3].isdigit():
+            figures[tuple(words[:3])] = int(words[3])
         elif len(words) == 2 and words[0] in FIGURE_NAMES and re.fullmatch(NUMBER, words[1]):
             figures[words[0]] = float(words[1])
         else:
             unparsed.append(line)
     report.check(not unparsed, f"every line of {path.name} parsed" + "".join(f"\n  {line}" for line in unparsed))
     needed = [(name, corner, check) for name in sorted(SLACK_NAMES) for corner in corners for check in CHECKS]
+    needed += [("checked_pins", corner, check) for corner in corners for check in ASYNC_CHECKS]
     needed += sorted(FIGURE_NAMES)
     missing = [key for key in needed if key not in figures]
     if not report.check(not missing, f"every figure in {path.name}" + "".join(f"\n  missing {key}" for key in missing)):
@@ -63,6 +71,9 @@ def read_figures(path, corners, report):
 
 def check_timing(figures, corners, report):
     for corner in corners:
+        for check in ASYNC_CHECKS:
+            pins = figures[("checked_pins", corner, check)]
+            report.check(pins > 0, f"{check} at corner {corner} checked on {pins} reset pins")
         for check in CHECKS:
             slack = figures[("worst_slack", corner, check)]
             total = figures[("total_negative_slack", corner, check)]
@@ -123,6 +134,7 @@ def check_constraints(sdc_path, netlist, period, report):
     text = re.sub(r"\\\n\s*", " ", sdc_path.read_text())
     clocks = {}
     delays = {}
+    designs = []
     false_paths = 0
     unparsed = []
     for line in text.splitlines():
@@ -133,13 +145,18 @@ def check_constraints(sdc_path, netlist, period, report):
             clocks[match.group(3)] = float(match.group(2))
         elif match := SDC_DELAY.match(line):
             delays.setdefault((match.group(1), match.group(7)), set()).add(match.group(5))
+        elif match := SDC_DESIGN.match(line):
+            designs.append(match.group(1))
         elif SDC_RESET_PATH.match(line):
             false_paths += 1
         elif not SDC_OTHER.match(line):
             unparsed.append(line)
     report.check(not unparsed, f"every line of {sdc_path.name} parsed" + "".join(f"\n  {line}" for line in unparsed[:10]))
     report.check(list(clocks.values()) == [period], f"one clock of {period:g} ps: {clocks}")
-    report.check(false_paths == 1, f"one false path, from the reset input: {false_paths}")
+    if report.check(len(designs) == 1, f"one design named: {designs}"):
+        expected = 1 if designs[0] in ASYNC_RESET_DESIGNS else 0
+        report.check(false_paths == expected,
+                     f"false paths from the reset input of {designs[0]}: {false_paths}, expected {expected}")
     inputs, outputs = port_bits(netlist)
     bits = [("input", bit) for bit in sorted(inputs - set(clocks))] + [("output", bit) for bit in sorted(outputs)]
     lacking = [f"{direction} {bit}" for direction, bit in bits if delays.get((direction, bit)) != {"min", "max"}]

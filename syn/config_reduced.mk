@@ -41,6 +41,11 @@ UNIT_PARAMS_tbt_order_tx = NUM_INSTRUMENTS_P $(REDUCED_INSTRUMENTS) NUM_SESSIONS
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
+# Inside tbt_top a unit's rst_n is the synchronized reset, so the unit runs time its release
+ifneq ($(DESIGN_NAME),tbt_top)
+export SDC_FILE = $(TBT_ROOT)/syn/tbt_unit.sdc
+endif
+
 # A unit laid out alone has thousands of pins on a small die, so pins take every
 # track on two layers each way
 export IO_PLACER_H = M4 M6

@@ -3,11 +3,37 @@
 set figures [open $::env(REPORTS_DIR)/signoff_figures.rpt w]
 
 # Slack at each corner, recovery and removal checks included
+set ::sta_recovery_removal_checks_enabled 1
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
     puts $figures "worst_slack $corner $check [format %.3f [worst_slack $min_max -corner $corner]]"
     puts $figures "total_negative_slack $corner $check\
       [format %.3f [total_negative_slack $min_max -corner $corner]]"
+  }
+}
+
+# Recovery and removal alone, one path per reset pin. The count of checked pins
+# goes out too, and no slack where there is none, so that an exception that cuts
+# these checks fails the report check instead of passing it.
+set path_limit [expr {max(1, [llength [all_registers -async_pins]])}]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    set ends [find_timing_paths -path_group asynchronous -path_delay $min_max -corner $corner \
+      -group_path_count $path_limit -endpoint_path_count 1]
+    set pins [dict create]
+    set total 0.0
+    foreach end $ends {
+      dict set pins [get_full_name [get_property $end endpoint]] 1
+      set slack [get_property $end slack]
+      if {$slack < 0} {
+        set total [expr {$total + $slack}]
+      }
+    }
+    puts $figures "checked_pins $corner $check [dict size $pins]"
+    if {[llength $ends] > 0} {
+      puts $figures "worst_slack $corner $check [format %.3f [get_property [lindex $ends 0] slack]]"
+      puts $figures "total_negative_slack $corner $check [format %.3f $total]"
+    }
   }
 }
 

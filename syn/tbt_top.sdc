@@ -10,11 +10,12 @@ set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
 # The feed verdict is formed in the cycle its FCS word is on the port, so the
-# receive pins must arrive early in the cycle. The pattern also finds the receive
-# MAC's own pins when it is laid out alone.
+# receive pins must arrive early in the cycle
 set feed_inputs [get_ports {feed_*rxd* feed_*rxc*}]
 set_input_delay -clock clk -max [expr {0.08 * $clock_period}] $feed_inputs
 set_input_delay -clock clk -min 20 $feed_inputs
 
-# The reset input is asynchronous and released through tbt_reset_sync
+# Here rst_n is the chip's asynchronous reset and reaches only the flops of
+# tbt_reset_sync, which retime its release to clk. The release that the units see
+# is launched by the synchronizer's last flop and stays timed.
 set_false_path -from [get_ports rst_n]
