@@ -172,8 +172,9 @@ Control
 -------
 
 The control unit decodes AXI4-Lite into one window per unit and holds each access on the unit's host
-port until the unit answers, so a unit's datapath always goes first. Wide table entries are staged
-and committed with one write. Every unit's events are merged into one queue of 64 records and leave on
+port until the unit answers, so a unit's datapath always goes first. A write to the risk window is
+taken beside such an access, so a kill or heartbeat never waits on traffic. Wide table entries are
+staged and committed with one write. Every unit's events are merged into one queue of 64 records and leave on
 ``m_axis_evt`` four beats a record, with the time of day when they were queued.
 
 Memories

@@ -108,7 +108,13 @@ Weaknesses found by reasoning
   stretch's two lost cycles spent (after a slot commit, say) waits for the extractor's queues to
   empty, which traffic that keeps every cycle busy, such as a full-rate replay, can delay without
   bound. BOOK_READ and BOOK_CLEAR raise no hold and wait for an empty port and pipeline, so a busy
-  stream can delay them without bound.
+  stream can delay them without bound. A pair lane's parameter read or pair command waits for a
+  cycle in which the lane takes no message, which a busy stream can also delay without bound. A
+  kill or heartbeat write does not wait for any of these, because the control unit takes a risk
+  window write beside the held access.
+- The control unit takes only one risk window write beside a held access. A second one, such as a
+  kill written after a heartbeat while a BOOK_READ waits, is taken only when the held access and
+  the first write have been answered.
 - The book's size path checks a quote's prices against its own RAM copy of the band. A single
   fault in the band and limits of an instrument entry drops the price token only, and the quote's
   sizes are still written when they pass the copy. The limits bit of PARITY_INJECT reaches both
@@ -171,15 +177,11 @@ Verification gaps
   writer, so CHAN_REPLAYS is read as a range and the start cycles of about 39 orders are not
   checked. The line arbiter section now gives that end exactly (Replay timing), and the model has
   not been brought to it.
-- The specification does not make the kill bound's w observable at the block's ports. The control
-  unit section says only that the unit answers when its datapath lets it, and neither it nor the
-  register map gives a cycle count from the AXI4-Lite transfer to the unit's host port or from the
-  unit's answer to ``bvalid``. The kill and heartbeat sweeps
-  (``make test TESTS='top_risk_(kill|heartbeat)'``) therefore take w and h from the risk gate's
-  own ``host_req``, through a monitor bound into the gate, and check that no new /S/ word comes
-  after w+3 (h+W+4), with one placing at the bound and one a cycle past it. A control unit that
-  held the write longer would move w with it, so the time from the register port to the window is
-  not checked, only reported (one cycle from the script's request to w, and ``bvalid`` in w+2).
+- The kill and heartbeat sweeps (``make test TESTS='top_risk_(kill|heartbeat)'``) take w and h
+  from the risk gate's own ``host_req``, through a monitor bound into the gate, and check that no
+  new /S/ word comes after w+3 (h+W+4), with one placing at the bound and one a cycle past it. The
+  step from the AXI4-Lite handshake to w (one cycle) is checked by the control unit's checker
+  (``risk_write_next``) and unit test, and no top-level case writes the kill behind a held access.
 - The deliberate test bugs M43 and M52, drawn in the new logic, left the table because their lines
   were rewritten, and each was equivalent. M32 left the table because the risk gate's carry-save
   function it pointed at is gone. M13 and M20 are proved equivalent by eqy in ``make mutants``, so

@@ -1,8 +1,10 @@
 // Control unit: AXI4-Lite slave, register windows, event queue and interrupt.
-// One access is in flight at a time. Bits [19:16] of the address select a unit's window and the
-// request is held on that unit's host port until it answers, so a unit can let its datapath go
-// first. Pair registers of the lane window go to lane (pair mod 4); writes to the lanes' common
-// registers go to all four lanes and reads of them come from lane 0.
+// One access is in flight at a time, apart from one write to the risk window, which is taken
+// beside an access held by another unit so that a kill or heartbeat never waits on traffic.
+// Bits [19:16] of the address select a unit's window and the request is held on that unit's
+// host port until it answers, so a unit can let its datapath go first. Pair registers of the
+// lane window go to lane (pair mod 4); writes to the lanes' common registers go to all four
+// lanes and reads of them come from lane 0.
 module tbt_ctrl
   import tbt_pkg::*;
 #(
@@ -117,17 +119,77 @@ module tbt_ctrl
   logic [3:0] start_window;
   logic [15:0] start_offset;
   logic start_partial;
+  logic side_idle;
 
-  assign start_write = port_enable_q && (acc_state_q == ACC_IDLE) && s_axil_awvalid
+  assign start_write = port_enable_q && (acc_state_q == ACC_IDLE) && side_idle && s_axil_awvalid
       && s_axil_wvalid && (!s_axil_arvalid || !prefer_read_q);
-  assign start_read = port_enable_q && (acc_state_q == ACC_IDLE) && s_axil_arvalid && !start_write;
+  assign start_read = port_enable_q && (acc_state_q == ACC_IDLE) && side_idle && s_axil_arvalid
+      && !start_write;
   assign start_addr = start_write ? s_axil_awaddr : s_axil_araddr;
   assign start_window = start_addr[19:16];
   assign start_offset = {start_addr[15:2], 2'b00};
   assign start_partial = start_write && (s_axil_wstrb != 4'hF);
 
-  assign s_axil_awready = start_write;
-  assign s_axil_wready = start_write;
+  // Risk window write beside the access in flight. It is taken whenever the access in flight
+  // is not on the risk window itself, and its response waits for the response of an earlier
+  // write, because write responses leave in order.
+  typedef enum logic [1:0] {
+    SIDE_IDLE = 2'd0,
+    SIDE_UNIT = 2'd1,
+    SIDE_RESP = 2'd2
+  } side_state_e;
+
+  side_state_e side_state_q;
+  logic [15:0] side_offset_q;
+  logic [31:0] side_wdata_q;
+  logic side_error_q;
+  logic start_side;
+  logic main_on_risk;
+  logic main_write_open;
+  logic side_bvalid;
+
+  assign side_idle = side_state_q == SIDE_IDLE;
+  assign main_on_risk = (acc_state_q == ACC_UNIT) && (acc_addr_q[19:16] == WIN_RISK);
+  assign main_write_open = acc_write_q && ((acc_state_q == ACC_UNIT)
+      || (acc_state_q == ACC_LANES) || (acc_state_q == ACC_WRITE_RESP));
+  assign start_side = port_enable_q && (acc_state_q != ACC_IDLE) && side_idle && !main_on_risk
+      && s_axil_awvalid && s_axil_wvalid && (s_axil_awaddr[19:16] == WIN_RISK);
+  assign side_bvalid = (side_state_q == SIDE_RESP) && !main_write_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_state_q  <= SIDE_IDLE;
+      side_offset_q <= '0;
+      side_wdata_q  <= '0;
+      side_error_q  <= 1'b0;
+    end else begin
+      case (side_state_q)
+        SIDE_IDLE: begin
+          if (start_side) begin
+            side_offset_q <= {s_axil_awaddr[15:2], 2'b00};
+            side_wdata_q  <= s_axil_wdata;
+            side_error_q  <= s_axil_wstrb != 4'hF;
+            side_state_q  <= (s_axil_wstrb != 4'hF) ? SIDE_RESP : SIDE_UNIT;
+          end
+        end
+        SIDE_UNIT: begin
+          if (unit_ctrl_rsp[WIN_RISK].ready) begin
+            side_error_q <= unit_ctrl_rsp[WIN_RISK].error;
+            side_state_q <= SIDE_RESP;
+          end
+        end
+        SIDE_RESP: begin
+          if (side_bvalid && s_axil_bready) begin
+            side_state_q <= SIDE_IDLE;
+          end
+        end
+        default: side_state_q <= SIDE_IDLE;
+      endcase
+    end
+  end
+
+  assign s_axil_awready = start_write || start_side;
+  assign s_axil_wready  = start_write || start_side;
   assign s_axil_arready = start_read;
 
   // Window decode
@@ -339,8 +401,8 @@ module tbt_ctrl
     end
   end
 
-  assign s_axil_bvalid = (acc_state_q == ACC_WRITE_RESP);
-  assign s_axil_bresp  = acc_error_q ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_bvalid = (acc_state_q == ACC_WRITE_RESP) || side_bvalid;
+  assign s_axil_bresp  = (side_bvalid ? side_error_q : acc_error_q) ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rvalid = (acc_state_q == ACC_READ_RESP);
   assign s_axil_rresp  = acc_error_q ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rdata  = acc_rdata_q;
@@ -352,6 +414,14 @@ module tbt_ctrl
       ctrl_unit_req[w].write = acc_write_q;
       ctrl_unit_req[w].addr  = {acc_addr_q[15:2], 2'b00};
       ctrl_unit_req[w].wdata = acc_wdata_q;
+    end
+    if (side_state_q == SIDE_UNIT) begin
+      ctrl_unit_req[WIN_RISK] = '{
+          valid: 1'b1,
+          write: 1'b1,
+          addr: side_offset_q,
+          wdata: side_wdata_q
+      };
     end
     for (int l = 0; l < NUM_LANES_P; l++) begin
       ctrl_lane_req[l].valid = (acc_state_q == ACC_LANES) && lane_wait_q[l];

@@ -3,9 +3,19 @@ Control unit
 
 The control unit serves the AXI4-Lite port one access at a time. A write is taken when both
 ``awvalid`` and ``wvalid`` are high, a read when ``arvalid`` is high. When a write and a read are
-offered together, they alternate. The access is handed to the owning unit, which answers when its
-datapath lets it, and the response follows. ``bresp`` and ``rresp`` are OKAY (``0b00``) or SLVERR
-(``0b10``).
+offered together, they alternate. The access is on the owning unit's host port from the cycle after
+its handshake until the unit answers, which it does when its datapath lets it. The response is shown
+in the cycle after the answer. ``bresp`` and ``rresp`` are OKAY (``0b00``) or SLVERR (``0b10``).
+
+A unit can hold an access for as long as its traffic lasts (the book's BOOK_READ, for example), and
+a kill or heartbeat must not wait behind it. A write to the risk window is therefore also taken, in
+the cycle it is offered, while another window holds the access in flight. It is on the risk gate's
+host port in the cycle after its handshake, and its response leaves after that of the held access
+when that one is a write, because write responses keep their order. No other access is taken until
+both have been answered. A risk window write waits only while an earlier one has not had its
+response taken, while the access in flight is on the risk window itself, which the gate answers once
+at most an order done and a slot update have gone ahead of it (risk gate section, Positions), or for
+one cycle when the port is idle and a read offered with it goes first.
 
 Its own window holds identification, the interrupt and the event queue status.
 

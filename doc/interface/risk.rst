@@ -280,8 +280,14 @@ timing in the order builder's section), so the last /S/ word of a new order is o
 later than cycle ``w+3``. For the heartbeat let ``h`` be the cycle in which the last HEARTBEAT write
 was taken and W the window. The lapse shows from cycle ``h+W+2`` (STATUS bit 1), the last push is
 in that cycle, ``risk_ord_kill`` is high from ``h+W+3``, and the last /S/ word of a new order is no
-later than ``h+W+4``. The order already on the wire finishes. The push and ``risk_ord_kill`` cycles
-are measured in the unit testbench (``tbt_risk_stop_bound``). The two cycles from a start to /S/
+later than ``h+W+4``. Let ``a`` be the cycle in which the write's address and data handshakes
+complete on the AXI4-Lite port. The control unit puts a risk window write on ``host_req`` in
+``a+1`` whatever the feeds carry and whatever access another window holds (control unit section),
+so ``w = a+1`` and the last /S/ word of a new order is on ``ord_txd`` no later than ``a+4``. After
+a lapse it is no later than ``a+W+5``, with ``a`` the handshake cycle of the last HEARTBEAT write.
+The order already on the wire finishes. The push and ``risk_ord_kill`` cycles
+are measured in the unit testbench (``tbt_risk_stop_bound``), and ``w = a+1`` in the control
+unit's (``tbt_ctrl_risk_beside``). The two cycles from a start to /S/
 are taken from the order builder's specification and are not measured here.
 
 Positions

@@ -126,31 +126,46 @@ module tbt_ctrl_chk
   aw_with_w :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire == w_fire);
 
-  // One access in flight, from its address to its response
-  logic in_flight;
+  // One access in flight, from its address to its response, and beside it at most one write to
+  // the risk window
+  logic [1:0] writes_open;
+  logic       read_open;
+  logic       in_flight;
+  logic       aw_risk;
+
+  assign in_flight = (writes_open != '0) || read_open;
+  assign aw_risk   = s_axil_awaddr[19:16] == WIN_RISK;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight <= 1'b0;
-    end else if (aw_fire || ar_fire) begin
-      in_flight <= 1'b1;
-    end else if (b_fire || r_fire) begin
-      in_flight <= 1'b0;
+      writes_open <= '0;
+      read_open   <= 1'b0;
+    end else begin
+      writes_open <= writes_open + 2'(aw_fire) - 2'(b_fire);
+      if (ar_fire) begin
+        read_open <= 1'b1;
+      end else if (r_fire) begin
+        read_open <= 1'b0;
+      end
     end
   end
 
   one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(aw_fire && ar_fire));
 
-  no_accept_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight |-> !aw_fire && !ar_fire);
+  only_risk_write_beside :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight |-> !ar_fire
+                   && (!aw_fire || (aw_risk && (2'(writes_open) + 2'(read_open) == 2'd1))));
 
   no_response_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_flight |-> !s_axil_bvalid
-                   && !s_axil_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && writes_open == '0)
+                   && !(s_axil_rvalid && !read_open));
 
-  not_both_responses :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && s_axil_rvalid));
+  // A full-word write to the risk window is on its host port in the cycle after its handshake
+  risk_write_next :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire && aw_risk
+                   && (s_axil_wstrb == 4'hF) |=> ctrl_unit_req[WIN_RISK].valid
+                   && ctrl_unit_req[WIN_RISK].write);
 
   // Host requests held until the unit answers
   logic [15:0] unit_valid;
@@ -183,10 +198,17 @@ module tbt_ctrl_chk
     ));
   end
 
+  logic [15:0] other_valid;
+
+  always_comb begin
+    other_valid = unit_valid;
+    other_valid[WIN_RISK] = 1'b0;
+  end
+
   one_unit_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      unit_valid
-  ) && !(unit_valid != '0 && lane_valid != '0));
+      other_valid
+  ) && !(other_valid != '0 && lane_valid != '0));
 
   requests_only_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) unit_valid != '0 || lane_valid != '0

@@ -145,6 +145,8 @@ module tb_ctrl;
   int                            served_units;
   int                            served_lanes         [NUM_LANES];
   int                            stub_max_delay = 6;
+  int                            unit_hold            [       16];
+  int                            lane_hold = 0;
   bit                            check_routing = 1'b1;
 
   logic          [         31:0] unit_mem             [       16] [logic [15:0]];
@@ -211,7 +213,7 @@ module tb_ctrl;
         end
       end
       served_units++;
-      delay = $urandom_range(stub_max_delay, 0);
+      delay = (unit_hold[window] > 0) ? unit_hold[window] : $urandom_range(stub_max_delay, 0);
       repeat (delay) begin
         @(posedge clk);
         if (!rst_n) break;
@@ -259,7 +261,7 @@ module tb_ctrl;
         end
       end
       served_lanes[lane]++;
-      delay = $urandom_range(stub_max_delay, 0);
+      delay = (lane_hold > 0) ? lane_hold : $urandom_range(stub_max_delay, 0);
       repeat (delay) begin
         @(posedge clk);
         if (!rst_n) break;
@@ -1094,6 +1096,181 @@ module tb_ctrl;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Risk window writes beside a held access
+
+  // Write responses in the order they leave
+  logic   [1:0] bresp_seen  [$];
+  longint       bresp_cycle [$];
+  longint       rresp_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && s_axil_bvalid && s_axil_bready) begin
+      bresp_seen.push_back(s_axil_bresp);
+      bresp_cycle.push_back(cycle);
+    end
+    if (rst_n && s_axil_rvalid && s_axil_rready) rresp_cycle = cycle;
+  end
+
+  // Another unit holds the first access for many cycles, and a write to the risk window offered
+  // behind it must be taken at once and reach the risk window in the next cycle. Write responses
+  // still leave in order.
+  task automatic test_risk_beside(input int rounds);
+    longint second_taken;
+    check_routing = 1'b0;
+    s_axil_bready = 1'b1;
+    s_axil_rready = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      logic [3:0] window;
+      bit main_write;
+      bit main_error;
+      bit risk_error;
+      bit risk_partial;
+      logic [15:0] main_offset;
+      logic [15:0] risk_offset;
+      logic [31:0] risk_data;
+      longint offered;
+      longint taken;
+      longint held_until;
+      int hold;
+      int waited;
+
+      do window = 4'($urandom_range(WIN_TIME, 1)); while (window == WIN_RISK);
+      main_write = 1'($urandom());
+      main_error = 1'($urandom());
+      hold = $urandom_range(300, 40);
+      if (window == WIN_LANE) begin
+        main_error  = main_error && main_write;
+        main_offset = main_error ? LANE_ERROR_OFFSET : {8'h00, 6'($urandom()), 2'b00};
+        lane_hold   = hold;
+      end else begin
+        main_offset = main_error ? STUB_ERROR_OFFSET : {8'h00, 6'($urandom()), 2'b00};
+        unit_hold[window] = hold;
+      end
+      risk_error = ($urandom_range(3, 0) == 0);
+      risk_partial = ($urandom_range(7, 0) == 0);
+      risk_offset = risk_error ? STUB_ERROR_OFFSET : {8'h00, 6'($urandom()), 2'b00};
+      risk_data = $urandom();
+      bresp_seen.delete();
+      bresp_cycle.delete();
+      rresp_cycle = 0;
+
+      // The held access
+      @(posedge clk);
+      if (main_write) begin
+        s_axil_awaddr  <= address(window, main_offset);
+        s_axil_wdata   <= $urandom();
+        s_axil_wstrb   <= 4'hF;
+        s_axil_awvalid <= 1'b1;
+        s_axil_wvalid  <= 1'b1;
+        do @(posedge clk); while (!s_axil_awready);
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid  <= 1'b0;
+      end else begin
+        s_axil_araddr  <= address(window, main_offset);
+        s_axil_arvalid <= 1'b1;
+        do @(posedge clk); while (!s_axil_arready);
+        s_axil_arvalid <= 1'b0;
+      end
+      held_until = cycle + hold;
+
+      // The risk window write, offered while the first access is held
+      repeat ($urandom_range(20, 0)) @(posedge clk);
+      s_axil_awaddr  <= address(WIN_RISK, risk_offset);
+      s_axil_wdata   <= risk_data;
+      s_axil_wstrb   <= risk_partial ? 4'h7 : 4'hF;
+      s_axil_awvalid <= 1'b1;
+      s_axil_wvalid  <= 1'b1;
+      @(posedge clk);
+      offered = cycle;
+      waited  = 0;
+      while (!s_axil_awready && waited < ACCESS_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      taken = cycle;
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
+      checks++;
+      if (waited != 0) begin
+        fail($sformatf("risk write taken %0d cycles after it was offered", waited));
+      end
+
+      // On the risk window's port in the cycle after the handshake
+      @(posedge clk);
+      if (!risk_partial) begin
+        checks++;
+        if (!ctrl_unit_req[WIN_RISK].valid || !ctrl_unit_req[WIN_RISK].write
+            || ctrl_unit_req[WIN_RISK].addr !== risk_offset
+            || ctrl_unit_req[WIN_RISK].wdata !== risk_data) begin
+          fail($sformatf(
+               "risk write not on the risk port one cycle after its handshake: %h",
+               ctrl_unit_req[WIN_RISK]
+               ));
+        end
+      end else if (ctrl_unit_req[WIN_RISK].valid) begin
+        fail("a partial risk write reached the risk port");
+      end
+
+      // Responses
+      waited = 0;
+      while ((bresp_seen.size() < (main_write ? 2 : 1) || (!main_write && rresp_cycle == 0))
+             && waited < ACCESS_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= ACCESS_TIMEOUT) begin
+        fail("responses missing");
+      end else if (main_write) begin
+        expect_eq("first bresp, the held write", 64'(bresp_seen[0]),
+                  64'(main_error ? RESP_SLVERR : RESP_OKAY));
+        expect_eq("second bresp, the risk write", 64'(bresp_seen[1]),
+                  64'((risk_error || risk_partial) ? RESP_SLVERR : RESP_OKAY));
+        checks++;
+        if (bresp_cycle[0] < held_until) fail("held write answered before its unit");
+      end else begin
+        expect_eq("bresp of the risk write", 64'(bresp_seen[0]),
+                  64'((risk_error || risk_partial) ? RESP_SLVERR : RESP_OKAY));
+        checks++;
+        if (bresp_cycle[0] >= rresp_cycle || bresp_cycle[0] > taken + stub_max_delay + 4) begin
+          fail($sformatf("risk write answered in %0d, read in %0d", bresp_cycle[0], rresp_cycle));
+        end
+      end
+      unit_hold[window] = 0;
+      lane_hold = 0;
+      wait_cycles(2);
+    end
+
+    // An access held by the risk window itself keeps a second risk write waiting
+    unit_hold[WIN_RISK] = 60;
+    @(posedge clk);
+    s_axil_araddr  <= address(WIN_RISK, 16'h0010);
+    s_axil_arvalid <= 1'b1;
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    rresp_cycle = 0;
+    repeat (3) @(posedge clk);
+    s_axil_awaddr  <= address(WIN_RISK, 16'h0014);
+    s_axil_wdata   <= $urandom();
+    s_axil_wstrb   <= 4'hF;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wvalid  <= 1'b1;
+    do @(posedge clk); while (!s_axil_awready);
+    second_taken = cycle;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    @(posedge clk);
+    checks++;
+    if (rresp_cycle == 0 || rresp_cycle > second_taken) begin
+      fail($sformatf("second risk access taken in %0d while the first was held", second_taken));
+    end
+    unit_hold[WIN_RISK] = 0;
+    wait_cycles(80);
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
 
@@ -1150,6 +1327,7 @@ module tb_ctrl;
       "drops_together": test_drops_together();
       "irq_dropped": test_irq_dropped();
       "reset_mid": test_reset_mid(rounds);
+      "risk_beside": test_risk_beside(rounds);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
