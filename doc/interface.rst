@@ -336,7 +336,8 @@ The AXI4-Lite address selects a unit's window with bits [19:16]. Offsets within 
 offsets of 32-bit registers. Only full-word writes are performed: a write with ``wstrb`` other than
 ``0xF`` answers SLVERR and changes nothing. An access to a window or offset that does not exist
 answers SLVERR, and so does a read that finds bad parity in the entry it reads. One access is served at
-a time, and a unit may hold an access while its datapath goes first.
+a time, apart from up to four risk window writes taken beside it (control unit section), and a
+unit may hold an access while its datapath goes first.
 
 .. list-table::
    :header-rows: 1

@@ -116,9 +116,14 @@ Weaknesses found by reasoning
   cycle in which the lane takes no message, which a busy stream can also delay without bound. A
   kill or heartbeat write does not wait for any of these, because the control unit takes a risk
   window write beside the held access.
-- The control unit takes only one risk window write beside a held access. A second one, such as a
-  kill written after a heartbeat while a BOOK_READ waits, is taken only when the held access and
-  the first write have been answered.
+- The control unit takes up to four risk window writes beside a held access. With four of them
+  waiting for their responses, as behind a held write or while the master holds ``bready`` low, a
+  fifth (a kill, say) waits until the first of them has had its response, so a BOOK_READ that
+  waits on a busy stream can again hold it without bound.
+- A risk window write that follows another one closely waits on the risk gate's host port, which
+  answers a register write in the cycle after its request and takes the next request one cycle
+  later. A kill taken in the cycle after a HEARTBEAT write thus reaches the gate in ``a+2``, and
+  its last /S/ bound is ``a+5`` rather than ``a+4``.
 - The book's size path checks a quote's prices against its own RAM copy of the band. A single
   fault in the band and limits of an instrument entry drops the price token only, and the quote's
   sizes are still written when they pass the copy. The limits bit of PARITY_INJECT reaches both

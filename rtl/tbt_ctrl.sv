@@ -1,5 +1,5 @@
 // Control unit: AXI4-Lite slave, register windows, event queue and interrupt.
-// One access is in flight at a time, apart from one write to the risk window, which is taken
+// One access is in flight at a time, apart from a few writes to the risk window, which are taken
 // beside an access held by another unit so that a kill or heartbeat never waits on traffic.
 // Bits [19:16] of the address select a unit's window and the request is held on that unit's
 // host port until it answers, so a unit can let its datapath go first. Pair registers of the
@@ -14,7 +14,8 @@ module tbt_ctrl
     parameter int unsigned NUM_SESSIONS_P = NUM_SESSIONS,
     parameter int unsigned NUM_CHANNELS_P = NUM_CHANNELS,
     parameter int unsigned NUM_TEMPLATES_P = NUM_TEMPLATES,
-    parameter int unsigned EVT_DEPTH = 64
+    parameter int unsigned EVT_DEPTH = 64,
+    parameter int unsigned SIDE_DEPTH = 4
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -130,61 +131,116 @@ module tbt_ctrl
   assign start_offset = {start_addr[15:2], 2'b00};
   assign start_partial = start_write && (s_axil_wstrb != 4'hF);
 
-  // Risk window write beside the access in flight. It is taken whenever the access in flight
-  // is not on the risk window itself, and its response waits for the response of an earlier
-  // write, because write responses leave in order.
-  typedef enum logic [1:0] {
-    SIDE_IDLE = 2'd0,
-    SIDE_UNIT = 2'd1,
-    SIDE_RESP = 2'd2
-  } side_state_e;
-
-  side_state_e side_state_q;
-  logic [15:0] side_offset_q;
-  logic [31:0] side_wdata_q;
-  logic side_error_q;
+  // Risk window writes beside the access in flight. They are taken whenever the access in flight
+  // is not on the risk window itself, up to SIDE_DEPTH writes that wait for their responses. Each
+  // goes to the risk gate as soon as the gate answers the one before, and the responses leave in
+  // order after that of the held access, because write responses keep their order.
+  logic [SIDE_DEPTH-1:0] side_valid_q;
+  logic [SIDE_DEPTH-1:0] side_done_q;
+  logic [SIDE_DEPTH-1:0] side_error_q;
+  logic [SIDE_DEPTH-1:0] side_valid_d;
+  logic [SIDE_DEPTH-1:0] side_done_d;
+  logic [SIDE_DEPTH-1:0] side_error_d;
+  logic [SIDE_DEPTH-1:0] port_valid_q;
+  logic [SIDE_DEPTH-1:0][15:0] port_offset_q;
+  logic [SIDE_DEPTH-1:0][31:0] port_wdata_q;
+  logic [SIDE_DEPTH-1:0] port_valid_d;
+  logic [SIDE_DEPTH-1:0][15:0] port_offset_d;
+  logic [SIDE_DEPTH-1:0][31:0] port_wdata_d;
   logic start_side;
+  logic side_partial;
   logic main_on_risk;
   logic main_write_open;
+  logic port_answer;
   logic side_bvalid;
+  logic side_taken;
+  logic side_marked;
+  logic side_placed;
+  logic port_placed;
 
-  assign side_idle = side_state_q == SIDE_IDLE;
+  assign side_idle = !side_valid_q[0];
   assign main_on_risk = (acc_state_q == ACC_UNIT) && (acc_addr_q[19:16] == WIN_RISK);
   assign main_write_open = acc_write_q && ((acc_state_q == ACC_UNIT)
       || (acc_state_q == ACC_LANES) || (acc_state_q == ACC_WRITE_RESP));
-  assign start_side = port_enable_q && (acc_state_q != ACC_IDLE) && side_idle && !main_on_risk
-      && s_axil_awvalid && s_axil_wvalid && (s_axil_awaddr[19:16] == WIN_RISK);
-  assign side_bvalid = (side_state_q == SIDE_RESP) && !main_write_open;
+  assign start_side = port_enable_q && ((acc_state_q != ACC_IDLE) || !side_idle)
+      && !side_valid_q[SIDE_DEPTH-1] && !main_on_risk && s_axil_awvalid && s_axil_wvalid
+      && (s_axil_awaddr[19:16] == WIN_RISK);
+  assign side_partial = s_axil_wstrb != 4'hF;
+  assign port_answer = port_valid_q[0] && unit_ctrl_rsp[WIN_RISK].ready;
+  assign side_bvalid = side_done_q[0] && !main_write_open;
+  assign side_taken = side_bvalid && s_axil_bready;
+
+  // Responses, oldest first
+  always_comb begin
+    side_valid_d = side_valid_q;
+    side_done_d  = side_done_q;
+    side_error_d = side_error_q;
+    side_marked  = 1'b0;
+    side_placed  = 1'b0;
+
+    for (int i = 0; i < SIDE_DEPTH; i++) begin
+      if (port_answer && !side_marked && side_valid_q[i] && !side_done_q[i]) begin
+        side_done_d[i] = 1'b1;
+        side_error_d[i] = unit_ctrl_rsp[WIN_RISK].error;
+        side_marked = 1'b1;
+      end
+    end
+
+    if (side_taken) begin
+      side_valid_d = side_valid_d >> 1;
+      side_done_d  = side_done_d >> 1;
+      side_error_d = side_error_d >> 1;
+    end
+
+    // A partial write skips the risk gate and is answered at once
+    for (int i = 0; i < SIDE_DEPTH; i++) begin
+      if (start_side && !side_placed && !side_valid_d[i]) begin
+        side_valid_d[i] = 1'b1;
+        side_done_d[i] = side_partial;
+        side_error_d[i] = side_partial;
+        side_placed = 1'b1;
+      end
+    end
+  end
+
+  // Writes waiting for the risk gate, the one on its port first
+  always_comb begin
+    port_valid_d  = port_valid_q;
+    port_offset_d = port_offset_q;
+    port_wdata_d  = port_wdata_q;
+    port_placed   = 1'b0;
+
+    if (port_answer) begin
+      port_valid_d  = port_valid_q >> 1;
+      port_offset_d = port_offset_q >> 16;
+      port_wdata_d  = port_wdata_q >> 32;
+    end
+
+    for (int i = 0; i < SIDE_DEPTH; i++) begin
+      if (start_side && !side_partial && !port_placed && !port_valid_d[i]) begin
+        port_valid_d[i] = 1'b1;
+        port_offset_d[i] = {s_axil_awaddr[15:2], 2'b00};
+        port_wdata_d[i] = s_axil_wdata;
+        port_placed = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      side_state_q  <= SIDE_IDLE;
-      side_offset_q <= '0;
-      side_wdata_q  <= '0;
-      side_error_q  <= 1'b0;
+      side_valid_q  <= '0;
+      side_done_q   <= '0;
+      side_error_q  <= '0;
+      port_valid_q  <= '0;
+      port_offset_q <= '0;
+      port_wdata_q  <= '0;
     end else begin
-      case (side_state_q)
-        SIDE_IDLE: begin
-          if (start_side) begin
-            side_offset_q <= {s_axil_awaddr[15:2], 2'b00};
-            side_wdata_q  <= s_axil_wdata;
-            side_error_q  <= s_axil_wstrb != 4'hF;
-            side_state_q  <= (s_axil_wstrb != 4'hF) ? SIDE_RESP : SIDE_UNIT;
-          end
-        end
-        SIDE_UNIT: begin
-          if (unit_ctrl_rsp[WIN_RISK].ready) begin
-            side_error_q <= unit_ctrl_rsp[WIN_RISK].error;
-            side_state_q <= SIDE_RESP;
-          end
-        end
-        SIDE_RESP: begin
-          if (side_bvalid && s_axil_bready) begin
-            side_state_q <= SIDE_IDLE;
-          end
-        end
-        default: side_state_q <= SIDE_IDLE;
-      endcase
+      side_valid_q  <= side_valid_d;
+      side_done_q   <= side_done_d;
+      side_error_q  <= side_error_d;
+      port_valid_q  <= port_valid_d;
+      port_offset_q <= port_offset_d;
+      port_wdata_q  <= port_wdata_d;
     end
   end
 
@@ -402,7 +458,7 @@ module tbt_ctrl
   end
 
   assign s_axil_bvalid = (acc_state_q == ACC_WRITE_RESP) || side_bvalid;
-  assign s_axil_bresp  = (side_bvalid ? side_error_q : acc_error_q) ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_bresp  = (side_bvalid ? side_error_q[0] : acc_error_q) ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rvalid = (acc_state_q == ACC_READ_RESP);
   assign s_axil_rresp  = acc_error_q ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rdata  = acc_rdata_q;
@@ -415,12 +471,12 @@ module tbt_ctrl
       ctrl_unit_req[w].addr  = {acc_addr_q[15:2], 2'b00};
       ctrl_unit_req[w].wdata = acc_wdata_q;
     end
-    if (side_state_q == SIDE_UNIT) begin
+    if (port_valid_q[0]) begin
       ctrl_unit_req[WIN_RISK] = '{
           valid: 1'b1,
           write: 1'b1,
-          addr: side_offset_q,
-          wdata: side_wdata_q
+          addr: port_offset_q[0],
+          wdata: port_wdata_q[0]
       };
     end
     for (int l = 0; l < NUM_LANES_P; l++) begin

@@ -8,14 +8,22 @@ its handshake until the unit answers, which it does when its datapath lets it. T
 in the cycle after the answer. ``bresp`` and ``rresp`` are OKAY (``0b00``) or SLVERR (``0b10``).
 
 A unit can hold an access for as long as its traffic lasts (the book's BOOK_READ, for example), and
-a kill or heartbeat must not wait behind it. A write to the risk window is therefore also taken, in
-the cycle it is offered, while another window holds the access in flight. It is on the risk gate's
-host port in the cycle after its handshake, and its response leaves after that of the held access
-when that one is a write, because write responses keep their order. No other access is taken until
-both have been answered. A risk window write waits only while an earlier one has not had its
-response taken, while the access in flight is on the risk window itself, which the gate answers once
-at most an order done and a slot update have gone ahead of it (risk gate section, Positions), or for
-one cycle when the port is idle and a read offered with it goes first.
+a kill or heartbeat must not wait behind it. Writes to the risk window are therefore also taken, in
+the cycle they are offered, while another window holds the access in flight, up to four that wait
+for their responses (``SIDE_DEPTH``). They go to the risk gate's host port in the order they were
+taken, each in the cycle after its handshake or in the cycle after the gate answers the one before,
+whichever is later. A write with ``wstrb`` other than ``0xF`` never reaches the port. Their
+responses leave in the same order, after that of the held access when that one is a write, because
+write responses keep their order. Further risk window writes are also taken after the held access
+has been answered, as long as some of these writes still wait for their responses, and no other
+access is taken until all of them have been answered. A risk window write waits only while four are
+waiting for their responses, while the access in flight is on the risk window itself, which the gate
+answers once at most an order done and a slot update have gone ahead of it (risk gate section,
+Positions), or for one cycle when the port is idle and a read offered with it goes first.
+
+For example, with a BOOK_READ held, a HEARTBEAT write taken in cycle ``t`` is on the port in
+``t+1`` and answered by the gate in ``t+2``. A kill taken in ``t+1`` is on the port in ``t+3``, and a
+kill taken in ``t+2`` or later is on the port in the cycle after its handshake.
 
 Its own window holds identification, the interrupt and the event queue status.
 

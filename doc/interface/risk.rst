@@ -281,13 +281,20 @@ later than cycle ``w+3``. For the heartbeat let ``h`` be the cycle in which the 
 was taken and W the window. The lapse shows from cycle ``h+W+2`` (STATUS bit 1), the last push is
 in that cycle, ``risk_ord_kill`` is high from ``h+W+3``, and the last /S/ word of a new order is no
 later than ``h+W+4``. Let ``a`` be the cycle in which the write's address and data handshakes
-complete on the AXI4-Lite port. The control unit puts a risk window write on ``host_req`` in
-``a+1`` whatever the feeds carry and whatever access another window holds (control unit section),
-so ``w = a+1`` and the last /S/ word of a new order is on ``ord_txd`` no later than ``a+4``. After
-a lapse it is no later than ``a+W+5``, with ``a`` the handshake cycle of the last HEARTBEAT write.
+complete on the AXI4-Lite port. The control unit takes a risk window write whatever the feeds
+carry and whatever access another window holds, as long as fewer than four risk window writes wait
+for their responses behind that access (control unit section). It puts the write on ``host_req`` in
+``a+1``, or in the cycle after the gate answers the risk window write taken before it when that is
+later. When the gate has answered every earlier risk window write by cycle ``a``, ``w = a+1`` and
+the last /S/ word of a new order is on ``ord_txd`` no later than ``a+4``. Otherwise it is no later
+than ``r+4``, with ``r`` the cycle in which the gate answers the write taken just before the kill.
+The gate answers a write to CONTROL or HEARTBEAT in the cycle after its request, so a kill taken in
+the cycle after a HEARTBEAT write that found the port idle gives ``r = a+1`` and a bound of
+``a+5``. After a lapse the bound is ``a+W+5``, with ``a`` the handshake cycle of the last HEARTBEAT
+write and ``w = a+1``.
 The order already on the wire finishes. The push and ``risk_ord_kill`` cycles
-are measured in the unit testbench (``tbt_risk_stop_bound``), and ``w = a+1`` in the control
-unit's (``tbt_ctrl_risk_beside``). The two cycles from a start to /S/
+are measured in the unit testbench (``tbt_risk_stop_bound``), and the cycle of ``w`` in the control
+unit's (``tbt_ctrl_risk_beside`` and ``tbt_ctrl_risk_queue``). The two cycles from a start to /S/
 are taken from the order builder's specification and are not measured here.
 
 Positions

@@ -2,7 +2,8 @@
 module tbt_ctrl_chk
   import tbt_pkg::*;
 #(
-    parameter int unsigned NUM_LANES_P = NUM_LANES
+    parameter int unsigned NUM_LANES_P = NUM_LANES,
+    parameter int unsigned SIDE_DEPTH  = 4
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -126,26 +127,38 @@ module tbt_ctrl_chk
   aw_with_w :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire == w_fire);
 
-  // One access in flight, from its address to its response, and beside it at most one write to
-  // the risk window
-  logic [1:0] writes_open;
+  // One access in flight, from its address to its response, and beside it up to SIDE_DEPTH writes
+  // to the risk window that wait for their responses
+  logic [2:0] writes_open;
   logic       read_open;
   logic       in_flight;
   logic       aw_risk;
+  logic       main_open;
+  logic       main_write;
+  logic [2:0] beside_open;
 
-  assign in_flight = (writes_open != '0) || read_open;
-  assign aw_risk   = s_axil_awaddr[19:16] == WIN_RISK;
+  assign in_flight   = (writes_open != '0) || read_open;
+  assign aw_risk     = s_axil_awaddr[19:16] == WIN_RISK;
+  assign beside_open = writes_open - 3'(main_open && main_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_open <= '0;
       read_open   <= 1'b0;
+      main_open   <= 1'b0;
+      main_write  <= 1'b0;
     end else begin
-      writes_open <= writes_open + 2'(aw_fire) - 2'(b_fire);
+      writes_open <= writes_open + 3'(aw_fire) - 3'(b_fire);
       if (ar_fire) begin
         read_open <= 1'b1;
       end else if (r_fire) begin
         read_open <= 1'b0;
+      end
+      if (!in_flight && (aw_fire || ar_fire)) begin
+        main_open  <= 1'b1;
+        main_write <= aw_fire;
+      end else if (main_open && (main_write ? b_fire : r_fire)) begin
+        main_open <= 1'b0;
       end
     end
   end
@@ -155,17 +168,45 @@ module tbt_ctrl_chk
 
   only_risk_write_beside :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight |-> !ar_fire
-                   && (!aw_fire || (aw_risk && (2'(writes_open) + 2'(read_open) == 2'd1))));
+                   && (!aw_fire || (aw_risk && (beside_open < 3'(SIDE_DEPTH)))));
 
   no_response_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && writes_open == '0)
                    && !(s_axil_rvalid && !read_open));
 
-  // A full-word write to the risk window is on its host port in the cycle after its handshake
+  // Accesses to the risk window that its gate has not answered yet
+  logic [2:0] risk_waiting;
+  logic       risk_taken;
+  logic       risk_answer;
+
+  assign risk_taken  = (aw_fire && aw_risk && (s_axil_wstrb == 4'hF))
+      || (ar_fire && (s_axil_araddr[19:16] == WIN_RISK));
+  assign risk_answer = ctrl_unit_req[WIN_RISK].valid && unit_ctrl_rsp[WIN_RISK].ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      risk_waiting <= '0;
+    end else begin
+      risk_waiting <= risk_waiting + 3'(risk_taken) - 3'(risk_answer);
+    end
+  end
+
+  // A full-word write to the risk window is on its host port in the cycle after its handshake,
+  // unless an earlier one still waits for the gate there
   risk_write_next :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire && aw_risk
-                   && (s_axil_wstrb == 4'hF) |=> ctrl_unit_req[WIN_RISK].valid
-                   && ctrl_unit_req[WIN_RISK].write);
+                   && (s_axil_wstrb == 4'hF) && (risk_waiting == 3'(risk_answer))
+                   |=> ctrl_unit_req[WIN_RISK].valid && ctrl_unit_req[WIN_RISK].write
+                   && (ctrl_unit_req[WIN_RISK].addr == {$past(
+      s_axil_awaddr[15:2]
+  ), 2'b00}) && (ctrl_unit_req[WIN_RISK].wdata == $past(
+      s_axil_wdata
+  )));
+
+  // Risk window writes waiting for the gate go to it one after another
+  risk_write_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) risk_answer && (risk_waiting > 3'd1)
+                   |=> ctrl_unit_req[WIN_RISK].valid);
 
   // Host requests held until the unit answers
   logic [15:0] unit_valid;
@@ -240,7 +281,8 @@ module tbt_ctrl_chk
 endmodule
 
 bind tbt_ctrl tbt_ctrl_chk #(
-    .NUM_LANES_P(NUM_LANES_P)
+    .NUM_LANES_P(NUM_LANES_P),
+    .SIDE_DEPTH (SIDE_DEPTH)
 ) u_tbt_ctrl_chk (
     .clk              (clk),
     .rst_n            (rst_n),

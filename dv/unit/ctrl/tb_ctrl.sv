@@ -1271,6 +1271,202 @@ module tb_ctrl;
     s_axil_rready = 1'b0;
   endtask
 
+  // Risk window handshakes and the requests on the risk port, in order
+  longint        risk_taken_cycle [$];
+  longint        port_start_cycle [$];
+  longint        port_answer_cycle[$];
+  logic   [15:0] port_offset      [$];
+  logic   [31:0] port_wdata       [$];
+  bit            port_busy = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_axil_awvalid && s_axil_awready && window_of(s_axil_awaddr) == WIN_RISK) begin
+      risk_taken_cycle.push_back(cycle);
+    end
+    if (rst_n && ctrl_unit_req[WIN_RISK].valid) begin
+      if (!port_busy) begin
+        port_start_cycle.push_back(cycle);
+        port_offset.push_back(ctrl_unit_req[WIN_RISK].addr);
+        port_wdata.push_back(ctrl_unit_req[WIN_RISK].wdata);
+      end
+      if (unit_ctrl_rsp[WIN_RISK].ready) port_answer_cycle.push_back(cycle);
+    end
+    port_busy = rst_n && ctrl_unit_req[WIN_RISK].valid && !unit_ctrl_rsp[WIN_RISK].ready;
+  end
+
+  // A heartbeat, a kill and three more risk window writes offered back to back behind a held
+  // access. The first four are taken in the cycle they are offered and go to the risk port in
+  // order, each in the cycle after its handshake or after the gate answered the one before. The
+  // fifth waits until the first of them has had its response.
+  task automatic test_risk_queue(input int rounds);
+    localparam int unsigned QUEUE_DEPTH = 4;
+    localparam logic [15:0] RISK_CONTROL = 16'h0000;
+    localparam logic [15:0] RISK_HEARTBEAT = 16'h000C;
+    check_routing = 1'b0;
+    s_axil_rready = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      logic [3:0] window;
+      bit main_write;
+      bit main_error;
+      logic [15:0] main_offset;
+      logic [15:0] offset[QUEUE_DEPTH+1];
+      logic [31:0] data[QUEUE_DEPTH+1];
+      bit partial[QUEUE_DEPTH+1];
+      longint offered[QUEUE_DEPTH+1];
+      int sent[$];
+      int first_side;
+      int waited;
+      int hold;
+
+      do window = 4'($urandom_range(WIN_TIME, 1)); while (window == WIN_RISK);
+      main_write = 1'($urandom());
+      main_error = 1'($urandom());
+      hold = $urandom_range(200, 80);
+      if (window == WIN_LANE) begin
+        main_error  = main_error && main_write;
+        main_offset = main_error ? LANE_ERROR_OFFSET : {8'h00, 6'($urandom()), 2'b00};
+        lane_hold   = hold;
+      end else begin
+        main_offset = main_error ? STUB_ERROR_OFFSET : {8'h00, 6'($urandom()), 2'b00};
+        unit_hold[window] = hold;
+      end
+      for (int k = 0; k <= QUEUE_DEPTH; k++) begin
+        partial[k] = (k > 1) && ($urandom_range(5, 0) == 0);
+        data[k] = $urandom();
+        if (k == 0) offset[k] = RISK_HEARTBEAT;
+        else if (k == 1) offset[k] = RISK_CONTROL;
+        else if ($urandom_range(3, 0) == 0) offset[k] = STUB_ERROR_OFFSET;
+        else offset[k] = {8'h00, 6'($urandom()), 2'b00};
+      end
+      data[1][0] = 1'b1;
+
+      // A held write keeps the risk writes' responses behind its own. Behind a held read the
+      // master keeps them waiting itself.
+      s_axil_bready = 1'b0;
+      wait_cycles(2);
+      bresp_seen.delete();
+      bresp_cycle.delete();
+      risk_taken_cycle.delete();
+      port_start_cycle.delete();
+      port_answer_cycle.delete();
+      port_offset.delete();
+      port_wdata.delete();
+      rresp_cycle   = 0;
+      s_axil_bready = main_write;
+
+      // The held access
+      @(posedge clk);
+      if (main_write) begin
+        s_axil_awaddr  <= address(window, main_offset);
+        s_axil_wdata   <= $urandom();
+        s_axil_wstrb   <= 4'hF;
+        s_axil_awvalid <= 1'b1;
+        s_axil_wvalid  <= 1'b1;
+        do @(posedge clk); while (!s_axil_awready);
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid  <= 1'b0;
+      end else begin
+        s_axil_araddr  <= address(window, main_offset);
+        s_axil_arvalid <= 1'b1;
+        do @(posedge clk); while (!s_axil_arready);
+        s_axil_arvalid <= 1'b0;
+      end
+
+      // The risk writes, back to back
+      repeat ($urandom_range(10, 0)) @(posedge clk);
+      for (int k = 0; k <= QUEUE_DEPTH; k++) begin
+        s_axil_awaddr  <= address(WIN_RISK, offset[k]);
+        s_axil_wdata   <= data[k];
+        s_axil_wstrb   <= partial[k] ? 4'h3 : 4'hF;
+        s_axil_awvalid <= 1'b1;
+        s_axil_wvalid  <= 1'b1;
+        @(posedge clk);
+        offered[k] = cycle;
+        if (k < QUEUE_DEPTH) begin
+          checks++;
+          if (!s_axil_awready) begin
+            fail($sformatf("risk write %0d not taken in the cycle it was offered", k));
+            waited = 0;
+            while (!s_axil_awready && waited < ACCESS_TIMEOUT) begin
+              @(posedge clk);
+              waited++;
+            end
+          end
+        end else begin
+          // The fifth finds the queue full
+          waited = 0;
+          while (!s_axil_awready && waited < 30) begin
+            @(posedge clk);
+            waited++;
+          end
+          checks++;
+          if (s_axil_awready) fail("a fifth risk write taken while four wait for responses");
+          s_axil_bready = 1'b1;
+          while (!s_axil_awready && waited < ACCESS_TIMEOUT) begin
+            @(posedge clk);
+            waited++;
+          end
+        end
+      end
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
+
+      // Responses
+      waited = 0;
+      while ((bresp_seen.size() < QUEUE_DEPTH + 1 + int'(main_write)
+              || (!main_write && rresp_cycle == 0)) && waited < ACCESS_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_cycles(4 * (stub_max_delay + 2));
+      unit_hold[window] = 0;
+      lane_hold = 0;
+      if (waited >= ACCESS_TIMEOUT || risk_taken_cycle.size() != QUEUE_DEPTH + 1) begin
+        fail($sformatf(
+             "%0d risk writes taken and %0d responses seen",
+             risk_taken_cycle.size(),
+             bresp_seen.size()
+             ));
+        continue;
+      end
+      first_side = int'(main_write);
+      if (main_write) begin
+        expect_eq("bresp of the held write", 64'(bresp_seen[0]),
+                  64'(main_error ? RESP_SLVERR : RESP_OKAY));
+      end
+      expect_eq("bresp count", 64'(bresp_seen.size()), 64'(QUEUE_DEPTH + 1 + first_side));
+      for (int k = 0; k <= QUEUE_DEPTH; k++) begin
+        expect_eq($sformatf("bresp of risk write %0d", k), 64'(bresp_seen[first_side+k]),
+                  64'((partial[k] || offset[k] == STUB_ERROR_OFFSET) ? RESP_SLVERR : RESP_OKAY));
+        if (k < QUEUE_DEPTH)
+          expect_eq("risk write taken", 64'(risk_taken_cycle[k]), 64'(offered[k]));
+        if (!partial[k]) sent.push_back(k);
+      end
+      checks++;
+      if (risk_taken_cycle[QUEUE_DEPTH] <= bresp_cycle[first_side]) begin
+        fail($sformatf(
+             "fifth risk write taken in %0d, first risk response in %0d",
+             risk_taken_cycle[QUEUE_DEPTH],
+             bresp_cycle[first_side]
+             ));
+      end
+
+      // On the risk port in order, each as early as the gate lets it
+      expect_eq("risk port requests", 64'(port_start_cycle.size()), 64'(sent.size()));
+      for (int i = 0; i < sent.size() && i < port_start_cycle.size(); i++) begin
+        longint earliest;
+        earliest = risk_taken_cycle[sent[i]] + 1;
+        if (i > 0 && port_answer_cycle[i-1] + 1 > earliest) earliest = port_answer_cycle[i-1] + 1;
+        expect_eq($sformatf("risk port offset %0d", i), 64'(port_offset[i]), 64'(offset[sent[i]]));
+        expect_eq($sformatf("risk port data %0d", i), 64'(port_wdata[i]), 64'(data[sent[i]]));
+        expect_eq($sformatf("risk port cycle %0d", i), 64'(port_start_cycle[i]), 64'(earliest));
+      end
+    end
+    wait_cycles(20);
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
 
@@ -1328,6 +1524,7 @@ module tb_ctrl;
       "irq_dropped": test_irq_dropped();
       "reset_mid": test_reset_mid(rounds);
       "risk_beside": test_risk_beside(rounds);
+      "risk_queue": test_risk_queue(rounds);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
