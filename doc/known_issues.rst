@@ -192,7 +192,8 @@ Verification gaps
   from the risk gate's own ``host_req``, through a monitor bound into the gate, and check that no
   new /S/ word comes after w+3 (h+W+4), with one placing at the bound and one a cycle past it. The
   step from the AXI4-Lite handshake to w (one cycle) is checked by the control unit's checker
-  (``risk_write_next``) and unit test, and no top-level case writes the kill behind a held access.
+  (``risk_write_next``) and unit test. The ``bound_kill_*`` cases write the kill behind a held
+  access and check a+4 from the port, but no order of theirs starts near that bound.
 - The deliberate test bugs M43 and M52, drawn in the new logic, left the table because their lines
   were rewritten, and each was equivalent. M32 left the table because the risk gate's carry-save
   function it pointed at is gone. M13 and M20 are proved equivalent by eqy in ``make mutants``, so

@@ -32,7 +32,10 @@ compiled in, so the units' assertions run in every top-level test as well as in 
        non-idle word with its cycle, records each frame's start cycle and writes ``orders.pcap``.
    * - ``tbt_tb_axil_drv``
      - Runs the register script: writes, checked reads, polls and accesses that must answer
-       SLVERR, each at or after a given cycle.
+       SLVERR, each at or after a given cycle. A line waits until every earlier access has been
+       answered, except a write marked N, which is offered once the access before it has been
+       taken. Responses to N writes are taken in order, and a response with no write outstanding
+       is an error.
    * - ``tbt_tb_axis_host_drv``
      - Sends host frames on ``s_axis_host``. A beat can be held back to a given cycle, so that a
        register write lands between two rows of one frame.
@@ -150,10 +153,14 @@ included, as payload. A frame whose bad verdict comes no later than its landing 
 Its EVT_FRAME_BAD is compared on the line flag only, because the specification does not say
 whether a landing after the verdict is reported, while a frame that never lands must show the
 landed flag clear and data0 0. The ``bound_kill_*`` cases keep both lines busy with 16-byte two-sided quotes, line B half a
-frame behind line A, and write BOOK_READ, BOOK_CLEAR, INST_READ or HEARTBEAT with the kill right
-behind it. The register driver logs the cycle in which each write's address and data have both
-been taken (``axil_handshakes.txt``), and ``check_run.py`` allows no new /S/ word later than 16
-cycles after that cycle of the kill write. ``bound_parity_write`` reads back every bit of the risk
+frame behind line A, and offer BOOK_READ, BOOK_CLEAR or INST_READ and the kill right behind it as
+N writes, so the kill is offered while the first write is unanswered. ``bound_kill_heartbeat``
+offers BOOK_READ, HEARTBEAT and the kill in the same way. The register driver logs the cycle a in
+which each write's address and data have both been taken (``axil_handshakes.txt``), and
+``check_run.py`` allows no new /S/ word after a+4 of the kill write. It also checks that every
+write is answered exactly once and in the order of the handshakes, and that BOOK_READ and
+BOOK_CLEAR were still unanswered when the kill was taken. Later triggers must fail with the kill
+bit as the risk model gives. ``bound_parity_write`` reads back every bit of the risk
 gate's PARITY_INJECT and checks that an injection taken back with 0 leaves the next adjust alone.
 
 The testbench closes every port from reset assertion until the release has taken effect: with

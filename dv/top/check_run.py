@@ -341,9 +341,24 @@ def stop_bound(report, run_dir, case, frames, landings, start_log):
               f"{reached} placings at the bound and {passed} one past it")
 
 
+def register_answers(run_dir):
+    """(cycle of the response, address, value) of every write answered, and the number of
+    accesses that reset cut, in log order."""
+    answers = []
+    cut = 0
+    for line in (run_dir / "axil_log.txt").read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 5 and fields[1] == "W":
+            answers.append((int(fields[0]) - 1, int(fields[2], 16), int(fields[3], 16)))
+        elif len(fields) == 3 and fields[1] == "A":
+            cut += 1
+    return answers, cut
+
+
 def port_kill_bound(report, run_dir, case, frames, landings):
     """New /S/ words after a kill, counted from the cycle the kill write's address and data have
-    both been taken on the register port, while another access may still be pending."""
+    both been taken on the register port, while other writes may still be unanswered. Every write
+    must be answered exactly once, in the order of the handshakes."""
     kills = case.config.get("port_kills", [])
     if not kills:
         return
@@ -354,20 +369,42 @@ def port_kill_bound(report, run_dir, case, frames, landings):
     for line in path.read_text().splitlines():
         cycle, address, value = line.split()
         handshakes.append((int(cycle), int(address, 16), int(value, 16)))
+    answers, cut = register_answers(run_dir)
+    taken = [(address, value) for _, address, value in handshakes]
+    answered = [(address, value) for _, address, value in answers]
+    report.check(cut == 0 and taken == answered,
+                 f"every write answered once in the order of its handshake ({len(taken)} taken, "
+                 f"{len(answered)} answered, {cut} cut)")
+    early = [(h[0], a[0], f"{h[1]:05x}") for h, a in zip(handshakes, answers) if a[0] <= h[0]]
+    report.check(not early, "every write answered after its handshake"
+                 + (f" (handshake, answer, address: {early})" if early else ""))
     starts = sorted(f["cycle"] for f in frames)
     for kill in kills:
-        taken = [c for c, address, value in handshakes if address == RISK_CONTROL
+        found = [i for i, (c, address, value) in enumerate(handshakes) if address == RISK_CONTROL
                  and value == kill["value"] and c >= kill["cycle"] - 1]
-        if not report.check(taken, f"kill write of cycle {kill['cycle']} taken on the port"):
+        if not report.check(found, f"kill write of cycle {kill['cycle']} taken on the port"):
             continue
+        a = handshakes[found[0]][0]
+        held = kill.get("held")
+        if held is not None:
+            index = [i for i, (c, address, _) in enumerate(handshakes)
+                     if address == held["address"] and c >= held["cycle"] - 1]
+            if report.check(index and index[0] < len(answers),
+                            f"{held['name']} of cycle {held['cycle']} taken and answered"):
+                first = handshakes[index[0]][0]
+                answer = answers[index[0]][0]
+                print(f"MEASURED {held['name']} taken on the port in {first} and answered in "
+                      f"{answer}, kill taken in a = {a}")
+                if held["waits"]:
+                    report.check(answer > a, f"kill taken on the port in {a} while "
+                                 f"{held['name']} was unanswered (answered in {answer})")
         release = landings.get(("control", kill["release"]))
-        late = [s for s in starts if s > taken[0] + kill["bound"]
+        late = [s for s in starts if s > a + kill["bound"]
                 and (release is None or s <= release)]
-        before = [s for s in starts if s <= taken[0] + kill["bound"]]
-        print(f"MEASURED kill write of cycle {kill['cycle']} taken on the port in {taken[0]}, "
-              f"last /S/ up to the bound in {max(before) if before else None}")
-        report.check(not late, f"no new /S/ word later than {kill['bound']} cycles after the "
-                     f"kill write's handshake in {taken[0]}"
+        before = [s for s in starts if s <= a + kill["bound"]]
+        print(f"MEASURED kill write of cycle {kill['cycle']} taken on the port in a = {a}, "
+              f"last /S/ up to a{kill['bound']:+d} in {max(before) if before else None}")
+        report.check(not late, f"no new /S/ word after a{kill['bound']:+d} = {a + kill['bound']}"
                      + (f" (/S/ in {late})" if late else ""))
 
 

@@ -26,8 +26,9 @@ CUT_SPACING = 150
 ROUND_CYCLES = 1200
 STATUS_IN_FLIGHT = 1 << 2
 
-# Cycles from the kill write's handshake on the register port to the last new /S/ word
-KILL_PORT_BOUND = 16
+# Last new /S/ word no later than a+4, a being the kill write's handshake cycle on the register
+# port (interface specification, Risk gate, Kill switch and heartbeat)
+KILL_PORT_BOUND = 4
 
 # Two-sided quote of 16 bytes with one-byte sizes, so a busy line decides a price every two cycles
 SHORT_TWO_SIDED = feed.Template(msg_type=0x04, length=16, instrument=feed.Field(4, 2),
@@ -38,6 +39,8 @@ STREAM_FRAMES = 24
 STREAM_PAIRS = 8
 FILLERS = {0: range(300, 308), 1: range(400, 408)}
 QUIET_INSTRUMENT = 250
+# Book accesses that wait for a cycle free of feed tokens, so a busy stream holds them
+HELD_BY_FEED = ("BOOK_READ", "BOOK_CLEAR")
 PAIR_LEVEL_PARITY = 1 << 16
 
 
@@ -187,46 +190,77 @@ def busy_lines(case, start):
     return max(stream.cycle for stream in streams.values())
 
 
-def kill_case(name, access):
-    """A host access that the book or the risk gate may hold, written while both lines are busy,
-    and right behind it the kill. No order may start later than KILL_PORT_BOUND cycles after
-    the kill write's handshake on the register port."""
+class OfferingHost(Host):
+    """Host lines that may include writes offered without waiting for the answers before them.
+    These are N lines of the register script, one cycle apart, and they skip the usual spacing."""
+
+    def __init__(self, case):
+        super().__init__(case)
+        self.offered = []
+
+    def offer(self, cycle, name, word, **action):
+        self.offered.append((cycle, name, word))
+        if action:
+            self.case.config["timeline"].append(dict(action, cycle=cycle))
+        return cycle + 1
+
+    def emit(self, model):
+        first = len(self.case.script)
+        super().emit(model)
+        prog = regprog.Programmer(self.case)
+        for cycle, name, word in sorted(self.offered, reverse=True):
+            after = [i for i in range(first, len(self.case.script))
+                     if self.case.script[i][1] > cycle]
+            at = after[0] if after else len(self.case.script)
+            self.case.script.insert(at, ("N", cycle, prog.address(name), word & 0xFFFFFFFF, 0, 0))
+
+
+def kill_case(name, accesses):
+    """Host writes that the book or the risk gate may hold, offered while both lines are busy,
+    and right behind them the kill, each without waiting for the answers before it. No order may
+    start later than KILL_PORT_BOUND cycles after the kill write's handshake on the register port,
+    and every write is answered once, in order."""
     config = stream_config()
     case = scenario.Scenario(name, GENERATOR, config)
-    host = Host(case)
+    host = OfferingHost(case)
     start = risk_cases.TRAFFIC_START
     gen_cases.book_for(case, 1000, start, range(STREAM_PAIRS))
     stream_start = start + 400
     end = busy_lines(case, stream_start)
     issued = stream_start + 600
-    register, value = access
-    host.write(issued, register, value)
-    kill = issued + risk_cases.LINE_SPACING
-    host.control(kill, risk.CONTROL_KILL)
+    held_register, _ = accesses[0]
+    held = {"cycle": issued, "address": regprog.Programmer(case).address(held_register),
+            "name": held_register, "waits": held_register in HELD_BY_FEED}
+    cycle = issued
+    for register, value in accesses:
+        action = {"op": "heartbeat"} if register == "HEARTBEAT" else {}
+        cycle = host.offer(cycle, register, value, **action)
+    kill = cycle
+    host.offer(kill, "CONTROL", risk.CONTROL_KILL, op="control", value=risk.CONTROL_KILL)
     release = end + 400
     host.control(release, 0)
     case.config["kills"] = [(kill, release)]
     case.config["port_kills"] = [{"cycle": kill, "value": risk.CONTROL_KILL, "release": release,
-                                  "bound": KILL_PORT_BOUND}]
+                                  "bound": KILL_PORT_BOUND, "held": held}]
     cycle = host.risk_status(release + 100)
     cycle = host.counts(cycle)
     return risk_cases.finish(case, host, cycle + 100)
 
 
 def case_bound_kill_book_read():
-    return kill_case("bound_kill_book_read", ("BOOK_READ", leg_a(0)))
+    return kill_case("bound_kill_book_read", [("BOOK_READ", leg_a(0))])
 
 
 def case_bound_kill_book_clear():
-    return kill_case("bound_kill_book_clear", ("BOOK_CLEAR", QUIET_INSTRUMENT))
+    return kill_case("bound_kill_book_clear", [("BOOK_CLEAR", QUIET_INSTRUMENT)])
 
 
 def case_bound_kill_inst_read():
-    return kill_case("bound_kill_inst_read", ("INST_READ", leg_a(0)))
+    return kill_case("bound_kill_inst_read", [("INST_READ", leg_a(0))])
 
 
 def case_bound_kill_heartbeat():
-    return kill_case("bound_kill_heartbeat", ("HEARTBEAT", 1))
+    return kill_case("bound_kill_heartbeat", [("BOOK_READ", leg_a(0)), ("HEARTBEAT", 1)])
 
 
 def case_bound_parity_write():

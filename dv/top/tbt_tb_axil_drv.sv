@@ -1,4 +1,7 @@
-// AXI4-Lite master running a register script: one access a line, in order
+// AXI4-Lite master running a register script, one access a line, in order. A line waits for every
+// earlier access to be answered before it is offered, except an N line, which is a write offered
+// as soon as the access before it has been handshaken. We take the responses of N writes later, in
+// the order of their handshakes.
 `timescale 1ps / 1ps
 module tbt_tb_axil_drv #(
     parameter int ADDR_W = 20
@@ -32,6 +35,13 @@ module tbt_tb_axil_drv #(
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int ACCESS_TIMEOUT = 2000;
+  // An offered write can sit behind a book access that waits for a gap in the feed
+  localparam int OFFERED_TIMEOUT = 20000;
+
+  typedef struct {
+    logic [31:0] address;
+    logic [31:0] value;
+  } offered_t;
 
   string path;
   string line;
@@ -49,14 +59,99 @@ module tbt_tb_axil_drv #(
   logic [31:0] read_value;
   logic [1:0] response;
   bit abandoned;
+  logic bready_wait;
+  logic bready_offered;
+  offered_t offered[$];
+  offered_t answered;
+  int offered_waited;
+  bit stray_seen;
+
+  assign bready = bready_wait || bready_offered;
+
+  function automatic void fault(string what);
+    errors++;
+    $display("FAIL register access cycle %0d: %s", cycle, what);
+  endfunction
+
+  // One clock edge. Responses of offered writes are taken here in the order of their handshakes,
+  // and a response with no write outstanding is an error.
+  task automatic tick();
+    @(posedge clk);
+    if (in_reset) begin
+      while (offered.size() != 0) begin
+        answered = offered.pop_front();
+        $fwrite(log_file, "%0d A %05x\n", cycle, answered.address);
+        fault($sformatf("write %05x cut by reset", answered.address));
+      end
+      bready_offered <= 1'b0;
+      return;
+    end
+    if (bvalid && !bready) begin
+      if (!stray_seen) fault("write response with no write outstanding");
+      stray_seen = 1'b1;
+    end
+    if (offered.size() == 0) return;
+    if (bvalid && bready_offered) begin
+      answered = offered.pop_front();
+      $fwrite(log_file, "%0d W %05x %08x %0d\n", cycle + 1, answered.address, answered.value,
+              bresp);
+      if (bresp != RESP_OKAY) fault($sformatf("write %05x answered %0d", answered.address, bresp));
+      offered_waited = 0;
+      bready_offered <= offered.size() != 0;
+    end else begin
+      offered_waited++;
+      if (offered_waited > OFFERED_TIMEOUT) begin
+        $fatal(1, "FAIL AXI4-Lite write to %05x got no response", offered[0].address);
+      end
+    end
+  endtask
+
+  task automatic settle_offered();
+    while (offered.size() != 0) tick();
+  endtask
+
+  task automatic offer_write(input logic [31:0] addr, input logic [31:0] data);
+    bit aw_done;
+    bit w_done;
+    int waited;
+    awaddr  <= addr[ADDR_W-1:0];
+    wdata   <= data;
+    wstrb   <= 4'hf;
+    awvalid <= 1'b1;
+    wvalid  <= 1'b1;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    waited  = 0;
+    do begin
+      tick();
+      if (in_reset) begin
+        give_up();
+        return;
+      end
+      if (awvalid && awready) begin
+        aw_done = 1'b1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1'b1;
+        wvalid <= 1'b0;
+      end
+      waited++;
+      if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite write to %05x not accepted", addr);
+    end while (!(aw_done && w_done));
+    $fwrite(handshake_file, "%0d %05x %08x\n", cycle, addr, data);
+    if (offered.size() == 0) offered_waited = 0;
+    offered.push_back('{address: addr, value: data});
+    bready_offered <= 1'b1;
+  endtask
 
   // An access that reset cuts is given up: valids drop and the driver waits for the reset to end
   task automatic give_up();
     awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    bready  <= 1'b0;
+    wvalid <= 1'b0;
+    bready_wait <= 1'b0;
     arvalid <= 1'b0;
-    rready  <= 1'b0;
+    rready <= 1'b0;
     abandoned = 1'b1;
     while (in_reset) @(posedge clk);
   endtask
@@ -66,17 +161,17 @@ module tbt_tb_axil_drv #(
     bit aw_done;
     bit w_done;
     int waited;
-    awaddr  <= addr[ADDR_W-1:0];
-    wdata   <= data;
-    wstrb   <= 4'hf;
+    awaddr <= addr[ADDR_W-1:0];
+    wdata <= data;
+    wstrb <= 4'hf;
     awvalid <= 1'b1;
-    wvalid  <= 1'b1;
-    bready  <= 1'b1;
+    wvalid <= 1'b1;
+    bready_wait <= 1'b1;
     aw_done = 1'b0;
     w_done  = 1'b0;
     waited  = 0;
     do begin
-      @(posedge clk);
+      tick();
       if (in_reset) begin
         give_up();
         return;
@@ -94,7 +189,7 @@ module tbt_tb_axil_drv #(
     end while (!(aw_done && w_done));
     if (handshake_file != 0) $fwrite(handshake_file, "%0d %05x %08x\n", cycle, addr, data);
     while (!bvalid) begin
-      @(posedge clk);
+      tick();
       if (in_reset) begin
         give_up();
         return;
@@ -103,8 +198,8 @@ module tbt_tb_axil_drv #(
       if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite write to %05x got no response", addr);
     end
     resp = bresp;
-    bready <= 1'b0;
-    @(posedge clk);
+    bready_wait <= 1'b0;
+    tick();
   endtask
 
   // A response can only be seen on the edge after the address was taken
@@ -116,7 +211,7 @@ module tbt_tb_axil_drv #(
     rready  <= 1'b1;
     waited = 0;
     do begin
-      @(posedge clk);
+      tick();
       if (in_reset) begin
         give_up();
         return;
@@ -126,7 +221,7 @@ module tbt_tb_axil_drv #(
     end while (!arready);
     arvalid <= 1'b0;
     while (!rvalid) begin
-      @(posedge clk);
+      tick();
       if (in_reset) begin
         give_up();
         return;
@@ -137,13 +232,8 @@ module tbt_tb_axil_drv #(
     data = rdata;
     resp = rresp;
     rready <= 1'b0;
-    @(posedge clk);
+    tick();
   endtask
-
-  function automatic void fault(string what);
-    errors++;
-    $display("FAIL register access cycle %0d: %s", cycle, what);
-  endfunction
 
   initial begin
     awaddr = '0;
@@ -151,7 +241,10 @@ module tbt_tb_axil_drv #(
     wdata = '0;
     wstrb = '0;
     wvalid = 1'b0;
-    bready = 1'b0;
+    bready_wait = 1'b0;
+    bready_offered = 1'b0;
+    offered_waited = 0;
+    stray_seen = 1'b0;
     araddr = '0;
     arvalid = 1'b0;
     rready = 1'b0;
@@ -173,8 +266,17 @@ module tbt_tb_axil_drv #(
     ) > 0) begin
       fields = $sscanf(line, "%s %d %h %h %h %d", op, at, address, value, mask, limit);
       if (fields < 3 || op == "#") continue;
-      while (cycle < at - 1) @(posedge clk);
+      while (cycle < at - 1) tick();
+      if (op != "N") settle_offered();
       case (op)
+        "N": begin
+          abandoned = 1'b0;
+          offer_write(address, value);
+          if (abandoned) begin
+            $fwrite(log_file, "%0d A %05x\n", cycle, address);
+            fault($sformatf("write %05x cut by reset", address));
+          end
+        end
         "W", "E", "Z": begin
           abandoned = 1'b0;
           write_access(address, value, response);
@@ -228,6 +330,7 @@ module tbt_tb_axil_drv #(
         default: fault($sformatf("unknown script line: %s", line));
       endcase
     end
+    settle_offered();
     if (file != 0) $fclose(file);
     $fflush(log_file);
     $fflush(handshake_file);
