@@ -155,13 +155,6 @@ Listed failing tests
   reads LINE_OVERFLOW_A = 2 where the model expects 3. The line arbiter section now gives the room
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a
   fixed 16 bytes a cycle.
-- ``line_arb_gap`` (formal run): an assertion fails at step 15. Its monitor moves its expected
-  number when EVT_GAP leaves the event port, and the frame-bad events of both lines, which drain
-  first, can come in consecutive cycles on one line, because a cut frame's verdict may come with
-  its ``sof`` beat. In the trace they hold the EVT_GAP back for seven cycles, while the arbiter has
-  already moved the number to 3 and closed the replay of frame 3, so the monitor still expects 0 at
-  that close. The arbiter's move and close are right there. The monitor has to take the gap from
-  the record as it is raised, not as it leaves.
 
 Verification gaps
 -----------------

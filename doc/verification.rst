@@ -1580,12 +1580,16 @@ expected number of its time.
 
 In ``line_arb_gap`` the gap window that the registers give the gap logic is a cut point, so a
 window can run out in any cycle while it runs, which covers every value the host can write. The
-monitor follows EVT_GAP, which names the expected number before the gap and the new one. At each
-event it asserts that the old number is its own expected number, that the new number is ahead of
-it (0 < d < 2^31) and that a line has shown a good verdict for a frame of that number, and it then
-takes the new number. An expired gap that finds no frame raises no event and changes nothing. The
-monitor does not check that the new number is the held frame with the smallest d. The unit tests
-check that. ``line_arb_host`` follows EVT_GAP in the same way for early gaps on a full buffer.
+monitor follows the EVT_GAP record, which names the expected number before the gap and the new one,
+in the cycle the arbiter raises it at its event source and moves its own number. The event reaches
+the port some cycles later, behind the frame-bad events of both lines, and by then the frame the gap
+moved to may already have closed. At each raised record the monitor asserts that the old number is
+its own expected number, that the new number is ahead of it (0 < d < 2^31) and that a line has
+shown a good verdict for a frame of that number, and it then takes the new number. Every EVT_GAP
+that leaves the port must equal one of the last two records raised. An expired gap that finds no
+frame raises no event and changes nothing. The monitor does not check that the new number is the
+held frame with the smallest d. The unit tests check that. ``line_arb_host`` follows the gaps in the
+same way for early gaps on a full buffer.
 
 .. list-table::
    :header-rows: 1
@@ -1649,12 +1653,10 @@ Each step of a BMC run still takes longer than the one before, so the depths are
 minutes. One-word frames and a single channel are what make the events fit. A gap that runs out at
 once still takes the walk over the four descriptors, the move, the re-sort and the replay's four
 cycles before its frame is delivered, at step 14. Frames longer than one word on the gap and host
-runs, more than one channel together with gaps or host writes, ``ext_arb_ready``
-low while a gap resolves, a host write that falls between a gap's move and its EVT_GAP (the event
-is raised a few cycles after the move, so the monitor would take a number the host has already
-overwritten, and no such trace exists within the depth), and every trace longer than the depths
-are covered in simulation only. A k-induction proof would need invariants that tie the monitor to
-the descriptors, the replay readers and the contexts, and there are none yet.
+runs, more than one channel together with gaps or host writes, ``ext_arb_ready`` low while a gap
+resolves, and every trace longer than the depths are covered in simulation only. A k-induction
+proof would need invariants that tie the monitor to the descriptors, the replay readers and the
+contexts, and there are none yet.
 
 In simulation the bound checker ``tbt_line_arb_chk`` asserts the same rule with
 ``delivered_in_order`` and ``one_delivery_per_channel``. It takes a live frame's number from its

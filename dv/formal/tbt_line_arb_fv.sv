@@ -359,6 +359,15 @@ module tbt_line_arb_fv
     end
   end
 
+  // Gaps are taken from the record the arbiter raises, in the cycle it moves the number. The event
+  // itself can wait several cycles behind frame-bad events of both lines, and by then the frame
+  // the gap moved to may have closed.
+  logic gap_raised;
+  tbt_event_t gap_record;
+
+  assign gap_raised = u_dut.event_all[tbt_line_arb_pkg::EVT_GAP_SRC];
+  assign gap_record = u_dut.u_regs.event_record[tbt_line_arb_pkg::EVT_GAP_SRC];
+
   // Deliveries, closes, host writes and gaps of each channel in this cycle
   logic [NUM_CHANNELS_P-1:0] delivered;
   logic [SEQ_W-1:0] channel_seq[NUM_CHANNELS_P];
@@ -391,16 +400,16 @@ module tbt_line_arb_fv
       end
     end
     if (host_valid && host_rsp.ready) host_write[host_channel] = 1'b1;
-    gap_from = SEQ_W'(evt.data0);
-    gap_to = SEQ_W'(evt.data1);
+    gap_from = SEQ_W'(gap_record.data0);
+    gap_to = SEQ_W'(gap_record.data1);
     gap_distance = gap_to - gap_from;
     gap_tag = gap_to - BASE;
-    if (FOLLOW_GAPS && evt_valid && (evt.code == EVT_GAP)) gap_moved[CHANNEL_W'(evt.id)] = 1'b1;
+    if (FOLLOW_GAPS && gap_raised) gap_moved[CHANNEL_W'(gap_record.id)] = 1'b1;
   end
 
   // Next expected number of each channel. A close advances it only from its own number, and a
-  // host write wins over a close in the same cycle, as in the arbiter. A resolved gap moves it to
-  // the number its EVT_GAP names.
+  // host write wins over a close or a gap in the same cycle, as in the arbiter. A resolved gap
+  // moves it to the number its record names.
   logic [SEQ_W-1:0] expected_q[NUM_CHANNELS_P];
   logic [SEQ_W-1:0] advanced  [NUM_CHANNELS_P];
 
@@ -480,10 +489,35 @@ module tbt_line_arb_fv
 
   // A gap starts from the expected number and moves ahead to a number that arrived good
   always_comb begin
-    if (rst_n && FOLLOW_GAPS && evt_valid && (evt.code == EVT_GAP)) begin
-      assert (gap_from == expected_q[CHANNEL_W'(evt.id)]);
+    if (rst_n && FOLLOW_GAPS && gap_raised) begin
+      assert (gap_record.code == EVT_GAP);
+      assert (gap_from == expected_q[CHANNEL_W'(gap_record.id)]);
       assert ((gap_distance != '0) && !gap_distance[SEQ_W-1]);
-      assert ((gap_tag < SEQ_W'(2 ** TAG_W)) && good_seen_q[CHANNEL_W'(evt.id)][TAG_W'(gap_tag)]);
+      assert ((gap_tag < SEQ_W'(2 ** TAG_W))
+              && good_seen_q[CHANNEL_W'(gap_record.id)][TAG_W'(gap_tag)]);
+    end
+  end
+
+  // Last two gaps raised. An EVT_GAP on the event port must be one of them. A gap raised while an
+  // older one still waits in its source register is dropped, and gaps come more than two cycles
+  // apart, so two records are enough.
+  logic [1:0] raised_valid_q;
+  tbt_event_t raised_q[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      raised_valid_q <= '0;
+    end else if (gap_raised) begin
+      raised_valid_q <= {raised_valid_q[0], 1'b1};
+      raised_q[0]    <= gap_record;
+      raised_q[1]    <= raised_q[0];
+    end
+  end
+
+  always_comb begin
+    if (rst_n && FOLLOW_GAPS && evt_valid && (evt.code == EVT_GAP)) begin
+      assert ((raised_valid_q[0] && (evt == raised_q[0]))
+              || (raised_valid_q[1] && (evt == raised_q[1])));
     end
   end
 
