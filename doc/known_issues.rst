@@ -124,6 +124,10 @@ Weaknesses found by reasoning
   answers a register write in the cycle after its request and takes the next request one cycle
   later. A kill taken in the cycle after a HEARTBEAT write thus reaches the gate in ``a+2``, and
   its last /S/ bound is ``a+5`` rather than ``a+4``.
+- A leg is present when the side its price select uses is non-zero, but its order is priced from
+  the side it trades against, which can still be zero (a buy of a leg priced by its bid, with the
+  ask absent). Such an order is priced at the aggression alone, and only the collar against the
+  committed mid stops it. Found by reading the lane section, not by a test.
 - The book's size path checks a quote's prices against its own RAM copy of the band. A single
   fault in the band and limits of an instrument entry drops the price token only, and the quote's
   sizes are still written when they pass the copy. The limits bit of PARITY_INJECT reaches both
@@ -192,6 +196,14 @@ Verification gaps
   step from the AXI4-Lite handshake to w (one cycle) is checked by the control unit's checker
   (``risk_write_next``) and unit test. The ``bound_kill_*`` cases write the kill behind a held
   access and check a+4 from the port, but no order of theirs starts near that bound.
+  ``top_bound_kill_heartbeat`` checks a+4 too, one cycle stricter than the a+5 that the risk gate
+  section gives for a kill right after a HEARTBEAT write.
+- ``top_bound_kill_inst_read`` does not spend the book's hold budget, because every token of its
+  stream is live, so its INST_READ is answered within the budget. The unbounded wait of a table
+  read after a spent budget is known by reasoning only.
+- The line arbiter's delivery proofs assume that a good verdict never comes before its frame's
+  landing, and the unit tests simulate a verdict one cycle before the ``sof`` beat only in its bad
+  form, because their 4-byte sequence field cannot end in the end word of a frame that short.
 - The deliberate test bugs M43 and M52, drawn in the new logic, left the table because their lines
   were rewritten, and each was equivalent. M32 left the table because the risk gate's carry-save
   function it pointed at is gone. M13 and M20 are proved equivalent by eqy in ``make mutants``, so
@@ -245,6 +257,8 @@ sections. These remain:
   and that its pre-check reports the inhibit bit.
 - The risk gate section does not give the bit positions of the fail reasons, which only the time
   and statistics section lists.
+- The time and statistics section does not say whether an order aborted after its /S/ word is a
+  sample of the tick-to-trade histogram. The block and the model both count it.
 - The risk gate section gives a pushed entry's quantity as signed, which cannot hold a buy of 2^31
   or more or a sell of more than 2^31, while the leg's quantity field and ``max_qty`` allow up to
   2^32 - 1. The gate shows the low 32 bits of the signed quantity, as the model expects, and the
