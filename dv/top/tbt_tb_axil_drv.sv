@@ -65,6 +65,7 @@ module tbt_tb_axil_drv #(
   offered_t answered;
   int offered_waited;
   bit stray_seen;
+  realtime valid_dropped = -1.0;
 
   assign bready = bready_wait || bready_offered;
 
@@ -114,6 +115,9 @@ module tbt_tb_axil_drv #(
     bit aw_done;
     bit w_done;
     int waited;
+    // Verilator drops the second nonblocking write of a variable in one time step here, so a
+    // write offered in the step that dropped the valids of the one before waits one cycle.
+    if (valid_dropped == $realtime) tick();
     awaddr  <= addr[ADDR_W-1:0];
     wdata   <= data;
     wstrb   <= 4'hf;
@@ -131,10 +135,12 @@ module tbt_tb_axil_drv #(
       if (awvalid && awready) begin
         aw_done = 1'b1;
         awvalid <= 1'b0;
+        valid_dropped = $realtime;
       end
       if (wvalid && wready) begin
         w_done = 1'b1;
         wvalid <= 1'b0;
+        valid_dropped = $realtime;
       end
       waited++;
       if (waited > ACCESS_TIMEOUT) $fatal(1, "FAIL AXI4-Lite write to %05x not accepted", addr);
