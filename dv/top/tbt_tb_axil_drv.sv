@@ -115,8 +115,8 @@ module tbt_tb_axil_drv #(
     bit aw_done;
     bit w_done;
     int waited;
-    // Verilator drops the second nonblocking write of a variable in one time step here, so a
-    // write offered in the step that dropped the valids of the one before waits one cycle.
+    // A second nonblocking write of a variable in one time step is lost here in the Verilator
+    // build, so a write offered in the step that dropped the valids before it waits one cycle.
     if (valid_dropped == $realtime) tick();
     awaddr  <= addr[ADDR_W-1:0];
     wdata   <= data;
