@@ -323,7 +323,7 @@ that hit each point in the last measured run, with the top-level tests first.
 
 The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
 ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
-the coverage run over 460 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
+the coverage run over 492 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
 ``standing_table_near_full`` and ``pair_remap_held`` at the top level, because the last four orders
 of standing_full find the table full and remap_hold reads REMAP_WAIT without REMAP_A after the
 refresh, and that run counted both there. ``hold_passes_early`` and ``unit_event_queue_full`` (a
@@ -449,7 +449,7 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 ``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
-The figures below are of the coverage step of ``.ci/run`` on this tree, over 460 passing runs
+The figures below are of the coverage step of ``.ci/run`` on this tree, over 492 passing runs
 of every test listed, unit and top level, with the exclusions above. The listed failing test was
 run and not counted.
 
@@ -462,37 +462,37 @@ run and not counted.
      - Branches hit
    * - ``tbt_book``
      - 668 of 668 (100.0%)
-     - 237 of 240 (98.8%)
+     - 238 of 240 (99.2%)
    * - ``tbt_ctrl``
-     - 227 of 229 (99.1%)
-     - 79 of 80 (98.8%)
+     - 284 of 286 (99.3%)
+     - 93 of 94 (98.9%)
    * - ``tbt_fifo``
      - 63 of 63 (100.0%)
      - 32 of 32 (100.0%)
    * - ``tbt_line_arb``
-     - 965 of 984 (98.1%)
-     - 273 of 278 (98.2%)
+     - 989 of 1,004 (98.5%)
+     - 280 of 284 (98.6%)
    * - ``tbt_msg_extract``
      - 609 of 609 (100.0%)
      - 143 of 146 (97.9%)
    * - ``tbt_order``
-     - 916 of 926 (98.9%)
-     - 276 of 280 (98.6%)
+     - 918 of 928 (98.9%)
+     - 278 of 282 (98.6%)
    * - ``tbt_pair_lane``
-     - 951 of 968 (98.2%)
+     - 960 of 977 (98.3%)
      - 236 of 240 (98.3%)
    * - ``tbt_ram``
      - 18 of 18 (100.0%)
      - 12 of 12 (100.0%)
    * - ``tbt_replay_buf``
      - 138 of 138 (100.0%)
-     - 57 of 58 (98.3%)
+     - 58 of 58 (100.0%)
    * - ``tbt_reset_sync``
      - 5 of 5 (100.0%)
      - 2 of 2 (100.0%)
    * - ``tbt_risk``
-     - 720 of 724 (99.4%)
-     - 167 of 170 (98.2%)
+     - 721 of 725 (99.4%)
+     - 161 of 164 (98.2%)
    * - ``tbt_rx_mac``
      - 453 of 479 (94.6%)
      - 103 of 108 (95.4%)
@@ -501,10 +501,10 @@ run and not counted.
      - 34 of 36 (94.4%)
    * - ``tbt_top``
      - 14 of 14 (100.0%)
-     - 0 of 0
+     - 0 of 0 (100.0%)
    * - Block
-     - 5,924 of 6,002 (98.7%)
-     - 1,651 of 1,682 (98.2%)
+     - 6,017 of 6,091 (98.8%)
+     - 1,670 of 1,698 (98.4%)
 
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
@@ -1218,21 +1218,21 @@ the proof covers, so a proof with cut points also holds for the real design.
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 50 s (smtbmc, yices)
+     - 44 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
        same bounds hold from h+W+3 and h+W+5.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 61 s (smtbmc, yices)
+     - 42 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
        ``ord_all_queue`` and on ``risk_ord_push`` together
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
-     - 177 s (abc pdr, one output)
+     - 166 s (abc pdr, one output)
    * - ``lane_one_pending``
      - A lane shows no action of a pair in the three cycles after an action of that pair unless a
        bad verdict has met the first action's mask since it was shown, and none in the cycle after
@@ -1246,7 +1246,7 @@ the proof covers, so a proof with cut points also holds for the real design.
        exactly that state (view and committed copy)
      - ``tbt_book_array`` (the price and the size rows)
      - 5 steps
-     - 75 s (smtbmc, yices)
+     - 82 s (smtbmc, yices)
    * - ``risk_rollback``
      - While a bad frame is open and up to its rollback, no write reaches the risk gate's position
        table, slot table or lane mirrors, and no bucket level falls other than to its depth
@@ -1261,7 +1261,7 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_pair_lane_mirror`` and ``tbt_pair_lane_fsm`` with the mirror RAM (2 pairs in one
        lane)
      - 2 steps
-     - 108 s (smtbmc, bitwuzla)
+     - 118 s (smtbmc, bitwuzla)
    * - ``order_rollback``
      - Two cycles after a bad verdict on a frame (V+2) the order queue is empty again, and
        ``snd_nxt`` of every session is as before the frame unless an order's FCS had already left
@@ -1273,12 +1273,12 @@ the proof covers, so a proof with cut points also holds for the real design.
        equal to the FCS of its data bytes
      - ``tbt_order_tx``
      - 4 steps
-     - 91 s (smtbmc, bitwuzla)
+     - 90 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
-nothing else running, where all 22 runs passed, the longest (``line_arb_gap``) in 239 s. The cover
-runs took 2 s (``book_rollback_cover``), 81 s (``lane_one_pending_cover``, smtbmc with boolector),
-15 s (``lane_rollback_cover``), 52 s (``order_rollback_cover``), 165 s (``order_fcs_cover``) and
+nothing else running, where all 22 runs passed, the longest (``line_arb_gap``) in 338 s. The cover
+runs took 2 s (``book_rollback_cover``), 84 s (``lane_one_pending_cover``, smtbmc with boolector),
+12 s (``lane_rollback_cover``), 49 s (``order_rollback_cover``), 149 s (``order_fcs_cover``) and
 2 s (``risk_rollback_cover``). Much of each run is the elaboration through ``read_slang``. Each run
 takes one core, so the step runs one proof a core and needs about 31 minutes of one core in all.
 ``risk_order_pass`` has one output for all its assertions (ABC's ``orpos`` ahead of ``pdr``), which
@@ -1613,38 +1613,38 @@ same way for early gaps on a full buffer.
      - Channels 0 and 1, frames of any length, ``ext_arb_ready`` free, tags 0 to 3 from 0, host
        idle, gap windows at their reset value
      - 13 steps (BMC)
-     - 208 s (smtbmc, bitwuzla)
+     - 242 s (smtbmc, bitwuzla)
    * - ``line_arb_delivery_cover``
      - A replay, a live frame of line B and two frames of one channel are delivered
      - as above
      - 10 steps (cover)
-     - 28 s (smtbmc, bitwuzla)
+     - 20 s (smtbmc, bitwuzla)
    * - ``line_arb_gap``
      - As ``line_arb_delivery``, and every EVT_GAP starts from the expected number and moves it
        ahead to a number that arrived good
      - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0, host idle, gap
        window a cut point
      - 17 steps (BMC)
-     - 239 s (smtbmc, bitwuzla, ``--nopresat``)
+     - 338 s (smtbmc, bitwuzla, ``--nopresat``)
    * - ``line_arb_gap_cover``
      - A delivery after a gap resolves, a winner whose verdict is bad, the replay of its standby
        and the channel's next frame, and the last step
      - as above
      - 17 steps (cover)
-     - 76 s (smtbmc, bitwuzla)
+     - 78 s (smtbmc, bitwuzla)
    * - ``line_arb_host``
      - As ``line_arb_gap``, with the host's numbers accepted as described above
      - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0xFFFFFFFC, host
        writes of CHAN_EXPECTED in any cycle, gap windows at their reset value
      - 15 steps (BMC)
-     - 233 s (smtbmc, bitwuzla, ``--nopresat``)
+     - 296 s (smtbmc, bitwuzla, ``--nopresat``)
    * - ``line_arb_host_cover``
      - A delivery of 0 right after one of 0xFFFFFFFF, a host write that changes the expected
        number followed by a close of the written number, a frame in flight that closes with its
        own number after such a write, and the last step
      - as above
      - 15 steps (cover)
-     - 57 s (smtbmc, bitwuzla)
+     - 48 s (smtbmc, bitwuzla)
 
 The times are those of the formal step of ``.ci/run`` on this tree (see Formal proofs), where each
 run had a core of its own. Run one after another on a shared machine with ``make formal
