@@ -12,19 +12,17 @@ Features not yet built
   synthesized to about 846,000 cells before the risk gate took the pair count, and even without
   the risk gate's 263,000 of them (four lanes about 267,000, the message extractor about 125,000,
   the order builder about 67,000) it stays several times what one run of the flow takes on this
-  machine. The risk gate at the reduced pair count, the order builder and the message extractor
-  were laid out on this tree, and the line arbiter, book, lane 0, receive line A, time and
-  statistics and control unit on earlier RTL (the lane's multipliers, the book and the line
-  arbiter have changed since), each with every net routed, no router DRC
-  violation, no negative setup or hold slack at WC and BC and its routed netlist proved equal to
-  its RTL (figures in the README).
+  machine. The control unit, the order builder, the line arbiter and lane 0 were laid out on this
+  tree with the unit SDC, each with every net routed, no router DRC violation, no negative setup,
+  hold, recovery or removal slack at WC and BC and its routed netlist proved equal to its RTL
+  (figures in the README). The risk gate, the book, the message extractor, receive line A and
+  time and statistics were laid out only while ``rst_n`` was cut by a false path, so their
+  recovery and removal are not measured, and the risk gate and the book have changed since.
   Each unit's ports carry the SDC's budget of 30% of the period, so the layout does not time the
   paths between units, which only the full-size ``make synth`` times. Lane 0 and receive line A
   stand for the repeated units. The reset synchronizer (two flops) and the block's reset tree are
   not laid out, and each unit's ``rst_n`` carries a budget for them instead (the synchronizer's
-  clock-to-Q and a quarter of the period). The unit layouts above were made while ``rst_n`` was
-  cut by a false path, so none of them timed recovery or removal, and none has been run again
-  with the unit SDC.
+  clock-to-Q and a quarter of the period).
   ``make pnr`` has not been run as one call.
 - The gate-level ``top_one_pair`` and the reset check from unknown values passed on the netlist of
   earlier RTL (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and were not repeated on this
