@@ -98,6 +98,10 @@ package tbt_pkg;
   // Host register windows, address bits [19:16] of the AXI4-Lite byte address
   localparam int unsigned HOST_ADDR_W = 16;
   localparam int unsigned AXIL_ADDR_W = 20;
+
+  // Longest wait of a host access for a cycle that its datapath leaves free. An access that finds
+  // none in time answers with an error and changes nothing, so traffic never holds the port.
+  localparam int unsigned HOST_WAIT_CYCLES = 256;
   typedef enum logic [3:0] {
     WIN_CTRL = 4'h0,
     WIN_RX_A = 4'h1,
