@@ -335,9 +335,13 @@ Register map
 The AXI4-Lite address selects a unit's window with bits [19:16]. Offsets within a window are byte
 offsets of 32-bit registers. Only full-word writes are performed: a write with ``wstrb`` other than
 ``0xF`` answers SLVERR and changes nothing. An access to a window or offset that does not exist
-answers SLVERR, and so does a read that finds bad parity in the entry it reads. One access is served at
-a time, apart from up to four risk window writes taken beside it (control unit section), and a
-unit may hold an access while its datapath goes first.
+answers SLVERR, and so does a read that finds bad parity in the entry it reads. The control unit
+holds at most one access, and beside it up to four risk window writes, which are taken within a
+bound of the held access's bound (control unit section). A unit may hold an access while its
+datapath goes first, but it answers every access within a bound given in its section, whatever the
+traffic. An access that waits for a free datapath cycle and has found none within
+HOST_WAIT_CYCLES (256) cycles of the first cycle it is on the unit's host port answers SLVERR and
+changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -377,8 +381,10 @@ unit may hold an access while its datapath goes first.
      - Time and statistics
 
 In the lane window, offsets below ``0x4000`` belong to pair ``offset[13:6]``, which the control unit
-sends to lane ``offset[7:6]``. A write at ``0x4000`` or above goes to all lanes, and the access ends
-when the last lane has answered. A read there is answered by lane 0.
+sends to lane ``offset[7:6]``. A write at ``0x4000`` or above goes to all lanes in the same cycle,
+and the access ends when the last lane has answered, so its bound is that of the slowest lane. It
+answers SLVERR when any lane does, and the lanes that answered without an error keep the write. A
+read there is answered by lane 0.
 
 Events
 ------

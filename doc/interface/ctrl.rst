@@ -4,22 +4,48 @@ Control unit
 The control unit serves the AXI4-Lite port one access at a time. A write is taken when both
 ``awvalid`` and ``wvalid`` are high, a read when ``arvalid`` is high. When a write and a read are
 offered together, they alternate. The access is on the owning unit's host port from the cycle after
-its handshake until the unit answers, which it does when its datapath lets it. The response is shown
-in the cycle after the answer. ``bresp`` and ``rresp`` are OKAY (``0b00``) or SLVERR (``0b10``).
+its handshake until the unit answers, and the response is shown in the cycle after the answer. An
+access to the control window itself is answered in the cycle after its handshake. ``bresp`` and
+``rresp`` are OKAY (``0b00``) or SLVERR (``0b10``).
 
-A unit can hold an access for as long as its traffic lasts (the book's BOOK_READ, for example), and
-a kill or heartbeat must not wait behind it. Writes to the risk window are therefore also taken, in
-the cycle they are offered, while another window holds the access in flight, up to four that wait
-for their responses (``SIDE_DEPTH``). They go to the risk gate's host port in the order they were
-taken, each in the cycle after its handshake or in the cycle after the gate answers the one before,
-whichever is later. A write with ``wstrb`` other than ``0xF`` never reaches the port. Their
-responses leave in the same order, after that of the held access when that one is a write, because
-write responses keep their order. Further risk window writes are also taken after the held access
-has been answered, as long as some of these writes still wait for their responses, and no other
-access is taken until all of them have been answered. A risk window write waits only while four are
-waiting for their responses, while the access in flight is on the risk window itself, which the gate
-answers once at most an order done and a slot update have gone ahead of it (risk gate section,
-Positions), or for one cycle when the port is idle and a read offered with it goes first.
+Every unit answers every access within a bound that its own section gives, whatever the traffic.
+We write B for that bound, counted so that B = 1 when the answer comes in the cycle after the
+request is first on the port. A unit may still hold an access for up to B cycles while its datapath
+goes first, and a kill or heartbeat must not wait behind it. Writes to the risk window are therefore
+also taken, in the cycle they are offered, while another window holds the access in flight, up to
+four that wait for their responses (``SIDE_DEPTH``). The control unit thus holds at most one access
+and these four writes. They go to the risk gate's host port in the order they were taken, each in
+the cycle after its handshake or in the cycle after the gate answers the one before, whichever is
+later. A write with ``wstrb`` other than ``0xF`` never reaches the port. Their responses leave in the
+same order, after that of the held access when that one is a write, because write responses keep
+their order. Further risk window writes are also taken after the held access has been answered, as
+long as some of these writes still wait for their responses, and no other access is taken until
+all of them have been answered.
+
+A risk window write offered in cycle ``o`` (``awvalid`` and ``wvalid`` high) waits only in the cases
+below, with ``bready`` and ``rready`` high. R is the gate's bound for the oldest of the four waiting
+writes, or for the held access when that is on the risk window (risk gate section, Host window).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Taken by cycle
+   * - Fewer than four risk window writes wait, and no access is held on the risk window
+     - ``o``
+   * - Four wait behind a held write of bound B
+     - ``o + max(B, R) - 1``
+   * - Four wait behind a held read
+     - ``o + R - 1``
+   * - The held access is on the risk window
+     - ``o + R + 1``
+   * - The port is idle and a read offered with it goes first
+     - ``o + 1``, or ``o + 3`` when the read is on the risk window
+
+With four waiting behind a held write, the held write is answered at the latest in cycle
+``o + B - 4``, its response leaves in the next cycle, the first risk response in the cycle after,
+and the slot it frees takes the write in the cycle after that.
 
 For example, with a BOOK_READ held, a HEARTBEAT write taken in cycle ``t`` is on the port in
 ``t+1`` and answered by the gate in ``t+2``. A kill taken in ``t+1`` is on the port in ``t+3``, and a

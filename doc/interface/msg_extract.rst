@@ -60,7 +60,7 @@ Ports
      - Event record to the control unit.
    * - ``host_req``, ``host_rsp``
      - in, out
-     - Host window WIN_EXTRACT.
+     - Host window WIN_EXTRACT, answered one cycle after the request is first seen.
 
 Datagrams and messages
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -343,6 +343,32 @@ the session's inactive bank. The banks swap at the first cycle in which no order
 session is in flight. Staging words hold bytes little-endian: byte 4i of the body or header is in
 bits [7:0] of word i.
 
+Accesses are answered one cycle after the request is first seen, except for those in the table,
+whatever the traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - Access
+     - Answered after (cycles)
+     - One cycle later when
+   * - BODY_COMMIT
+     - 20
+     - an order start reads the body RAM in the cycle of the RAM write
+   * - BODY_LOAD
+     - 4
+     - an order start reads the body RAM in the cycle of the RAM read
+   * - HEADER_COMMIT
+     - 23
+     - never
+   * - Write of SND_NXT, IP_ID or ORDER_ID
+     - 1
+     - the order path changes the same counter in that cycle (Where requests meet)
+
+Order starts are at least two cycles apart, and so are the changes of one counter, so none of these
+waits more than one cycle.
+
 .. list-table:: Order window (0x8)
    :header-rows: 1
    :widths: 10 22 8 12 48

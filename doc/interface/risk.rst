@@ -476,11 +476,14 @@ EVT_PARITY is queued.
 Host window
 ^^^^^^^^^^^
 
-ADJUST_COMMIT, POS_SET and POS_READ take the instrument in bits [9:0] and answer when the update
-stage has done the operation. They answer with an error for an instrument past the last one (only
-possible with fewer than 1,024 instruments) and when an entry they read has a parity error, except
-that POS_SET answers with an error when the position has none. A slot row with one good copy
-counts as healthy here. Any offset not listed answers with
+A register access is answered one cycle after the request is first seen. ADJUST_COMMIT, POS_SET
+and POS_READ take the instrument in bits [9:0] and answer when the update stage has done the
+operation, four cycles after the request is first seen, or up to two cycles later when an order
+done and a slot update go ahead of it. Order dones are an order frame apart and the book shows one
+slot update at a time, so these three answer within six cycles. They answer with an error for an
+instrument past the last one (only possible with fewer than 1,024 instruments) and when an entry
+they read has a parity error, except that POS_SET answers with an error when the position has none.
+A slot row with one good copy counts as healthy here. Any offset not listed answers with
 an error.
 
 .. list-table:: Risk window (0x7)

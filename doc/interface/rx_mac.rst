@@ -42,7 +42,7 @@ Ports
      - High with the first beat of every matched frame (the beat with ``sof``).
    * - ``host_req``, ``host_rsp``
      - in, out
-     - Host window WIN_RX_A or WIN_RX_B.
+     - Host window WIN_RX_A or WIN_RX_B, answered one cycle after the request is first seen.
 
 Framing
 ^^^^^^^
