@@ -2,9 +2,12 @@
 // clear of both arrays, counters. Table reads and refreshes take the first
 // cycle without a token, under book_ext_hold while the budget of lost cycles
 // allows and otherwise at the end of the extractor's stretch. Row reads and
-// clears wait for an empty port and pipeline. A commit that selects the slots also
-// runs the leg remap: marks to the lanes, the slot copy to the risk gate, the
-// limit fan-out and one refresh read through the token pipeline.
+// clears wait for an empty port and pipeline. An access that finds no cycle
+// within HOST_WAIT_CYCLES of its request answers with an error and changes
+// nothing. A commit that selects the slots also runs the leg remap: marks to
+// the lanes, the slot copy to the risk gate and the limit fan-out, then it
+// answers, and one refresh read through the token pipeline follows before the
+// next request is taken.
 module tbt_book_host
   import tbt_pkg::*;
   import tbt_book_pkg::*;
@@ -112,13 +115,18 @@ module tbt_book_host
     HOST_MARK_OLD,
     HOST_MARK_NEW,
     HOST_SLOT_WAIT,
-    HOST_REFRESH_WAIT,
-    HOST_REFRESH_READ,
-    HOST_REFRESH_SEND,
     HOST_ANSWER
   } host_state_e;
 
+  typedef enum logic [1:0] {
+    REFRESH_IDLE,
+    REFRESH_WAIT,
+    REFRESH_READ,
+    REFRESH_SEND
+  } refresh_state_e;
+
   host_state_e                           state;
+  refresh_state_e                        refresh_state;
   tbt_book_inst_t                        staging;
   logic                                  request_take;
   logic                  [   ADDR_W-1:0] request_row;
@@ -143,8 +151,28 @@ module tbt_book_host
   tbt_pair_slot_t        [NUM_LANES-1:0] old_slots;
 
   assign target_in_range = {1'b0, host_req.wdata[INST_W-1:0]} < (INST_W + 1)'(NUM_INSTRUMENTS);
-  assign request_take = state == HOST_IDLE && host_req.valid;
+  assign request_take = state == HOST_IDLE && host_req.valid && refresh_state == REFRESH_IDLE;
   assign request_row = ADDR_W'(host_req.wdata[INST_W-1:0]);
+
+  // Age of the request on the port, from the first cycle it is shown. An access
+  // still without its cycle when the age reaches HOST_WAIT_CYCLES - 1 gives up
+  // and answers with an error in the next cycle.
+  localparam int unsigned AGE_W = $clog2(HOST_WAIT_CYCLES);
+
+  logic [AGE_W-1:0] request_age;
+  logic             wait_over;
+
+  assign wait_over = request_age == AGE_W'(HOST_WAIT_CYCLES - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_age <= '0;
+    end else if (!host_req.valid || host_rsp.ready) begin
+      request_age <= '0;
+    end else if (!wait_over) begin
+      request_age <= request_age + 1'b1;
+    end
+  end
 
   // Instrument number copies. Each group of readers has its own copy, loaded
   // only by the commands that use it, so no copy drives more than one wide
@@ -357,25 +385,27 @@ module tbt_book_host
   );
 
   // Refresh read
-  assign host_refresh = (state == HOST_REFRESH_WAIT) && host_free;
+  assign host_refresh = (refresh_state == REFRESH_WAIT) && host_free;
 
   // The hold is raised for an access that has the budget, and then stays set until the
-  // access takes its cycle, that cycle included. A commit's table read needs two cycles
-  // left, so that its refresh always has one. The hold comes from a flop of its own so
-  // that the extractor sees it early in the cycle.
+  // access takes its cycle or gives up, that cycle included. A commit's table read needs
+  // two cycles left, so that its refresh always has one. The hold comes from a flop of
+  // its own so that the extractor sees it early in the cycle.
   logic hold_next;
 
   always_comb begin
     case (state)
       HOST_IDLE:
-      hold_next = host_req.valid && host_req.write && target_in_range
+      hold_next = request_take && host_req.write && target_in_range && !wait_over
           && (((host_req.addr == INST_COMMIT) && budget_two)
               || ((host_req.addr == INST_READ) && budget_one));
-      HOST_INST_WAIT: hold_next = book_ext_hold && !host_inst_re;
+      HOST_INST_WAIT: hold_next = book_ext_hold && !host_inst_re && !wait_over;
       HOST_SLOT_WAIT: hold_next = risk_book_slot_done && (host_refresh_lanes != '0) && budget_one;
-      HOST_REFRESH_WAIT: hold_next = book_ext_hold && !host_refresh;
       default: hold_next = 1'b0;
     endcase
+    if (refresh_state == REFRESH_WAIT) begin
+      hold_next = book_ext_hold && !host_refresh;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -400,8 +430,7 @@ module tbt_book_host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_inject <= '0;
-    end else if (state == HOST_IDLE && host_req.valid && host_req.write
-                 && host_req.addr == PARITY_INJECT) begin
+    end else if (request_take && host_req.write && host_req.addr == PARITY_INJECT) begin
       parity_inject <= host_req.wdata[5:0];
     end else begin
       if (price_we) begin
@@ -491,7 +520,8 @@ module tbt_book_host
     endcase
   end
 
-  // Request handling
+  // Request handling. A request held back by an owed refresh, or taken too
+  // late for its cycle, gives up in the same way as one that waited for it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= HOST_IDLE;
@@ -502,7 +532,7 @@ module tbt_book_host
     end else begin
       case (state)
         HOST_IDLE: begin
-          if (host_req.valid) begin
+          if (request_take) begin
             answer_error <= 1'b0;
             answer_data  <= '0;
             state        <= HOST_ANSWER;
@@ -515,14 +545,14 @@ module tbt_book_host
                 INST_COMMIT, INST_READ: begin
                   commit <= host_req.addr == INST_COMMIT;
                   mask   <= (host_req.addr == INST_COMMIT) ? host_req.wdata[22:16] : '0;
-                  if (target_in_range) begin
+                  if (target_in_range && !wait_over) begin
                     state <= HOST_INST_WAIT;
                   end else begin
                     answer_error <= 1'b1;
                   end
                 end
                 BOOK_READ, BOOK_CLEAR: begin
-                  if (target_in_range) begin
+                  if (target_in_range && !wait_over) begin
                     state <= (host_req.addr == BOOK_READ) ? HOST_BOOK_WAIT : HOST_CLEAR_WAIT;
                   end else begin
                     answer_error <= 1'b1;
@@ -534,11 +564,18 @@ module tbt_book_host
               answer_data  <= read_data;
               answer_error <= !read_hit;
             end
+          end else if (host_req.valid && wait_over) begin
+            answer_error <= 1'b1;
+            answer_data  <= '0;
+            state        <= HOST_ANSWER;
           end
         end
         HOST_INST_WAIT: begin
           if (host_inst_re) begin
             state <= HOST_INST_DATA;
+          end else if (wait_over) begin
+            answer_error <= 1'b1;
+            state        <= HOST_ANSWER;
           end
         end
         HOST_INST_DATA: begin
@@ -562,23 +599,15 @@ module tbt_book_host
         end
         HOST_SLOT_WAIT: begin
           if (risk_book_slot_done) begin
-            state <= (host_refresh_lanes != '0) ? HOST_REFRESH_WAIT : HOST_ANSWER;
+            state <= HOST_ANSWER;
           end
-        end
-        HOST_REFRESH_WAIT: begin
-          if (host_refresh) begin
-            state <= HOST_REFRESH_READ;
-          end
-        end
-        HOST_REFRESH_READ: begin
-          state <= HOST_REFRESH_SEND;
-        end
-        HOST_REFRESH_SEND: begin
-          state <= HOST_ANSWER;
         end
         HOST_BOOK_WAIT: begin
           if (host_book_re) begin
             state <= HOST_BOOK_DATA;
+          end else if (wait_over) begin
+            answer_error <= 1'b1;
+            state        <= HOST_ANSWER;
           end
         end
         HOST_BOOK_DATA: begin
@@ -594,10 +623,40 @@ module tbt_book_host
         HOST_CLEAR_WAIT: begin
           if (host_book_clear) begin
             state <= HOST_ANSWER;
+          end else if (wait_over) begin
+            answer_error <= 1'b1;
+            state        <= HOST_ANSWER;
           end
         end
         default: begin
           state <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Refresh of a slot commit, after the commit's answer. The next request waits
+  // until the record is out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_state <= REFRESH_IDLE;
+    end else begin
+      case (refresh_state)
+        REFRESH_IDLE: begin
+          if (state == HOST_SLOT_WAIT && risk_book_slot_done && host_refresh_lanes != '0) begin
+            refresh_state <= REFRESH_WAIT;
+          end
+        end
+        REFRESH_WAIT: begin
+          if (host_refresh) begin
+            refresh_state <= REFRESH_READ;
+          end
+        end
+        REFRESH_READ: begin
+          refresh_state <= REFRESH_SEND;
+        end
+        default: begin
+          refresh_state <= REFRESH_IDLE;
         end
       endcase
     end
@@ -613,7 +672,7 @@ module tbt_book_host
       staging <= '0;
     end else if (state == HOST_INST_DATA && !commit && !inst_old_bad) begin
       staging <= inst_old;
-    end else if (state == HOST_IDLE && host_req.valid && host_req.write) begin
+    end else if (request_take && host_req.write) begin
       case (host_req.addr)
         INST_CHANNEL: begin
           staging.route.channel <= host_req.wdata[CHANNEL_W-1:0];

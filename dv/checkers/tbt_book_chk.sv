@@ -41,9 +41,35 @@ module tbt_book_chk
   // stretch's budget allows it and takes the first cycle without a token,
   // otherwise it waits with the hold clear for the stretch to end. A cycle is
   // lost when the host takes it after a cycle that showed a token under the
-  // hold, and no stretch may lose more than two.
+  // hold, or when it follows the last held cycle of an access that gave up,
+  // and no stretch may lose more than two.
   localparam int unsigned HOLD_LOST_LIMIT = 2;
   localparam logic [15:0] INST_COMMIT = 16'h0030;
+
+  // Every request is answered by s + HOST_ANSWER_CYCLES, s being its first
+  // cycle on the port, and one that gives up answers with an error in
+  // s + HOST_WAIT_CYCLES
+  localparam int unsigned HOST_ANSWER_CYCLES = HOST_WAIT_CYCLES + 10;
+
+  logic [15:0] request_age;
+  logic        give_up_answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_age <= '0;
+    end else if (!host_req.valid || host_rsp.ready) begin
+      request_age <= '0;
+    end else if (request_age != '1) begin
+      request_age <= request_age + 1'b1;
+    end
+  end
+
+  assign give_up_answer = host_rsp.ready && host_rsp.error
+      && request_age == 16'(HOST_WAIT_CYCLES);
+
+  host_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.valid && request_age >= 16'(HOST_ANSWER_CYCLES) |-> host_rsp.ready);
 
   logic       host_take;
   logic       kept;
@@ -73,9 +99,11 @@ module tbt_book_chk
   stretch_lost_budget :
   assert property (@(posedge clk) disable iff (!rst_n) lost_now <= 8'(HOLD_LOST_LIMIT));
 
-  // Only the host takes a kept cycle without a token
+  // Only the host takes a kept cycle without a token, except the one after
+  // an access gave up
   lost_cycle_is_host :
-  assert property (@(posedge clk) disable iff (!rst_n) lost |-> book_ext_hold && host_take);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost |-> book_ext_hold && host_take || give_up_answer);
 
   host_first_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -87,7 +115,7 @@ module tbt_book_chk
 
   hold_kept_until_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      book_ext_hold && !host_take |=> book_ext_hold);
+      book_ext_hold && !host_take |=> book_ext_hold || give_up_answer);
 
   hold_ends_at_take :
   assert property (@(posedge clk) disable iff (!rst_n) host_take |=> !book_ext_hold);

@@ -113,6 +113,7 @@ module tb_book #(
   expected_seq_t seq_queue[$];
   expected_seq_t seq;
   bit            seq_active;
+  bit            seq_answered;
   longint        seq_update_cycle;
   longint        seq_done_cycle;
   longint        seq_refresh_read;
@@ -133,6 +134,9 @@ module tb_book #(
   bit            table_read_hold;
   bit            refresh_hold;
   bit            host_request_seen;
+  bit            host_request_waiting;
+  longint        host_request_start;
+  longint        table_read_start;
   longint        host_wait_start;
   longint        host_wait_max;
   int            host_waits_behind_live;
@@ -166,6 +170,7 @@ module tb_book #(
   function automatic void seq_reset();
     seq_queue = {};
     seq_active = 0;
+    seq_answered = 0;
     seq_refresh_pending = 0;
     marks_by_cycle.delete();
     refresh_due = -1;
@@ -176,6 +181,7 @@ module tb_book #(
     table_read_hold = 0;
     refresh_hold = 0;
     host_request_seen = 0;
+    host_request_waiting = 0;
     host_wait_start = -1;
     budget_kept = 0;
     budget_bad_last = 0;
@@ -231,6 +237,7 @@ module tb_book #(
           tbt_remap_t [NUM_LANES-1:0] got_new;
           seq = seq_queue.pop_front();
           seq_active = 1;
+          seq_answered = 0;
           seq_update_cycle = cycle;
           seq_done_cycle = -1;
           gate_done_cycle = cycle + gate_delay;
@@ -280,15 +287,20 @@ module tb_book #(
       if (risk_book_slot_done) begin
         seq_done_cycle = cycle;
         seq_refresh_pending = seq_lanes != '0;
-        seq_answer_due = seq_refresh_pending ? -1 : cycle + 1;
+        seq_answer_due = cycle + 1;
       end
 
-      // Host answer of a slot commit
-      if (host_rsp.ready && seq_active) begin
+      // Host answer of a slot commit, in the cycle after the gate's answer.
+      // The sequence ends with it, or with its refresh record.
+      if (host_rsp.ready && seq_active && !seq_answered) begin
         checks++;
         if (cycle != seq_answer_due) begin
           fail($sformatf("slot commit answered in cycle %0d, expected %0d", cycle, seq_answer_due));
         end
+        seq_answered = 1;
+      end
+      if (seq_active && seq_answered && !seq_refresh_pending
+          && (seq_lanes == '0 || refresh_due == cycle)) begin
         seq_active = 0;
       end
 
@@ -376,7 +388,6 @@ module tb_book #(
       if (seq_refresh_read == cycle - 1) begin
         refresh_want = model.refresh(seq.instrument, seq.entry);
         refresh_due = cycle + 1;
-        seq_answer_due = cycle + 2;
       end
 
       // A commit without the slots reaches the model in its write cycle,
@@ -393,7 +404,11 @@ module tb_book #(
       // for a commit's table read) the hold is set in every cycle they wait,
       // their own included, and they take the first cycle without a token.
       // Otherwise they wait with the hold clear and take the stretch's end.
+      // The book takes a request once the refresh of a slot commit has sent
+      // its record, and an access without its cycle in HOST_WAIT_CYCLES - 1
+      // cycles from the request's first cycle gives up.
       begin
+        bit book_busy;
         bit free_now;
         bit stretch_end;
         int lost_now;
@@ -441,11 +456,27 @@ module tb_book #(
           host_wait_start = -1;
         end
         if (table_now) table_read_pending = 0;
-        if (host_req.valid && host_req.write && !host_request_seen
-            && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ)
-            && int'(host_req.wdata[INST_W-1:0]) < int'(BOOK_INSTRUMENTS)) begin
-          table_read_pending = 1;
-          table_read_hold = (host_req.addr == INST_COMMIT) ? lost_now == 0 : lost_now < 2;
+        if (table_read_pending && cycle - table_read_start >= HOST_WAIT_CYCLES - 1) begin
+          table_read_pending = 0;
+          host_wait_start = -1;
+        end
+        if (host_req.valid && !host_request_seen) begin
+          host_request_waiting = 1;
+          host_request_start = cycle;
+        end
+        book_busy = refresh_wait
+            || (seq_refresh_read >= 0 && cycle > seq_refresh_read && cycle <= seq_refresh_read + 2);
+        if (host_request_waiting && !book_busy) begin
+          host_request_waiting = 0;
+          if (host_req.write && (host_req.addr == INST_COMMIT || host_req.addr == INST_READ)
+              && int'(host_req.wdata[INST_W-1:0]) < int'(BOOK_INSTRUMENTS)
+              && cycle - host_request_start < HOST_WAIT_CYCLES - 1) begin
+            table_read_pending = 1;
+            table_read_start = host_request_start;
+            table_read_hold = (host_req.addr == INST_COMMIT) ? lost_now == 0 : lost_now < 2;
+          end
+        end else if (host_request_waiting && cycle - host_request_start >= HOST_WAIT_CYCLES - 1) begin
+          host_request_waiting = 0;
         end
         host_request_seen = host_req.valid && !host_rsp.ready;
         if (refresh_now) begin
@@ -2362,7 +2393,12 @@ module tb_book #(
     fork
       begin
         if (commit_first) begin
-          commit_slots(3, moved_entry(model.inst[3]));
+          model_inst_t entry;
+          // Lane 0 moves to a valid slot, so the commit has a refresh
+          entry = moved_entry(model.inst[3]);
+          entry.slot[0] = '{valid: 1'b1, row: model.inst[3].slot[0].row + 1'b1, leg: LEG_A};
+          commit_slots(3, entry);
+          while (seq_active) @(negedge clk);
           if (host_lost_cycles != 2) begin
             fail($sformatf("the slot commit lost %0d cycles, expected 2", host_lost_cycles));
           end
@@ -2409,6 +2445,337 @@ module tb_book #(
     verdict_masks(4'b0111, '0);
     idle(3);
     for (int i = 0; i < 8; i++) check_row(i);
+  endtask
+
+  // A token every cycle from the stream below, or none: mode 1 leaves a kept
+  // cycle free, so every access under the hold takes the cycle after its
+  // first and loses it, and mode 2 shows a live token in every cycle. No
+  // token is shown from cycle stream_stop on, nor in cycle stream_gap.
+  localparam longint STREAM_ENDLESS = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  int     stream_mode = 0;
+  longint stream_stop = STREAM_ENDLESS;
+  longint stream_gap = -1;
+  int     stream_count = 0;
+
+  task automatic stream_run();
+    forever begin
+      tbt_msg_token_t tok;
+      tok = '0;
+      if (stream_mode != 0 && cycle < stream_stop && cycle != stream_gap
+          && !(stream_mode == 1 && hold_last && shown_last)) begin
+        tok = make_token(2 + stream_count % 2, epoch, 1, TOK_ONE_SIDED, SIDE_BID,
+                         2000 + stream_count % 4000, 0);
+        stream_count++;
+      end
+      ext_book_token = tok;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic stream_start(input int mode);
+    stream_mode = mode;
+    stream_stop = STREAM_ENDLESS;
+    stream_gap  = -1;
+    idle(4);
+  endtask
+
+  task automatic stream_end();
+    stream_mode = 0;
+    idle(6);
+  endtask
+
+  // One host access; start is its first cycle on the port. The stream stops
+  // at start + stop_offset and leaves start + gap_offset free, when these are
+  // not negative.
+  task automatic host_timed(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            input longint stop_offset, input longint gap_offset,
+                            output longint start, output longint answer,
+                            output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    host_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    start = cycle;
+    if (stop_offset >= 0) stream_stop = start + stop_offset;
+    if (gap_offset >= 0) stream_gap = start + gap_offset;
+    do begin
+      @(posedge clk);
+    end while (!host_rsp.ready);
+    answer = cycle;
+    rdata  = host_rsp.rdata;
+    error  = host_rsp.error;
+    @(negedge clk);
+    host_req = '0;
+  endtask
+
+  task automatic expect_answer(input string what, input longint start, input longint answer,
+                               input bit error, input longint want_answer, input bit want_error);
+    checks++;
+    if (answer != want_answer || error != want_error) begin
+      fail($sformatf("%s answered in s+%0d with error %0d, expected s+%0d with error %0d", what,
+                     answer - start, error, want_answer - start, want_error));
+    end
+  endtask
+
+  task automatic expect_staging(input logic [15:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    host_read(addr, data);
+    checks++;
+    if (data !== want) fail($sformatf("staging %h reads %h, expected %h", addr, data, want));
+  endtask
+
+  // BOOK_READ and BOOK_CLEAR under a token in every cycle. Each needs the
+  // port and both pipelines empty, which a token keeps busy for three cycles
+  // after its own, so the stream stops at s+252 for a first free cycle in
+  // s+255, the last one the access may take, and at s+253 for one too late.
+  task automatic test_give_up_rows();
+    longint      start;
+    longint      answer;
+    logic [31:0] data;
+    bit          error;
+    setup_instruments(4);
+    epoch = 1;
+    send(make_token(0, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 2000, 2100));
+    send_size(make_size(0, epoch, 1, 1, 5, 1, 6));
+    send(make_token(1, epoch, 1, TOK_TWO_SIDED, SIDE_BID, 3000, 3100));
+    send_size(make_size(1, epoch, 1, 1, 7, 1, 8));
+    verdict(epoch, 1'b1);
+    epoch++;
+    idle(3);
+    check_row(0);
+    fork
+      stream_run();
+    join_none
+    for (int round = 0; round < 6; round++) begin
+      bit     clear;
+      int     window;
+      longint stop_offset;
+      clear = round >= 3;
+      window = round % 3;
+      stop_offset = (window == 0) ? -1 : HOST_WAIT_CYCLES - 3 - (window - 1);
+      stream_start(2);
+      host_timed(1'b1, clear ? BOOK_CLEAR : BOOK_READ, clear ? 32'd0 : 32'd1, stop_offset, -1,
+                 start, answer, data, error);
+      stream_end();
+      if (window < 2) begin
+        expect_answer(clear ? "BOOK_CLEAR" : "BOOK_READ", start, answer, error,
+                      start + HOST_WAIT_CYCLES, 1'b1);
+        // Nothing changed: the read-back registers still hold row 0, and row 0 is whole
+        if (clear) check_row(0);
+        else check_row_words(0);
+      end else if (!clear) begin
+        expect_answer("BOOK_READ", start, answer, error, start + HOST_WAIT_CYCLES + 3, 1'b0);
+        check_row_words(1);
+      end else begin
+        expect_answer("BOOK_CLEAR", start, answer, error, start + HOST_WAIT_CYCLES, 1'b0);
+        model.clear_row(0);
+        check_row(0);
+      end
+    end
+    verdict(epoch, 1'b1);
+    idle(3);
+    check_row(2);
+    check_row(3);
+  endtask
+
+  // INST_READ and INST_COMMIT's table read, with the stretch's budget spent
+  // by two reads under the hold, so they wait with the hold clear for the
+  // stretch to end. The stream stops at s+255 (their last cycle) or at s+256,
+  // or never. The gate answers a slot copy five cycles after it, as it does
+  // with an order done in its way, so the commit that finds its last cycle
+  // answers at the bound.
+  task automatic test_give_up_table();
+    longint      start;
+    longint      answer;
+    logic [31:0] data;
+    bit          error;
+    setup_instruments(4);
+    epoch = 1;
+    fork
+      stream_run();
+    join_none
+    for (int round = 0; round < 6; round++) begin
+      bit          commit;
+      int          window;
+      int          marks;
+      int          limits;
+      longint      stop_offset;
+      model_inst_t entry;
+      commit = round >= 3;
+      window = round % 3;
+      stop_offset = (window == 0) ? -1 : HOST_WAIT_CYCLES - (window == 2);
+      stream_start(1);
+      host_write(INST_READ, 32'd2);
+      host_write(INST_READ, 32'd3);
+      checks++;
+      if (budget_lost != 2) fail($sformatf("%0d cycles lost before the access, expected 2", budget_lost));
+
+      entry = model.inst[1];
+      entry.slot[round % NUM_LANES] = '{valid: 1'b1, row: ROW_W'(20 + round), leg: LEG_B};
+      entry.limits.max_qty = 32'(1000 + round);
+      entry.band_low = 32'(1100 + round);
+      host_write(INST_SLOTS, slot_bits(entry));
+      host_write(INST_BAND_LOW, entry.band_low);
+      host_write(INST_BAND_HIGH, entry.band_high);
+      host_write(INST_MAX_QTY, entry.limits.max_qty);
+      marks = remap_seen;
+      limits = limit_seen;
+      gate_delay = 5;
+      if (commit && window == 2) expect_slot_commit(1, entry);
+      host_timed(1'b1, commit ? INST_COMMIT : INST_READ, commit ? 32'h000E_0001 : 32'd1,
+                 stop_offset, -1, start, answer, data, error);
+      if (commit && window == 2) begin
+        expect_answer("INST_COMMIT", start, answer, error, start + HOST_WAIT_CYCLES + 10, 1'b0);
+        while (seq_active) @(negedge clk);
+      end
+      stream_end();
+      gate_delay = 1;
+
+      if (window < 2) begin
+        expect_answer(commit ? "INST_COMMIT" : "INST_READ", start, answer, error,
+                      start + HOST_WAIT_CYCLES, 1'b1);
+        // Staging as written, and for a commit no mark, slot copy or limits
+        expect_staging(INST_SLOTS, slot_bits(entry));
+        expect_staging(INST_BAND_LOW, entry.band_low);
+        expect_staging(INST_MAX_QTY, entry.limits.max_qty);
+        checks++;
+        if (remap_seen != marks || limit_seen != limits) begin
+          fail("marks or limits after an access that gave up");
+        end
+      end else if (!commit) begin
+        expect_answer("INST_READ", start, answer, error, start + HOST_WAIT_CYCLES + 1, 1'b0);
+      end
+
+      // The entry as the model holds it, read in a quiet port
+      host_write(INST_READ, 32'd1);
+      expect_staging(INST_SLOTS, slot_bits(model.inst[1]));
+      expect_staging(INST_BAND_LOW, model.inst[1].band_low);
+      expect_staging(INST_MAX_QTY, model.inst[1].limits.max_qty);
+    end
+    verdict(epoch, 1'b1);
+    idle(3);
+    for (int i = 0; i < 4; i++) check_row(i);
+  endtask
+
+  // A slot commit answers in the cycle after the gate's answer while its
+  // refresh waits under the hold behind live tokens in every cycle. A staging
+  // write shown then is taken once the refresh record is out, or gives up
+  // when the tokens last past its limit.
+  task automatic test_commit_refresh_owed();
+    longint      start;
+    longint      answer;
+    logic [31:0] data;
+    bit          error;
+    setup_instruments(4);
+    epoch = 1;
+    fork
+      stream_run();
+    join_none
+    for (int round = 0; round < 2; round++) begin
+      model_inst_t entry;
+      longint      refresh_cycle;
+      int          refreshes;
+      entry = model.inst[1];
+      entry.slot[round] = '{valid: 1'b1, row: ROW_W'(30 + round), leg: LEG_A};
+      gate_delay = 4;
+      host_write(INST_SLOTS, slot_bits(entry));
+      expect_slot_commit(1, entry);
+      refreshes = refresh_seen;
+      fork
+        host_timed(1'b1, INST_COMMIT, 32'h0002_0001, -1, -1, start, answer, data, error);
+        begin
+          while (!seq_active) @(negedge clk);
+          stream_stop = STREAM_ENDLESS;
+          stream_mode = 2;
+        end
+      join
+      checks++;
+      if (error || answer != seq_done_cycle + 1 || !seq_refresh_pending || refresh_seen != refreshes) begin
+        fail($sformatf("slot commit answered in %0d with error %0d, gate answered in %0d, refresh %s",
+                       answer, error, seq_done_cycle, seq_refresh_pending ? "owed" : "done"));
+      end
+
+      host_timed(1'b1, INST_BAND_LOW, 32'h0000_4321 + round, round == 0 ? 40 : HOST_WAIT_CYCLES + 60,
+                 -1, start, answer, data, error);
+      refresh_cycle = refresh_due;
+      if (round == 0) begin
+        // Taken in the cycle after the refresh record, answered in the next
+        expect_answer("INST_BAND_LOW", start, answer, error, start + 44, 1'b0);
+        checks++;
+        if (refresh_seen == refreshes || refresh_cycle != start + 42) begin
+          fail($sformatf("refresh record in s+%0d", refresh_cycle - start));
+        end
+        expect_staging(INST_BAND_LOW, 32'h0000_4321);
+      end else begin
+        expect_answer("INST_BAND_LOW", start, answer, error, start + HOST_WAIT_CYCLES, 1'b1);
+        checks++;
+        if (refresh_seen != refreshes || !seq_active) fail("refresh record before the tokens stopped");
+        while (seq_active) @(negedge clk);
+        expect_staging(INST_BAND_LOW, 32'h0000_4321);
+      end
+      stream_end();
+      gate_delay = 1;
+    end
+    verdict(epoch, 1'b1);
+    idle(3);
+    for (int i = 0; i < 4; i++) check_row(i);
+  endtask
+
+  // Give-ups under the hold. An INST_READ takes the stretch's first lost
+  // cycle, then one waits under the hold behind live tokens in every cycle
+  // and gives up, and the kept cycle after its last held one shows no token,
+  // so the stretch has lost its two cycles. A slot commit then waits with
+  // the hold clear for the stretch to end. In a new stretch a slot commit's
+  // table read gives up under the hold in the same way and loses one cycle,
+  // and an INST_READ takes the other.
+  task automatic test_give_up_budget();
+    longint      start;
+    longint      answer;
+    logic [31:0] data;
+    bit          error;
+    model_inst_t entry;
+    setup_instruments(4);
+    epoch = 1;
+    host_stretch_max = 0;
+    host_lost_cycles = 0;
+    fork
+      stream_run();
+    join_none
+    stream_start(1);
+    host_write(INST_READ, 32'd2);
+    stream_mode = 2;
+    host_timed(1'b1, INST_READ, 32'd3, -1, HOST_WAIT_CYCLES, start, answer, data, error);
+    stream_mode = 1;
+    expect_answer("INST_READ", start, answer, error, start + HOST_WAIT_CYCLES, 1'b1);
+    checks++;
+    if (budget_lost != 2) fail($sformatf("%0d cycles lost after the read gave up", budget_lost));
+
+    entry = moved_entry(model.inst[1]);
+    entry.slot[0] = '{valid: 1'b1, row: 6'd50, leg: LEG_A};
+    host_write(INST_SLOTS, slot_bits(entry));
+    expect_slot_commit(1, entry);
+    host_timed(1'b1, INST_COMMIT, 32'h0002_0001, 30, -1, start, answer, data, error);
+    while (seq_active) @(negedge clk);
+    stream_end();
+    checks++;
+    if (host_stretch_max != 2) fail($sformatf("at most %0d cycles lost in a stretch", host_stretch_max));
+
+    stream_start(2);
+    entry.slot[1] = '{valid: 1'b1, row: 6'd51, leg: LEG_B};
+    host_write(INST_SLOTS, slot_bits(entry));
+    host_timed(1'b1, INST_COMMIT, 32'h0002_0001, -1, HOST_WAIT_CYCLES, start, answer, data, error);
+    stream_mode = 1;
+    expect_answer("INST_COMMIT", start, answer, error, start + HOST_WAIT_CYCLES, 1'b1);
+    checks++;
+    if (budget_lost != 1) fail($sformatf("%0d cycles lost after the commit gave up", budget_lost));
+    host_write(INST_READ, 32'd1);
+    checks++;
+    if (budget_lost != 2) fail($sformatf("%0d cycles lost after the read", budget_lost));
+    expect_staging(INST_SLOTS, slot_bits(model.inst[1]));
+    stream_end();
+    $display("%0d cycles lost, at most %0d in a stretch", host_lost_cycles, host_stretch_max);
+    verdict(epoch, 1'b1);
+    idle(3);
+    for (int i = 0; i < 4; i++) check_row(i);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2474,6 +2841,10 @@ module tb_book #(
       "route_copy": test_route_copy();
       "host_bound": test_host_bound();
       "host_budget": test_host_budget();
+      "give_up_rows": test_give_up_rows();
+      "give_up_table": test_give_up_table();
+      "commit_refresh_owed": test_commit_refresh_owed();
+      "give_up_budget": test_give_up_budget();
       "clear_timing": test_clear_timing();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
