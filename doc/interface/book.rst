@@ -353,6 +353,7 @@ refresh read.
      - Event
    * - C
      - The old entry is read, in the first host cycle after the request is taken (see Host cycles).
+       Without a host cycle by s+255 the commit gives up and nothing below happens.
    * - C+3
      - ``book_lane_remap`` marks the old row and leg of every lane that moves from a valid slot.
    * - C+4
@@ -362,17 +363,19 @@ refresh read.
      - ``book_risk_slot_upd`` shows the instrument and all four new slots. The gate reloads its
        position mirrors through its update stage and answers with ``risk_book_slot_done``.
    * - D+1
-     - ``book_lane_limit`` carries the limits to every valid new slot, moved or not.
+     - ``book_lane_limit`` carries the limits to every valid new slot, moved or not. The host write
+       answers.
    * - R
      - The first host cycle from D+1 on (see Host cycles). The refresh reads the book row like a
        token that merges nothing.
    * - R+2
      - A refresh record goes to every lane that moved to a valid slot.
-   * - R+3
-     - The host write answers. Without a refresh it answers in D+1.
 
 The gate answers four cycles after the update when no order done is in its way (see the risk gate's
-Positions section), so D = C+9, and with no token in the way the write answers in C+13. A lane can
+Positions section), so D = C+9 and the write answers in C+10. An order done in the gate's update
+stage in C+6 delays the answer by one cycle. Two order dones are at least 17 cycles apart, because
+the order port starts the next order after the last FCS byte of the one before (order transmitter
+section), so D <= C+10 in every case. A lane can
 get two marks, old slot then new slot, in consecutive cycles. The lane inhibits a pair while either
 of its legs is marked, and it clears a mark when a refresh for that row and leg arrives. A mark also
 applies to a message shown on ``book_lane_msg`` in its own cycle. The marks reach the lanes before
@@ -383,8 +386,9 @@ copies belong to the new instrument.
 A commit with the SLOTS bit that moves no lane still sends ``book_risk_slot_upd``, so the host can
 rewrite the gate's copy, and fans out the limits at D+1. It sends no mark and no refresh. A commit
 without the SLOTS bit sends no slot update. It fans out the limits in the cycle after its write when
-it selects a limit field, and otherwise nothing. The book takes no other host request during a
-sequence, so a second slot update never starts before the gate has answered the first.
+it selects a limit field, and otherwise nothing. The book takes no other host request from the
+commit's request to R+2, so a second slot update never starts before the gate has answered the
+first. A request shown after the answer waits for R+3 (see Host cycles).
 
 The refresh record carries what a token read in cycle R would see:
 
@@ -434,7 +438,8 @@ after X's commit with no refresh to follow, until Y is committed again.
 
 Reset drops a sequence wherever it is. Every unit takes the same reset, so the lanes' marks and the
 gate's slot copy start again from reset, and the instrument entry reads as not written until the
-host commits it again. The host write is not answered.
+host commits it again. A host write not answered by then is never answered, and a refresh still
+owed after the answer is not sent.
 
 Events
 ^^^^^^
@@ -519,9 +524,9 @@ kind of access.
 To keep waiting tokens out of the way, the book raises ``book_ext_hold``, which comes from a flop.
 The extractor keeps a cycle t+1 from its waiting tokens when the hold is set in t and a token is
 shown in t. We call t+1 a kept cycle. A kept cycle shows a live token or nothing, and the book
-takes every cycle that has the hold set and shows no token, so a kept cycle without a token is
-always the host's. The host's own cycle shows no token, so the cycle after it is never kept. An
-access under the hold runs as follows.
+takes every cycle that has the hold set and shows no token, so a kept cycle without a token is the
+host's unless an access gave up in the cycle before (see Wait limit below). The host's own cycle
+shows no token, so the cycle after it is never kept. An access under the hold runs as follows.
 
 .. list-table::
    :header-rows: 1
@@ -543,10 +548,11 @@ access under the hold runs as follows.
      - clear
      - Any token, because R showed none.
 
-A cycle is lost to the waiting tokens when the host takes it and it is kept, which is the case for
-R whenever R > W. A host access under the hold therefore loses at most one cycle. The book's own
-accesses never follow each other directly, so its hold is clear in R+1. The extractor would also
-accept a hold kept set from R into R+1 for a following access, whose wait would then start in R+1.
+A cycle is lost to the waiting tokens when it is kept and shows no token. The host takes such a
+cycle, which is R whenever R > W, so a host access under the hold loses at most one cycle. The
+book's own accesses never follow each other directly, so its hold is clear in R+1. The extractor
+would also accept a hold kept set from R into R+1 for a following access, whose wait would then
+start in R+1.
 
 The extractor's live wait queues are sized for two lost cycles in a stretch (message extractor
 section, Wait queues and backpressure), and the book keeps that budget. A stretch starts in a cycle
@@ -568,9 +574,10 @@ cycle's own loss and stretch start included, whether an access raises the hold.
    * - Refresh R of a slot commit
      - at most 1 cycle, which always holds
 
-Once raised, the hold stays set until the access takes its cycle, that cycle included. An access
-that does not raise the hold waits with the hold clear and takes the first cycle from W on that
-starts a stretch. It then loses nothing, and the new stretch starts with no cycle lost. Because C
+Once raised, the hold stays set until the access takes its cycle or gives up, that cycle included.
+An access that does not raise the hold waits with the hold clear and takes the first cycle from W
+on that starts a stretch. It then loses nothing, and the new stretch starts with no cycle lost.
+Because C
 needs two cycles left and is the only loss of its commit before R, the refresh always finds one
 left. An access without the hold does not take a free cycle inside the stretch (one left by a token
 dropped by a verdict, say), because a commit's C taken there would leave R without the budget.
@@ -594,8 +601,9 @@ and R - W <= 2 when a line holds no live frame in W. The largest UDP payload of 
 MAX_FRAME_LEN's reset value (1,522 bytes, an untagged frame with a 20-byte IPv4 header) is 1,476
 bytes, which gives a wait of at most 190 cycles. A frame longer than MAX_FRAME_LEN is still
 delivered up to its verdict, so it is P, not MAX_FRAME_LEN, that bounds the wait. The refresh of a
-slot commit always waits under the hold and keeps this bound in every case. An INST_READ or a
-commit's C that finds the budget it needs has the same bound.
+slot commit always waits under the hold and keeps this bound in every case, after the commit has
+answered. An INST_READ or a commit's C that finds the budget it needs has the same bound, cut short
+by its wait limit.
 
 For example, line A carries channel 0 and line B channel 1, both at full rate with a qualifying
 16-byte message every 16 bytes, so A and B show live tokens in turn in every cycle, and a replay of
@@ -607,13 +615,13 @@ and so on, and the read takes W+55, which is ceil(400/8) + 5 cycles after W. W+5
 is lost to the replay's tokens. The hold is clear in W+56, and the replay's tokens are shown again
 from W+57 in the cycles that B leaves free.
 
-An INST_READ or a C that finds its budget spent waits for the stretch to end, and the design sets no
-bound on that. A stretch ends only when, in some cycle, the extractor has neither a live token nor a
-waiting one to show, so the wait lasts as long as the three contexts together keep deciding tokens
-at least as fast as the port shows them. Back-to-back frames of short messages on both lines can do
-that for a whole datagram, and a replay through the buffer context at full rate for the whole
-replay. A line's frame gap ends the stretch only if the other line and the buffer leave a cycle
-free in it.
+An INST_READ or a C that finds its budget spent waits for the stretch to end, which traffic can put
+off past the wait limit. A stretch ends only when, in some cycle, the extractor has neither a live
+token nor a waiting one to show, so the wait lasts as long as the three contexts together keep
+deciding tokens at least as fast as the port shows them. Back-to-back frames of short messages on
+both lines can do that for a whole datagram, and a replay through the buffer context at full rate
+for the whole replay. A line's frame gap ends the stretch only if the other line and the buffer
+leave a cycle free in it.
 
 For example, line B decides a qualifying 16-byte message's token in every even cycle and line A a
 token of a template that does not qualify in every odd cycle, both at full rate with the buffer
@@ -625,11 +633,37 @@ clear. If line A decides its last token of the datagram in cycle e, that token i
 instead of e+1, B's token takes e+6, and e+7 shows no token and starts a stretch, so the read takes
 e+7. With P the payload bytes of line A's frame still to come in the read's W, that is at most
 W + ceil(P/8) + 9. Had line A's next datagram followed with no gap, or a replay filled the free even
-cycles, the read would have waited longer.
+cycles, the read would have waited longer, and it gives up if no stretch ends by its limit.
 
 BOOK_READ and BOOK_CLEAR keep a rule of their own and raise no hold. They wait for a cycle with no
-token on either port and none in either array's pipeline, so a busy stream can delay them without
-bound.
+token on either port and none in either array's pipeline. A token shown in cycle t keeps its
+array's pipeline busy up to t+3, so a row access can take t+4 at the earliest.
+
+Wait limit
+""""""""""
+
+Let s be the first cycle in which a request is shown on ``host_req`` (valid set and not yet
+answered). An access that needs a host cycle of its own (INST_READ, the table read C of
+INST_COMMIT, BOOK_READ or BOOK_CLEAR) and has not taken it by s + HOST_WAIT_CYCLES - 1 (s+255)
+gives up. It answers with an error in s + HOST_WAIT_CYCLES (s+256) and changes nothing: no staging
+register, entry, mark, slot update, limit, row, read-back register or counter. An access taken in
+s+255 answers in the same way without waiting. The refresh R has no limit, because its commit has
+already answered.
+
+An access that gives up under the hold clears it in s+256. That cycle is kept when s+255 showed a
+token, and it is lost when it shows none, because nothing takes it. Such an access therefore loses
+at most one cycle too, and the book counts it in the stretch like any other loss.
+
+While a slot commit runs, the book takes no other request up to its answer or, when it has a
+refresh, up to R+2, the cycle of the refresh record. A request shown after the answer waits and is
+taken in R+3, with its limit counted from its own s. If it still waits in s+255, it answers with an
+error in s+256 and changes nothing, whatever it asked for.
+
+Every request on the book's host port is therefore answered by s+266 (HOST_WAIT_CYCLES + 10). An
+access that takes its cycle X <= s+255 answers in X+1 (BOOK_CLEAR), X+2 (INST_READ), X+3
+(INST_COMMIT without the SLOTS bit) or X+4 (BOOK_READ), and a slot commit in D+1 <= C+11 (see Slot
+commits and leg remaps), which sets the bound. Any other request answers in the cycle after it is
+taken.
 
 Host window
 ^^^^^^^^^^^
@@ -647,10 +681,12 @@ leaves the staging registers as they were.
 Instrument table reads (INST_READ, and INST_COMMIT's read of the old entry) and the refresh of a
 slot commit take a host cycle (see Host cycles). BOOK_READ and BOOK_CLEAR act on both arrays. They
 wait for a cycle with no price or size token on the ports and none in either array's pipeline, so
-they never meet a write in flight. A token that reads an instrument entry in the cycle of a commit
-sees the new entry, and a token that read it earlier uses the old one whole. The commands take the
-instrument in bits [9:0]. A number past the last instrument (only possible with fewer than 1,024
-instruments) answers with an error, as does any offset not listed.
+they never meet a write in flight. Each of these accesses gives up with an error and no effect
+when it finds no such cycle in time, and a slot commit answers before its refresh (see Host
+cycles). A token that reads an instrument entry in the cycle of a commit sees the new entry, and a
+token that read it earlier uses the old one whole. The commands take the instrument in bits [9:0].
+A number past the last instrument (only possible with fewer than 1,024 instruments) answers with an
+error, as does any offset not listed.
 
 BOOK_CLEAR answers in the cycle after the one it waited for, and the rows are emptied at the end of
 that answer cycle. A verdict shown in the cycle before the answer therefore still reaches the rows
