@@ -1,6 +1,8 @@
 // Host window of one pair lane: the staging registers, the parameter banks and their swap, the
 // pair commands and the status. Reads of a bank and commands wait for a cycle in which no message
-// reads the parameter RAM, because the datapath goes first.
+// reads the parameter RAM, because the datapath goes first. One that has found no such cycle by
+// s + HOST_WAIT_CYCLES - 1, s being the first cycle of its request, answers with an error and
+// changes nothing, so traffic cannot hold the port. Every other access is answered at once.
 module tbt_pair_lane_host
   import tbt_pkg::*;
   import tbt_pair_lane_pkg::*;
@@ -78,7 +80,11 @@ module tbt_pair_lane_host
     HOST_READ_DATA = 2'd2
   } host_state_e;
 
+  localparam int unsigned WAIT_W = $clog2(HOST_WAIT_CYCLES);
+
   host_state_e                  host_state;
+  logic            [WAIT_W-1:0] host_wait;
+  logic                         host_give_up;
   logic                         host_in_pair;
   logic                         host_in_lane;
   logic            [       3:0] host_index;
@@ -139,6 +145,11 @@ module tbt_pair_lane_host
   assign host_in_lane = host_block == COMMON_BLOCK;
   assign host_new = host_req.valid && !host_rsp.ready && (host_state == HOST_IDLE);
   assign host_param_read = (host_state == HOST_WAIT_PORT) && !msg_take;
+
+  // host_wait is k in cycle s + k. A message in s + HOST_WAIT_CYCLES - 1, the last cycle that could
+  // serve the access, makes it give up.
+  assign host_give_up = (host_state == HOST_WAIT_PORT) && msg_take
+      && (host_wait == WAIT_W'(HOST_WAIT_CYCLES - 1));
   assign host_lane_param_addr = PARAM_ADDR_W'({
     ROW_ADDR_W'(host_row), (host_state == HOST_IDLE) ? !row_active_bank : row_active_bank
   });
@@ -153,6 +164,7 @@ module tbt_pair_lane_host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_state      <= HOST_IDLE;
+      host_wait       <= '0;
       host_rsp        <= '0;
       host_held_cmd   <= HCMD_NONE;
       host_held_state <= PAIR_FLAT;
@@ -166,6 +178,7 @@ module tbt_pair_lane_host
             if (host_in_pair && ((!host_req.write && (host_index <= REG_LAST_PARAM))
                                  || (host_req.write && host_is_command))) begin
               host_state <= HOST_WAIT_PORT;
+              host_wait  <= WAIT_W'(1);
             end else begin
               host_rsp.ready <= 1'b1;
               if (host_in_lane) begin
@@ -199,8 +212,13 @@ module tbt_pair_lane_host
           end
         end
         HOST_WAIT_PORT: begin
+          host_wait <= host_wait + 1'b1;
           if (host_param_read) begin
             host_state <= HOST_READ_DATA;
+          end else if (host_give_up) begin
+            host_state     <= HOST_IDLE;
+            host_rsp.ready <= 1'b1;
+            host_rsp.error <= 1'b1;
           end
         end
         default: begin

@@ -575,6 +575,15 @@ timeout). The command acts on the pair at the end of the cycle in which the writ
 the decision of the next cycle sees it. A COMMIT writes the RAM in the cycle of the write, since
 only the host writes that RAM. Reads of WO registers return zero.
 
+Let s be the first cycle in which a request is on the lane's host port. Every access other than a
+parameter read or a PAIR_COMMAND write is answered in s + 1. A parameter read or command looks for
+a free cycle from s + 1 on and is answered two cycles after the one it finds. When messages take
+every cycle up to s + 255 (s + ``HOST_WAIT_CYCLES`` - 1), it gives up and is answered in s + 256
+with an error and read data 0. It then changes nothing, and a command does not reach the pair.
+Every request is therefore answered by s + 257 (s + ``HOST_WAIT_CYCLES`` + 1), whatever the
+traffic. For example, a command that finds its free cycle in s + 255 is answered in s + 257 and
+acts as usual.
+
 .. list-table:: Pair lane window (0x6)
    :header-rows: 1
    :widths: 10 22 8 12 48
@@ -923,8 +932,9 @@ Meetings on one resource
      - The message uses the bank that was active before the swap.
    * - COMMIT and a message on the same pair
      - They never meet: the commit writes the inactive bank.
-   * - Host read of a parameter and a message in cycle 8
-     - The message goes first and the read waits for a free cycle.
+   * - Host parameter read or PAIR_COMMAND write and a message in cycle 8
+     - The message goes first and the access waits for a free cycle, up to s + 255 (see Host
+       window).
    * - MIRROR_RESET and a message writing the row
      - The message wins and the row stays valid.
    * - Host command, risk result, halt, decision, verdict and scan on one pair
@@ -993,6 +1003,12 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
    * - tbt_pair_lane_host_window
      - Staging and bank read-back, the swap, error answers, and parity errors injected into the
        parameter and mirror RAM models (error answers, EVT_PARITY, no action, recovery).
+   * - tbt_pair_lane_host_wait
+     - A message in every cycle from s - 1 to s + 260: a parameter read, CONFIRM_FILL of an entry
+       and of an exit, REJECT, CLEAR_HALT and FORCE_STATE give up in s + 256 with an error, data 0,
+       and the pair's versions, status, events and actions unchanged. With s + 255 left free each is
+       answered in s + 257 and acts. Afterwards a quiet read is answered in s + 3 and the pair
+       enters and fills as usual.
    * - tbt_pair_lane_random_traffic
      - Random messages, epochs and verdicts (one in ten bad), risk results, host commands, halts,
        stale channels and event backpressure. Every action must come from the message 13 cycles

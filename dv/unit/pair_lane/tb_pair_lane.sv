@@ -102,14 +102,21 @@ module tb_pair_lane;
     $error("mismatch at cycle %0d: %s", tick, what);
   endfunction
 
-  // Host port
+  // Host port. The request is first shown in cycle host_start_tick and answered in
+  // host_answer_tick.
+  int unsigned host_start_tick;
+  int unsigned host_answer_tick;
+
   task automatic host_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                              output logic [31:0] rdata, output logic error);
     host_req.valid = 1'b1;
     host_req.write = write;
     host_req.addr  = addr;
     host_req.wdata = wdata;
+
+    host_start_tick = tick;
     do @(negedge clk); while (!host_rsp.ready);
+    host_answer_tick = tick;
     rdata = host_rsp.rdata;
     error = host_rsp.error;
     @(posedge clk);
@@ -2946,6 +2953,150 @@ module tb_pair_lane;
     $display("PASS absent: %0d actions, %0d events", action_log.size(), event_log.size());
   endtask
 
+  // A parameter read or pair command that meets a message in every cycle from s + 1 to
+  // s + HOST_WAIT_CYCLES - 1 answers in s + HOST_WAIT_CYCLES with an error and changes nothing. A
+  // free cycle in s + HOST_WAIT_CYCLES - 1 still serves it, answered two cycles later. Messages of
+  // another row fill every cycle from flood_from to flood_to, except flood_hole.
+  localparam int FLOOD_ROW = ROW + 1;
+
+  logic        flood_on;
+  int unsigned flood_from;
+  int unsigned flood_to;
+  int unsigned flood_hole;
+
+  always @(negedge clk) begin
+    if (flood_on) begin
+      book_lane_msg = '0;
+      if (tick >= flood_from && tick <= flood_to && tick != flood_hole) begin
+        book_lane_msg.valid         = 1'b1;
+        book_lane_msg.epoch         = base_epoch;
+        book_lane_msg.stamp         = 16'(tick);
+        book_lane_msg.instrument    = INST_W'(FLOOD_ROW * 2);
+        book_lane_msg.slot.valid    = 1'b1;
+        book_lane_msg.slot.row      = ROW_W'(FLOOD_ROW);
+        book_lane_msg.slot.leg      = LEG_A;
+        book_lane_msg.top.bid_price = BASE + 32'(tick % 7);
+        book_lane_msg.top.ask_price = BASE + 32'(tick % 7) + 2;
+        book_lane_msg.committed     = book_lane_msg.top;
+      end
+    end
+  end
+
+  // One access under the flood, which starts a cycle before the request. With last_free set the
+  // cycle s + HOST_WAIT_CYCLES - 1 is left free.
+  task automatic flooded_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                input logic last_free, output logic [31:0] rdata,
+                                output logic error, input string where);
+    int unsigned due;
+    flood_from = tick - 1;
+    flood_to   = tick + HOST_WAIT_CYCLES + 4;
+    flood_hole = last_free ? tick + HOST_WAIT_CYCLES - 1 : 0;
+    flood_on   = 1'b1;
+    host_access(write, addr, wdata, rdata, error);
+    due = host_start_tick + HOST_WAIT_CYCLES + (last_free ? 1 : 0);
+    if (host_answer_tick != due) begin
+      fail($sformatf(
+           "%s: answered in s + %0d, expected s + %0d",
+           where,
+           host_answer_tick - host_start_tick,
+           due - host_start_tick
+           ));
+    end
+    if (error != !last_free) fail($sformatf("%s: error %b", where, error));
+    while (tick <= flood_to + 1) @(negedge clk);
+    flood_on = 1'b0;
+    book_lane_msg = '0;
+    repeat (LAT_LANE + 3) @(negedge clk);
+  endtask
+
+  // Gives up on a command and leaves the pair as it was, then serves it in the last free cycle
+  task automatic command_gives_up(input tbt_host_cmd_e cmd, input tbt_pair_state_e state,
+                                  input tbt_pair_state_e held, input tbt_pair_state_e served,
+                                  input string where);
+    tbt_pair_lane_pkg::tbt_lane_versions_t        versions;
+    logic                                  [31:0] status_before;
+    logic                                  [31:0] status;
+    logic                                  [31:0] rdata;
+    logic                                         error;
+    int                                           events_before;
+    int                                           actions_before;
+
+    expect_state(ROW, held, {where, ", before"});
+    read_status(ROW, status_before);
+    versions       = dut.u_fsm.pair_ver[ROW];
+    events_before  = event_log.size();
+    actions_before = action_log.size();
+    flooded_access(1'b1, pair_reg(ROW, REG_COMMAND), {25'd0, state, 1'b0, cmd}, 1'b0, rdata, error,
+                   {where, ", flooded"});
+    if (rdata !== '0) fail($sformatf("%s: read data %h on the give-up", where, rdata));
+    if (dut.u_fsm.pair_ver[ROW] !== versions) fail({where, ": versions changed on the give-up"});
+    read_status(ROW, status);
+    if (status !== status_before) begin
+      fail($sformatf("%s: status %h after the give-up, %h before", where, status, status_before));
+    end
+    if (event_log.size() != events_before) fail({where, ": event on the give-up"});
+    if (action_log.size() != actions_before) fail({where, ": action on the give-up"});
+
+    flooded_access(1'b1, pair_reg(ROW, REG_COMMAND), {25'd0, state, 1'b0, cmd}, 1'b1, rdata, error,
+                   {where, ", free in the last cycle"});
+    expect_state(ROW, served, {where, ", served"});
+  endtask
+
+  task automatic run_host_wait();
+    params_t        p;
+    logic    [31:0] rdata;
+    logic    [31:0] status;
+    logic           error;
+    int             events_before;
+
+    p = fsm_params(MODE_BOTH_LEGS);
+    p.cooldown = 32'd100_000;
+    p.timeout  = 32'd100_000;
+    pair_setup(ROW, p);
+    closed_epoch_setup();
+
+    // Parameter read
+    events_before = event_log.size();
+    flooded_access(1'b0, pair_reg(ROW, 4'd0), '0, 1'b0, rdata, error, "PAIR_BETA");
+    if (rdata !== '0) fail($sformatf("PAIR_BETA: read data %h on the give-up", rdata));
+    flooded_access(1'b0, pair_reg(ROW, 4'd0), '0, 1'b1, rdata, error, "PAIR_BETA");
+    if (rdata !== p.beta) fail($sformatf("PAIR_BETA: read %h in the last free cycle", rdata));
+    flooded_access(1'b0, pair_reg(ROW, 4'd11), '0, 1'b1, rdata, error, "PAIR_TIMEOUT");
+    if (rdata !== p.timeout) fail($sformatf("PAIR_TIMEOUT: read %h in the last free cycle", rdata));
+    if (event_log.size() != events_before) fail("event from the flood");
+
+    // Each command kind, from a state that it would change
+    command(ROW, HCMD_FORCE_STATE, PAIR_SHORT);
+    command(ROW, HCMD_FORCE_STATE, PAIR_ENTRY_PENDING);
+    command_gives_up(HCMD_CONFIRM_FILL, PAIR_FLAT, PAIR_ENTRY_PENDING, PAIR_SHORT, "CONFIRM_FILL");
+    command(ROW, HCMD_FORCE_STATE, PAIR_ENTRY_PENDING);
+    command_gives_up(HCMD_REJECT, PAIR_FLAT, PAIR_ENTRY_PENDING, PAIR_FLAT, "REJECT");
+    command(ROW, HCMD_FORCE_STATE, PAIR_LONG);
+    command(ROW, HCMD_FORCE_STATE, PAIR_EXIT_PENDING);
+    command_gives_up(HCMD_CONFIRM_FILL, PAIR_FLAT, PAIR_EXIT_PENDING, PAIR_FLAT,
+                     "CONFIRM_FILL of an exit");
+    command(ROW, HCMD_FORCE_STATE, PAIR_HALTED);
+    command_gives_up(HCMD_CLEAR_HALT, PAIR_FLAT, PAIR_HALTED, PAIR_FLAT, "CLEAR_HALT");
+    command_gives_up(HCMD_FORCE_STATE, PAIR_EXIT_PENDING, PAIR_FLAT, PAIR_EXIT_PENDING,
+                     "FORCE_STATE");
+    command_gives_up(HCMD_FORCE_STATE, PAIR_HALTED, PAIR_EXIT_PENDING, PAIR_HALTED,
+                     "FORCE_STATE HALTED");
+
+    // The lane goes on: a read and a command without traffic, then an entry and its fill
+    host_read(pair_reg(ROW, 4'd12), rdata);
+    if (rdata !== {22'd0, p.select_b, 2'd0, p.select_a, 2'd0, p.mode}) fail("PAIR_CONFIG after");
+    if (host_answer_tick != host_start_tick + 3) fail("quiet read not answered in s + 3");
+    command(ROW, HCMD_CLEAR_HALT, PAIR_FLAT);
+    expect_state(ROW, PAIR_FLAT, "cleared after the give-ups");
+    arm_and_enter(1, ACT_ENTER_SHORT, 1'b1, "entry after the give-ups");
+    expect_state(ROW, PAIR_ENTRY_PENDING, "entry after the give-ups");
+    command(ROW, HCMD_CONFIRM_FILL, PAIR_FLAT);
+    expect_state(ROW, PAIR_SHORT, "fill after the give-ups");
+    read_status(ROW, status);
+    if (status[23:16] != 8'd0) fail("parity errors counted");
+    $display("PASS host_wait: %0d actions, %0d events", action_log.size(), event_log.size());
+  endtask
+
   // Reset between tests, with a host access right behind it
   task automatic reset_lane();
     rst_n = 1'b0;
@@ -2976,6 +3127,7 @@ module tb_pair_lane;
     queue_follow        = 1'b0;
     queue_hold          = '{1, 1};
     command_tick        = 0;
+    flood_on            = 1'b0;
     parity_pulses       = 0;
     drops_allowed       = 1'b0;
     base_epoch          = '0;
@@ -3015,10 +3167,11 @@ module tb_pair_lane;
     if (test_name == "gap") run_gap();
     if (test_name == "remap_hold") run_remap_hold();
     if (test_name == "absent") run_absent();
+    if (test_name == "host_wait") run_host_wait();
     if (!(test_name inside {"math", "all", "fsm", "precheck", "random", "host", "queue_confirm",
                             "queue_kill", "verdict", "deadline", "queue_credit", "remap", "inject",
                             "collar", "live_s12", "live_s15", "live_versions", "live_early", "live_random",
-                            "gap", "remap_hold", "absent"})) begin
+                            "gap", "remap_hold", "absent", "host_wait"})) begin
       fail($sformatf("unknown test %s", test_name));
     end
 
