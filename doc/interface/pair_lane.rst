@@ -1103,19 +1103,19 @@ integers and fractions and writes ``dv/tests/cases/pair_lane_math.txt``.
        a verdict or was given out after the message. At the end no version and no mirror flag is
        left.
 
-The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of the
-position read, one action in flight per pair (no second action in the three cycles after an action
-unless a bad verdict has removed the first, and no action while ``ord_all_queue`` holds an order of
-the pair), no action from a refresh record or from a decision in the cycle after a remap of the
-pair's row, no action or arming from a message whose leg had a zero selected side in cycle 10, at
-most two ids in an action's mask, versions nested (at most two, none with an empty mask, the older
-mask strictly inside the newer), verdict masks that share no bit, and the host and event
-handshakes. It also asserts that every update writing a cooldown deadline leaves its
-version disarmed, which the cooldown compare taken one cycle early relies on, that the gap bits of
-``arb_all_chan_status`` are known in every cycle, that no decision acts on a pair whose leg's
-channel showed a gap in the cycle before, and that the status register the decision uses holds the
-stale and gap bits of exactly the cycle before, so that a one-cycle gap holds back the decisions of
-one cycle.
+The bound checker ``tbt_pair_lane_chk`` asserts the 13-cycle budget of every action, the cycle of
+the position read, one action in flight per pair (no second action in the three cycles after an
+action unless a bad verdict has removed the first, and no action while ``ord_all_queue`` holds an
+order of the pair), no action from a refresh record or from a decision in the cycle after a remap of
+the pair's row, no action or arming from a message whose leg had a zero selected side in cycle 10,
+at most two ids in an action's mask, versions nested (at most two, none with an empty mask, the
+older mask strictly inside the newer), verdict masks that share no bit, the host and event
+handshakes, and an answer to every host request by s + 257. It also asserts that every update
+writing a cooldown deadline leaves its version disarmed, which the cooldown compare taken one cycle
+early relies on, that the gap bits of ``arb_all_chan_status`` are known in every cycle, that no
+decision acts on a pair whose leg's channel showed a gap in the cycle before, and that the status
+register the decision uses holds the stale and gap bits of exactly the cycle before, so that a
+one-cycle gap holds back the decisions of one cycle.
 
 In every test the testbench also checks that the cooldown compare taken one cycle early equals the
 compare of the version the decision reads, whenever that version is armed and has a deadline

@@ -63,6 +63,24 @@ module tbt_pair_lane_chk
   host_answer_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |=> !host_rsp.ready);
 
+  // Host port: a request first shown in cycle s is answered by s + HOST_WAIT_CYCLES + 1, whatever
+  // the traffic
+  logic [$clog2(HOST_WAIT_CYCLES + 2)-1:0] host_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_age <= '0;
+    end else if (host_req.valid && !host_rsp.ready) begin
+      host_age <= host_age + 1'b1;
+    end else begin
+      host_age <= '0;
+    end
+  end
+
+  host_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.valid && !host_rsp.ready |-> 32'(host_age) <= HOST_WAIT_CYCLES);
+
   // Event port holds its record until taken
   event_held :
   assert property (@(posedge clk) disable iff (!rst_n)
