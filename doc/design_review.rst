@@ -162,9 +162,10 @@ test does not exist yet says so.
        mirror, limits and prices, and an entry passes that breaks the new instrument's limit.
      - high
      - A slots commit in the book marks each moved leg in its lane, sends the slots to the risk gate,
-       waits for its position mirrors to reload in order with order updates, fans out the limits and
-       sends a refresh of the leg's prices before the host's write answers. The lane holds a pair
-       while either leg is marked. The host writes the slots once.
+       waits for its position mirrors to reload in order with order updates, fans out the limits,
+       answers the host's write and then sends a refresh of the leg's prices before it takes the
+       next request. The lane holds a pair while either leg is marked. The host writes the slots
+       once.
      - ``tbt_book_remap_directed``, ``tbt_book_remap_random``, ``tbt_book_remap_reset``,
        ``tbt_pair_lane_remap``, ``tbt_risk_slot_commit_race``,
        ``top_risk_remap`` (a leg moved while both lines are loaded)

@@ -382,9 +382,9 @@ changes nothing.
 
 In the lane window, offsets below ``0x4000`` belong to pair ``offset[13:6]``, which the control unit
 sends to lane ``offset[7:6]``. A write at ``0x4000`` or above goes to all lanes in the same cycle,
-and the access ends when the last lane has answered, so its bound is that of the slowest lane. It
-answers SLVERR when any lane does, and the lanes that answered without an error keep the write. A
-read there is answered by lane 0.
+and the access ends when the last lane has answered. No lane waits for its datapath on these
+registers, so every lane answers in the cycle after the request and none gives up. A read there is
+answered by lane 0.
 
 Events
 ------

@@ -255,7 +255,9 @@ be shown in cycle 7. With ``book_ext_hold`` set in cycles 6 and 7, cycle 6 shows
 cycle 7 is kept. Cycle 7 shows nothing and is the host's, line B's token is shown in cycle 8 as
 before, and line A's token takes cycle 9. Cycle 8 is not kept, because cycle 7 showed no token, so
 line A's token would have taken cycle 8 had line B not decided one in cycle 7. A host access
-therefore costs the waiting tokens one cycle at most, the one it takes.
+therefore costs the waiting tokens one cycle at most, the one it takes. An access that gives up
+under the hold (book section, Host cycles) takes none, and the cycle it may cost is the kept cycle
+after its last one with the hold set.
 
 A free cycle is lost only when a token chosen for the merge register is dropped by a verdict in the
 cycle it is chosen. The cycle then shows nothing.
@@ -299,8 +301,9 @@ A hold that lasts many cycles takes nothing from the waiting tokens by itself, b
 cycle that a live token takes would have gone to that token anyway. A long hold also needs both
 live queues to be empty, because a live context with a token waiting has no live token, and one
 live context alone shows a live token at most every other cycle, so the host gets its cycle within
-two cycles. A host access therefore costs the waiting tokens at most one cycle, the one it takes,
-and only when the cycle before it showed a token. The cycle after the host's is not kept, because
+two cycles. A host access therefore costs the waiting tokens at most one cycle, the one it takes
+(or, when it gives up, the kept cycle after its hold), and only when the cycle before it showed a
+token. The cycle after the host's is not kept, because
 the host's shows no token.
 
 The book keeps the limit with a budget of two lost cycles per stretch (book section, Host cycles).

@@ -289,9 +289,18 @@ later. When the gate has answered every earlier risk window write by cycle ``a``
 the last /S/ word of a new order is on ``ord_txd`` no later than ``a+4``. Otherwise it is no later
 than ``r+4``, with ``r`` the cycle in which the gate answers the write taken just before the kill.
 The gate answers a write to CONTROL or HEARTBEAT in the cycle after its request, so a kill taken in
-the cycle after a HEARTBEAT write that found the port idle gives ``r = a+1`` and a bound of
-``a+5``. After a lapse the bound is ``a+W+5``, with ``a`` the handshake cycle of the last HEARTBEAT
-write and ``w = a+1``.
+the cycle after a HEARTBEAT write that was taken beside a held access while the gate's port was idle
+gives ``r = a+1`` and a bound of ``a+5``. After a lapse the bound is ``a+W+5``, with ``a`` the
+handshake cycle of the last HEARTBEAT write and ``w = a+1``.
+
+Counted from the cycle ``o`` in which the kill is offered (``awvalid`` and ``wvalid`` high), the
+last /S/ word of a new order is on ``ord_txd`` no later than ``o + B + 3``, whatever the feeds carry
+and whatever access is pending. B = 266 is the longest answer bound of any window, the book's (book
+section, Host cycles). The control unit takes the kill by ``o + B - 1`` (control unit section), and
+the four risk window writes that may wait ahead of it have long been answered by then, so ``w`` is
+at most ``o + B``. A master that waits for each write's response can offer the kill only once the
+write before it has been answered, at most B cycles after that write's first cycle on its unit's
+port.
 The order already on the wire finishes. The push and ``risk_ord_kill`` cycles
 are measured in the unit testbench (``tbt_risk_stop_bound``), and the cycle of ``w`` in the control
 unit's (``tbt_ctrl_risk_beside`` and ``tbt_ctrl_risk_queue``). The two cycles from a start to /S/
