@@ -103,21 +103,29 @@ Weaknesses found by reasoning
 - A bucket's level counts the tokens that queued orders have promised, so a bucket at its depth
   with orders queued does not refill until they are sent. Bucket levels and refill counters carry
   no parity, only the pair table rows and the global settings do.
-- The book's table reads and slot refreshes under the hold wait only for live tokens, but a run of
-  them can last up to the end of the live frame that ends first, ceil(P/8) + 5 cycles for P payload
-  bytes still to come (190 cycles for frames of MAX_FRAME_LEN's reset value). An oversize frame is
-  delivered up to its verdict, so it can make the wait longer. A table read that finds the
-  stretch's two lost cycles spent (after a slot commit, say) waits for the extractor's queues to
-  empty, which traffic that keeps every cycle busy, such as a full-rate replay, can delay without
-  bound. BOOK_READ and BOOK_CLEAR raise no hold and wait for an empty port and pipeline, so a busy
-  stream can delay them without bound. A pair lane's parameter read or pair command waits for a
-  cycle in which the lane takes no message, which a busy stream can also delay without bound. A
-  kill or heartbeat write does not wait for any of these, because the control unit takes a risk
-  window write beside the held access.
-- The control unit takes up to four risk window writes beside a held access. With four of them
-  waiting for their responses, as behind a held write or while the master holds ``bready`` low, a
-  fifth (a kill, say) waits until the first of them has had its response, so a BOOK_READ that
-  waits on a busy stream can again hold it without bound.
+- The book answers every host request within 266 cycles of its first cycle on the port
+  (HOST_WAIT_CYCLES + 10), but an access that finds no datapath cycle in 256 cycles answers SLVERR
+  and changes nothing, and the host must try it again. Under dense traffic on both lines (a
+  qualifying 16-byte message every 16 bytes on each, the frame gaps apart) BOOK_READ and
+  BOOK_CLEAR never find an empty port and pipeline and may give up every time. A table read or
+  commit that finds the stretch's two lost cycles spent may give up in the same way while traffic
+  such as a full-rate replay keeps every cycle busy. A table read under the hold waits up to the
+  end of the live frame that ends first, ceil(P/8) + 5 cycles for P payload bytes still to come
+  (190 cycles for frames of MAX_FRAME_LEN's reset value), so an oversize frame delivered up to its
+  verdict can make it give up too. A slot commit's refresh keeps that wait with no limit after the
+  commit has answered, and book requests shown meanwhile give up when it lasts past theirs. A
+  request that the book takes only in its last allowed cycle, after waiting behind a refresh, gives
+  up without trying for its cycle.
+- A pair lane's parameter read or PAIR_COMMAND write gives up when messages take every cycle up to
+  ``s+255`` (s being the first cycle of its request), answers SLVERR and changes nothing. Under
+  traffic that fills every cycle of a lane for that long, such an access fails each time and the
+  host must retry, so a fill cannot be confirmed and a halt cannot be cleared until the traffic
+  leaves a gap, and a pending timeout may halt the pair meanwhile. The host cannot tell this SLVERR
+  from that of a parameter bank with bad parity, except by retrying or reading PAIR_STATUS.
+- With four risk window writes waiting for their responses behind a held write, a fifth (a kill,
+  say) is taken only after the held write's response and the first of theirs, up to
+  ``max(B, R) - 1`` cycles after it is offered (control unit section). While the master holds
+  ``bready`` low it is not taken at all.
 - A risk window write that follows another one closely waits on the risk gate's host port, which
   answers a register write in the cycle after its request and takes the next request one cycle
   later. A kill taken in the cycle after a HEARTBEAT write thus reaches the gate in ``a+2``, and
@@ -157,8 +165,9 @@ Weaknesses found by reasoning
   must not enable channel entries at or above NUM_CHANNELS.
 - TIME_ERR_STALE can count a marking a few cycles late, because the line arbiter reports
   simultaneous stale markings one a cycle.
-- A host write to ``snd_nxt`` that meets an order's commit in the same cycle is dropped by the
-  order builder, and no test or proof covers that case.
+- A host write to SND_NXT that meets an order's commit of that session, or a write of IP_ID or
+  ORDER_ID that meets an order start, is answered one cycle later and lands then, but no test or
+  proof covers that case.
 - Lint is run at the default sizes and at the proof sizes (4 instruments, 2 pairs, 2 sessions,
   2 replay frames), where every shipped build is clean. At two lanes or two channels the top gives
   width warnings on ports of the lanes, the risk gate and time and statistics, which take their
@@ -197,8 +206,9 @@ Verification gaps
   ``top_bound_kill_heartbeat`` checks a+4 too, one cycle stricter than the a+5 that the risk gate
   section gives for a kill right after a HEARTBEAT write.
 - ``top_bound_kill_inst_read`` does not spend the book's hold budget, because every token of its
-  stream is live, so its INST_READ is answered within the budget. The unbounded wait of a table
-  read after a spent budget is known by reasoning only.
+  stream is live, so its INST_READ is answered within the budget. A table read that gives up
+  after a spent budget is tested by the book's unit tests only (``tbt_book_give_up_table``,
+  ``tbt_book_give_up_budget``).
 - The line arbiter's delivery proofs assume that a good verdict never comes before its frame's
   landing, and the unit tests simulate a verdict one cycle before the ``sof`` beat only in its bad
   form, because their 4-byte sequence field cannot end in the end word of a frame that short.
