@@ -236,6 +236,7 @@ def register_writes(run_dir):
 
 
 RISK_CONTROL = 0x70000
+RESPONSE_NAMES = {0: "OKAY", 2: "SLVERR"}
 RISK_HEARTBEAT = 0x7000C
 RISK_WINDOW_OFFSET = {"control": RISK_CONTROL & 0xFFFF, "heartbeat": RISK_HEARTBEAT & 0xFFFF}
 
@@ -342,14 +343,15 @@ def stop_bound(report, run_dir, case, frames, landings, start_log):
 
 
 def register_answers(run_dir):
-    """(cycle of the response, address, value) of every write answered, and the number of
-    accesses that reset cut, in log order."""
+    """(cycle of the response, address, value, response) of every write answered, and the number
+    of accesses that reset cut, in log order."""
     answers = []
     cut = 0
     for line in (run_dir / "axil_log.txt").read_text().splitlines():
         fields = line.split()
         if len(fields) == 5 and fields[1] == "W":
-            answers.append((int(fields[0]) - 1, int(fields[2], 16), int(fields[3], 16)))
+            answers.append((int(fields[0]) - 1, int(fields[2], 16), int(fields[3], 16),
+                            int(fields[4])))
         elif len(fields) == 3 and fields[1] == "A":
             cut += 1
     return answers, cut
@@ -371,7 +373,7 @@ def port_kill_bound(report, run_dir, case, frames, landings):
         handshakes.append((int(cycle), int(address, 16), int(value, 16)))
     answers, cut = register_answers(run_dir)
     taken = [(address, value) for _, address, value in handshakes]
-    answered = [(address, value) for _, address, value in answers]
+    answered = [(address, value) for _, address, value, _ in answers]
     report.check(cut == 0 and taken == answered,
                  f"every write answered once in the order of its handshake ({len(taken)} taken, "
                  f"{len(answered)} answered, {cut} cut)")
@@ -392,12 +394,21 @@ def port_kill_bound(report, run_dir, case, frames, landings):
             if report.check(index and index[0] < len(answers),
                             f"{held['name']} of cycle {held['cycle']} taken and answered"):
                 first = handshakes[index[0]][0]
-                answer = answers[index[0]][0]
-                print(f"MEASURED {held['name']} taken on the port in {first} and answered in "
-                      f"{answer}, kill taken in a = {a}")
+                answer, response = answers[index[0]][0], answers[index[0]][3]
+                print(f"MEASURED {held['name']} taken on the port in {first} and answered "
+                      f"{RESPONSE_NAMES.get(response, response)} in {answer} "
+                      f"({answer - first:+d}), kill taken in a = {a}")
                 if held["waits"]:
                     report.check(answer > a, f"kill taken on the port in {a} while "
                                  f"{held['name']} was unanswered (answered in {answer})")
+                if "response" in held:
+                    report.check(RESPONSE_NAMES.get(response) == held["response"],
+                                 f"{held['name']} answers {held['response']} (seen "
+                                 f"{RESPONSE_NAMES.get(response, response)})")
+                if "answered_after" in held:
+                    report.check(answer - first == held["answered_after"],
+                                 f"{held['name']} answered {held['answered_after']} cycles "
+                                 f"after its handshake (seen {answer - first})")
         release = landings.get(("control", kill["release"]))
         late = [s for s in starts if s > a + kill["bound"]
                 and (release is None or s <= release)]

@@ -41,6 +41,13 @@ FILLERS = {0: range(300, 308), 1: range(400, 408)}
 QUIET_INSTRUMENT = 250
 # Book accesses that wait for a cycle free of feed tokens, so a busy stream holds them
 HELD_BY_FEED = ("BOOK_READ", "BOOK_CLEAR")
+# Such an access, on the book's port from the cycle after its handshake, gives up after
+# HOST_WAIT_CYCLES and answers SLVERR, and the response is shown in the cycle after that
+HOST_WAIT_CYCLES = 256
+GIVE_UP_RESPONSE = HOST_WAIT_CYCLES + 2
+# A token keeps its array's pipeline busy for three cycles after it is shown
+BOOK_PIPELINE = 3
+PIPELINE_MARGIN = 20
 PAIR_LEVEL_PARITY = 1 << 16
 
 
@@ -156,10 +163,11 @@ def stream_config():
     return config
 
 
-def busy_lines(case, start):
+def busy_lines(case, start, quiet_quote=None):
     """Line A carries channel 0 and line B channel 1, back to back, B half a frame behind, so
     that a price token is decided every two cycles on one line or the other. Every second
-    datagram of line A from the third on moves the mid of one pair's leg A by a tick."""
+    datagram of line A from the third on moves the mid of one pair's leg A by a tick, and
+    `quiet_quote`, when given, takes the first message of line A's first datagram."""
     streams = {0: flow_cases.Stream(case, start, 0), 1: None}
     seqs = {0: 1001, 1: 1000}
     triggers = {}
@@ -170,6 +178,8 @@ def busy_lines(case, start):
             fillers = FILLERS[channel]
             quotes = [short_quote(fillers[(index + k) % len(fillers)], 5000 + k, 5100 + k, k + 1)
                       for k in range(STREAM_MESSAGES)]
+            if line == 0 and index == 0 and quiet_quote is not None:
+                quotes[0] = quiet_quote
             if line == 0 and index >= 2 and index % 2 == 0 and pair < STREAM_PAIRS:
                 quotes[STREAM_MESSAGES // 2] = short_quote(leg_a(pair), BID_A + STEP,
                                                            ASK_A + STEP, 50)
@@ -192,14 +202,15 @@ def busy_lines(case, start):
 
 class OfferingHost(Host):
     """Host lines that may include writes offered without waiting for the answers before them.
-    These are N lines of the register script, one cycle apart, and they skip the usual spacing."""
+    These are N lines of the register script, or M lines when the post-check judges the answer,
+    one cycle apart, and they skip the usual spacing."""
 
     def __init__(self, case):
         super().__init__(case)
         self.offered = []
 
-    def offer(self, cycle, name, word, **action):
-        self.offered.append((cycle, name, word))
+    def offer(self, cycle, name, word, judged=False, **action):
+        self.offered.append((cycle, "M" if judged else "N", name, word))
         if action:
             self.case.config["timeline"].append(dict(action, cycle=cycle))
         return cycle + 1
@@ -208,33 +219,40 @@ class OfferingHost(Host):
         first = len(self.case.script)
         super().emit(model)
         prog = regprog.Programmer(self.case)
-        for cycle, name, word in sorted(self.offered, reverse=True):
+        for cycle, code, name, word in sorted(self.offered, reverse=True):
             after = [i for i in range(first, len(self.case.script))
                      if self.case.script[i][1] > cycle]
             at = after[0] if after else len(self.case.script)
-            self.case.script.insert(at, ("N", cycle, prog.address(name), word & 0xFFFFFFFF, 0, 0))
+            self.case.script.insert(at, (code, cycle, prog.address(name), word & 0xFFFFFFFF, 0, 0))
 
 
 def kill_case(name, accesses):
     """Host writes that the book or the risk gate may hold, offered while both lines are busy,
     and right behind them the kill, each without waiting for the answers before it. No order may
     start later than KILL_PORT_BOUND cycles after the kill write's handshake on the register port,
-    and every write is answered once, in order."""
+    and every write is answered once, in order. A BOOK_READ or BOOK_CLEAR finds no cycle free of
+    tokens in the stream, so it gives up and answers SLVERR exactly GIVE_UP_RESPONSE cycles after
+    its handshake and changes nothing. BOOK_READ leaves the read-back registers at their reset
+    values, and BOOK_CLEAR leaves the quiet instrument's row with the one quote it had before."""
     config = stream_config()
     case = scenario.Scenario(name, GENERATOR, config)
     host = OfferingHost(case)
     start = risk_cases.TRAFFIC_START
     gen_cases.book_for(case, 1000, start, range(STREAM_PAIRS))
     stream_start = start + 400
-    end = busy_lines(case, stream_start)
-    issued = stream_start + 600
     held_register, _ = accesses[0]
+    gives_up = held_register in HELD_BY_FEED
+    quiet = short_quote(QUIET_INSTRUMENT, 7000, 7100, 9) if held_register == "BOOK_CLEAR" else None
+    end = busy_lines(case, stream_start, quiet)
+    issued = stream_start + 600
     held = {"cycle": issued, "address": regprog.Programmer(case).address(held_register),
-            "name": held_register, "waits": held_register in HELD_BY_FEED}
+            "name": held_register, "waits": gives_up}
+    if gives_up:
+        held.update(response="SLVERR", answered_after=GIVE_UP_RESPONSE)
     cycle = issued
-    for register, value in accesses:
+    for index, (register, value) in enumerate(accesses):
         action = {"op": "heartbeat"} if register == "HEARTBEAT" else {}
-        cycle = host.offer(cycle, register, value, **action)
+        cycle = host.offer(cycle, register, value, judged=index == 0 and gives_up, **action)
     kill = cycle
     host.offer(kill, "CONTROL", risk.CONTROL_KILL, op="control", value=risk.CONTROL_KILL)
     release = end + 400
@@ -244,7 +262,25 @@ def kill_case(name, accesses):
                                   "bound": KILL_PORT_BOUND, "held": held}]
     cycle = host.risk_status(release + 100)
     cycle = host.counts(cycle)
-    return risk_cases.finish(case, host, cycle + 100)
+    if held_register == "BOOK_READ":
+        for register in ("BOOK_FLAGS", "BOOK_BID_PRICE", "BOOK_ASK_PRICE", "BOOK_BID_SIZE"):
+            cycle = host.read(cycle, register, 0)
+    case = risk_cases.finish(case, host, cycle + 100)
+    model = risk.model(case)
+    if gives_up:
+        # Every cycle of the wait, with a margin for the port's latency, has a token shown in it
+        # or in one of the three before it, so the row access never finds its cycle
+        shown = {t.shown for t in model.tokens}
+        free = [c for c in range(issued - PIPELINE_MARGIN, issued + HOST_WAIT_CYCLES
+                                 + PIPELINE_MARGIN)
+                if not shown & set(range(c - BOOK_PIPELINE, c + 1))]
+        assert not free, f"{name}: the held access can take cycle {free[0]}"
+    if quiet is not None:
+        book = model.market.committed["book"]
+        top = book[QUIET_INSTRUMENT]
+        assert (top.bid, top.ask, top.bid_size, top.ask_size) == (7000, 7100, 9, 9), top
+        flow_cases.read_book(regprog.Programmer(case), [QUIET_INSTRUMENT], book, 0)
+    return case
 
 
 def case_bound_kill_book_read():
