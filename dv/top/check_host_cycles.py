@@ -10,11 +10,13 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
 import check_run  # noqa: E402
-from tbt_model import engine, risk, scenario  # noqa: E402
+from tbt_model import risk, scenario  # noqa: E402
 
-# Host cycles of each kind of access, and the most one of them waits past W under the hold while
-# only one live context shows live tokens, which never come in two cycles in a row
-HOST_CYCLES = {"read": 1, "commit": 1, "commit_refresh": 2}
+# Host cycles that each kind of access takes before it answers, and the most one of them waits
+# past W under the hold while only one live context shows live tokens, which never come in two
+# cycles in a row. A slot commit answers in D+1 and its refresh follows the answer, so only the
+# old-entry read moves the answer.
+HOST_CYCLES = {"read": 1, "commit": 1, "commit_refresh": 1}
 WAIT_PER_HOST_CYCLE = 2
 # A beat shown in cycle 3 of the main path is taken by the extractor
 BEAT_TAKEN = 3
@@ -36,27 +38,16 @@ def book_bound(wait_from, frames):
     return -(-min(held) // BOUND_BEATS) + BOUND_SLACK
 
 
-def general_bound(kind, wait_from, frames):
-    """The book's bound on the whole extra wait of an access, both host cycles of a refresh."""
-    first = book_bound(wait_from, frames)
-    if kind != "commit_refresh":
-        return first
-    refresh_from = wait_from + engine.REFRESH_WAIT
-    return first + max(book_bound(w, frames) for w in range(refresh_from, refresh_from + first + 1))
-
-
 def host_waits(model, accesses, latency):
     """Cycles by which each access answers later than on an idle port, by the model's host
-    cycles for a register port latency of `latency`."""
+    cycles for a register port latency of `latency`. The model still places every refresh,
+    because its hold moves the tokens that later accesses wait for."""
     ordered = sorted(accesses, key=lambda a: a["issued"])
     requests = [(a["issued"] + latency, a["kind"]) for a in ordered]
     waits = {}
-    for access, (wait_from, _), (table, refresh) in zip(ordered, requests,
-                                                       model.host_accesses(requests)):
-        if refresh is None:
-            waits[access["name"]] = table - wait_from
-        else:
-            waits[access["name"]] = refresh - (wait_from + engine.REFRESH_WAIT)
+    for access, (wait_from, _), (table, _) in zip(ordered, requests,
+                                                 model.host_accesses(requests)):
+        waits[access["name"]] = table - wait_from
     return waits
 
 
@@ -103,7 +94,7 @@ def check_accesses(report, run_dir, case):
         waits = sorted({predicted[latency][access["name"]] for latency in (fits or latencies)})
         print(f"MEASURED {access['name']}: answered {delays[access['name']]} cycles after its "
               f"scripted cycle, {seen} more than on an idle feed (rule {waits})")
-        general = general_bound(access["kind"], access["issued"] + (fits or latencies)[0], frames)
+        general = book_bound(access["issued"] + (fits or latencies)[0], frames)
         report.check(0 <= seen <= general, f"{access['name']} within the book's bound of "
                      f"{general} cycles (seen {seen})")
 
