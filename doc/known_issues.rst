@@ -12,18 +12,15 @@ Features not yet built
   synthesized to about 846,000 cells before the risk gate took the pair count, and even without
   the risk gate's 263,000 of them (four lanes about 267,000, the message extractor about 125,000,
   the order builder about 67,000) it stays several times what one run of the flow takes on this
-  machine. The control unit, the order builder, the line arbiter and lane 0 were laid out on this
-  tree with the unit SDC, each with every net routed, no router DRC violation, no negative setup,
-  hold, recovery or removal slack at WC and BC and its routed netlist proved equal to its RTL
-  (figures in the README). The risk gate, the book, the message extractor, receive line A and
-  time and statistics were laid out only while ``rst_n`` was cut by a false path, so their
-  recovery and removal are not measured, and the risk gate and the book have changed since.
+  machine. Every unit was laid out on its current RTL with the unit SDC (``make pnr-unit``), each
+  with every net routed, no router DRC violation, no negative setup, hold, recovery or removal
+  slack at WC and BC and its routed netlist proved equal to its RTL (figures in the README), but
+  ``make pnr`` has not been run as one call.
   Each unit's ports carry the SDC's budget of 30% of the period, so the layout does not time the
   paths between units, which only the full-size ``make synth`` times. Lane 0 and receive line A
   stand for the repeated units. The reset synchronizer (two flops) and the block's reset tree are
   not laid out, and each unit's ``rst_n`` carries a budget for them instead (the synchronizer's
   clock-to-Q and a quarter of the period).
-  ``make pnr`` has not been run as one call.
 - The gate-level ``top_one_pair`` and the reset check from unknown values passed on the netlist of
   earlier RTL (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and were not repeated on this
   tree, because the reduced ``tbt_top`` took about 90 minutes to
