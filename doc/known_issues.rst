@@ -21,10 +21,6 @@ Features not yet built
   stand for the repeated units. The reset synchronizer (two flops) and the block's reset tree are
   not laid out, and each unit's ``rst_n`` carries a budget for them instead (the synchronizer's
   clock-to-Q and a quarter of the period).
-- The gate-level ``top_one_pair`` and the reset check from unknown values passed on the netlist of
-  earlier RTL (``make pnr-gate-one-pair``, ``make pnr-gate-reset``), and were not repeated on this
-  tree, because the reduced ``tbt_top`` took about 90 minutes to
-  synthesize on the loaded machine.
 - One of the five formal properties is proved only to a bounded depth, and two others rest on a
   rule taken as given or are proved in halves joined by hand. Delivery once and in order is proved
   to 13 cycles for frames of any length, 17 cycles with expiring gaps and 15 with host writes of
