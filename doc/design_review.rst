@@ -5,8 +5,9 @@ The architecture was reviewed before design work by working concrete cases throu
 meeting on one piece of state, full queues, errors and resets in mid-operation, and the budgets. A
 second pass over the plan and the requirements added cases R-1 to R-6, and a review of the change
 that carries both lines at once added DR-17 to DR-21. DR-22 and DR-23 were added later, for a
-weakness found by reasoning and a case found by a unit test, and DR-24 to DR-28 for weaknesses
-found by reasoning in which the block did something a user would call wrong. Each row gives the failing
+weakness found by reasoning and a case found by a unit test, DR-24 to DR-28 for weaknesses
+found by reasoning in which the block did something a user would call wrong, and DR-29 for a case
+found by a top-level test. Each row gives the failing
 case, its severity, the fix or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -305,3 +306,18 @@ test does not exist yet says so.
        the old instrument depended on have closed, so no decision needs a third id. Each leg's
        remap mark shows in PAIR_STATUS too.
      - ``tbt_pair_lane_remap_hold``, ``top_remap_hold``, deliberate test bug I12
+   * - DR-29
+     - Both lines carry dense 16-byte quotes with their frame gaps apart. A BOOK_READ waits for an
+       empty book pipeline until the stream ends, and a master that waits for each response
+       cannot offer the kill meanwhile. A master that does not wait fills the four side slots of
+       the control unit with HEARTBEAT writes, and its kill waits too. Orders keep starting for
+       over a thousand cycles after the host wants to stop them.
+     - high
+     - An access that waits for a free datapath cycle gives up after HOST_WAIT_CYCLES (256)
+       cycles on its unit's port, answers SLVERR and changes nothing, and a slot commit answers
+       before its refresh. Every access is then answered within 266 cycles, and the last new /S/
+       comes by ``o + 269`` from the kill's offer (risk gate section, Kill switch and heartbeat).
+     - ``tbt_book_give_up_rows``, ``tbt_book_give_up_table``, ``tbt_book_give_up_budget``,
+       ``tbt_book_commit_refresh_owed``, ``tbt_pair_lane_host_wait``, the seven ``top_wait_*``
+       cases, ``top_bound_kill_book_read``, ``top_bound_kill_book_clear``,
+       ``top_bound_kill_heartbeat``
