@@ -17,6 +17,7 @@ from gen_cases import (ASK_A, BID_A, CHANNELS, STEP, add_instrument, add_pair,  
                        base_config, leg_a, leg_b, load_book)
 from gen_risk_cases import WINDOW_RISK, Host  # noqa: E402
 from tbt_model import feed, flow, regprog, risk, rx, scenario, xgmii  # noqa: E402
+from tbt_model.regs import GIVE_UP_RESPONSE, HOST_WAIT_CYCLES  # noqa: E402
 
 GENERATOR = "dv/top/gen_bound_cases.py"
 CASES = gen_cases.CASES
@@ -39,12 +40,9 @@ STREAM_FRAMES = 24
 STREAM_PAIRS = 8
 FILLERS = {0: range(300, 308), 1: range(400, 408)}
 QUIET_INSTRUMENT = 250
-# Book accesses that wait for a cycle free of feed tokens, so a busy stream holds them
+# Book accesses that wait for a cycle free of feed tokens, so a busy stream holds them until they
+# give up
 HELD_BY_FEED = ("BOOK_READ", "BOOK_CLEAR")
-# Such an access, on the book's port from the cycle after its handshake, gives up after
-# HOST_WAIT_CYCLES and answers SLVERR, and the response is shown in the cycle after that
-HOST_WAIT_CYCLES = 256
-GIVE_UP_RESPONSE = HOST_WAIT_CYCLES + 2
 # A token keeps its array's pipeline busy for three cycles after it is shown
 BOOK_PIPELINE = 3
 PIPELINE_MARGIN = 20

@@ -20,13 +20,6 @@ from tbt_model import engine, feed, regprog, risk, scenario, xgmii  # noqa: E402
 GENERATOR = "dv/top/gen_wait_cases.py"
 CASES = gen_cases.CASES
 
-# Longest wait of a host access for a free datapath cycle (HOST_WAIT_CYCLES of the package), and
-# the bounds checked against it. KILL_BOUND runs from the host's wish to kill to the last /S/ of a
-# new order, ANSWER_BOUND from the handshake of a held access or a heartbeat to its response.
-HOST_WAIT_CYCLES = 256
-KILL_BOUND = HOST_WAIT_CYCLES + 40
-ANSWER_BOUND = HOST_WAIT_CYCLES + 40
-
 # Line A carries channel 0 and line B channel 1, back to back, B this many cycles behind, so the
 # frame gaps of the two lines never meet
 STREAM_MESSAGES = 86
@@ -34,6 +27,9 @@ STREAM_FRAMES = 16
 LINE_B_DELAY = 95
 STREAM_PAIRS = 8
 TRIGGER_FRAMES = range(3, 3 + STREAM_PAIRS)
+# A host that waits for each response offers the kill only once the held access has given up, so
+# its triggers come a frame later to stay past the kill's bound from that offer
+SERIAL_TRIGGER_FRAMES = range(4, 4 + STREAM_PAIRS)
 # The held access is offered this long after the stream starts, once both lines are busy and
 # before the first trigger
 HELD_AFTER = 150
@@ -66,9 +62,13 @@ COMMIT_HELD_AFTER = 700
 REPLAY_STREAM_MESSAGES = 375
 REPLAY_FIRST_MESSAGES = 20
 REPLAY_MAX_FRAME = 9000
-# Line A's frames 1 to 8 carry the triggers near their start, so that a late kill lets orders out
+# Line A's frames 1 to 8 carry the triggers near their start, so that a late kill lets orders out.
+# Every trigger's order would start later than the kill's bound from its offer, so none may start
+# once the kill is offered. Behind a slot commit the kill is offered only once the commit has
+# answered, so there the triggers sit further into the frames.
 REPLAY_TRIGGER_FRAMES = range(1, 1 + STREAM_PAIRS)
 REPLAY_TRIGGER_AT = 20
+LATE_TRIGGER_AT = 200
 # Line A's first frame ends 764 cycles into the stream and line B's first long frame 143 cycles
 # later. A slot commit offered 200 cycles before the first takes its old-entry read there and its
 # refresh at the second, so it is answered about 350 cycles after it was taken unless it answers
@@ -101,11 +101,13 @@ def numbered(channel, seq, quotes, bare):
     return (BareDatagram if bare else feed.Datagram)(channel, seq, quotes)
 
 
-def busy_lines(case, start, replay=False, fillers=None):
+def busy_lines(case, start, replay=False, fillers=None, trigger_at=REPLAY_TRIGGER_AT,
+               trigger_frames=TRIGGER_FRAMES):
     """Back-to-back datagrams of 86 two-sided 16-byte quotes on both lines. One quote of each of
-    line A's frames 3 to 10 moves leg A of a pair by a tick. With `replay` set, the datagrams are
-    long and bare, the triggers come early and line B's first frame is channel 2's frame 1000.
-    `fillers` are the quiet instruments of each channel. Returns the last cycle of traffic."""
+    line A's `trigger_frames` moves leg A of a pair by a tick. With `replay` set, the datagrams are
+    long and bare, the triggers come early, as quote `trigger_at` of line A's frames 1 to 8, and
+    line B's first frame is channel 2's frame 1000. `fillers` are the quiet instruments of each
+    channel. Returns the last cycle of traffic."""
     fillers = fillers or {0: bound.FILLERS[0], 1: bound.FILLERS[1], 2: REPLAY_FILLERS}
     positions = {0: start * flow_cases.WORD, 1: (start + LINE_B_DELAY) * flow_cases.WORD}
     seqs = {0: 1001, 1: 1000}
@@ -122,9 +124,9 @@ def busy_lines(case, start, replay=False, fillers=None):
                 messages = REPLAY_FIRST_MESSAGES
             quotes = [bound.short_quote(quiet[(index + k) % len(quiet)], 5000 + k % 256,
                                         5100 + k % 256, k % 256 + 1) for k in range(messages)]
-            frames, at = TRIGGER_FRAMES, messages // 2
+            frames, at = trigger_frames, messages // 2
             if replay:
-                frames, at = REPLAY_TRIGGER_FRAMES, REPLAY_TRIGGER_AT
+                frames, at = REPLAY_TRIGGER_FRAMES, trigger_at
             if line == 0 and index in frames:
                 pair = index - frames[0]
                 quotes[at] = bound.short_quote(leg_a(pair), BID_A + STEP, ASK_A + STEP, 50)
@@ -219,9 +221,11 @@ class WaitingHost(Host):
 
 
 def wait_case(name, held, offered, before=(), check_staging=None, data=None, replay=False,
-              lane_zero=False, staged_slots=False, held_after=None):
+              lane_zero=False, staged_slots=False, held_after=None, trigger_at=REPLAY_TRIGGER_AT,
+              trigger_frames=TRIGGER_FRAMES):
     """`held` is (script op, register, word, index, expected response) of the access that the
-    traffic holds, offered HELD_AFTER cycles into the stream. With `offered` set the host offers
+    traffic holds, offered HELD_AFTER cycles into the stream. It answers SLVERR when it gives up
+    and OKAY when it is a slot commit. With `offered` set the host offers
     four HEARTBEAT writes and then the kill, each as soon as the one before has been handshaken.
     Otherwise the host wants to kill two cycles after the held access but offers it only once
     that access has been answered. `before` are lines offered right ahead of the held access.
@@ -251,7 +255,8 @@ def wait_case(name, held, offered, before=(), check_staging=None, data=None, rep
         assert held_end < stream_start + LINE_B_DELAY
         held_after = held_after or REPLAY_HELD_AFTER
     held_after = held_after or HELD_AFTER
-    end = busy_lines(case, stream_start, replay=replay, fillers=fillers)
+    end = busy_lines(case, stream_start, replay=replay, fillers=fillers, trigger_at=trigger_at,
+                     trigger_frames=trigger_frames)
 
     # Staging of the quiet instrument's new slots, well before the stream
     if staged_slots:
@@ -284,10 +289,11 @@ def wait_case(name, held, offered, before=(), check_staging=None, data=None, rep
 
     prog = regprog.Programmer(case)
     case.config["waits"] = {
-        "kill_bound": KILL_BOUND, "answer_bound": ANSWER_BOUND, "offered": offered,
+        "offered": offered,
         "held": {"name": register, "op": op, "cycle": held_cycle,
                  "address": prog.address(register, index), "word": word,
-                 "response": response},
+                 "response": response,
+                 "answer": "give_up" if response == "SLVERR" else "slot_commit"},
         "kill": {"cycle": kill, "address": prog.address("CONTROL"), "release": release},
         "heartbeats": [{"cycle": at, "address": prog.address("HEARTBEAT")} for at in heartbeats]}
     if data is not None:
@@ -309,7 +315,7 @@ def case_wait_book_read_serial():
     """BOOK_READ held by the stream, and the kill wanted two cycles later by a host that offers a
     write only once the access before it has been answered."""
     return wait_case("wait_book_read_serial", ("V", "BOOK_READ", leg_a(0), 0, "SLVERR"),
-                     offered=False)
+                     offered=False, trigger_frames=SERIAL_TRIGGER_FRAMES)
 
 
 def case_wait_book_read_offered():
@@ -336,7 +342,8 @@ def case_wait_inst_read():
     loaded = regprog.slot_word(config, leg_a(0))
     return wait_case("wait_inst_read", ("M", "INST_READ", leg_a(0), 0, "SLVERR"), offered=True,
                      before=[commit], check_staging=("INST_SLOTS", QUIET_SLOTS, loaded),
-                     replay=True, staged_slots=True, held_after=COMMIT_HELD_AFTER)
+                     replay=True, staged_slots=True, held_after=COMMIT_HELD_AFTER,
+                     trigger_at=LATE_TRIGGER_AT)
 
 
 def case_wait_pair_read():
@@ -359,9 +366,9 @@ def case_wait_pair_command():
 def case_wait_slot_commit():
     """A slot commit of the quiet instrument that moves lane 1 to a new row, whose old-entry read
     and refresh each wait for the end of a long live frame, with four HEARTBEAT writes and the
-    kill offered beside it. Only the answer's time is checked."""
+    kill offered beside it. The commit answers OKAY before its refresh."""
     return wait_case("wait_slot_commit",
-                     ("M", "INST_COMMIT", SLOTS_COMMIT | QUIET_INSTRUMENT, 0, None),
+                     ("M", "INST_COMMIT", SLOTS_COMMIT | QUIET_INSTRUMENT, 0, "OKAY"),
                      offered=True, staged_slots=True, replay=True,
                      held_after=SLOT_COMMIT_HELD_AFTER)
 

@@ -3,5 +3,6 @@
 package tbt_tb_probe_pkg;
 
   int risk_host_file;
+  int book_host_file;
 
 endpackage

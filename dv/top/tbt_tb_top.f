@@ -23,4 +23,5 @@ dv/checkers/tbt_order_tx_cover.sv
 dv/top/tbt_tb_cover.sv
 dv/top/tbt_tb_probe_pkg.sv
 dv/top/tbt_tb_risk_host_mon.sv
+dv/top/tbt_tb_book_host_mon.sv
 dv/top/tbt_tb_top.sv

@@ -374,21 +374,29 @@ module tbt_tb_top;
     end
   end
 
-  // Risk window requests, written by the monitor bound into the risk gate
+  // Risk window requests and the book's host port, written by the monitors bound into the design
   initial begin
     tbt_tb_probe_pkg::risk_host_file = 0;
+    tbt_tb_probe_pkg::book_host_file = 0;
     wait (run_dir != "");
     tbt_tb_probe_pkg::risk_host_file = $fopen({run_dir, "/risk_host.txt"}, "w");
     if (tbt_tb_probe_pkg::risk_host_file == 0) begin
       $fatal(1, "FAIL cannot write %s/risk_host.txt", run_dir);
     end
+    tbt_tb_probe_pkg::book_host_file = $fopen({run_dir, "/book_host.txt"}, "w");
+    if (tbt_tb_probe_pkg::book_host_file == 0) begin
+      $fatal(1, "FAIL cannot write %s/book_host.txt", run_dir);
+    end
   end
 
-  // The handle is cleared before the close, so a monitor write in the same step is skipped
-  task automatic close_risk_host();
+  // The handles are cleared before the close, so a monitor write in the same step is skipped
+  task automatic close_probes();
     int file;
     file = tbt_tb_probe_pkg::risk_host_file;
     tbt_tb_probe_pkg::risk_host_file = 0;
+    if (file != 0) $fclose(file);
+    file = tbt_tb_probe_pkg::book_host_file;
+    tbt_tb_probe_pkg::book_host_file = 0;
     if (file != 0) $fclose(file);
   endtask
 
@@ -412,7 +420,7 @@ module tbt_tb_top;
     events.close_files();
     if (irq_file != 0) $fclose(irq_file);
     irq_file = 0;
-    close_risk_host();
+    close_probes();
     if (post_check != "") begin
       $display("post-check %s %s", post_check, run_dir);
       if ($system({"python3 ", post_check, " ", run_dir}) != 0) begin

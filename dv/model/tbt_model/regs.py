@@ -9,6 +9,19 @@ WINDOW_SHIFT = 16
 # Tables of one entry per pair are sized at the default pair count, as the block is tested
 NUM_PAIRS = 256
 
+# Host port timing. An access that waits for a free datapath cycle gives up HOST_WAIT_CYCLES
+# cycles after its first cycle s on its unit's port (interface specification, Register map), and
+# every book request is answered by s + HOST_ANSWER_BOUND, the longest bound of any window (book
+# section, Wait limit). The port shows an access from the cycle after its handshake and its
+# response in the cycle after the answer (control unit section), so a give-up's response comes
+# GIVE_UP_RESPONSE cycles after the handshake in the book and the pair lanes alike.
+HOST_WAIT_CYCLES = 256
+HOST_ANSWER_BOUND = HOST_WAIT_CYCLES + 10
+GIVE_UP_RESPONSE = HOST_WAIT_CYCLES + 2
+# Last /S/ word of a new order after the cycle o in which the kill is offered: o + B + 3 with B
+# the longest answer bound (risk gate section, Kill switch and heartbeat)
+KILL_OFFER_TO_LAST_START = HOST_ANSWER_BOUND + 3
+
 
 @dataclass(frozen=True)
 class Register:
