@@ -158,10 +158,42 @@ N writes, so the kill is offered while the first write is unanswered. ``bound_ki
 offers BOOK_READ, HEARTBEAT and the kill in the same way. The register driver logs the cycle a in
 which each write's address and data have both been taken (``axil_handshakes.txt``), and
 ``check_run.py`` allows no new /S/ word after a+4 of the kill write. It also checks that every
-write is answered exactly once and in the order of the handshakes, and that BOOK_READ and
-BOOK_CLEAR were still unanswered when the kill was taken. Later triggers must fail with the kill
-bit as the risk model gives. ``bound_parity_write`` reads back every bit of the risk
+write is answered exactly once and in the order of the handshakes. BOOK_READ and BOOK_CLEAR find
+no cycle free of tokens, so they must still be unanswered when the kill is taken and must give up
+with SLVERR exactly 258 cycles after their handshake. That is HOST_WAIT_CYCLES after their first
+cycle on the book's port plus a cycle on each side in the control unit. BOOK_READ must leave the
+read-back registers at their reset values and BOOK_CLEAR the quiet instrument's row as it was.
+Later triggers must fail with the kill bit as the risk model gives. ``bound_parity_write`` reads back every bit of the risk
 gate's PARITY_INJECT and checks that an injection taken back with 0 leaves the next adjust alone.
+
+The wait cases are written by ``dv/top/gen_wait_cases.py`` and checked by
+``dv/top/check_wait.py``. In each, feed traffic holds one host access until it gives up, and the
+host offers the kill beside it. Both lines carry back-to-back datagrams of 16-byte two-sided
+quotes, line B 95 cycles behind line A so that their frame gaps never meet, and a quote in each of
+eight frames of line A moves one pair's leg A. The cases of an INST_READ, a lane access and a slot
+commit also hold frames of channel 2 in line B's buffer ahead of the stream. These are replayed
+into the cycles that the live lines leave free, so a frame gap frees no cycle either. Their
+datagrams carry no header, because a header's bytes give no token, and the sequence number's low
+byte goes in the first quote. The held accesses are BOOK_READ (offered by a host that waits for
+each response, and by one that does not), BOOK_CLEAR, an INST_READ right behind a slot commit
+that has spent the stretch's budget, a read of PAIR_BETA and a PAIR_COMMAND while lane 0 takes a
+message in every cycle, and a slot commit whose refresh waits for a long live frame to end. Except
+in ``wait_book_read_serial``, the host offers four HEARTBEAT writes and then the kill, each as soon
+as the one before has been handshaken. Every trigger's order would start later than o+269, o
+being the first cycle in which the kill is offered, so every trigger must fail with the kill bit.
+
+``check_wait.py`` takes its constants from the interface specification. An access that gives up
+must answer SLVERR with its response exactly 258 cycles after its handshake. The slot commit must
+answer OKAY with its response in D+2, D being the cycle of the risk gate's answer. A monitor bound
+into the book (``book_host.txt``) gives D, the old-entry read C (from the lane mark in C+4) and the
+refresh record, and the post-check requires D = C+9 or C+10 and the refresh record after the
+commit's answer. Each HEARTBEAT must be taken in the cycle it is offered and reach the risk gate's
+port in the next. Behind a held write, the first HEARTBEAT response must come in the cycle after
+the held write's and the kill must be taken two cycles after the held write's response. Beside a
+held read, each HEARTBEAT response must come three cycles after its handshake and the kill must be
+taken in the cycle it is offered. The kill must reach the gate's port in the cycle after its
+handshake and by o+266, and no new /S/ word may come after o+269. The host that waits for each
+response must offer the kill only after the held write's response.
 
 The testbench closes every port from reset assertion until the release has taken effect: with
 ``rst_n`` high from cycle r, no ready or valid may be high on the AXI ports before cycle r+3, and the
@@ -806,6 +838,36 @@ Tests
      - Pair 0 trades on a live frame. Pair 1's trigger frame fails its FCS on line A and its good
        copy on line B, one cycle later, is held and replayed.
      - TIME_HIST_COUNT, minimum, maximum and bins count the live frame's two orders only
+   * - wait_book_read_serial
+     - BOOK_READ of a pair's leg while both lines are busy, and the kill from a host that offers
+       each write only once the one before has been answered.
+     - BOOK_READ's SLVERR response 258 cycles after its handshake, the kill taken in the cycle it
+       is offered, no order after o+269
+   * - wait_book_read_offered, wait_book_clear
+     - BOOK_READ of a pair's leg, or BOOK_CLEAR of an instrument that nothing quotes, while both
+       lines are busy, then four HEARTBEAT writes and the kill offered beside it.
+     - The SLVERR response 258 cycles after the handshake, each HEARTBEAT taken when offered and
+       answered right after the held write, the kill taken two cycles after the held response, no
+       order after o+269
+   * - wait_inst_read
+     - A slot commit offered near the end of line A's first frame, which spends the stretch's
+       budget, and an INST_READ right behind it, while channel 2's replay fills the free cycles.
+       Four HEARTBEAT writes and the kill are offered beside the read.
+     - INST_READ's SLVERR response 258 cycles after its handshake, the staging registers left as
+       they were, the kill as in wait_book_read_offered
+   * - wait_pair_read, wait_pair_command
+     - A read of pair 0's PAIR_BETA, or CLEAR_HALT of a pair that never trades, while every stream
+       instrument has a slot on lane 0 and the replay fills the free cycles, so lane 0 takes a
+       message in every cycle. Four HEARTBEAT writes and the kill are offered beside it.
+     - The SLVERR response 258 cycles after the handshake. Beside the read, each HEARTBEAT
+       response three cycles after its handshake and the kill taken when offered, and beside the
+       command the kill as in wait_book_read_offered. No order after o+269
+   * - wait_slot_commit
+     - A slot commit of the quiet instrument that moves lane 1 to a new row, offered 200 cycles
+       before line A's first frame ends, with the replay beside it. Four HEARTBEAT writes and the
+       kill are offered beside it.
+     - OKAY with the response in D+2, D = C+9 or C+10, the refresh record after the answer, the
+       kill taken two cycles after the commit's response, no order after o+269
    * - book_route_copy
      - Parity injected into the first copy of an instrument entry's channel, session and slots,
        into the second copy of another's, and into both copies of a third's, then a quote on each
@@ -1071,6 +1133,26 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - Each timeout's deadline exact (the forced one within its 13 cycles) and its visit 0 to 63
        cycles later. 27 adjusts landing from 16 cycles before to 32 cycles after a start word. Six
        blanked overruns, with one and two beats blanked
+   * - wait_book_read_serial
+     - pass
+     - not run
+     - SLVERR at a+258, the kill offered two cycles after that response and on the gate's port in
+       o+1. The first trigger's order would start at o+440
+   * - wait_book_read_offered, wait_book_clear, wait_inst_read, wait_pair_command
+     - pass
+     - not run
+     - SLVERR at a+258, the HEARTBEAT responses in the four cycles after it, the kill on the
+       gate's port in o+251 and no order from o on
+   * - wait_pair_read
+     - pass
+     - not run
+     - SLVERR at a+258, each HEARTBEAT response at its handshake +3, the kill on the gate's port
+       in o+1
+   * - wait_slot_commit
+     - pass
+     - not run
+     - OKAY at a+211, C = s+199, D = C+9, response D+2, refresh record D+136, the kill on the
+       gate's port in o+204. The first trigger would start at o+276
 
 Deliberate test bugs of the lane
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
