@@ -12,10 +12,9 @@ Features not yet built
   synthesized to about 846,000 cells before the risk gate took the pair count, and even without
   the risk gate's 263,000 of them (four lanes about 267,000, the message extractor about 125,000,
   the order builder about 67,000) it stays several times what one run of the flow takes on this
-  machine. Every unit was laid out on its current RTL with the unit SDC (``make pnr-unit``), each
-  with every net routed, no router DRC violation, no negative setup, hold, recovery or removal
-  slack at WC and BC and its routed netlist proved equal to its RTL (figures in the README), but
-  ``make pnr`` has not been run as one call.
+  machine. ``make pnr`` lays every unit out with the unit SDC, and on this tree each has every net
+  routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC
+  and its routed netlist proved equal to its RTL (figures in the README).
   Each unit's ports carry the SDC's budget of 30% of the period, so the layout does not time the
   paths between units, which only the full-size ``make synth`` times. Lane 0 and receive line A
   stand for the repeated units. The reset synchronizer (two flops) and the block's reset tree are
