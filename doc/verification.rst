@@ -355,7 +355,7 @@ that hit each point in the last measured run, with the top-level tests first.
 
 The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
 ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
-the coverage run over 492 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
+the coverage run over 508 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
 ``standing_table_near_full`` and ``pair_remap_held`` at the top level, because the last four orders
 of standing_full find the table full and remap_hold reads REMAP_WAIT without REMAP_A after the
 refresh, and that run counted both there. ``hold_passes_early`` and ``unit_event_queue_full`` (a
@@ -481,7 +481,7 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 ``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
-The figures below are of the coverage step of ``.ci/run`` on this tree, over 492 passing runs
+The figures below are of the coverage step of ``.ci/run`` on this tree, over 508 passing runs
 of every test listed, unit and top level, with the exclusions above. The listed failing test was
 run and not counted.
 
@@ -493,8 +493,8 @@ run and not counted.
      - Lines hit
      - Branches hit
    * - ``tbt_book``
-     - 668 of 668 (100.0%)
-     - 238 of 240 (99.2%)
+     - 696 of 696 (100.0%)
+     - 244 of 246 (99.2%)
    * - ``tbt_ctrl``
      - 284 of 286 (99.3%)
      - 93 of 94 (98.9%)
@@ -511,7 +511,7 @@ run and not counted.
      - 918 of 928 (98.9%)
      - 278 of 282 (98.6%)
    * - ``tbt_pair_lane``
-     - 960 of 977 (98.3%)
+     - 967 of 984 (98.3%)
      - 236 of 240 (98.3%)
    * - ``tbt_ram``
      - 18 of 18 (100.0%)
@@ -535,8 +535,8 @@ run and not counted.
      - 14 of 14 (100.0%)
      - 0 of 0 (100.0%)
    * - Block
-     - 6,017 of 6,091 (98.8%)
-     - 1,670 of 1,698 (98.4%)
+     - 6,052 of 6,126 (98.8%)
+     - 1,676 of 1,704 (98.4%)
 
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
@@ -1300,41 +1300,41 @@ the proof covers, so a proof with cut points also holds for the real design.
        no later than word 16
      - ``tbt_order_tx``
      - 4 steps
-     - 44 s (smtbmc, yices)
+     - 25 s (smtbmc, yices)
    * - ``risk_order_stop``
      - No order starts from w+2 and no order's /S/ word is on ``ord_txd`` from w+4, where w is the
        cycle the risk window takes a write that sets the kill switch. For a heartbeat lapse the
        same bounds hold from h+W+3 and h+W+5.
      - ``tbt_risk`` and ``tbt_order_tx``
      - 6 steps
-     - 42 s (smtbmc, yices)
+     - 34 s (smtbmc, yices)
    * - ``risk_order_pass``
      - Every pushed leg has a passing result of its lane, a pair never sends more orders than the
        gate passed legs of it, and a pair never has more than one action's legs (two) listed in
        ``ord_all_queue`` and on ``risk_ord_push`` together
      - ``tbt_risk`` and ``tbt_order_tx``
      - PDR, unbounded
-     - 166 s (abc pdr, one output)
+     - 86 s (abc pdr, one output)
    * - ``lane_one_pending``
      - A lane shows no action of a pair in the three cycles after an action of that pair unless a
        bad verdict has met the first action's mask since it was shown, and none in the cycle after
        one in which ``ord_all_queue`` listed the pair
      - ``tbt_pair_lane`` at one row, and at two rows in ``lane_one_pending_rows``
      - PDR, unbounded
-     - 28 s and 38 s (abc pdr, one output)
+     - 22 s and 33 s (abc pdr, one output)
    * - ``book_rollback``
      - After a bad verdict on a frame in cycle V, no book row is flagged from V+1, every row's
        committed copy is as before the frame, and every checked read from V+2 on merges into
        exactly that state (view and committed copy)
      - ``tbt_book_array`` (the price and the size rows)
      - 5 steps
-     - 82 s (smtbmc, yices)
+     - 51 s (smtbmc, yices)
    * - ``risk_rollback``
      - While a bad frame is open and up to its rollback, no write reaches the risk gate's position
        table, slot table or lane mirrors, and no bucket level falls other than to its depth
      - ``tbt_risk_host`` (tables and buckets of the risk gate)
      - 3 steps
-     - 2 s (smtbmc, yices)
+     - 1 s (smtbmc, yices)
    * - ``lane_rollback``
      - After a bad verdict on a frame in cycle V, every pair of a lane has from V+1 the versions
        it would have had if the frame had written nothing, and every leg mirror entry reads as it
@@ -1343,26 +1343,26 @@ the proof covers, so a proof with cut points also holds for the real design.
      - ``tbt_pair_lane_mirror`` and ``tbt_pair_lane_fsm`` with the mirror RAM (2 pairs in one
        lane)
      - 2 steps
-     - 118 s (smtbmc, bitwuzla)
+     - 57 s (smtbmc, bitwuzla)
    * - ``order_rollback``
      - Two cycles after a bad verdict on a frame (V+2) the order queue is empty again, and
        ``snd_nxt`` of every session is as before the frame unless an order's FCS had already left
      - ``tbt_order_tx``
      - 5 steps
-     - 73 s (smtbmc, bitwuzla)
+     - 43 s (smtbmc, bitwuzla)
    * - ``order_fcs``
      - Every order frame on ``ord_txd`` without an /E/ ends with the four bytes before its /T/
        equal to the FCS of its data bytes
      - ``tbt_order_tx``
      - 4 steps
-     - 90 s (smtbmc, bitwuzla)
+     - 55 s (smtbmc, bitwuzla)
 
 The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
-nothing else running, where all 22 runs passed, the longest (``line_arb_gap``) in 338 s. The cover
-runs took 2 s (``book_rollback_cover``), 84 s (``lane_one_pending_cover``, smtbmc with boolector),
-12 s (``lane_rollback_cover``), 49 s (``order_rollback_cover``), 149 s (``order_fcs_cover``) and
-2 s (``risk_rollback_cover``). Much of each run is the elaboration through ``read_slang``. Each run
-takes one core, so the step runs one proof a core and needs about 31 minutes of one core in all.
+nothing else running, where all 22 runs passed, the longest (``line_arb_gap``) in 194 s. The cover
+runs took 1 s (``book_rollback_cover``), 53 s (``lane_one_pending_cover``, smtbmc with boolector),
+8 s (``lane_rollback_cover``), 27 s (``order_rollback_cover``), 104 s (``order_fcs_cover``) and
+1 s (``risk_rollback_cover``). Much of each run is the elaboration through ``read_slang``. Each run
+takes one core, so the step runs one proof a core and needs about 20 minutes of one core in all.
 ``risk_order_pass`` has one output for all its assertions (ABC's ``orpos`` ahead of ``pdr``), which
 makes its search take the same path on every run. With one output per assertion, ``pdr`` gives each
 output a time limit and retries it in a later pass, so its run time followed the machine's load, and
@@ -1695,38 +1695,38 @@ same way for early gaps on a full buffer.
      - Channels 0 and 1, frames of any length, ``ext_arb_ready`` free, tags 0 to 3 from 0, host
        idle, gap windows at their reset value
      - 13 steps (BMC)
-     - 242 s (smtbmc, bitwuzla)
+     - 125 s (smtbmc, bitwuzla)
    * - ``line_arb_delivery_cover``
      - A replay, a live frame of line B and two frames of one channel are delivered
      - as above
      - 10 steps (cover)
-     - 20 s (smtbmc, bitwuzla)
+     - 12 s (smtbmc, bitwuzla)
    * - ``line_arb_gap``
      - As ``line_arb_delivery``, and every EVT_GAP starts from the expected number and moves it
        ahead to a number that arrived good
      - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0, host idle, gap
        window a cut point
      - 17 steps (BMC)
-     - 338 s (smtbmc, bitwuzla, ``--nopresat``)
+     - 194 s (smtbmc, bitwuzla, ``--nopresat``)
    * - ``line_arb_gap_cover``
      - A delivery after a gap resolves, a winner whose verdict is bad, the replay of its standby
        and the channel's next frame, and the last step
      - as above
      - 17 steps (cover)
-     - 78 s (smtbmc, bitwuzla)
+     - 43 s (smtbmc, bitwuzla)
    * - ``line_arb_host``
      - As ``line_arb_gap``, with the host's numbers accepted as described above
      - Channel 0, one-word frames, ``ext_arb_ready`` high, tags 0 to 7 from 0xFFFFFFFC, host
        writes of CHAN_EXPECTED in any cycle, gap windows at their reset value
      - 15 steps (BMC)
-     - 296 s (smtbmc, bitwuzla, ``--nopresat``)
+     - 182 s (smtbmc, bitwuzla, ``--nopresat``)
    * - ``line_arb_host_cover``
      - A delivery of 0 right after one of 0xFFFFFFFF, a host write that changes the expected
        number followed by a close of the written number, a frame in flight that closes with its
        own number after such a write, and the last step
      - as above
      - 15 steps (cover)
-     - 48 s (smtbmc, bitwuzla)
+     - 27 s (smtbmc, bitwuzla)
 
 The times are those of the formal step of ``.ci/run`` on this tree (see Formal proofs), where each
 run had a core of its own. Run one after another on a shared machine with ``make formal
