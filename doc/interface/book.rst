@@ -619,9 +619,10 @@ An INST_READ or a C that finds its budget spent waits for the stretch to end, wh
 off past the wait limit. A stretch ends only when, in some cycle, the extractor has neither a live
 token nor a waiting one to show, so the wait lasts as long as the three contexts together keep
 deciding tokens at least as fast as the port shows them. Back-to-back frames of short messages on
-both lines can do that for a whole datagram, and a replay through the buffer context at full rate
-for the whole replay. A line's frame gap ends the stretch only if the other line and the buffer
-leave a cycle free in it.
+both lines can do that for up to a whole datagram, and a replay through the buffer context at full
+rate can carry it across frame gaps, because it fills the cycles that the live lines leave free
+there. A line's frame gap ends the stretch only if the other line and the buffer leave a cycle free
+in it.
 
 For example, line B decides a qualifying 16-byte message's token in every even cycle and line A a
 token of a template that does not qualify in every odd cycle, both at full rate with the buffer
