@@ -56,6 +56,12 @@ Top-level ports
      - out
      - Level interrupt, registered.
 
+The constraints assume the following port timing, which the integration must meet. The feed
+inputs (``feed_a_rxd``, ``feed_a_rxc``, ``feed_b_rxd`` and ``feed_b_rxc``) arrive at most 204.8 ps
+(8% of the period) after the rising edge of ``clk``, and every other input at most 768 ps (30%).
+Every output is valid at least 768 ps before the next rising edge. Every input and output has a
+minimum delay of 20 ps. ``rst_n`` is not timed, because only the reset synchronizer takes it.
+
 The order port's receive direction does not enter the block. The host's TCP stack sees it elsewhere on
 the card.
 
@@ -205,12 +211,13 @@ Frame contexts and epochs
 -------------------------
 
 The merged stream from the line arbiter to the extractor has three frame contexts: live A, live B
-and buffer (``CTX_LIVE_A``, ``CTX_LIVE_B``, ``CTX_BUF``). A merged beat (``tbt_mrg_beat_t``) has one
-part per context. A live context carries its own line's winner, 8 bytes a cycle in lanes 0 to 7,
-and is never held. The buffer context carries standby replays and held frames, one frame at a
-time, in the space the live contexts leave: 16 bytes when neither live context holds a frame, 8 when
-one does and none when both do. Only the buffer part is backpressured (``ext_arb_ready``), and it
-yields within a cycle when a live winner starts.
+and buffer. Their codes, which a price token's ``ctx`` and the context field of the book's
+price-path events carry, are ``CTX_LIVE_A`` = 0, ``CTX_LIVE_B`` = 1 and ``CTX_BUF`` = 2. A merged
+beat (``tbt_mrg_beat_t``) has one part per context. A live context carries its own line's winner, 8
+bytes a cycle in lanes 0 to 7, and is never held. The buffer context carries standby replays and
+held frames, one frame at a time, in the space the live contexts leave: 16 bytes when neither live
+context holds a frame, 8 when one does and none when both do. Only the buffer part is backpressured
+(``ext_arb_ready``), and it yields within a cycle when a live winner starts.
 
 A winner goes live in its own line's context when nothing of its channel is open or waits ahead of
 it in either replay buffer. Otherwise it is stored and delivered from the buffer behind those frames.
@@ -335,13 +342,18 @@ Register map
 The AXI4-Lite address selects a unit's window with bits [19:16]. Offsets within a window are byte
 offsets of 32-bit registers. Only full-word writes are performed: a write with ``wstrb`` other than
 ``0xF`` answers SLVERR and changes nothing. An access to a window or offset that does not exist
-answers SLVERR, and so does a read that finds bad parity in the entry it reads. The control unit
-holds at most one access, and beside it up to four risk window writes, which are taken within a
-bound of the held access's bound (control unit section). A unit may hold an access while its
-datapath goes first, but it answers every access within a bound given in its section, whatever the
-traffic. An access that waits for a free datapath cycle and has found none within
-HOST_WAIT_CYCLES (256) cycles of the first cycle it is on the unit's host port answers SLVERR and
-changes nothing.
+answers SLVERR, and so does a read that finds bad parity in the entry it reads. A read of a
+write-only register answers OKAY with zero in the control, receive MAC, extractor, lane and time
+windows, and SLVERR in the book, risk and order windows. A write to a read-only register changes
+nothing. It answers SLVERR in the line arbiter, book, lane, risk and order windows, and OKAY in the
+control, receive MAC, extractor and time windows, except that in the receive MAC and extractor
+windows a write to a read-only register of an entry with bad parity answers SLVERR, as a read of it
+does. The control unit holds at most one access, and beside it up to four risk window writes, which
+are taken within a bound of the held access's bound (control unit section). A unit may hold an
+access while its datapath goes first, but it answers every access within a bound given in its
+section, whatever the traffic. An access that waits for a free datapath cycle and has found none
+within HOST_WAIT_CYCLES (256) cycles of the first cycle it is on the unit's host port answers SLVERR
+and changes nothing.
 
 .. list-table::
    :header-rows: 1

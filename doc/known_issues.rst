@@ -157,9 +157,9 @@ Weaknesses found by reasoning
   must not enable channel entries at or above NUM_CHANNELS.
 - TIME_ERR_STALE can count a marking a few cycles late, because the line arbiter reports
   simultaneous stale markings one a cycle.
-- A host write to SND_NXT that meets an order's commit of that session, or a write of IP_ID or
-  ORDER_ID that meets an order start, is answered one cycle later and lands then, but no test or
-  proof covers that case.
+- The risk gate queues one of EVT_KILL, EVT_HEARTBEAT_LAPSE and EVT_PARITY a cycle, so a kill
+  written in the cycle the heartbeat lapses, or either meeting a parity error, loses an event
+  without ``evt_drop``.
 - Lint is run at the default sizes and at the proof sizes (4 instruments, 2 pairs, 2 sessions,
   2 replay frames), where every shipped build is clean. At two lanes or two channels the top gives
   width warnings on ports of the lanes, the risk gate and time and statistics, which take their
@@ -240,26 +240,15 @@ Verification gaps
   has no holds, so the start of a waiting token's order near a table access is not timed. It does
   not time buffer tokens either, so the replay of that case ends before the accesses, because
   buffer tokens would decide where the extractor's queues empty.
+- No test or proof makes a host write of SND_NXT, IP_ID or ORDER_ID meet the order path's change
+  of that counter in one cycle (the order builder's Where requests meet).
 - ``tbt_pair_lane_exact_math`` does not check r's latency on its own. A build with both
   multipliers a cycle short failed only on z.
 
 Open questions of the specification
 -----------------------------------
 
-The end of a replay that catches up with its writer, the fields of a parity-cancel ORDER_ABORT, the
-channel mismatch count and the last start word after a kill (w+3, and h+W+4 after a heartbeat
-lapse) are now settled in the line arbiter, order builder, book, time and statistics and risk gate
-sections. These remain:
-
 - The lane section does not say that a lead-leg action's leg B order carries the pair's leg B
   quantity, which EVT_RISK_FAIL reports in data1. The model no longer compares that half.
-- The lane section says both that a message meeting a parity error in a limit entry does not act
-  and that its pre-check reports the inhibit bit.
-- The risk gate section does not give the bit positions of the fail reasons, which only the time
-  and statistics section lists.
 - The time and statistics section does not say whether an order aborted after its /S/ word is a
   sample of the tick-to-trade histogram. The block and the model both count it.
-- The risk gate section gives a pushed entry's quantity as signed, which cannot hold a buy of 2^31
-  or more or a sell of more than 2^31, while the leg's quantity field and ``max_qty`` allow up to
-  2^32 - 1. The gate shows the low 32 bits of the signed quantity, as the model expects, and the
-  position sums take the leg's own side and quantity (``tbt_risk_widest_sums``).

@@ -672,12 +672,13 @@ Host window
 An instrument entry is written through the staging registers INST_* and committed by a write to
 INST_COMMIT, whose mask selects the fields taken from staging. The other fields keep their stored
 values, so limits can be changed one at a time. A commit of an entry that was never written takes
-the unselected fields as zero. A commit of an entry with a parity error writes the whole entry, which
-clears the error, and answers with an error. It takes unselected channel, session and slots from
-the copy with good parity, or as zero when both copies fail, and unselected band and limits as zero
-when their parity fails. INST_READ loads the staging registers from the table, so a read-modify-write
-by the host starts with it. An INST_READ that finds any parity error answers with an error and
-leaves the staging registers as they were.
+the unselected fields as zero. A commit of an entry whose instrument word has a parity error writes
+the whole entry, which clears the error, and answers with an error. It takes unselected channel,
+session and slots from the copy with good parity, or as zero when both copies fail, and unselected
+band and limits as zero when their parity fails. A parity fault in the size path's band copy alone
+does not make INST_COMMIT answer an error, because the commit rewrites the copy. INST_READ loads the
+staging registers from the table, so a read-modify-write by the host starts with it. An INST_READ
+that finds any parity error answers with an error and leaves the staging registers as they were.
 
 Instrument table reads (INST_READ, and INST_COMMIT's read of the old entry) and the refresh of a
 slot commit take a host cycle (see Host cycles). BOOK_READ and BOOK_CLEAR act on both arrays. They
@@ -728,12 +729,13 @@ shown in the answer cycle loses to the clear and leaves COMMITTED_SLOT as it was
      - INST_MAX_QTY
      - RW
      - 0x00000000
-     - Staging: largest order quantity.
+     - Staging: largest order quantity, which must be below 2^31.
    * - 0x0014
      - INST_MAX_POSITION
      - RW
      - 0x00000000
-     - Staging: largest absolute position.
+     - Staging: largest absolute position, which must be below 2^31 (POS_DATA is signed 32
+       bits).
    * - 0x0018
      - INST_MAX_NOTIONAL_LO
      - RW
@@ -774,8 +776,8 @@ shown in the answer cycle loses to the clear and leaves COMMITTED_SLOT as it was
      - BOOK_CLEAR
      - WO
      - 0x00000000
-     - Empties the price row and the size row, and clears their flags and parity inhibits
-       (instrument in bits [9:0]).
+     - Empties the price row and the size row, and clears their flags except COMMITTED_SLOT and
+       SIZE_COMMITTED_SLOT (instrument in bits [9:0]). EPOCH and SIZE_EPOCH keep their values.
    * - 0x0048
      - BOOK_FLAGS
      - RO

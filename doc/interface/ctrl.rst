@@ -76,12 +76,14 @@ Its own window holds identification, the interrupt and the event queue status.
      - CTRL_SIZES0
      - RO
      - 0x10040404
-     - Lanes [7:0], sessions [15:8], channels [23:16], templates [31:24], at the default sizes.
+     - The block's own sizes: lanes [7:0], sessions [15:8], channels [23:16], templates [31:24].
+       The reset value shown is that of the default sizes.
    * - 0x000C
      - CTRL_SIZES1
      - RO
      - 0x01000400
-     - Instruments [15:0], pairs [31:16], at the default sizes.
+     - The block's own sizes: instruments [15:0], pairs [31:16]. The reset value shown is that of
+       the default sizes.
    * - 0x0010
      - CTRL_SCRATCH
      - RW

@@ -52,8 +52,7 @@ Ports
        of its line waiting for one is kept for the line's next ``sof`` beat and applied there.
    * - ``mac_arb_frame_start_a``, ``mac_arb_frame_start_b``
      - in
-     - Pulse with the ``sof`` beat of a matched frame. Restarts the silence window of the beat's
-       channel.
+     - Pulse with the ``sof`` beat of a matched frame.
    * - ``ext_arb_ready``
      - in
      - The extractor takes the buffer part of ``arb_ext_beat_c3`` in a cycle where its valid and
@@ -146,7 +145,7 @@ sequence field of a frame lands on line L, the frame is classified at once:
 
    * - Case
      - Outcome
-   * - frame already known bad (its verdict came first)
+   * - frame already known bad (its verdict came first or in the landing cycle)
      - Dropped.
    * - behind
      - Dropped and counted in CHAN_DUPLICATES.
@@ -401,7 +400,9 @@ has bit 0 of ``flags`` clear.
 
 A channel that sees no ``mac_arb_frame_start`` on either line for CHAN_SILENCE_WINDOW cycles (0
 turns it off) is marked stale and raises EVT_STALE. Stale clears only when the host writes 1 to
-CHAN_STATUS bit 0.
+CHAN_STATUS bit 0. The window restarts only at a frame start of the channel. A channel that the host
+clears while it stays silent is not marked again by its window until a frame start and a further
+silent window, so its pairs trade on its last prices meanwhile.
 
 Replay buffer
 ^^^^^^^^^^^^^
@@ -443,6 +444,9 @@ When requests meet
        first when both land in one cycle.
    * - verdicts of two frames
      - Both are broadcast in the cycle, one in each mask or both in one.
+   * - a frame's bad verdict and the landing of its sequence field
+     - The verdict is taken first and the frame is dropped. EVT_FRAME_BAD shows it not landed
+       (flags bit 1 clear, data0 0).
    * - host write of CHAN_EXPECTED and any change of that channel's number
      - The host value wins. A host write takes effect at the end of the cycle in which its answer
        is given.
@@ -454,8 +458,7 @@ When requests meet
 Registers
 ^^^^^^^^^
 
-A read or write of an offset not in the table, or a write to a read-only register, answers with an
-error and changes nothing. Counters wrap, and each changes one cycle after the event it counts.
+Counters wrap, and each changes one cycle after the event it counts.
 
 .. list-table:: Line arbiter window (0x3)
    :header-rows: 1

@@ -91,8 +91,7 @@ two-sided template names the instrument, bid price, bid size, ask price and ask 
 field has an offset in the message, a width of 1 to 8 bytes and a byte order. Width 0 counts as 1,
 and widths above 8 count as 8. Every field, the type and the length field must lie within the first
 64 message bytes and inside the message. A field's value is its low 32 bits: the last four bytes of
-a big-endian field, the first four of a little-endian one. The instrument is the low 10 bits of its
-value.
+a big-endian field, the first four of a little-endian one.
 
 For example, a template with price at offset 12, width 6, big-endian, reads message bytes 14 to 17
 as the value, byte 14 being the most significant.
@@ -133,9 +132,11 @@ carries no sizes.
        MAC and the arbiter. For a live beat this is the count of cycle 0, the cycle in which the
        word was on the feed port.
 
-A message whose instrument value is NUM_INSTRUMENTS or more gives no token at all and is counted
-(BAD_INSTRUMENT). So does a one-sided message whose side byte equals neither code (BAD_SIDE). Both
-are judged in the beat where the deciding byte lands, and the message is skipped by its length.
+A message whose instrument field value (all of its low 32 bits, not only the 10-bit instrument) is
+NUM_INSTRUMENTS or more gives no token at all and is counted (BAD_INSTRUMENT). At 1,024 instruments
+a field value of 0x400 is therefore BAD_INSTRUMENT, not instrument 0. So does a one-sided message
+whose side byte equals neither code (BAD_SIDE). Both are judged in the beat where the deciding byte
+lands, and the message is skipped by its length.
 
 Size tokens
 ^^^^^^^^^^^
@@ -386,8 +387,7 @@ parity. A message uses the template that matched when its type byte landed. A co
 entry at the end of the cycle in which the unit takes it, so a message whose type lands later
 sees the new entry. HEADER_LEN, SEQ_FIELD and MSG_FIELDS must not change while a datagram is on
 any context of the merged stream. A read of a template with wrong parity answers with an error, and a template
-with wrong parity never matches. Writes to read-only registers are ignored. Any offset not listed
-answers with an error. The counters count from reset and wrap.
+with wrong parity never matches. The counters count from reset and wrap.
 
 .. list-table:: Extractor window (0x4)
    :header-rows: 1
@@ -437,7 +437,7 @@ answers with an error. The counters count from reset and wrap.
      - TPL_COMMIT
      - WO
      - 0x00000000
-     - Writes the staged template and its parity to entry bits [3:0]. Reads as 0.
+     - Writes the staged template and its parity to entry bits [3:0].
    * - 0x0040
      - TOKENS
      - RO
@@ -452,7 +452,7 @@ answers with an error. The counters count from reset and wrap.
      - BAD_INSTRUMENT
      - RO
      - 0x00000000
-     - Messages with an instrument value of NUM_INSTRUMENTS or more.
+     - Messages dropped for their instrument field value (see Price tokens).
    * - 0x004C
      - BAD_SIDE
      - RO

@@ -223,9 +223,10 @@ at once, and they are applied together.
        the push, so it never starts and gives no ``ord_risk_done``. This covers a bad verdict in
        cycle 23 of the main path, after the risk gate's last squash.
    * - ``risk_ord_kill``
-     - Every entry that has not started leaves, with no ``ord_risk_done``. Nothing starts while
-       kill is high. The order on the wire finishes, commits ``snd_nxt`` and reports
-       ``ord_risk_done`` with ``aborted = 0``.
+     - Every entry that has not started leaves, with no ``ord_risk_done``. No order starts while
+       kill is high. Host frames still start, except in the first cycle of kill when it drops the
+       listed partner of a started first leg. The order on the wire finishes, commits ``snd_nxt``
+       and reports ``ord_risk_done`` with ``aborted = 0``.
    * - push beyond the free slots
      - Lost. The risk gate must never push more entries than ``ord_risk_free`` shows.
 
@@ -546,13 +547,17 @@ Where requests meet
        body.
    * - Header commit for a session with a frame in flight
      - The frame keeps its bank. The new bank becomes active after the frame.
-   * - Host write of SND_NXT while an order of that session commits
+   * - Host write of SND_NXT while an order or a flagged host frame of that session commits
      - The commit goes first and the host write lands one cycle later, so the host's value stays.
        The same holds for IP_ID and ORDER_ID against an order start. Write these only while the
        session is quiet.
    * - Verdict in the cycle an order is chosen to start
      - The masks apply to the choice: an entry with a bad id is dropped and does not start, and
        an entry whose last open id turns good can start in that cycle.
+   * - Bad verdict that drops the listed partner of a started first leg in the cycle it would be
+       chosen
+     - Nothing starts in that cycle, not even a host frame. The next ready order starts one cycle
+       later.
    * - Bad verdict in the cycle an order's last FCS byte is loaded (V = D-1)
      - The order is aborted.
    * - Verdicts in the cycle an order's last FCS byte is on the port (V = D)

@@ -428,7 +428,7 @@ leg's limits from the last ``book_lane_limit`` update for that row and leg, are:
    * - Reason bit
      - Fails when
    * - inhibit
-     - No limit update has been received for the leg since reset, or its limit entry failed parity.
+     - No limit update has been received for the leg since reset.
    * - price
      - The leg is absent, the buy price passes 2^32 - 1, or the sell price is below 1.
    * - qty
@@ -565,15 +565,14 @@ Host window
 
 The control unit sends an offset below 0x4000 to the lane of its pair, and an offset from 0x4000 on
 to all four lanes (writes) or to lane 0 (reads). Pair p's registers are at p * 0x40. An offset of a
-pair whose row is at or past ``NUM_ROWS`` answers with an error, as do a write to a read-only register
-and any offset not listed.
+pair whose row is at or past ``NUM_ROWS`` answers with an error, as does any offset not listed.
 
 PAIR_BETA to PAIR_CONFIG read the pair's active bank. They use the parameter RAM's read port in a
 cycle without a message, and answer with an error when the bank's parity fails. A bank never
 committed reads as zeros. A PAIR_COMMAND write also reads the active bank (for the cooldown and the
 timeout). The command acts on the pair at the end of the cycle in which the write is answered, so
 the decision of the next cycle sees it. A COMMIT writes the RAM in the cycle of the write, since
-only the host writes that RAM. Reads of WO registers return zero.
+only the host writes that RAM.
 
 Let s be the first cycle in which a request is on the lane's host port. Every access other than a
 parameter read or a PAIR_COMMAND write is answered in s + 1. A parameter read or command looks for
@@ -632,12 +631,13 @@ acts as usual.
      - PAIR_QTY_A
      - RO
      - undefined
-     - Leg A order quantity. 256 entries, stride 0x40.
+     - Leg A order quantity, which must be below 2^31 (a pushed quantity is signed 32 bits). 256
+       entries, stride 0x40.
    * - 0x0020
      - PAIR_QTY_B
      - RO
      - undefined
-     - Leg B order quantity. 256 entries, stride 0x40.
+     - Leg B order quantity, which must be below 2^31. 256 entries, stride 0x40.
    * - 0x0024
      - PAIR_AGGRESSION
      - RO
@@ -913,7 +913,8 @@ a cycle, so the second of two drops in one cycle is signalled in a later cycle. 
      - the cycle count when it fired
 
 Data1 of EVT_SHADOW and EVT_PARITY holds the message's epoch id in bits [31:24], its channel in bits
-[17:16] and its stamp in bits [15:0].
+[17:16] and its stamp in bits [15:0]. The action in EVT_SHADOW's aux [1:0], and in the risk gate's
+EVT_RISK_FAIL flags, is coded 0 none, 1 enter long, 2 enter short and 3 exit.
 
 Meetings on one resource
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -78,33 +78,42 @@ rest of this section cycles are those of an action that is not early.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 6 20 74
 
-   * - Reason bit
+   * - Bit
+     - Reason
      - The action fails when
-   * - inhibit
+   * - 10
+     - inhibit
      - a leg's lane reported it, a parity fault in cycle 21 covers the pair (see Parity), or the
        pair number is ``NUM_PAIRS`` or more.
-   * - price, qty, notional, collar
+   * - 9, 8, 7, 6
+     - price, qty, notional, collar
      - a leg's lane reported it in ``precheck_fail``.
-   * - position
+   * - 5
+     - position
      - a leg's lane reported it, or the leg fails the position check below.
-   * - pair_tokens
+   * - 4
+     - pair_tokens
      - the pair's bucket has fewer free tokens than the action's legs.
-   * - global_tokens
+   * - 3
+     - global_tokens
      - the global bucket has fewer free tokens than the action's legs plus those of the lower lanes
        that passed.
-   * - queue_full
+   * - 2
+     - queue_full
      - the free queue slots are fewer than this action's legs plus the legs of the lower lanes
        that passed.
-   * - kill
+   * - 1
+     - kill
      - the kill switch is set in cycle 22.
-   * - heartbeat
+   * - 0
+     - heartbeat
      - the heartbeat has lapsed in cycle 22.
 
 ``risk_lane_result`` carries the pair's row, the action's dependency mask, the pass bit and every
-reason bit that holds, so a failed action has at least one reason bit set and a passed one has
-none.
+reason bit that holds (``tbt_risk_reason_t``, numbered as in the table), so a failed action has at
+least one reason bit set and a passed one has none.
 
 Each pushed entry is filled in as follows.
 
@@ -268,30 +277,33 @@ Kill switch and heartbeat
 
 Bit 0 of CONTROL is the kill switch. With bit 1 of CONTROL set, the heartbeat lapses when no write
 to HEARTBEAT has arrived for more than HEARTBEAT_WINDOW cycles, and the next write to HEARTBEAT ends
-the lapse. ``risk_ord_kill`` is set from the cycle after the kill switch is set or the heartbeat
-lapses, and while it is set no entry is pushed and the order builder starts no order. An action
-whose cycle 22 comes after the change fails with the kill or heartbeat bit.
+the lapse. Setting bit 1 of CONTROL restarts the window, and clearing it ends a lapse. A CONTROL
+write that leaves bit 1 set does not restart the window. A HEARTBEAT write taken in cycle ``c``
+ends a lapse from ``c+1`` (STATUS bit 1 clear), and a CONTROL write taken in ``c`` that clears
+bit 1 ends it from ``c+2``. ``risk_ord_kill`` is set from the cycle after the kill switch is set or
+the heartbeat lapses, and while it is set no entry is pushed and the order builder starts no order.
+An action whose cycle 22 comes after the change fails with the kill or heartbeat bit.
 
 Let ``w`` be the cycle in which the gate's window takes a write that sets the kill bit (the first
 cycle of the request on ``host_req``). The switch is set from ``w+1``, the last push is shown in
-``w+1`` and ``risk_ord_kill`` is high from ``w+2``. The order builder starts an order at the
-latest in ``w+1``, and its start word (/S/) is on ``ord_txd`` two cycles after its start (see Order
-timing in the order builder's section), so the last /S/ word of a new order is on ``ord_txd`` no
-later than cycle ``w+3``. For the heartbeat let ``h`` be the cycle in which the last HEARTBEAT write
-was taken and W the window. The lapse shows from cycle ``h+W+2`` (STATUS bit 1), the last push is
-in that cycle, ``risk_ord_kill`` is high from ``h+W+3``, and the last /S/ word of a new order is no
-later than ``h+W+4``. Let ``a`` be the cycle in which the write's address and data handshakes
-complete on the AXI4-Lite port. The control unit takes a risk window write whatever the feeds
-carry and whatever access another window holds, as long as fewer than four risk window writes wait
-for their responses behind that access (control unit section). It puts the write on ``host_req`` in
-``a+1``, or in the cycle after the gate answers the risk window write taken before it when that is
-later. When the gate has answered every earlier risk window write by cycle ``a``, ``w = a+1`` and
-the last /S/ word of a new order is on ``ord_txd`` no later than ``a+4``. Otherwise it is no later
-than ``r+4``, with ``r`` the cycle in which the gate answers the write taken just before the kill.
-The gate answers a write to CONTROL or HEARTBEAT in the cycle after its request, so a kill taken in
-the cycle after a HEARTBEAT write that was taken beside a held access while the gate's port was idle
-gives ``r = a+1`` and a bound of ``a+5``. After a lapse the bound is ``a+W+5``, with ``a`` the
-handshake cycle of the last HEARTBEAT write and ``w = a+1``.
+``w+1`` and ``risk_ord_kill`` is high from ``w+2``. The order builder starts an order at the latest
+in ``w+1``, and its start word (/S/) is on ``ord_txd`` two cycles after its start (see Order timing
+in the order builder's section), so the last /S/ word of a new order is on ``ord_txd`` no later than
+cycle ``w+3``. For the heartbeat let ``h`` be the cycle in which the last HEARTBEAT write, or the
+CONTROL write that set bit 1, was taken and W the window. The lapse shows from cycle ``h+W+2``
+(STATUS bit 1), the last push is in that cycle, ``risk_ord_kill`` is high from ``h+W+3``, and the
+last /S/ word of a new order is no later than ``h+W+4``. Let ``a`` be the cycle in which the write's
+address and data handshakes complete on the AXI4-Lite port. The control unit takes a risk window
+write whatever the feeds carry and whatever access another window holds, as long as fewer than four
+risk window writes wait for their responses behind that access (control unit section). It puts the
+write on ``host_req`` in ``a+1``, or in the cycle after the gate answers the risk window write taken
+before it when that is later. When the gate has answered every earlier risk window write by cycle
+``a``, ``w = a+1`` and the last /S/ word of a new order is on ``ord_txd`` no later than ``a+4``.
+Otherwise it is no later than ``r+4``, with ``r`` the cycle in which the gate answers the write
+taken just before the kill. The gate answers a write to CONTROL or HEARTBEAT in the cycle after its
+request, so a kill taken in the cycle after a HEARTBEAT write that was taken beside a held access
+while the gate's port was idle gives ``r = a+1`` and a bound of ``a+5``. After a lapse the bound is
+``a+W+5``, with ``a`` the handshake cycle of the last HEARTBEAT write and ``w = a+1``.
 
 Counted from the cycle ``o`` in which the kill is offered (``awvalid`` and ``wvalid`` high), the
 last /S/ word of a new order is on ``ord_txd`` no later than ``o + B + 3``, whatever the feeds carry
@@ -450,7 +462,7 @@ Events and error counts
      - Data0
      - Data1
    * - EVT_RISK_FAIL
-     - action in bits [1:0]
+     - action in bits [1:0], coded as in the lane's events
      - pair
      - reason bits as in ``risk_lane_result``
      - {leg B qty, leg A qty}
@@ -472,14 +484,15 @@ Events and error counts
 
 EVT_RISK_FAIL has the action's stamp in ``aux`` bits [31:16], its channel in bits [9:8], its
 dependency mask as in its result in bits [7:4] and its epoch in bits [1:0]. The other events have
-``aux`` at 0. EVT_KILL is raised when the kill switch is set and EVT_HEARTBEAT_LAPSE when the
-heartbeat lapses. Each lane has its own queue of four fail events and the other events share a
-fifth. The queues are drained lowest lane first. An event that finds its queue full is dropped and
-``evt_drop`` pulses.
+``aux`` at 0. EVT_KILL is raised when the kill switch goes from clear to set, and
+EVT_HEARTBEAT_LAPSE once for each lapse. Each lane has its own queue of four fail events and the
+other events share a fifth. The queues are drained lowest lane first. An event that finds its queue
+full is dropped and ``evt_drop`` pulses. The fifth queue takes one event a cycle, EVT_PARITY ahead
+of EVT_HEARTBEAT_LAPSE ahead of EVT_KILL, and the others raised in that cycle are lost without
+``evt_drop``.
 
 ``risk_time_stat.fails`` is shown in the cycle after the results it counts. ``fails[r]`` is the
-number of lanes whose action failed with reason bit ``r`` set, in the bit order of
-``tbt_risk_reason_t`` (``fails[0]`` is the heartbeat bit), and ``parity`` pulses in the cycle
+number of lanes whose action failed with reason bit ``r`` set, and ``parity`` pulses in the cycle
 EVT_PARITY is queued.
 
 Host window
@@ -519,9 +532,9 @@ an error.
      - PARITY_FAULT
      - W1C
      - 0x00000000
-     - Faults by table. Bit 0 slot row with both copies bad (write one to clear), bit 1 global
-       bucket, bit 2 some pair stopped by a position, mirror or slot row, bit 3 some pair table
-       row.
+     - Faults by table. Bit 0 slot row with both copies bad, bit 1 global bucket, bit 2 some pair
+       stopped by a position, mirror or slot row, bit 3 some pair table row. Bits 1 to 3 are read
+       only and follow their faults. Writing one clears bit 0 only.
    * - 0x000C
      - HEARTBEAT
      - WO

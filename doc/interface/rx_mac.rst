@@ -201,37 +201,47 @@ lane 3 of the word with frame index 64, and the verdict follows that word, wheth
 lane 4 of the same word or later. With ``T = 46`` we get ``P = 64``, the FCS fills the word with
 index 56, /T/ is in lane 0 of the next word, and the verdict still follows the word with index 56.
 
-``good`` is set when no reason bit is set. The reason bits are:
+``good`` is set when no reason bit is set. The reason bits, numbered as EVT_FRAME_BAD's aux
+[7:0] and the verdict's ``reason`` carry them, are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 84
+   :widths: 6 16 78
 
    * - Bit
+     - Reason
      - Set when
-   * - ``fcs``
+   * - 7
+     - ``fcs``
      - The CRC-32 of frame bytes ``0`` to ``J-5`` differs from bytes ``J-4`` to ``J-1``
        (little-endian), the IEEE 802.3 FCS.
-   * - ``xgmii_error``
+   * - 6
+     - ``xgmii_error``
      - A /E/ is among frame bytes ``0`` to ``J-1``, or a frame cut short (``L < P``) ends with a
        control character other than /T/. A control character in the preamble makes the start a
        framing error instead.
-   * - ``ip_checksum``
+   * - 5
+     - ``ip_checksum``
      - The whole IPv4 header (``4*IHL`` bytes, IHL taken as at least 5) is present and its
        ones'-complement sum is not ``0xFFFF``.
-   * - ``ip_header``
+   * - 4
+     - ``ip_header``
      - IPv4 bytes 0 to 9 are present and the version is not 4, IHL is below 5, MF is set, the
        fragment offset is not 0, or the total length is below ``4*IHL + 8``.
-   * - ``udp_length``
+   * - 3
+     - ``udp_length``
      - The UDP length is present and differs from the IPv4 total length minus ``4*IHL``
        (modulo 2^16).
-   * - ``runt``
+   * - 2
+     - ``runt``
      - ``J`` is below 64, or the sequence field is not complete. It is complete when the UDP
        length is present, the UDP payload (``length - 8``) covers ``offset + width`` bytes, and
        ``J >= payload + offset + width + 4``.
-   * - ``oversize``
+   * - 1
+     - ``oversize``
      - ``J`` is above MAX_FRAME_LEN.
-   * - ``truncated``
+   * - 0
+     - ``truncated``
      - IPv4 bytes 0 to 9 are not present, or ``J < ip + total length + 4``. Ethernet padding
        after the IPv4 datagram is allowed.
 
@@ -245,10 +255,9 @@ Register window
 
 A channel entry is written through two staging registers and committed whole by CHAN_COMMIT, with
 its parity. The entry changes at the end of the cycle in which the unit takes the commit. A frame
-whose UDP destination port is parsed in that cycle or earlier is matched against the old entry,
-and a frame already matched keeps its channel. A read of an entry with wrong parity answers with an error. Writes to read-only
-registers are ignored. Any offset not listed answers with an error. The counters count from reset
-and wrap. A frame with several reasons counts once in FRAMES_BAD and once under each reason.
+whose UDP destination port is parsed in that cycle or earlier is matched against the old entry, and
+a frame already matched keeps its channel. The counters count from reset and wrap. A frame with
+several reasons counts once in FRAMES_BAD and once under each reason.
 
 .. list-table:: Receive MAC window (0x1 for line A, 0x2 for line B)
    :header-rows: 1
@@ -273,7 +282,7 @@ and wrap. A frame with several reasons counts once in FRAMES_BAD and once under 
      - CHAN_COMMIT
      - WO
      - 0x00000000
-     - Writes the staged entry and its parity to entry bits [1:0]. Reads as 0.
+     - Writes the staged entry and its parity to entry bits [1:0].
    * - 0x000C
      - MAX_FRAME_LEN
      - RW
@@ -392,8 +401,8 @@ verdict, which the line arbiter reports.
 Reset and timing
 ^^^^^^^^^^^^^^^^
 
-Reset clears the frame state, the channel table (every entry invalid) and the counters. A frame
-that is on the port when reset is released is ignored up to the next start. The verdict path runs
-from the feed pins through the tail CRC to the verdict register in one cycle, so the constraints
-give the feed inputs a small input delay. The tail of the verdict word comes from a register set a
-cycle ahead from the prediction, so only a frame cut short decodes its tail from the port.
+Reset clears the frame state, the channel table (every entry invalid) and the counters. A frame that
+is on the port when reset is released is ignored up to the next start. The verdict path runs from
+the feed pins through the tail CRC to the verdict register in one cycle, so the feed inputs must
+arrive early in the cycle (Top-level ports). The tail of the verdict word comes from a register set
+a cycle ahead from the prediction, so only a frame cut short decodes its tail from the port.

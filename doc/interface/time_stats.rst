@@ -126,8 +126,8 @@ a write therefore gives the counts since the previous one, and no error is lost 
        CTRL_EVT_OVERFLOW), up to 12 in one cycle.
    * - TIME_ERR_RISK_FAIL[i]
      - ``risk_time_stat.fails[i]``
-     - Each lane whose action failed with reason bit ``i`` of ``tbt_risk_reason_t`` set, up to four
-       in one cycle. Entry 0 is ``heartbeat`` and entry 10 is ``inhibit``.
+     - Each lane whose action failed with reason bit ``i`` set (the risk gate's reason table), up
+       to four in one cycle.
    * - TIME_ERR_CHANNEL_MISMATCH
      - ``book_time_stat.foreign``
      - A price or size token dropped because its instrument belongs to another channel (an
@@ -143,8 +143,6 @@ stale in one cycle and reports them one a cycle, so TIME_ERR_STALE may lag by a 
 
 Register window
 ^^^^^^^^^^^^^^^
-
-Any offset not listed answers with an error. Writes to read-only registers are ignored.
 
 .. list-table:: Time and statistics window (0x9)
    :header-rows: 1
@@ -225,7 +223,7 @@ Any offset not listed answers with an error. Writes to read-only registers are i
      - WO
      - 0x00000000
      - Writing 1 to bit 0 copies every error counter into its snapshot register. Writing 1 to bit 1
-       clears the error counters. Reads as 0.
+       clears the error counters.
    * - 0x0200
      - TIME_ERR_FCS_A
      - RO
