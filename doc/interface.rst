@@ -501,7 +501,10 @@ Every event is one record of four 64-bit beats on ``m_axis_evt``, with ``tlast``
 Each unit's section gives the identifier, flags, auxiliary field and data words of the codes it
 raises. Events are queued in the order the control unit takes them, one a cycle, round robin over the
 units. When the queue is full an event is dropped and counted, and the overflow interrupt cause is
-set.
+set. A unit that drops events in its own buffers reports them on ``evt_drop``, either as the
+number dropped in a cycle (``tbt_unit_drop_t``, 0 to 15) or as one pulse for each, as its section
+says. Every event a unit raises therefore either enters the queue or is counted in
+CTRL_EVT_OVERFLOW.
 
 Where requests meet
 -------------------

@@ -39,6 +39,11 @@ package tbt_pkg;
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned NUM_EVT_SOURCES = 11;
 
+  // Events a unit drops in one cycle, and their sum over the units and the control unit's queue
+  localparam int unsigned UNIT_DROP_W = 4;
+  localparam int unsigned EVT_DROP_SUM_W = $clog2(NUM_EVT_SOURCES * ((1 << UNIT_DROP_W) - 1) + 2);
+  typedef logic [UNIT_DROP_W-1:0] tbt_unit_drop_t;
+
   // Epoch pool: a frame on the merged stream holds one id until its verdict has been applied
   typedef logic [NUM_EPOCHS-1:0] tbt_emask_t;
 
