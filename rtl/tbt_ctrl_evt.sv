@@ -1,32 +1,33 @@
 // Event queue: merges every unit's events into one queue drained on m_axis_evt.
 // One source is taken a cycle in round-robin order. A record is the event plus the time of day at
 // entry, stored as one 256-bit RAM word and sent as four 64-bit beats. An event that finds the
-// queue full is dropped and counted, and so is one that a unit dropped in its own FIFO.
+// queue full is dropped and counted, and we add to that count each unit's own drops of the cycle.
 module tbt_ctrl_evt
   import tbt_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = NUM_EVT_SOURCES,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned OVERFLOW_W = 32
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  tbt_event_t [          NUM_SOURCES-1:0] unit_ctrl_evt,
-    input  logic       [          NUM_SOURCES-1:0] unit_ctrl_evt_valid,
-    output logic       [          NUM_SOURCES-1:0] ctrl_unit_evt_ready,
-    input  logic       [          NUM_SOURCES-1:0] unit_ctrl_evt_drop,
-    input  logic       [               TIME_W-1:0] time_all_tod,
-    input  logic                                   port_enable,
-    input  logic                                   overflow_clear,
-    output logic       [                     63:0] m_axis_evt_tdata,
-    output logic                                   m_axis_evt_tvalid,
-    input  logic                                   m_axis_evt_tready,
-    output logic                                   m_axis_evt_tlast,
-    output logic       [                     31:0] evt_overflow_count,
-    output logic       [          $clog2(DEPTH):0] evt_level,
-    output logic                                   evt_overflow_pulse,
-    output logic       [$clog2(NUM_SOURCES+2)-1:0] ctrl_time_evt_drop,
-    output logic                                   evt_taken_valid,
-    output tbt_event_t                             evt_taken
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  tbt_event_t     [   NUM_SOURCES-1:0] unit_ctrl_evt,
+    input  logic           [   NUM_SOURCES-1:0] unit_ctrl_evt_valid,
+    output logic           [   NUM_SOURCES-1:0] ctrl_unit_evt_ready,
+    input  tbt_unit_drop_t [   NUM_SOURCES-1:0] unit_ctrl_evt_drop,
+    input  logic           [        TIME_W-1:0] time_all_tod,
+    input  logic                                port_enable,
+    input  logic                                overflow_clear,
+    output logic           [              63:0] m_axis_evt_tdata,
+    output logic                                m_axis_evt_tvalid,
+    input  logic                                m_axis_evt_tready,
+    output logic                                m_axis_evt_tlast,
+    output logic           [              31:0] evt_overflow_count,
+    output logic           [   $clog2(DEPTH):0] evt_level,
+    output logic                                evt_overflow_pulse,
+    output logic           [EVT_DROP_SUM_W-1:0] ctrl_time_evt_drop,
+    output logic                                evt_taken_valid,
+    output tbt_event_t                          evt_taken
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -131,23 +132,21 @@ module tbt_ctrl_evt
   assign evt_level = level_q;
 
   // Overflow count, every dropped event once
-  localparam int unsigned DROP_W = $clog2(NUM_SOURCES + 2);
-
-  logic [DROP_W-1:0] drops_now;
+  logic [EVT_DROP_SUM_W-1:0] drops_now;
   logic overflow_now;
-  logic [31:0] overflow_q;
-  logic [32:0] overflow_sum;
+  logic [OVERFLOW_W-1:0] overflow_q;
+  logic [OVERFLOW_W:0] overflow_sum;
 
   always_comb begin
-    drops_now = DROP_W'(grant_valid && queue_full);
+    drops_now = EVT_DROP_SUM_W'(grant_valid && queue_full);
     for (int i = 0; i < NUM_SOURCES; i++) begin
-      drops_now = drops_now + DROP_W'(unit_ctrl_evt_drop[i]);
+      drops_now = drops_now + EVT_DROP_SUM_W'(unit_ctrl_evt_drop[i]);
     end
   end
 
   assign overflow_now = (drops_now != '0);
   assign evt_overflow_pulse = overflow_now;
-  assign overflow_sum = {1'b0, overflow_q} + 33'(drops_now);
+  assign overflow_sum = {1'b0, overflow_q} + (OVERFLOW_W + 1)'(drops_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,11 +154,11 @@ module tbt_ctrl_evt
     end else if (overflow_clear) begin
       overflow_q <= '0;
     end else if (overflow_now) begin
-      overflow_q <= overflow_sum[32] ? '1 : overflow_sum[31:0];
+      overflow_q <= overflow_sum[OVERFLOW_W] ? '1 : overflow_sum[OVERFLOW_W-1:0];
     end
   end
 
-  assign evt_overflow_count = overflow_q;
+  assign evt_overflow_count = 32'(overflow_q);
 
   // Drops of each cycle for the error counters
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,7 +8,7 @@ module tbt_time_stats
 #(
     parameter int unsigned HIST_BINS   = 32,
     parameter int unsigned ERR_COUNT_W = 32,
-    parameter int unsigned EVT_DROP_W  = $clog2(NUM_EVT_SOURCES + 2)
+    parameter int unsigned EVT_DROP_W  = EVT_DROP_SUM_W
 ) (
     input  logic                             clk,
     input  logic                             rst_n,

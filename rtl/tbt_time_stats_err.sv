@@ -6,7 +6,7 @@ module tbt_time_stats_err
   import tbt_pkg::*;
 #(
     parameter int unsigned COUNT_W = 32,
-    parameter int unsigned EVT_DROP_W = $clog2(NUM_EVT_SOURCES + 2),
+    parameter int unsigned EVT_DROP_W = EVT_DROP_SUM_W,
     parameter int unsigned NUM_ERR_COUNTERS = 19 + NUM_RISK_REASONS
 ) (
     input  logic                                                clk,
@@ -124,17 +124,21 @@ module tbt_time_stats_err
   end
 
   // Saturating counters. A clear keeps the increment of its own cycle, so a snapshot taken
-  // with the clear and the counts after it add up to every error seen.
+  // with the clear and the counts after it add up to every error seen. The sum takes the width of
+  // the wider of counter and increment, because a narrow counter can see a drop count above its
+  // own limit in one cycle.
+  localparam int unsigned SUM_W = ((COUNT_W > INC_W) ? COUNT_W : INC_W) + 1;
+
   logic [NUM_ERR_COUNTERS-1:0][COUNT_W-1:0] count_q;
   logic [NUM_ERR_COUNTERS-1:0][COUNT_W-1:0] count_d;
-  logic [NUM_ERR_COUNTERS-1:0][  COUNT_W:0] count_sum;
+  logic [NUM_ERR_COUNTERS-1:0][COUNT_W-1:0] count_base;
+  logic [NUM_ERR_COUNTERS-1:0][  SUM_W-1:0] count_sum;
 
   always_comb begin
     for (int i = 0; i < NUM_ERR_COUNTERS; i++) begin
-      count_sum[i] = {1'b0, count_q[i]} + (COUNT_W + 1)'(increment[i]);
-      if (host_err_clear) begin
-        count_d[i] = COUNT_W'(increment[i]);
-      end else if (count_sum[i][COUNT_W]) begin
+      count_base[i] = host_err_clear ? '0 : count_q[i];
+      count_sum[i]  = SUM_W'(count_base[i]) + SUM_W'(increment[i]);
+      if (count_sum[i][SUM_W-1:COUNT_W] != '0) begin
         count_d[i] = '1;
       end else begin
         count_d[i] = count_sum[i][COUNT_W-1:0];

@@ -79,7 +79,7 @@ module tbt_top
   tbt_event_t [NUM_EVT_SOURCES-1:0] unit_ctrl_evt;
   logic [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid;
   logic [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready;
-  logic [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop;
+  tbt_unit_drop_t [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop;
 
   // Time
   logic [TIME_W-1:0] time_all_tod;
@@ -91,7 +91,7 @@ module tbt_top
   tbt_arb_stat_t arb_time_stat;
   tbt_risk_stat_t risk_time_stat;
   tbt_order_stat_t ord_time_stat;
-  logic [$clog2(NUM_EVT_SOURCES+2)-1:0] ctrl_time_evt_drop;
+  logic [EVT_DROP_SUM_W-1:0] ctrl_time_evt_drop;
 
   // Receive path
   tbt_seq_cfg_t ext_mac_seq_cfg;
@@ -278,6 +278,7 @@ module tbt_top
 
   // Message extractor
   tbt_host_rsp_t ext_ctrl_rsp;
+  logic ext_evt_drop;
 
   tbt_msg_extract #(
       .NUM_TEMPLATES  (NUM_TEMPLATES_P),
@@ -290,7 +291,7 @@ module tbt_top
       .evt            (unit_ctrl_evt[EVT_SRC_EXTRACT]),
       .evt_valid      (unit_ctrl_evt_valid[EVT_SRC_EXTRACT]),
       .evt_ready      (ctrl_unit_evt_ready[EVT_SRC_EXTRACT]),
-      .evt_drop       (unit_ctrl_evt_drop[EVT_SRC_EXTRACT]),
+      .evt_drop       (ext_evt_drop),
       .time_all_cycle (time_all_cycle),
       .arb_all_verdict(arb_all_verdict),
       .arb_ext_beat   (arb_ext_beat_c3),
@@ -301,8 +302,11 @@ module tbt_top
       .ext_mac_seq_cfg(ext_mac_seq_cfg)
   );
 
+  assign unit_ctrl_evt_drop[EVT_SRC_EXTRACT] = tbt_unit_drop_t'(ext_evt_drop);
+
   // Speculative top of book
   tbt_host_rsp_t book_ctrl_rsp;
+  logic book_evt_drop;
 
   tbt_book #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
@@ -315,7 +319,7 @@ module tbt_top
       .evt                (unit_ctrl_evt[EVT_SRC_BOOK]),
       .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_BOOK]),
       .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_BOOK]),
-      .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
+      .evt_drop           (book_evt_drop),
       .ext_book_token     (ext_book_token_c6),
       .ext_book_size      (ext_book_size),
       .book_ext_hold      (book_ext_hold),
@@ -328,7 +332,11 @@ module tbt_top
       .book_time_stat     (book_time_stat)
   );
 
+  assign unit_ctrl_evt_drop[EVT_SRC_BOOK] = tbt_unit_drop_t'(book_evt_drop);
+
   // Pair lanes
+  logic [NUM_LANES_P-1:0] lane_evt_drop;
+
   for (genvar lane = 0; lane < NUM_LANES_P; lane++) begin : g_lane
     tbt_pair_lane #(
         .LANE    (lane),
@@ -341,7 +349,7 @@ module tbt_top
         .evt                (unit_ctrl_evt[EVT_SRC_LANE0+lane]),
         .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_LANE0+lane]),
         .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_LANE0+lane]),
-        .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_LANE0+lane]),
+        .evt_drop           (lane_evt_drop[lane]),
         .book_lane_msg      (book_lane_msg_c8[lane]),
         .book_lane_limit    (book_lane_limit[lane]),
         .book_lane_remap    (book_lane_remap[lane]),
@@ -356,6 +364,8 @@ module tbt_top
         .lane_risk_pos_rd   (lane_risk_pos_rd[lane]),
         .lane_time_parity   (lane_time_parity[lane])
     );
+
+    assign unit_ctrl_evt_drop[EVT_SRC_LANE0+lane] = tbt_unit_drop_t'(lane_evt_drop[lane]);
   end
 
   // Pre-trade risk gate
@@ -432,10 +442,10 @@ module tbt_top
   // The receive MACs raise no events of their own
   assign unit_ctrl_evt[EVT_SRC_RX_A] = '0;
   assign unit_ctrl_evt_valid[EVT_SRC_RX_A] = 1'b0;
-  assign unit_ctrl_evt_drop[EVT_SRC_RX_A] = 1'b0;
+  assign unit_ctrl_evt_drop[EVT_SRC_RX_A] = '0;
   assign unit_ctrl_evt[EVT_SRC_RX_B] = '0;
   assign unit_ctrl_evt_valid[EVT_SRC_RX_B] = 1'b0;
-  assign unit_ctrl_evt_drop[EVT_SRC_RX_B] = 1'b0;
+  assign unit_ctrl_evt_drop[EVT_SRC_RX_B] = '0;
 
   // Answers per window; a window with no unit answers at once with an error
 

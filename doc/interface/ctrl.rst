@@ -149,8 +149,12 @@ The event queue holds 64 records. The control unit takes one event a cycle from 
 robin, and stamps it with the time of day in that cycle. A record leaves in four beats, and the next
 record's first beat follows two cycles after the previous record's last beat at the earliest. An
 event that finds the queue full is dropped and counted, and so is an event that a unit had to drop
-because its own small buffer was full.
+because its own small buffer was full. Each unit reports the events it dropped in a cycle on its
+element of ``unit_ctrl_evt_drop``. The control unit adds the counts of every unit and its own
+queue-full drop of that cycle to CTRL_EVT_OVERFLOW.
 
 The number of events dropped in each cycle, that is everything CTRL_EVT_OVERFLOW counts in that
-cycle (0 to 12), is also shown on ``ctrl_time_evt_drop`` one cycle later for the error counters of
-time and statistics. Clearing CTRL_EVT_OVERFLOW does not affect it.
+cycle, is also shown on ``ctrl_time_evt_drop`` one cycle later for the error counters of time and
+statistics. Clearing CTRL_EVT_OVERFLOW does not affect it. At the default sizes a cycle drops at most
+25 events: one at the full queue, eight at the line arbiter, seven at the risk gate, three at the
+order builder, and one each at the message extractor, the book and the four lanes.

@@ -48,9 +48,9 @@ Ports
    * - ``ord_time_stat``
      - in
      - Order builder errors of one cycle (``tbt_order_stat_t``).
-   * - ``ctrl_time_evt_drop[3:0]``
+   * - ``ctrl_time_evt_drop[7:0]``
      - in
-     - Events dropped in one cycle, 0 to 12.
+     - Events dropped in one cycle, up to the maximum that the control unit section gives.
 
 Tick-to-trade histogram
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -123,7 +123,7 @@ a write therefore gives the counts since the previous one, and no error is lost 
    * - TIME_ERR_EVT_DROP
      - ``ctrl_time_evt_drop``
      - Each event dropped by the event queue or in a unit's own event buffer (as
-       CTRL_EVT_OVERFLOW), up to 12 in one cycle.
+       CTRL_EVT_OVERFLOW). The whole count of a cycle is added at once.
    * - TIME_ERR_RISK_FAIL[i]
      - ``risk_time_stat.fails[i]``
      - Each lane whose action failed with reason bit ``i`` set (the risk gate's reason table), up

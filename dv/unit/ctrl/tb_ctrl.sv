@@ -1,5 +1,7 @@
 // Unit testbench of tbt_ctrl; +test=NAME picks the sequence
-module tb_ctrl;
+module tb_ctrl #(
+    parameter int unsigned EVT_OVERFLOW_W = 32
+);
 
   import tbt_pkg::*;
 
@@ -26,54 +28,56 @@ module tb_ctrl;
   localparam logic [15:0] LANE_ERROR_OFFSET = 16'h7FF0;
   localparam int unsigned LANE_ERROR_LANE = 2;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                s_axil_awvalid;
-  logic                                s_axil_awready;
-  logic          [    AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic          [                2:0] s_axil_awprot;
-  logic                                s_axil_wvalid;
-  logic                                s_axil_wready;
-  logic          [               31:0] s_axil_wdata;
-  logic          [                3:0] s_axil_wstrb;
-  logic                                s_axil_bvalid;
-  logic                                s_axil_bready;
-  logic          [                1:0] s_axil_bresp;
-  logic                                s_axil_arvalid;
-  logic                                s_axil_arready;
-  logic          [    AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic          [                2:0] s_axil_arprot;
-  logic                                s_axil_rvalid;
-  logic                                s_axil_rready;
-  logic          [               31:0] s_axil_rdata;
-  logic          [                1:0] s_axil_rresp;
-  tbt_host_req_t [               15:0] ctrl_unit_req;
-  tbt_host_rsp_t [               15:0] unit_ctrl_rsp;
-  tbt_host_req_t [      NUM_LANES-1:0] ctrl_lane_req;
-  tbt_host_rsp_t [      NUM_LANES-1:0] lane_ctrl_rsp;
-  tbt_event_t    [NUM_EVT_SOURCES-1:0] unit_ctrl_evt;
-  logic          [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid;
-  logic          [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready;
-  logic          [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop;
-  logic          [                3:0] ctrl_time_evt_drop;
-  logic          [         TIME_W-1:0] time_all_tod;
-  logic          [               63:0] m_axis_evt_tdata;
-  logic                                m_axis_evt_tvalid;
-  logic                                m_axis_evt_tready;
-  logic                                m_axis_evt_tlast;
-  logic                                irq;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 s_axil_awvalid;
+  logic                                 s_axil_awready;
+  logic           [    AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic           [                2:0] s_axil_awprot;
+  logic                                 s_axil_wvalid;
+  logic                                 s_axil_wready;
+  logic           [               31:0] s_axil_wdata;
+  logic           [                3:0] s_axil_wstrb;
+  logic                                 s_axil_bvalid;
+  logic                                 s_axil_bready;
+  logic           [                1:0] s_axil_bresp;
+  logic                                 s_axil_arvalid;
+  logic                                 s_axil_arready;
+  logic           [    AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic           [                2:0] s_axil_arprot;
+  logic                                 s_axil_rvalid;
+  logic                                 s_axil_rready;
+  logic           [               31:0] s_axil_rdata;
+  logic           [                1:0] s_axil_rresp;
+  tbt_host_req_t  [               15:0] ctrl_unit_req;
+  tbt_host_rsp_t  [               15:0] unit_ctrl_rsp;
+  tbt_host_req_t  [      NUM_LANES-1:0] ctrl_lane_req;
+  tbt_host_rsp_t  [      NUM_LANES-1:0] lane_ctrl_rsp;
+  tbt_event_t     [NUM_EVT_SOURCES-1:0] unit_ctrl_evt;
+  logic           [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_valid;
+  logic           [NUM_EVT_SOURCES-1:0] ctrl_unit_evt_ready;
+  tbt_unit_drop_t [NUM_EVT_SOURCES-1:0] unit_ctrl_evt_drop;
+  logic           [ EVT_DROP_SUM_W-1:0] ctrl_time_evt_drop;
+  logic           [         TIME_W-1:0] time_all_tod;
+  logic           [               63:0] m_axis_evt_tdata;
+  logic                                 m_axis_evt_tvalid;
+  logic                                 m_axis_evt_tready;
+  logic                                 m_axis_evt_tlast;
+  logic                                 irq;
 
-  longint                              cycle = 0;
-  int                                  errors;
-  int                                  checks;
-  string                               test_name;
+  longint                               cycle = 0;
+  int                                   errors;
+  int                                   checks;
+  string                                test_name;
 
   initial begin
     clk = 1'b0;
     forever #1.28ns clk = !clk;
   end
 
-  tbt_ctrl dut (
+  tbt_ctrl #(
+      .EVT_OVERFLOW_W(EVT_OVERFLOW_W)
+  ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .s_axil_awvalid     (s_axil_awvalid),
@@ -444,7 +448,7 @@ module tb_ctrl;
   tbt_event_t        source_queue             [NUM_EVT_SOURCES] [$];
   taken_t            taken                    [              $];
   int                takes;
-  int                drop_pulses;
+  int                unit_drops;
   int                drops_reported;
   int                records_out;
   int                last_grant;
@@ -494,7 +498,9 @@ module tb_ctrl;
       last_grant = -1;
     end else begin
       granted = unit_ctrl_evt_valid & ctrl_unit_evt_ready;
-      drop_pulses += $countones(unit_ctrl_evt_drop);
+      for (int source = 0; source < NUM_EVT_SOURCES; source++) begin
+        unit_drops += unit_ctrl_evt_drop[source];
+      end
       drops_reported += ctrl_time_evt_drop;
       if (!$onehot0(granted)) fail($sformatf("events taken from several sources %b", granted));
       want = -1;
@@ -525,6 +531,65 @@ module tb_ctrl;
       end
     end
   end
+
+  // Drop model: the queue level from takes and last beats, the drops of each cycle, and the
+  // overflow count with its saturation and clear
+  typedef tbt_unit_drop_t [NUM_EVT_SOURCES-1:0] drop_counts_t;
+
+  int              model_level;
+  int              model_drops_last;
+  longint unsigned model_overflow;
+  bit              model_saturated;
+  int              drops_together;
+
+  function automatic longint unsigned overflow_limit();
+    return (longint'(1) << EVT_OVERFLOW_W) - 1;
+  endfunction
+
+  always @(posedge clk) begin
+    int drops;
+    int above_one;
+    bit full_drop;
+    bit clear;
+    if (!rst_n) begin
+      model_level = 0;
+      model_drops_last = 0;
+      model_overflow = 0;
+    end else begin
+      expect_eq("ctrl_time_evt_drop", 64'(ctrl_time_evt_drop), 64'(model_drops_last));
+
+      full_drop = (unit_ctrl_evt_valid & ctrl_unit_evt_ready) != '0 && model_level == EVT_CAPACITY;
+      drops = int'(full_drop);
+      above_one = 0;
+      for (int source = 0; source < NUM_EVT_SOURCES; source++) begin
+        drops += unit_ctrl_evt_drop[source];
+        if (unit_ctrl_evt_drop[source] > 1) above_one++;
+      end
+      if (full_drop && above_one >= 2) drops_together++;
+      model_drops_last = drops;
+
+      clear = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready &&
+          window_of(s_axil_awaddr) == WIN_CTRL && {s_axil_awaddr[15:2], 2'b00} == CTRL_EVT_CTRL &&
+          s_axil_wstrb == 4'hF && s_axil_wdata[0];
+      if (clear) model_overflow = 0;
+      else if (model_overflow + longint'(drops) >= overflow_limit())
+        model_overflow = overflow_limit();
+      else model_overflow += longint'(drops);
+      if (model_overflow == overflow_limit()) model_saturated = 1'b1;
+
+      if ((unit_ctrl_evt_valid & ctrl_unit_evt_ready) != '0 && !full_drop) model_level++;
+      if (m_axis_evt_tvalid && m_axis_evt_tready && m_axis_evt_tlast) model_level--;
+    end
+  end
+
+  // One drop from each source whose bit is set
+  function automatic drop_counts_t one_each(input logic [NUM_EVT_SOURCES-1:0] sources);
+    drop_counts_t counts;
+    for (int source = 0; source < NUM_EVT_SOURCES; source++) begin
+      counts[source] = tbt_unit_drop_t'(sources[source]);
+    end
+    return counts;
+  endfunction
 
   // Records out, checked against the takes in order
   always @(posedge clk) begin
@@ -877,21 +942,21 @@ module tb_ctrl;
     for (int index = 0; index < 6; index++) push_event(index, quiet_code());
     wait_cycles(20);
     for (int index = 0; index < 6; index++) void'(taken.pop_back());
-    unit_ctrl_evt_drop <= 11'b000_0000_0100;
+    unit_ctrl_evt_drop <= one_each(11'b000_0000_0100);
     @(posedge clk);
-    unit_ctrl_evt_drop <= 11'b100_0000_0000;
+    unit_ctrl_evt_drop <= one_each(11'b100_0000_0000);
     @(posedge clk);
-    unit_ctrl_evt_drop <= 11'b000_0001_0000;
-    @(posedge clk);
-    unit_ctrl_evt_drop <= '0;
-    wait_cycles(3);
-    unit_ctrl_evt_drop <= 11'b000_0000_0001;
-    @(posedge clk);
-    unit_ctrl_evt_drop <= 11'b000_1000_0000;
+    unit_ctrl_evt_drop <= one_each(11'b000_0001_0000);
     @(posedge clk);
     unit_ctrl_evt_drop <= '0;
     wait_cycles(3);
-    expect_eq("drop pulses sent", drop_pulses, 5);
+    unit_ctrl_evt_drop <= one_each(11'b000_0000_0001);
+    @(posedge clk);
+    unit_ctrl_evt_drop <= one_each(11'b000_1000_0000);
+    @(posedge clk);
+    unit_ctrl_evt_drop <= '0;
+    wait_cycles(3);
+    expect_eq("unit drops sent", unit_drops, 5);
     read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'd11);
     expect_eq("drops reported to the error counters", drops_reported, 11);
     read_check(address(WIN_CTRL, CTRL_EVT_LEVEL), EVT_CAPACITY);
@@ -988,18 +1053,125 @@ module tb_ctrl;
 
   // Drop pulses from several units in one cycle each count
   task automatic test_drops_together();
-    unit_ctrl_evt_drop <= 11'b100_0001_0000;
+    unit_ctrl_evt_drop <= one_each(11'b100_0001_0000);
     @(posedge clk);
     unit_ctrl_evt_drop <= '0;
     wait_cycles(2);
-    unit_ctrl_evt_drop <= 11'b011_0000_0001;
+    unit_ctrl_evt_drop <= one_each(11'b011_0000_0001);
     @(posedge clk);
     unit_ctrl_evt_drop <= '0;
     wait_cycles(3);
-    expect_eq("drop pulses sent", drop_pulses, 5);
+    expect_eq("unit drops sent", unit_drops, 5);
     read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'd5);
     expect_eq("drops reported to the error counters", drops_reported, 5);
     read_check(address(WIN_CTRL, CTRL_IRQ_STATUS), 32'h2);
+  endtask
+
+  // Drop counts of one cycle, in the cycle that an event from source finds the queue full
+  task automatic drop_at_full_queue(input int source, input drop_counts_t counts);
+    @(negedge clk);
+    push_event(source, quiet_code());
+    @(negedge clk);
+    unit_ctrl_evt_drop = counts;
+    @(negedge clk);
+    unit_ctrl_evt_drop = '0;
+  endtask
+
+  task automatic wait_sources_idle();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      foreach (source_queue[source]) busy |= source_queue[source].size() != 0;
+    end while (busy);
+    wait_cycles(3);
+  endtask
+
+  task automatic overflow_check(input string what);
+    logic [31:0] data;
+    read_value(address(WIN_CTRL, CTRL_EVT_OVERFLOW), data);
+    expect_eq(what, 64'(data), model_overflow);
+  endtask
+
+  // Counts above one from several units in the cycle of a queue-full drop, up to saturation
+  task automatic test_drop_counts(input int rounds);
+    drop_counts_t counts;
+    int reported;
+    tready_percent = 0;
+    wait_cycles(4);
+    for (int index = 0; index < EVT_CAPACITY; index++) begin
+      push_event(index % NUM_EVT_SOURCES, quiet_code());
+    end
+    wait_cycles(EVT_CAPACITY + 10);
+    read_check(address(WIN_CTRL, CTRL_EVT_LEVEL), EVT_CAPACITY);
+    read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'h0);
+
+    // The largest count of each unit at the default sizes, 25 with the queue-full drop
+    counts = '0;
+    counts[EVT_SRC_ARB] = 4'd8;
+    counts[EVT_SRC_EXTRACT] = 4'd1;
+    counts[EVT_SRC_BOOK] = 4'd1;
+    for (int lane = 0; lane < NUM_LANES; lane++) counts[EVT_SRC_LANE0+lane] = 4'd1;
+    counts[EVT_SRC_RISK] = 4'd7;
+    counts[EVT_SRC_ORDER] = 4'd3;
+    reported = drops_reported;
+    drop_at_full_queue(EVT_SRC_BOOK, counts);
+    wait_cycles(3);
+    expect_eq("drops reported for the default sizes", drops_reported - reported, 25);
+    overflow_check("CTRL_EVT_OVERFLOW after the default sizes' largest cycle");
+    read_check(address(WIN_CTRL, CTRL_IRQ_STATUS), 32'h3);
+
+    // Every source at 15 and the queue-full drop, the most one cycle can carry
+    counts   = '1;
+    reported = drops_reported;
+    drop_at_full_queue($urandom_range(NUM_EVT_SOURCES - 1, 0), counts);
+    wait_cycles(3);
+    expect_eq("drops reported for the largest cycle", drops_reported - reported,
+              NUM_EVT_SOURCES * 15 + 1);
+    overflow_check("CTRL_EVT_OVERFLOW after the largest cycle");
+
+    // Random counts back to back, some beside a queue-full drop
+    for (int round = 0; round < rounds; round++) begin
+      @(negedge clk);
+      for (int source = 0; source < NUM_EVT_SOURCES; source++) begin
+        counts[source] = $urandom_range(1, 0) ? tbt_unit_drop_t'($urandom_range(15, 0)) : '0;
+      end
+      unit_ctrl_evt_drop = counts;
+      if ($urandom_range(3, 0) == 0)
+        push_event($urandom_range(NUM_EVT_SOURCES - 1, 0), quiet_code());
+      if (round % 50 == 49) begin
+        @(negedge clk);
+        unit_ctrl_evt_drop = '0;
+        wait_sources_idle();
+        overflow_check("CTRL_EVT_OVERFLOW between random cycles");
+      end
+    end
+    @(negedge clk);
+    unit_ctrl_evt_drop = '0;
+    wait_sources_idle();
+    overflow_check("CTRL_EVT_OVERFLOW after random cycles");
+    if (drops_together < 2)
+      fail($sformatf("only %0d cycles of counts beside a full queue", drops_together));
+    if (EVT_OVERFLOW_W < 32 && !model_saturated) fail("CTRL_EVT_OVERFLOW never saturated");
+    expect_eq("drops reported in all", drops_reported, unit_drops + takes - EVT_CAPACITY);
+
+    // Drain, then clear and count again from zero
+    while (taken.size() > EVT_CAPACITY) void'(taken.pop_back());
+    tready_percent = 100;
+    wait_events_out(5000);
+    expect_eq("records out of a full queue", records_out, EVT_CAPACITY);
+    write_ok(address(WIN_CTRL, CTRL_EVT_CTRL), 32'h1);
+    read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'h0);
+    counts = '0;
+    counts[EVT_SRC_RISK] = 4'd7;
+    counts[EVT_SRC_ARB] = 4'd8;
+    counts[EVT_SRC_ORDER] = 4'd3;
+    @(negedge clk);
+    unit_ctrl_evt_drop = counts;
+    @(negedge clk);
+    unit_ctrl_evt_drop = '0;
+    wait_cycles(3);
+    read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'd18);
   endtask
 
   // A PARITY event dropped at a full queue never entered it
@@ -1055,7 +1227,7 @@ module tb_ctrl;
       foreach (served_lanes[lane]) served_lanes[lane] = 0;
       takes = 0;
       records_out = 0;
-      drop_pulses = 0;
+      unit_drops = 0;
       s_axil_awvalid <= 1'b0;
       s_axil_wvalid  <= 1'b0;
       s_axil_bready  <= 1'b0;
@@ -1521,6 +1693,7 @@ module tb_ctrl;
       "events_capacity": test_events_capacity();
       "irq": test_irq();
       "drops_together": test_drops_together();
+      "drop_counts": test_drop_counts(rounds);
       "irq_dropped": test_irq_dropped();
       "reset_mid": test_reset_mid(rounds);
       "risk_beside": test_risk_beside(rounds);
@@ -1554,4 +1727,9 @@ module tb_ctrl;
     $fatal(1, "FAIL %s: watchdog after %0d cycles", test_name, WATCHDOG_CYCLES);
   end
 
+endmodule
+
+// The same bench with an 8-bit overflow count, so that it saturates within a test
+module tb_ctrl_narrow;
+  tb_ctrl #(.EVT_OVERFLOW_W(8)) tb ();
 endmodule

@@ -48,7 +48,8 @@ module tb_time_stats #(
   localparam int unsigned ERR_EVT_DROP = 17;
   localparam int unsigned ERR_CHANNEL_MISMATCH = (TIME_ERR_CHANNEL_MISMATCH - TIME_ERR_FIRST) / 4;
   localparam int unsigned NUM_ERR = ERR_CHANNEL_MISMATCH + 1;
-  localparam int unsigned EVT_DROP_W = 4;
+  localparam int unsigned EVT_DROP_W = EVT_DROP_SUM_W;
+  localparam int unsigned EVT_DROP_MAX = NUM_EVT_SOURCES * 15 + 1;
 
   localparam logic [7:0] INCR_NS_DEFAULT = 8'd2;
   localparam logic [31:0] INCR_FRAC_DEFAULT = 32'h8F5C_28F6;
@@ -81,8 +82,7 @@ module tb_time_stats #(
   end
 
   tbt_time_stats #(
-      .ERR_COUNT_W(ERR_COUNT_W),
-      .EVT_DROP_W (EVT_DROP_W)
+      .ERR_COUNT_W(ERR_COUNT_W)
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -621,8 +621,9 @@ module tb_time_stats #(
       end
       if (control && host_req.wdata[1]) err_clears++;
       foreach (err_count[i]) begin
-        if (control && host_req.wdata[1]) err_count[i] = err_pending[i];
-        else if (err_count[i] + err_pending[i] > err_limit()) err_count[i] = err_limit();
+        if (control && host_req.wdata[1]) begin
+          err_count[i] = (err_pending[i] > err_limit()) ? err_limit() : err_pending[i];
+        end else if (err_count[i] + err_pending[i] > err_limit()) err_count[i] = err_limit();
         else err_count[i] += err_pending[i];
         if (err_count[i] == err_limit()) err_saturated++;
       end
@@ -658,11 +659,8 @@ module tb_time_stats #(
     book_time_stat <= ($urandom_range(15, 0) < err_density) ? 4'($urandom) : '0;
     lane_time_parity <= ($urandom_range(15, 0) < err_density) ? NUM_LANES'($urandom) : '0;
     ord_time_stat <= ($urandom_range(15, 0) < err_density) ? 3'($urandom) : '0;
-    ctrl_time_evt_drop <= ($urandom_range(
-        15, 0
-    ) < err_density) ? EVT_DROP_W'($urandom_range(
-        NUM_EVT_SOURCES + 1, 0
-    )) : '0;
+    ctrl_time_evt_drop <= ($urandom_range(15, 0) < err_density) ?
+        EVT_DROP_W'($urandom_range(EVT_DROP_MAX, 0)) : '0;
     @(posedge clk);
   endtask
 
@@ -761,6 +759,56 @@ module tb_time_stats #(
     err_check_snapshot();
   endtask
 
+  function automatic longint unsigned err_saturate(input longint unsigned count);
+    return (count > err_limit()) ? err_limit() : count;
+  endfunction
+
+  // Drop counts above 15 in one cycle, each added whole to TIME_ERR_EVT_DROP
+  task automatic test_err_evt_drop(input int rounds);
+    longint unsigned expected;
+    logic [31:0] data;
+    int count;
+    expected = 0;
+    for (int round = 0; round < rounds; round++) begin
+      repeat ($urandom_range(8, 1)) begin
+        @(negedge clk);
+        case ($urandom_range(3, 0))
+          0: count = EVT_DROP_MAX;
+          1: count = 25;
+          default: count = $urandom_range(EVT_DROP_MAX, 16);
+        endcase
+        ctrl_time_evt_drop = EVT_DROP_W'(count);
+        expected += longint'(count);
+      end
+      @(negedge clk);
+      ctrl_time_evt_drop = '0;
+      wait_cycles(2);
+      if (round % 4 == 3) begin
+        // A count on the port in the cycle of the clear is counted after it
+        @(negedge clk);
+        fork
+          host_write(TIME_ERR_CTRL, 32'h3);
+          begin
+            ctrl_time_evt_drop = EVT_DROP_W'(EVT_DROP_MAX);
+            @(negedge clk);
+            ctrl_time_evt_drop = '0;
+          end
+        join
+        host_read(TIME_ERR_FIRST + 16'(4 * ERR_EVT_DROP), data);
+        expect_eq("TIME_ERR_EVT_DROP at the clear", 64'(data), err_saturate(expected));
+        expected = EVT_DROP_MAX;
+      end else begin
+        host_write(TIME_ERR_CTRL, 32'h1);
+        host_read(TIME_ERR_FIRST + 16'(4 * ERR_EVT_DROP), data);
+        expect_eq("TIME_ERR_EVT_DROP", 64'(data), err_saturate(expected));
+      end
+      expect_eq("TIME_ERR_EVT_DROP against the model", 64'(data), err_snapshot[ERR_EVT_DROP]);
+    end
+    wait_cycles(4);
+    host_write(TIME_ERR_CTRL, 32'h1);
+    err_check_snapshot();
+  endtask
+
   // Offsets around the counters
   task automatic test_err_offsets();
     logic [31:0] data;
@@ -821,6 +869,7 @@ module tb_time_stats #(
       "err_counters": test_err_counters(rounds);
       "err_offsets": test_err_offsets();
       "channel_mismatch": test_channel_mismatch(rounds);
+      "err_evt_drop": test_err_evt_drop(rounds);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
