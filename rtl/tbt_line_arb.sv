@@ -19,10 +19,10 @@ module tbt_line_arb
     input  tbt_host_req_t host_req,
     output tbt_host_rsp_t host_rsp,
 
-    output tbt_event_t evt,
-    output logic       evt_valid,
-    input  logic       evt_ready,
-    output logic       evt_drop,
+    output tbt_event_t     evt,
+    output logic           evt_valid,
+    input  logic           evt_ready,
+    output tbt_unit_drop_t evt_drop,
 
     input tbt_rx_beat_t    mac_arb_beat_a_c2,
     input tbt_rx_beat_t    mac_arb_beat_b_c2,

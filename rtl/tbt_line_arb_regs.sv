@@ -13,10 +13,10 @@ module tbt_line_arb_regs
     input  tbt_host_req_t host_req,
     output tbt_host_rsp_t host_rsp,
 
-    output tbt_event_t evt,
-    output logic       evt_valid,
-    input  logic       evt_ready,
-    output logic       evt_drop,
+    output tbt_event_t     evt,
+    output logic           evt_valid,
+    input  logic           evt_ready,
+    output tbt_unit_drop_t evt_drop,
 
     output logic [NUM_CHANNELS-1:0] cfg_verify,
     output logic [            31:0] cfg_gap_window     [NUM_CHANNELS],
@@ -57,6 +57,11 @@ module tbt_line_arb_regs
 
     output tbt_arb_stat_t arb_time_stat
 );
+
+  // Every kind can drop in one cycle, so the count must reach NUM_EVT_KINDS
+  if (NUM_EVT_KINDS > (1 << UNIT_DROP_W) - 1) begin : g_drop_width_check
+    $error("tbt_line_arb_regs: NUM_EVT_KINDS exceeds the largest count of tbt_unit_drop_t");
+  end
 
   // Frames name channels below NUM_CHANNELS, so an index reads only the low bits of a channel
   localparam int unsigned CHAN_INDEX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
@@ -317,6 +322,7 @@ module tbt_line_arb_regs
   logic move_found;
   logic [$clog2(NUM_EVT_KINDS)-1:0] move_index;
   logic [NUM_EVT_KINDS-1:0] drop;
+  tbt_unit_drop_t drop_count;
 
   always_comb begin
     out_free   = !out_valid_q || evt_ready;
@@ -332,15 +338,17 @@ module tbt_line_arb_regs
       drop[k] = stage_valid_q[k] && pending_q[k] &&
           !(out_free && move_found && (move_index == $clog2(NUM_EVT_KINDS)'(k)));
     end
+    drop_count = '0;
+    for (int k = 0; k < NUM_EVT_KINDS; k++) drop_count = drop_count + UNIT_DROP_W'(drop[k]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
       out_valid_q <= 1'b0;
-      evt_drop <= 1'b0;
+      evt_drop <= '0;
     end else begin
-      evt_drop <= |drop;
+      evt_drop <= drop_count;
       if (out_free) out_valid_q <= move_found;
       for (int k = 0; k < NUM_EVT_KINDS; k++) begin
         if (stage_valid_q[k] && !drop[k]) begin

@@ -454,6 +454,8 @@ When requests meet
      - The walk's result is discarded and the gap window starts again.
    * - events of one source in consecutive cycles
      - See Events.
+   * - events of several sources dropped in one cycle
+     - Each is counted in ``evt_drop``, see Events.
 
 Registers
 ^^^^^^^^^
@@ -603,7 +605,10 @@ Every event has unit UNIT_ARB. An event passes a staging register and then waits
 holding register of its source, and the holding registers drain into the output register lowest
 source first: line A's EVT_FRAME_BAD, line B's,
 EVT_GAP, EVT_REPLAY, then EVT_STALE of channels 0 to 3. An event whose source register is still
-full is dropped and ``evt_drop`` pulses in the next cycle.
+full is dropped, and ``evt_drop`` (``tbt_unit_drop_t``) gives the number dropped in a cycle one
+cycle later, from 0 to 4 + NUM_CHANNELS. For example, when two channels turn stale in one
+cycle while the control unit holds back ``evt_ready`` and both their registers are still full,
+``evt_drop`` is 2 in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -683,6 +688,14 @@ bad copies sent on their line (except after the reset in ``tbt_line_arb_reset_mi
 
 In ``tbt_line_arb_silence_together`` no frame arrives and the four silence windows are written so
 that they run out in the same cycle, so four stale markings queue up and leave one a cycle.
+
+In ``tbt_line_arb_events_dropped_together`` ``evt_ready`` is held low while the four silence
+windows run out together twice, the second time after one short frame of each channel has started
+them again. By then channel 0's first record has moved on to the output register, so the second
+round finds the registers of channels 1 to 3 full and drops three events in one cycle. The
+testbench models the holding registers, and ``evt_drop`` must show the model's count (3) in a
+single cycle, add up over the run to the events lost, and with the EVT_STALE events delivered (5)
+make up the 8 raised.
 
 In ``tbt_line_arb_cut_frame_judged_at_start`` each line in turn carries frames cut short at 40 to
 55 bytes after a lane-0 start and at 44 to 51 bytes after a lane-4 start, untagged with a 20-byte

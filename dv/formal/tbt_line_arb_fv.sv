@@ -220,7 +220,7 @@ module tbt_line_arb_fv
   // Design
   tbt_event_t evt;
   logic evt_valid;
-  logic evt_drop;
+  tbt_unit_drop_t evt_drop;
   tbt_mrg_beat_t merged;
   tbt_verdict_t broadcast;
   tbt_chan_status_t chan_status[NUM_CHANNELS_P];

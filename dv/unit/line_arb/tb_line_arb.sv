@@ -6,6 +6,14 @@ module tb_line_arb;
   localparam int unsigned MAX_PAYLOAD = 2048;
   localparam int unsigned FRAME_OVERHEAD = 66;
 
+  // Events dropped together
+  localparam int unsigned NUM_EVT_KINDS = 4 + NUM_CHANNELS;
+  localparam int unsigned STALE_KIND = 4;
+  localparam int REARM_CYCLE = 1000;
+  localparam int REARM_LAG = 20;
+  localparam int SECOND_WINDOW = 500;
+  localparam int RELEASE_CYCLE = 1600;
+
   logic clk;
   logic rst_n;
   tbt_host_req_t host_req;
@@ -13,7 +21,7 @@ module tb_line_arb;
   tbt_event_t evt;
   logic evt_valid;
   logic evt_ready;
-  logic evt_drop;
+  tbt_unit_drop_t evt_drop;
   tbt_rx_beat_t beat_in[2];
   tbt_rx_seq_t seq_in[2];
   tbt_rx_verdict_t verdict_in[2];
@@ -73,6 +81,7 @@ module tb_line_arb;
   bit lossy;
   bit gap_never;
   bit hold_tail;
+  bit events_held;
   int tail_wait;
   int silence_window;
   int reset_cycle;
@@ -279,6 +288,7 @@ module tb_line_arb;
   int bad_events;
   int replay_events;
   int dropped_events;
+  int drop_counts[$];
   int verdict_pairs;
   int three_ids;
   int buffer_starved;
@@ -525,7 +535,8 @@ module tb_line_arb;
       end
       previous_beat[0] = beat_in[0];
       previous_beat[1] = beat_in[1];
-      if (evt_drop) dropped_events++;
+      dropped_events += int'(evt_drop);
+      if (evt_drop != '0) drop_counts.push_back(int'(evt_drop));
       if (evt_valid && evt_ready) begin
         case (evt.code)
           EVT_GAP: begin
@@ -616,7 +627,7 @@ module tb_line_arb;
         start_in[l] <= 1'b0;
       end
     end
-    evt_ready <= ($urandom % 8) != 0;
+    evt_ready <= (($urandom % 8) != 0) && !(events_held && (cycle < RELEASE_CYCLE));
   end
 
   // The extractor holds back only replay beats, which come at 16 bytes a cycle
@@ -668,6 +679,93 @@ module tb_line_arb;
       end
     end
   end
+
+  // Event queue model, one holding register per kind and the output register. In drops_together
+  // the four silence windows run out in one cycle, a frame of each channel re-arms its window and
+  // they run out together again, all with evt_ready held low. The second round finds every holding
+  // register full but the one whose record has moved on to the output register.
+  bit model_held[NUM_EVT_KINDS];
+  bit model_out_full;
+  int model_out_kind;
+  int model_raised;
+  int model_lost;
+  int model_delivered[NUM_EVT_KINDS];
+  int model_drops[$];
+
+  // The lowest held record moves into a free output register, which empties while ready is high
+  task automatic model_settle(bit ready);
+    int lowest;
+    forever begin
+      if (model_out_full && ready) begin
+        model_delivered[model_out_kind]++;
+        model_out_full = 1'b0;
+      end
+      lowest = -1;
+      for (int k = NUM_EVT_KINDS - 1; k >= 0; k--) begin
+        if (model_held[k]) lowest = k;
+      end
+      if (model_out_full || (lowest < 0)) break;
+      model_held[lowest] = 1'b0;
+      model_out_full = 1'b1;
+      model_out_kind = lowest;
+    end
+  endtask
+
+  // Records raised in one cycle, each lost if its own holding register is full
+  task automatic model_raise(bit [NUM_EVT_KINDS-1:0] kinds);
+    int lost;
+    lost = 0;
+    for (int k = 0; k < NUM_EVT_KINDS; k++) begin
+      if (kinds[k]) begin
+        model_raised++;
+        if (model_held[k]) lost++;
+        else model_held[k] = 1'b1;
+      end
+    end
+    model_lost += lost;
+    if (lost != 0) model_drops.push_back(lost);
+  endtask
+
+  task automatic check_drops_together();
+    bit [NUM_EVT_KINDS-1:0] all_stale;
+    int delivered_stale;
+    all_stale = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) all_stale[STALE_KIND+c] = 1'b1;
+    model_settle(1'b0);
+    model_raise(all_stale);
+    model_settle(1'b0);
+    model_raise(all_stale);
+    model_settle(1'b1);
+
+    if (drop_counts.size() != model_drops.size()) begin
+      fail($sformatf("evt_drop set in %0d cycles, expected %0d", drop_counts.size(),
+                     model_drops.size()));
+    end
+    foreach (model_drops[i]) begin
+      if ((i < drop_counts.size()) && (drop_counts[i] != model_drops[i])) begin
+        fail($sformatf("evt_drop counted %0d events, %0d were lost", drop_counts[i],
+                       model_drops[i]));
+      end
+    end
+    if (dropped_events != model_lost) begin
+      fail($sformatf("evt_drop adds up to %0d, %0d events lost", dropped_events, model_lost));
+    end
+    delivered_stale = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      delivered_stale += stale_events[c];
+      if (stale_events[c] != model_delivered[STALE_KIND+c]) begin
+        fail($sformatf("%0d stale events on channel %0d, expected %0d", stale_events[c], c,
+                       model_delivered[STALE_KIND+c]));
+      end
+      if (stale_rise_cycle[c] != stale_rise_cycle[0]) fail("silence windows ran out apart");
+    end
+    if (delivered_stale + dropped_events != model_raised) begin
+      fail($sformatf("%0d events delivered and %0d counted dropped of %0d raised", delivered_stale,
+                     dropped_events, model_raised));
+    end
+    $display("%0d stale events raised, %0d delivered, %0d dropped", model_raised, delivered_stale,
+             dropped_events);
+  endtask
 
   task automatic host_access(input bit write, input logic [15:0] address, input logic [31:0] wdata,
                              output logic [31:0] rdata);
@@ -1068,6 +1166,15 @@ module tb_line_arb;
       "silence_together": begin
         // No traffic: the four silence windows run out in one cycle
       end
+      "drops_together": begin
+        // One short frame of each channel, channels 2 and 3 later by the lag taken off their
+        // second windows
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          published[c].push_back(seq[c]);
+          place(c % 2, c, seq[c], 24, REARM_CYCLE + REARM_LAG * (c / 2), 1'b1, 1'b0, 1'b0);
+          seq[c]++;
+        end
+      end
       "silence": begin
         for (int n = 0; n < 20; n++) begin
           publish_both(2, seq[2], random_len(), t, t + 14, 1'b1, 1'b1);
@@ -1262,6 +1369,7 @@ module tb_line_arb;
     end
     lossy = (scenario == "exhaust") || (scenario == "exhaust_both");
     hold_tail = scenario == "a14";
+    events_held = scenario == "drops_together";
     gap_never = (scenario == "trailing_standby") || (scenario == "trailing_backpressure");
     if (lossy) gap_window = 20000;
     silence_window = (scenario == "silence") ? 500 : 0;
@@ -1278,7 +1386,7 @@ module tb_line_arb;
       if (rdata != start_seq[c]) fail("expected number does not read back");
     end
     host_access(1'b1, 16'h014C, 32'(silence_window), rdata);
-    if (scenario == "silence_together") begin
+    if ((scenario == "silence_together") || (scenario == "drops_together")) begin
       int first_write;
       // Each later window is shorter by the cycles since the first write
       running = 1'b1;
@@ -1291,6 +1399,12 @@ module tb_line_arb;
     running = 1'b1;
     while (cycle < last_cycle + gap_window + 2000) begin
       @(posedge clk);
+      if ((scenario == "drops_together") && (cycle == REARM_CYCLE - 300)) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          host_access(1'b1, 16'h010C + 16'(c * 32), 32'(SECOND_WINDOW - REARM_LAG * (c / 2)),
+                      rdata);
+        end
+      end
       if ((reset_cycle > 0) && (cycle == reset_cycle)) begin
         // Reset in mid-frame, then a host access in the first cycle after it
         #0.5 rst_n = 1'b0;
@@ -1394,9 +1508,10 @@ module tb_line_arb;
       end
       if (stale_rises != NUM_CHANNELS) fail($sformatf("%0d stale markings", stale_rises));
     end
+    if (scenario == "drops_together") check_drops_together();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if ((scenario != "silence" || c != 2) && (scenario != "silence_together")
-          && (stale_events[c] != 0))
+          && (scenario != "drops_together") && (stale_events[c] != 0))
         fail("unexpected stale event");
     end
     // Directed expectations of the shared stream

@@ -16,7 +16,7 @@ module tb_line_arb_model;
   tbt_event_t evt;
   logic evt_valid;
   logic evt_ready;
-  logic evt_drop;
+  tbt_unit_drop_t evt_drop;
   tbt_rx_beat_t beat_in[2];
   tbt_rx_seq_t seq_in[2];
   tbt_rx_verdict_t verdict_in[2];
@@ -234,7 +234,7 @@ module tb_line_arb_model;
           if (!found) fail("verdict for no open epoch");
         end
       end
-      if (evt_drop) dropped_events++;
+      dropped_events += int'(evt_drop);
       if (evt_valid && evt_ready) begin
         case (evt.code)
           EVT_GAP: begin
