@@ -4,7 +4,7 @@
 // wait for, so nothing ever waits for room. Good verdicts clear bits and retire the entries that
 // empty, and a bad one halts the pair and reports an unverified send, one pair a cycle. Every
 // event source has a one-entry holding register in front of the output register, and an event
-// that finds its register full is dropped.
+// that finds its register full is dropped and counted on evt_drop.
 module tbt_order_events
   import tbt_pkg::*;
   import tbt_order_pkg::*;
@@ -31,13 +31,13 @@ module tbt_order_events
     input logic [  SESSION_W-1:0] store_events_drop_session,
     input logic [FRAME_LEN_W-1:0] store_events_drop_bytes,
 
-    output logic                    ord_lane_halt_valid,
-    output logic       [PAIR_W-1:0] ord_lane_halt_pair,
-    output logic                    events_host_unverified,
-    output tbt_event_t              evt,
-    output logic                    evt_valid,
-    input  logic                    evt_ready,
-    output logic                    evt_drop
+    output logic                        ord_lane_halt_valid,
+    output logic           [PAIR_W-1:0] ord_lane_halt_pair,
+    output logic                        events_host_unverified,
+    output tbt_event_t                  evt,
+    output logic                        evt_valid,
+    input  logic                        evt_ready,
+    output tbt_unit_drop_t              evt_drop
 );
 
   localparam int unsigned SOURCES = 4;
@@ -87,6 +87,8 @@ module tbt_order_events
   tbt_event_t [       SOURCES-1:0] arriving;
   logic                            out_load;
   logic       [       SOURCES-1:0] take;
+  logic       [       SOURCES-1:0] lost;
+  logic       [   UNIT_DROP_W-1:0] lost_count;
   logic       [              31:0] end_aux;
 
   // A sent order whose dep is not empty stands. The verdicts shown in the cycle the order
@@ -304,26 +306,27 @@ module tbt_order_events
     end
   end
 
+  // Events lost this cycle, any number of sources at once
+  assign lost = arrive & held_valid_q & ~take;
+  assign lost_count = tbt_unit_drop_t'(lost[SRC_END]) + tbt_unit_drop_t'(lost[SRC_PARITY])
+      + tbt_unit_drop_t'(lost[SRC_DROP]) + tbt_unit_drop_t'(lost[SRC_UNVERIFIED]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
       held_valid_q <= '0;
       evt <= '0;
       evt_valid <= 1'b0;
-      evt_drop <= 1'b0;
+      evt_drop <= '0;
     end else begin
-      evt_drop <= 1'b0;
+      evt_drop <= lost_count;
       for (int s = 0; s < SOURCES; s++) begin
         if (take[s]) begin
           held_valid_q[s] <= 1'b0;
         end
-        if (arrive[s]) begin
-          if (held_valid_q[s] && !take[s]) begin
-            evt_drop <= 1'b1;
-          end else begin
-            held_q[s] <= arriving[s];
-            held_valid_q[s] <= 1'b1;
-          end
+        if (arrive[s] && !lost[s]) begin
+          held_q[s] <= arriving[s];
+          held_valid_q[s] <= 1'b1;
         end
       end
       if (out_load) begin

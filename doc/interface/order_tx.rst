@@ -626,5 +626,9 @@ is set. The ``dep`` of EVT_ORDER_ABORT is the order's remaining ``dep`` in the c
 which for a bad verdict holds the bad id.
 
 Each event source has one holding register ahead of the event output. An event that finds its
-register still full is dropped and ``evt_drop`` pulses. Unverified sends wait instead of being
-dropped.
+register still full is dropped, and ``evt_drop`` (``tbt_unit_drop_t``) gives the number of events
+dropped, one cycle after the cycle in which they were raised. Unverified sends wait instead of
+being dropped, which leaves three sources that can drop, and the count ranges from 0 to 3. For
+example, an order aborted on parity raises EVT_ORDER_ABORT and EVT_PARITY in the cycle of its
+``ord_risk_done``. If a host frame drop is raised in the same cycle while the registers of all
+three are still full, ``evt_drop`` shows 3 in the next cycle.

@@ -31,7 +31,7 @@ module tbt_order_tx_fv
   tbt_host_rsp_t host_rsp;
   tbt_event_t evt;
   logic evt_valid;
-  logic evt_drop;
+  tbt_unit_drop_t evt_drop;
   logic s_axis_host_tready;
   logic [XGMII_DATA_W-1:0] ord_txd;
   logic [XGMII_CTRL_W-1:0] ord_txc;

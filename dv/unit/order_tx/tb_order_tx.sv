@@ -52,7 +52,7 @@ module tb_order_tx;
   tbt_event_t evt;
   logic evt_valid;
   logic evt_ready;
-  logic evt_drop;
+  tbt_unit_drop_t evt_drop;
   tbt_order_entry_t [2*NUM_LANES-1:0] risk_ord_push;
   logic risk_ord_kill;
   tbt_verdict_t arb_all_verdict;
@@ -399,6 +399,9 @@ module tb_order_tx;
   int unsigned samples[$];
   tbt_event_t events[$];
   logic evt_backpressure;
+  logic evt_hold;
+  logic evt_lossy;
+  int unsigned drop_counts[$];
 
   // Error pulses for time and statistics, counted from the last reset
   int unsigned stat_aborted;
@@ -438,8 +441,11 @@ module tb_order_tx;
       end
       if (ord_lane_halt_valid) halts.push_back(ord_lane_halt_pair);
       if (ord_time_sample_valid) samples.push_back(ord_time_sample_cycles);
-      if (evt_drop) fail("event dropped");
-      evt_ready = evt_backpressure ? ($urandom_range(0, 3) == 0) : 1'b1;
+      if (evt_drop != '0) begin
+        if (evt_lossy) drop_counts.push_back(evt_drop);
+        else fail("event dropped");
+      end
+      evt_ready = evt_hold ? 1'b0 : evt_backpressure ? ($urandom_range(0, 3) == 0) : 1'b1;
       if (evt_valid && evt_ready) events.push_back(evt);
     end
   end
@@ -555,6 +561,8 @@ module tb_order_tx;
     s_axis_host_tuser = '0;
     evt_ready = 1'b1;
     evt_backpressure = 1'b0;
+    evt_hold = 1'b0;
+    evt_lossy = 1'b0;
     port_log = 1'b0;
     cycle = 0;
     time_all_cycle = '0;

@@ -31,7 +31,7 @@ module tb_order_tx_range;
   tbt_host_rsp_t host_rsp;
   tbt_event_t evt;
   logic evt_valid;
-  logic evt_drop;
+  tbt_unit_drop_t evt_drop;
   logic s_axis_host_tready;
   logic [63:0] ord_txd;
   logic [7:0] ord_txc;
@@ -138,7 +138,7 @@ module tb_order_tx_range;
     expect_answer(1'b1, REG_BODY_LOAD, 32'(INSTRUMENTS - 1), 1'b0);
     expect_answer(1'b1, REG_HEADER_COMMIT, 32'(SESSIONS - 1), 1'b0);
     expect_answer(1'b0, REG_ORDER_ID, '0, 1'b0);
-    if (evt_drop !== 1'b0) fail("event dropped");
+    if (evt_drop !== '0) fail("event dropped");
 
     if (errors == 0) begin
       $display("PASS host_range: %0d accesses", checks);

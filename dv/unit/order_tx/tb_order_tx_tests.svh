@@ -1837,6 +1837,207 @@ task automatic test_replay_sample();
   end
 endtask
 
+// Event path model for evt_ready held low. Each source has one holding register ahead of the
+// output register, which takes the lowest held source while it is empty.
+typedef struct {
+  tbt_evt_code_e code;
+  int unsigned   key;
+} model_event_t;
+
+localparam int unsigned MODEL_SOURCES = 3;
+
+logic         model_out_valid;
+model_event_t model_out;
+logic         model_held_valid[MODEL_SOURCES];
+model_event_t model_held[MODEL_SOURCES];
+
+function automatic int unsigned model_source(input tbt_evt_code_e code);
+  case (code)
+    EVT_PARITY: return 1;
+    EVT_HOST_FRAME_DROP: return 2;
+    default: return 0;
+  endcase
+endfunction
+
+function automatic void model_clear();
+  model_out_valid = 1'b0;
+  foreach (model_held_valid[s]) model_held_valid[s] = 1'b0;
+endfunction
+
+// The events raised in one cycle; returns how many of them are lost
+function automatic int unsigned model_raise(input model_event_t raised[$]);
+  int unsigned lost;
+  lost = 0;
+  foreach (raised[i]) begin
+    int unsigned source;
+    source = model_source(raised[i].code);
+    if (model_held_valid[source]) begin
+      lost++;
+    end else begin
+      model_held_valid[source] = 1'b1;
+      model_held[source] = raised[i];
+    end
+  end
+  for (int s = 0; s < MODEL_SOURCES; s++) begin
+    if (!model_out_valid && model_held_valid[s]) begin
+      model_out_valid = 1'b1;
+      model_out = model_held[s];
+      model_held_valid[s] = 1'b0;
+    end
+  end
+  return lost;
+endfunction
+
+function automatic model_event_t model_event(input tbt_evt_code_e code, input int unsigned key);
+  model_event_t item;
+  item.code = code;
+  item.key  = key;
+  return item;
+endfunction
+
+// An order whose body word fails parity, so it ends with EVT_ORDER_ABORT and EVT_PARITY
+task automatic push_parity_order(input int unsigned pair, output int unsigned push_cycle);
+  tbt_order_entry_t entry;
+  int unsigned instrument;
+  instrument = instrument_of(3);
+  dut.u_host.u_body_ram.g_flops.mem[instrument][77] = !dut.u_host.u_body_ram.g_flops.mem[instrument][77];
+  entry = make_entry(3, 0, random_qty(), $urandom(), epoch_now, 1'b0, pair);
+  void'(add_expect(entry, "cancelled"));
+  push_one(entry, push_cycle);
+endtask
+
+// With evt_ready held low, the sources fill up and then lose events, up to three in one cycle
+// when a parity abort meets a host frame drop. Every event raised is delivered or counted.
+task automatic test_drops_one_cycle();
+  int unsigned long_frame;
+  int unsigned session;
+  int unsigned beats;
+  int unsigned push_cycle;
+  int unsigned lost;
+  int unsigned raised;
+  int unsigned counted;
+  int unsigned events_before;
+  int unsigned expected_counts[$];
+  model_event_t group[$];
+  model_event_t delivered[$];
+  logic [31:0] value;
+
+  long_frame = 0;
+  foreach (host_first[i]) if (host_beats[host_first[i]][15:0] > 16'd4096) long_frame = i;
+  session = host_beats[host_first[long_frame]][49:48];
+  beats = (int'(host_beats[host_first[long_frame]][15:0]) + 7) / 8;
+
+  wait_idle();
+  model_clear();
+  raised = 0;
+  events_before = events.size();
+  drop_counts.delete();
+  evt_lossy = 1'b1;
+  evt_hold = 1'b1;
+  repeat (4) @(negedge clk);
+
+  // The first order's abort fills the output register and its parity event a holding register
+  push_parity_order(50, push_cycle);
+  wait_idle();
+  load_body(3);
+  group = {model_event(EVT_ORDER_ABORT, 50), model_event(EVT_PARITY, 50)};
+  raised += group.size();
+  lost = model_raise(group);
+  if (lost != 0) expected_counts.push_back(lost);
+
+  // A frame drop fills its own register
+  send_host_frame(long_frame, 1'b0);
+  expect_host(long_frame, "dropped");
+  repeat (10) @(negedge clk);
+  group = {model_event(EVT_HOST_FRAME_DROP, session)};
+  raised += group.size();
+  lost = model_raise(group);
+  if (lost != 0) expected_counts.push_back(lost);
+
+  // Two parity aborts, the second losing both its events in one cycle
+  for (int pair = 51; pair <= 52; pair++) begin
+    push_parity_order(pair, push_cycle);
+    wait_idle();
+    load_body(3);
+    group = {model_event(EVT_ORDER_ABORT, pair), model_event(EVT_PARITY, pair)};
+    raised += group.size();
+    lost = model_raise(group);
+    if (lost != 0) expected_counts.push_back(lost);
+  end
+
+  // A parity abort and a frame drop in the same cycle. The frame's last beat waits until the
+  // order has been pushed, then goes in S-1, so the drop reaches the events in S with the abort.
+  send_host_beats(long_frame, 0, beats - 1);
+  push_parity_order(53, push_cycle);
+  fork
+    send_host_beats(long_frame, beats - 1, beats);
+    begin
+      while (!ord_risk_done.valid && cycle < push_cycle + 20) @(negedge clk);
+      if (!ord_risk_done.valid) fail("no completion for the last parity order");
+      else if (!dut.store_events_drop) fail("frame drop not in the cycle of the order's abort");
+    end
+  join
+  expect_host(long_frame, "dropped");
+  wait_idle();
+  load_body(3);
+  group = {
+      model_event(EVT_ORDER_ABORT, 53),
+      model_event(EVT_PARITY, 53),
+      model_event(EVT_HOST_FRAME_DROP, session)
+  };
+  raised += group.size();
+  lost = model_raise(group);
+  if (lost != 0) expected_counts.push_back(lost);
+
+  // Release the stream
+  repeat (10) @(negedge clk);
+  evt_hold = 1'b0;
+  repeat (20) @(negedge clk);
+  evt_lossy = 1'b0;
+
+  if (drop_counts.size() != expected_counts.size()) begin
+    fail($sformatf("%0d cycles with drops, %0d expected", drop_counts.size(),
+                   expected_counts.size()));
+  end
+  foreach (drop_counts[i]) begin
+    if (i < expected_counts.size() && drop_counts[i] != expected_counts[i]) begin
+      fail($sformatf("evt_drop %0d in drop cycle %0d, %0d events lost there", drop_counts[i], i,
+                     expected_counts[i]));
+    end
+  end
+
+  if (model_out_valid) delivered.push_back(model_out);
+  for (int s = 0; s < MODEL_SOURCES; s++) if (model_held_valid[s]) delivered.push_back(model_held[s]);
+  counted = 0;
+  foreach (drop_counts[i]) counted += drop_counts[i];
+  if (events.size() - events_before + counted != raised) begin
+    fail($sformatf("%0d events raised, %0d delivered and %0d counted as dropped", raised,
+                   events.size() - events_before, counted));
+  end
+  if (events.size() - events_before != delivered.size()) begin
+    fail($sformatf("%0d events delivered, %0d expected", events.size() - events_before,
+                   delivered.size()));
+  end
+  for (int e = events_before; e < events.size(); e++) begin
+    int found;
+    int unsigned key;
+    key = (events[e].code == EVT_HOST_FRAME_DROP) ? int'(events[e].id) : int'(events[e].aux[7:0]);
+    found = -1;
+    foreach (delivered[d]) begin
+      if (found < 0 && delivered[d].code == events[e].code && delivered[d].key == key) found = d;
+    end
+    if (found < 0) fail($sformatf("event %s of key %0d not expected", events[e].code.name(), key));
+    else delivered.delete(found);
+  end
+
+  $display("drops in one cycle: evt_drop %p, expected %p", drop_counts, expected_counts);
+
+  host_read(REG_PARITY_ERRORS, value);
+  if (value != 4) fail($sformatf("%0d parity errors counted", value));
+  host_read(REG_HOST_FRAMES_DROPPED, value);
+  if (value != 2) fail($sformatf("%0d host frames dropped", value));
+endtask
+
 task automatic run_test(input string name);
   epoch_now = 2'd1;
   case (name)
@@ -1868,6 +2069,7 @@ task automatic run_test(input string name);
     "body_sum_carry": test_body_sum_carry();
     "abort_tod": test_abort_tod();
     "replay_sample": test_replay_sample();
+    "drops_one_cycle": test_drops_one_cycle();
     default: fail({"unknown test ", name});
   endcase
 endtask
