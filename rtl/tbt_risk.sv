@@ -21,7 +21,7 @@ module tbt_risk
     output tbt_event_t                               evt,
     output logic                                     evt_valid,
     input  logic                                     evt_ready,
-    output logic                                     evt_drop,
+    output tbt_unit_drop_t                           evt_drop,
     input  tbt_verdict_t                             arb_all_verdict,
     input  tbt_chan_status_t [     NUM_CHANNELS-1:0] arb_all_chan_status,
     input  tbt_lane_action_t [        NUM_LANES-1:0] lane_risk_action,

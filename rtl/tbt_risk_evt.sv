@@ -1,5 +1,8 @@
-// Events and error counts of the risk gate: one fail queue per lane and one
-// queue for the kill, lapse and parity events, drained lowest queue first.
+// Events and error counts of the risk gate. Each lane has its own queue of
+// four fail events. The kill, lapse and parity events carry only their code, so
+// they share a queue of four codes that takes all of them raised in one cycle,
+// parity first, and we rebuild the event at the output. The queues are drained
+// lowest lane first and the code queue last.
 module tbt_risk_evt
   import tbt_pkg::*;
 #(
@@ -20,27 +23,40 @@ module tbt_risk_evt
     output tbt_event_t                       evt,
     output logic                             evt_valid,
     input  logic                             evt_ready,
-    output logic                             evt_drop,
+    output tbt_unit_drop_t                   evt_drop,
     output tbt_risk_stat_t                   risk_time_stat
 );
 
-  localparam int unsigned NUM_QUEUES = NUM_LANES + 1;
+  // Code queue, in the order the codes of one cycle are taken
+  localparam int unsigned NUM_CODES = 3;
+  localparam int unsigned CODE_PARITY = 0;
+  localparam int unsigned CODE_LAPSE = 1;
+  localparam int unsigned CODE_KILL = 2;
+  localparam int unsigned CODE_DEPTH = 4;
+  localparam int unsigned CODE_PTR_W = $clog2(CODE_DEPTH);
+  localparam int unsigned CODE_COUNT_W = $clog2(CODE_DEPTH + 1);
+  localparam int unsigned CODE_W = $clog2(NUM_CODES);
 
-  logic       [NUM_QUEUES-1:0] queue_push;
-  tbt_event_t [NUM_QUEUES-1:0] queue_data;
-  logic       [NUM_QUEUES-1:0] queue_push_ready;
-  logic       [NUM_QUEUES-1:0] queue_pop_valid;
-  logic       [NUM_QUEUES-1:0] queue_pop_ready;
-  tbt_event_t [NUM_QUEUES-1:0] queue_pop_data;
+  if (NUM_LANES + NUM_CODES > (1 << UNIT_DROP_W) - 1) begin : g_drop_check
+    $error("tbt_risk_evt: NUM_LANES + 3 events dropped in one cycle must fit in evt_drop");
+  end
+
+  // Raised events, registered
+  logic       [NUM_LANES-1:0] queue_push;
+  tbt_event_t [NUM_LANES-1:0] queue_data;
+  logic       [NUM_CODES-1:0] code_raised;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_push <= '0;
+      queue_push  <= '0;
+      code_raised <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         queue_push[lane] <= b_live[lane] && !b_pass[lane];
       end
-      queue_push[NUM_LANES] <= kill_event || lapse_event || parity_error;
+      code_raised[CODE_PARITY] <= parity_error;
+      code_raised[CODE_LAPSE]  <= lapse_event;
+      code_raised[CODE_KILL]   <= kill_event;
     end
   end
 
@@ -56,22 +72,15 @@ module tbt_risk_evt
       queue_data[lane].data0 <= 64'(b_reason[lane]);
       queue_data[lane].data1 <= {b_action[lane].leg[1].qty, b_action[lane].leg[0].qty};
     end
-    queue_data[NUM_LANES].unit  <= UNIT_RISK;
-    queue_data[NUM_LANES].flags <= '0;
-    queue_data[NUM_LANES].id    <= '0;
-    queue_data[NUM_LANES].aux   <= '0;
-    queue_data[NUM_LANES].data0 <= '0;
-    queue_data[NUM_LANES].data1 <= '0;
-    if (parity_error) begin
-      queue_data[NUM_LANES].code <= EVT_PARITY;
-    end else if (lapse_event) begin
-      queue_data[NUM_LANES].code <= EVT_HEARTBEAT_LAPSE;
-    end else begin
-      queue_data[NUM_LANES].code <= EVT_KILL;
-    end
   end
 
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+  // Lane queues
+  logic       [NUM_LANES-1:0] queue_push_ready;
+  logic       [NUM_LANES-1:0] queue_pop_valid;
+  logic       [NUM_LANES-1:0] queue_pop_ready;
+  tbt_event_t [NUM_LANES-1:0] queue_pop_data;
+
+  for (genvar queue = 0; queue < NUM_LANES; queue++) begin : g_queue
     logic [2:0] count;
 
     tbt_fifo #(
@@ -90,14 +99,72 @@ module tbt_risk_evt
     );
   end
 
-  // Lowest queue first
+  // Code queue. Room is counted at the start of the cycle, so a pop in the
+  // same cycle frees its entry only for the next one, as in the lane queues.
+  logic       [      CODE_W-1:0]                 code_slots     [CODE_DEPTH];
+  logic       [  CODE_PTR_W-1:0]                 code_write_ptr;
+  logic       [  CODE_PTR_W-1:0]                 code_read_ptr;
+  logic       [CODE_COUNT_W-1:0]                 code_count;
+  logic       [CODE_COUNT_W-1:0]                 code_room;
+  logic       [   NUM_CODES-1:0][CODE_PTR_W-1:0] code_ahead;
+  logic       [   NUM_CODES-1:0]                 code_push;
+  logic       [CODE_COUNT_W-1:0]                 code_pushes;
+  logic                                          code_valid;
+  logic                                          code_pop;
+  tbt_event_t                                    code_evt;
+
+  assign code_room = CODE_COUNT_W'(CODE_DEPTH) - code_count;
+
+  // Each raised code goes in behind those raised ahead of it in its cycle
+  always_comb begin
+    for (int code = 0; code < NUM_CODES; code++) begin
+      code_ahead[code] = CODE_PTR_W'($countones(code_raised & NUM_CODES'((1 << code) - 1)));
+      code_push[code]  = code_raised[code] && CODE_COUNT_W'(code_ahead[code]) < code_room;
+    end
+  end
+
+  assign code_pushes = CODE_COUNT_W'($countones(code_push));
+  assign code_valid  = code_count != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_write_ptr <= '0;
+      code_read_ptr  <= '0;
+      code_count     <= '0;
+    end else begin
+      code_write_ptr <= code_write_ptr + CODE_PTR_W'(code_pushes);
+      code_read_ptr  <= code_read_ptr + CODE_PTR_W'(code_pop);
+      code_count     <= code_count + code_pushes - CODE_COUNT_W'(code_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int code = 0; code < NUM_CODES; code++) begin
+      if (code_push[code]) begin
+        code_slots[code_write_ptr+code_ahead[code]] <= CODE_W'(code);
+      end
+    end
+  end
+
+  always_comb begin
+    code_evt      = '0;
+    code_evt.unit = UNIT_RISK;
+    case (code_slots[code_read_ptr])
+      CODE_W'(CODE_PARITY): code_evt.code = EVT_PARITY;
+      CODE_W'(CODE_LAPSE): code_evt.code = EVT_HEARTBEAT_LAPSE;
+      default: code_evt.code = EVT_KILL;
+    endcase
+  end
+
+  // Lowest lane first, codes last
   always_comb begin
     logic found;
     found           = 1'b0;
     evt_valid       = 1'b0;
-    evt             = queue_pop_data[0];
+    evt             = code_evt;
     queue_pop_ready = '0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+    code_pop        = 1'b0;
+    for (int queue = 0; queue < NUM_LANES; queue++) begin
       if (!found && queue_pop_valid[queue]) begin
         found                  = 1'b1;
         evt_valid              = 1'b1;
@@ -105,13 +172,19 @@ module tbt_risk_evt
         queue_pop_ready[queue] = evt_ready;
       end
     end
+    if (!found && code_valid) begin
+      evt_valid = 1'b1;
+      code_pop  = evt_ready;
+    end
   end
 
+  // Events refused in this cycle, counted in the next
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_drop <= 1'b0;
+      evt_drop <= '0;
     end else begin
-      evt_drop <= |(queue_push & ~queue_push_ready);
+      evt_drop <= UNIT_DROP_W'($countones(queue_push & ~queue_push_ready)) +
+          UNIT_DROP_W'($countones(code_raised & ~code_push));
     end
   end
 

@@ -54,9 +54,12 @@ Ports
    * - ``risk_time_stat``
      - out
      - Error counts of one cycle for time and statistics.
-   * - ``host_req``, ``host_rsp``, ``evt*``
+   * - ``host_req``, ``host_rsp``, ``evt``, ``evt_valid``, ``evt_ready``
      - in/out
      - Register window 0x7 and events, as for every unit.
+   * - ``evt_drop``
+     - out
+     - Number of events dropped in a cycle, a ``tbt_unit_drop_t`` (see Events and error counts).
 
 Combining the lanes
 ^^^^^^^^^^^^^^^^^^^
@@ -485,15 +488,29 @@ Events and error counts
 EVT_RISK_FAIL has the action's stamp in ``aux`` bits [31:16], its channel in bits [9:8], its
 dependency mask as in its result in bits [7:4] and its epoch in bits [1:0]. The other events have
 ``aux`` at 0. EVT_KILL is raised when the kill switch goes from clear to set, and
-EVT_HEARTBEAT_LAPSE once for each lapse. Each lane has its own queue of four fail events and the
-other events share a fifth. The queues are drained lowest lane first. An event that finds its queue
-full is dropped and ``evt_drop`` pulses. The fifth queue takes one event a cycle, EVT_PARITY ahead
-of EVT_HEARTBEAT_LAPSE ahead of EVT_KILL, and the others raised in that cycle are lost without
-``evt_drop``.
+EVT_HEARTBEAT_LAPSE once for each lapse.
+
+Each lane has its own queue of four fail events. The kill, lapse and parity events carry nothing
+but their code, so they share a fifth queue that holds four of them, and each is rebuilt from its
+code when it leaves. The queues are drained lowest lane first and the fifth queue last. An event
+raised in cycle ``e`` is pushed into its queue in ``e+1``, and the fifth queue takes every event
+raised in one cycle, in the order EVT_PARITY, EVT_HEARTBEAT_LAPSE, EVT_KILL. An event that finds
+its queue full is dropped. Room is counted at the start of ``e+1`` and after the events ahead of it
+in the same cycle, so an event taken from a full queue in ``e+1`` does not make room for it.
+``evt_drop`` gives the number of events dropped in one cycle (0 to NUM_LANES + 3) and shows
+the pushes refused in ``e+1`` in cycle ``e+2``.
+
+EVT_KILL is raised in ``w``, the cycle in which the write that sets the kill bit is taken, and
+EVT_HEARTBEAT_LAPSE in ``h+W+1`` (see Kill switch and heartbeat). EVT_RISK_FAIL is raised in cycle
+22 and pushed in cycle 23 beside its result. An error in the pair table or the global bucket raises
+EVT_PARITY in the second cycle after the host write that stored it. For example, a kill written in
+the cycle the heartbeat lapses (``w = h+W+1``) pushes EVT_HEARTBEAT_LAPSE and then EVT_KILL in
+``w+1``. If the fifth queue holds three events at that point, the lapse enters, the kill is dropped
+and ``evt_drop`` shows 1 in ``w+2``.
 
 ``risk_time_stat.fails`` is shown in the cycle after the results it counts. ``fails[r]`` is the
 number of lanes whose action failed with reason bit ``r`` set, and ``parity`` pulses in the cycle
-EVT_PARITY is queued.
+EVT_PARITY is pushed, whether or not it finds room.
 
 Host window
 ^^^^^^^^^^^

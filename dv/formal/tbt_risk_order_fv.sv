@@ -34,7 +34,7 @@ module tbt_risk_order_fv
   tbt_host_rsp_t risk_host_rsp;
   tbt_event_t risk_evt;
   logic risk_evt_valid;
-  logic risk_evt_drop;
+  tbt_unit_drop_t risk_evt_drop;
   logic risk_book_slot_done;
   tbt_risk_result_t [NUM_LANES_P-1:0] risk_lane_result;
   tbt_pos_pair_t [NUM_LANES_P-1:0] risk_lane_pos;
