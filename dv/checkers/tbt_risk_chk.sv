@@ -427,3 +427,92 @@ bind tbt_risk_host tbt_risk_rollback_chk #(
     .write_valid       (u_pos.u2_valid),
     .table_write       (u_pos.pos_we || u_pos.slot_we || u_pos.mirror_we_any)
 );
+
+// Event queues: the codes of one cycle enter in order while there is room, the code queue's
+// count follows its pushes and pops, and every raised event is queued or counted on evt_drop
+module tbt_risk_evt_chk
+  import tbt_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = tbt_pkg::NUM_LANES
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [NUM_LANES-1:0] queue_push,
+    input logic [NUM_LANES-1:0] queue_push_ready,
+    input logic [NUM_LANES-1:0] queue_pop_valid,
+    input logic [          2:0] code_raised,
+    input logic [          2:0] code_push,
+    input logic [          2:0] code_count,
+    input logic                 code_pop,
+    input tbt_event_t           evt,
+    input logic                 evt_valid,
+    input logic                 evt_ready,
+    input tbt_unit_drop_t       evt_drop
+);
+
+  localparam int unsigned CODE_DEPTH = 4;
+
+  int code_room;
+  int code_taken;
+  int refused;
+
+  assign code_room  = CODE_DEPTH - int'(code_count);
+  assign code_taken = ($countones(code_raised) < code_room) ? $countones(code_raised) : code_room;
+  assign refused    = $countones(queue_push & ~queue_push_ready) + $countones(code_raised & ~code_push);
+
+  code_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) code_count <= 3'(CODE_DEPTH));
+
+  code_push_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) (code_push & ~code_raised) == '0);
+
+  code_push_while_room :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(code_push) == code_taken);
+
+  // A code refused for want of room is never passed over by one behind it
+  for (genvar code = 1; code < 3; code++) begin : g_order
+    code_push_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        code_push[code] |-> (code_raised[code-1:0] & ~code_push[code-1:0]) == '0);
+  end
+
+  code_count_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> code_count == $past(
+      code_count + 3'($countones(code_push)) - 3'(code_pop)
+  ));
+
+  code_pop_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_pop |-> code_count != '0 && evt_valid && evt_ready && queue_pop_valid == '0);
+
+  code_shown_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_count != '0 && queue_pop_valid == '0 |-> evt_valid && code_pop == evt_ready);
+
+  code_event_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) code_pop |-> evt.unit == UNIT_RISK
+      && evt.flags == '0 && evt.id == '0 && evt.aux == '0 && evt.data0 == '0 && evt.data1 == '0
+      && (evt.code == EVT_PARITY || evt.code == EVT_HEARTBEAT_LAPSE || evt.code == EVT_KILL));
+
+  drops_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> 32'(evt_drop) == $past(refused));
+
+endmodule
+
+bind tbt_risk_evt tbt_risk_evt_chk #(
+    .NUM_LANES(NUM_LANES)
+) u_tbt_risk_evt_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .queue_push      (queue_push),
+    .queue_push_ready(queue_push_ready),
+    .queue_pop_valid (queue_pop_valid),
+    .code_raised     (code_raised),
+    .code_push       (code_push),
+    .code_count      (code_count),
+    .code_pop        (code_pop),
+    .evt             (evt),
+    .evt_valid       (evt_valid),
+    .evt_ready       (evt_ready),
+    .evt_drop        (evt_drop)
+);

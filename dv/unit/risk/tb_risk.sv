@@ -1,10 +1,15 @@
 // Unit testbench of tbt_risk; +test=NAME picks the sequence
-module tb_risk;
+module tb_risk #(
+    parameter int unsigned TB_INSTRUMENTS = tbt_pkg::NUM_INSTRUMENTS,
+    parameter int unsigned TB_PAIRS       = tbt_pkg::NUM_PAIRS
+);
 
   import tbt_pkg::*;
   import tb_risk_model_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  // Lanes that own a pair at row 0, the only ones that can act at the proof sizes
+  localparam int unsigned TB_LANES = (TB_PAIRS < NUM_LANES) ? TB_PAIRS : NUM_LANES;
 
   // Host window offsets
   localparam logic [15:0] CONTROL = 16'h0000;
@@ -35,7 +40,7 @@ module tb_risk;
   tbt_event_t                               evt;
   logic                                     evt_valid;
   logic                                     evt_ready;
-  logic                                     evt_drop;
+  tbt_unit_drop_t                           evt_drop;
   tbt_verdict_t                             arb_all_verdict;
   tbt_chan_status_t [NUM_CHANNELS-1:0]      arb_all_chan_status;
   tbt_lane_action_t [NUM_LANES-1:0]         lane_risk_action;
@@ -80,7 +85,8 @@ module tb_risk;
   end
 
   tbt_risk #(
-      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_INSTRUMENTS(TB_INSTRUMENTS),
+      .NUM_PAIRS      (TB_PAIRS),
       .NUM_LANES      (NUM_LANES)
   ) dut (
       .clk             (clk),
@@ -122,6 +128,14 @@ module tb_risk;
   longint pending_adjust[int];
   // Fail events flood their queues in random traffic, so drops are allowed there
   bit     events_lossy;
+  // The model knows every event raised, so the event stream is checked cycle by cycle. Tests
+  // with position, mirror or slot parity errors, which the model does not find, turn it off.
+  bit     events_exact;
+  longint events_out;
+  longint drops_seen;
+  longint drops_expected[longint];
+  longint raise_cycle[tbt_evt_code_e];
+  tbt_evt_code_e codes_out[$];
   // Only the kill and heartbeat tests may stop orders
   bit     stop_allowed;
 
@@ -163,7 +177,7 @@ module tb_risk;
             passes++;
           end else begin
             fails++;
-            if (!events_lossy) expected_fail[lane].push_back(expected.result[lane].reason);
+            if (!events_lossy && !events_exact) expected_fail[lane].push_back(expected.result[lane].reason);
           end
         end
       end
@@ -190,7 +204,26 @@ module tb_risk;
       end
 
       // Events
-      if (evt_valid && evt_ready && !events_lossy) begin
+      if (events_exact) begin
+        tbt_event_t want;
+        want = model.event_shown();
+        if (evt_valid !== model.event_valid()) begin
+          fail($sformatf("evt_valid %b, expected %b", evt_valid, model.event_valid()));
+        end else if (evt_valid && evt !== want) begin
+          fail($sformatf("event %h, expected %h", evt, want));
+        end
+        if (evt_drop !== tbt_unit_drop_t'(model.drops_due)) begin
+          fail($sformatf("evt_drop %0d, expected %0d", evt_drop, model.drops_due));
+        end
+        drops_expected[cycle] = model.drops_due;
+        model.step_events(evt_ready, expected);
+      end
+      if (evt_valid && evt_ready) begin
+        events_out++;
+        if (evt.code != EVT_RISK_FAIL) codes_out.push_back(evt.code);
+      end
+      drops_seen += evt_drop;
+      if (evt_valid && evt_ready && !events_lossy && !events_exact) begin
         if (evt.code == EVT_RISK_FAIL) begin
           int lane;
           lane = evt.id % NUM_LANES;
@@ -206,7 +239,7 @@ module tb_risk;
           end
         end
       end
-      if (evt_drop && !events_lossy) begin
+      if (evt_drop != '0 && !events_lossy && !events_exact) begin
         fail("event dropped");
       end
 
@@ -231,9 +264,12 @@ module tb_risk;
       expected = model.step(cycle, lane_risk_action, arb_all_verdict, ord_all_queue, int'(ord_risk_free),
                             ord_risk_done, arb_all_chan_status);
 
-      // A host write is taken in the first cycle of its request
+      // A host write is taken in the first cycle of its request, and a request shown in the
+      // cycle after an answer is a new one
       if (host_req.valid && host_req.write && !host_req_taken) model.host_write(host_req.addr, host_req.wdata);
-      host_req_taken = host_req.valid;
+      host_req_taken = host_req.valid && !host_rsp.ready;
+      model.close_events();
+      foreach (model.raised[i]) raise_cycle[model.raised[i]] = cycle;
 
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (risk_lane_result[lane].valid) last_result[lane] = risk_lane_result[lane];
@@ -379,7 +415,7 @@ module tb_risk;
     host_write(GLOBAL_DEPTH, global_depth);
     host_write(GLOBAL_PERIOD, 1);
     if (!table_written || model.pair_depth[0] != pair_depth) begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int pair = 0; pair < TB_PAIRS; pair++) begin
         host_write(PAIR_TABLE_BASE + 16'(4 * pair), {8'd0, 8'(pair_depth), 16'd1});
       end
       table_written = 1;
@@ -798,6 +834,8 @@ module tb_risk;
     stop_allowed = 0;
     table_written = 0;
     model = new();
+    events_out = 0;
+    drops_seen = 0;
     expected = '{default: '0};
     foreach (read_pending[lane]) read_pending[lane] = 0;
     foreach (expected_fail[lane]) expected_fail[lane] = {};
@@ -1241,6 +1279,7 @@ module tb_risk;
     tbt_pair_slot_t [NUM_LANES-1:0] slots;
     logic [31:0] data;
     int events;
+    events_exact = 0;
     fill_buckets(1000, 100);
     slots = '0;
     slots[0] = '{valid: 1'b1, row: 6'd2, leg: LEG_A};
@@ -1452,6 +1491,7 @@ module tb_risk;
   task automatic test_parity_inject_write();
     logic [31:0] data;
     int events;
+    events_exact = 0;
     map_inject_instrument();
 
     for (int bit_index = 0; bit_index < 6; bit_index++) begin
@@ -1507,6 +1547,7 @@ module tb_risk;
   // meet: that write uses the bit held before, and the written value stays.
   task automatic test_parity_inject_meet();
     logic [31:0] data;
+    events_exact = 0;
     map_inject_instrument();
     for (int armed = 0; armed < 2; armed++) begin
       for (int k = 1; k <= 3; k++) begin
@@ -2157,6 +2198,230 @@ module tb_risk;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Kill, lapse and parity events
+
+  localparam int unsigned RAISE_WINDOW = 10;
+
+  // A write taken by the gate in cycle at, which must not have begun. The request is held
+  // through its answer in at+1, so the next one can be taken in at+2.
+  task automatic host_write_in(input longint at, input logic [15:0] addr, input logic [31:0] wdata);
+    if (cycle > at) begin
+      fail($sformatf("write %h for cycle %0d comes too late", addr, at));
+      return;
+    end
+    while (cycle < at) @(negedge clk);
+    host_req = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: wdata};
+    @(negedge clk);
+    if (!host_rsp.ready || host_rsp.error) fail($sformatf("write %h in cycle %0d not answered", addr, at));
+    @(negedge clk);
+    host_req = '0;
+  endtask
+
+  // The chosen codes raised in cycle at. EVT_PARITY comes from a table written with its parity
+  // inverted in at-2 (the global bucket, or pair 1's row), the lapse from a HEARTBEAT write in
+  // at-RAISE_WINDOW-1 and the kill from a CONTROL write in at.
+  task automatic raise_codes(input bit parity, input bit lapse, input bit kill, input longint at,
+                             input bit pair_table = 0);
+    logic [31:0] row;
+    row = {8'd0, 8'(model.pair_depth[1]), 16'(model.pair_period[1])};
+    host_write(CONTROL, 32'd0);
+    host_write(GLOBAL_DEPTH, 32'(model.global_depth));
+    host_write(PAIR_TABLE_BASE + 16'd4, row);
+    host_write(HEARTBEAT_WINDOW, RAISE_WINDOW);
+    if (parity) host_write(PARITY_INJECT, pair_table ? 32'h08 : 32'h10);
+    if (lapse) begin
+      host_write_in(at - RAISE_WINDOW - 3, CONTROL, 32'd2);
+      host_write_in(at - RAISE_WINDOW - 1, HEARTBEAT, 32'd0);
+    end
+    if (parity && pair_table) host_write_in(at - 2, PAIR_TABLE_BASE + 16'd4, row);
+    if (parity && !pair_table) host_write_in(at - 2, GLOBAL_DEPTH, 32'(model.global_depth));
+    if (kill) host_write_in(at, CONTROL, lapse ? 32'd3 : 32'd1);
+    while (cycle <= at) @(negedge clk);
+  endtask
+
+  // The codes the model raised in cycle at, against those the stimulus was built to raise
+  task automatic expect_raised(input tbt_evt_code_e codes[$], input longint at, input string what);
+    foreach (codes[i]) begin
+      if (!raise_cycle.exists(codes[i]) || raise_cycle[codes[i]] != at) begin
+        fail($sformatf("%s: %s not raised in cycle %0d in the model", what, codes[i].name(), at));
+      end
+    end
+  endtask
+
+  // The codes that left since mark, in order
+  task automatic expect_codes_out(input int mark, input tbt_evt_code_e codes[$], input string what);
+    string seen;
+    bit    same;
+    same = codes_out.size() == mark + codes.size();
+    foreach (codes[i]) same &= mark + i < codes_out.size() && codes_out[mark+i] == codes[i];
+    seen = "";
+    for (int i = mark; i < codes_out.size(); i++) seen = {seen, " ", codes_out[i].name()};
+    if (!same) fail($sformatf("%s: codes out%s", what, seen));
+    else checks++;
+  endtask
+
+  // Window 100, check on and kill clear. The kill switch is set by a write taken in the cycle
+  // the watchdog finds the window passed (h+101), and in the cycles either side. Both events
+  // leave, the lapse ahead of the kill when they meet.
+  task automatic test_kill_at_lapse();
+    longint heartbeat_at;
+    longint kill_at;
+    int     mark;
+    stop_allowed = 1;
+    host_write(HEARTBEAT_WINDOW, 32'd100);
+    for (int offset = -1; offset <= 1; offset++) begin
+      mark = codes_out.size();
+      host_write(CONTROL, 32'd2);
+      heartbeat_at = cycle + 2;
+      kill_at = heartbeat_at + 100 + 1 + offset;
+      host_write_in(heartbeat_at, HEARTBEAT, 32'd0);
+      host_write_in(kill_at, CONTROL, 32'd3);
+      idle(8);
+      expect_raised('{EVT_KILL}, kill_at, "kill");
+      expect_raised('{EVT_HEARTBEAT_LAPSE}, heartbeat_at + 101, "lapse");
+      expect_codes_out(mark, (offset < 0) ? '{EVT_KILL, EVT_HEARTBEAT_LAPSE} : '{EVT_HEARTBEAT_LAPSE, EVT_KILL},
+                       $sformatf("kill at h+%0d", kill_at - heartbeat_at));
+      host_write(CONTROL, 32'd0);
+      idle(4);
+    end
+  endtask
+
+  // EVT_PARITY raised in the cycle of a kill, of a lapse and of both, found in the global
+  // bucket and then in the pair table
+  task automatic test_parity_beside();
+    longint at;
+    int     mark;
+    stop_allowed = 1;
+    for (int source = 0; source < 2; source++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        tbt_evt_code_e codes[$];
+        string         what;
+        codes = '{EVT_PARITY};
+        if (kind != 0) codes.push_back(EVT_HEARTBEAT_LAPSE);
+        if (kind != 1) codes.push_back(EVT_KILL);
+        what = $sformatf("parity of the %s with %s", source ? "pair table" : "global bucket",
+                         (kind == 0) ? "a kill" : (kind == 1) ? "a lapse" : "a lapse and a kill");
+        mark = codes_out.size();
+        at = cycle + 40;
+        raise_codes(1, kind != 0, kind != 1, at, source);
+        idle(8);
+        expect_raised(codes, at, what);
+        expect_codes_out(mark, codes, what);
+      end
+    end
+    host_write(CONTROL, 32'd0);
+    idle(4);
+  endtask
+
+  // One action on each lane that owns a pair, failing for want of queue slots
+  function automatic tbt_lane_action_t [NUM_LANES-1:0] failing_actions(input logic [EPOCH_W-1:0] epoch);
+    tbt_lane_action_t [NUM_LANES-1:0] acts;
+    acts = '0;
+    for (int lane = 0; lane < TB_LANES; lane++) begin
+      acts[lane] = make_action(lane, 0, epoch, make_leg(lane % TB_INSTRUMENTS, ORDER_BUY, 1 + lane, 100), '0);
+    end
+    return acts;
+  endfunction
+
+  // The events dropped in the cycle evt_drop shows them, against those the stimulus was built to drop
+  task automatic expect_dropped(input longint at, input int count, input string what);
+    if (!drops_expected.exists(at) || drops_expected[at] != count) begin
+      fail($sformatf("%s: the model drops %0d in cycle %0d, built to drop %0d", what,
+                     drops_expected.exists(at) ? drops_expected[at] : 0, at, count));
+    end else begin
+      checks++;
+    end
+  endtask
+
+  task automatic drain_events();
+    @(negedge clk);
+    evt_ready = 1'b1;
+    idle(4 * (NUM_LANES + 1) + 4);
+    if (model.event_valid()) fail("events left after the drain");
+    @(negedge clk);
+    evt_ready = 1'b0;
+  endtask
+
+  // With evt_ready low: four messages fill the lane queues, three codes of one cycle and a
+  // kill fill the code queue, and then three codes are refused in the cycle that every lane's
+  // fail event finds its queue full. With three codes queued, two raised together leave one
+  // room. A full queue that pops in the cycle of a push still refuses it.
+  task automatic test_event_drops();
+    longint at;
+    stop_allowed = 1;
+    ord_risk_free = '0;
+    @(negedge clk);
+    evt_ready = 1'b0;
+
+    for (int message_index = 0; message_index < EVENT_QUEUE_DEPTH; message_index++) begin
+      message(failing_actions(2'(message_index)));
+    end
+    raise_codes(1, 1, 1, cycle + 40);
+    raise_codes(0, 0, 1, cycle + 40);
+    idle(4);
+    at = cycle + 40;
+    fork
+      raise_codes(1, 1, 1, at);
+      begin
+        while (cycle < at - 1) @(negedge clk);
+        lane_risk_action = failing_actions(2'd0);
+        @(negedge clk);
+        lane_risk_action = '0;
+      end
+    join
+    idle(4);
+    expect_dropped(at + 2, TB_LANES + 3, "every queue full");
+    drain_events();
+
+    for (int kill = 0; kill < 3; kill++) raise_codes(0, 0, 1, cycle + 30);
+    at = cycle + 30;
+    raise_codes(1, 0, 1, at);
+    idle(4);
+    expect_dropped(at + 2, 1, "parity and kill with one entry free");
+    at = cycle + 40;
+    raise_codes(0, 1, 1, at);
+    idle(4);
+    expect_dropped(at + 2, 2, "lapse and kill with the queue full");
+    drain_events();
+
+    for (int kill = 0; kill < 4; kill++) raise_codes(0, 0, 1, cycle + 30);
+    at = cycle + 30;
+    fork
+      raise_codes(0, 0, 1, at);
+      begin
+        while (cycle < at + 1) @(negedge clk);
+        evt_ready = 1'b1;
+      end
+    join
+    idle(4);
+    expect_dropped(at + 2, 1, "kill beside a pop of the full queue");
+
+    @(negedge clk);
+    evt_ready = 1'b1;
+    host_write(CONTROL, 32'd0);
+    ord_risk_free = (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH);
+    idle(4);
+  endtask
+
+  // With evt_ready low, a lane's fail event arrives while a kill event waits on evt. The
+  // event shown must hold until it is taken.
+  task automatic test_event_held();
+    stop_allowed = 1;
+    ord_risk_free = '0;
+    @(negedge clk);
+    evt_ready = 1'b0;
+    raise_codes(0, 0, 1, cycle + 30);
+    idle(4);
+    message(failing_actions(2'd0));
+    idle(8);
+    @(negedge clk);
+    evt_ready = 1'b1;
+    host_write(CONTROL, 32'd0);
+    ord_risk_free = (QUEUE_IDX_W + 1)'(ORDER_QUEUE_DEPTH);
+    idle(4);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -2184,6 +2449,9 @@ module tb_risk;
     foreach (read_pending[lane]) read_pending[lane] = 0;
     evt_ready = 1'b1;
     events_lossy = 0;
+    events_exact = 1;
+    events_out = 0;
+    drops_seen = 0;
     stop_allowed = 0;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -2221,12 +2489,25 @@ module tb_risk;
       "widest_sums": test_widest_sums();
       "widest_subsets": test_widest_subsets();
       "widest_tokens": test_widest_tokens();
+      "kill_at_lapse": test_kill_at_lapse();
+      "parity_beside": test_parity_beside();
+      "event_drops": test_event_drops();
+      "event_held": test_event_held();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     idle(40);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (expected_fail[lane].size() != 0) fail($sformatf("lane %0d fail events missing", lane));
+    end
+    // Every event raised has left or was counted on evt_drop
+    if (events_exact) begin
+      if (model.event_valid()) fail("events still queued at the end");
+      if (model.raised_total != events_out + drops_seen) begin
+        fail($sformatf("%0d events raised, %0d left and %0d counted as dropped", model.raised_total,
+                       events_out, drops_seen));
+      end
+      $display("INFO %0d events raised, %0d left, %0d dropped", model.raised_total, events_out, drops_seen);
     end
     if (errors != 0) begin
       $display("FAIL %s: %0d errors, %0d checks", test_name, errors, checks);

@@ -6,7 +6,10 @@ package tb_risk_model_pkg;
   typedef struct {
     tbt_order_entry_t [2*NUM_LANES-1:0] push;
     tbt_risk_result_t [NUM_LANES-1:0]   result;
+    tbt_event_t [NUM_LANES-1:0]         fail_event;
   } gate_out_t;
+
+  localparam int unsigned EVENT_QUEUE_DEPTH = 4;
 
   // Side and quantity of each pushed leg, kept apart from its entry because the
   // entry's signed quantity cannot hold a buy of 2^31 or more
@@ -59,6 +62,21 @@ package tb_risk_model_pkg;
     longint         position[int];
     tbt_pair_slot_t slots[int][NUM_LANES];
 
+    // Event queues: four fail events for each lane and four codes for the rest
+    tbt_event_t    lane_events[NUM_LANES][$];
+    tbt_evt_code_e code_events[$];
+    // Raised in the cycle being stepped; a table made bad raises EVT_PARITY two cycles later
+    bit            kill_raised;
+    bit            lapse_raised;
+    bit            parity_rise;
+    bit [1:0]      parity_due;
+    // Codes raised in the cycle before, in the order the code queue takes them
+    tbt_evt_code_e raised[$];
+    // Events refused in the cycle before, shown on evt_drop now
+    int            drops_due;
+    longint        raised_total;
+    longint        dropped_total;
+
     function new();
       global_depth = 0;
       global_period = 0;
@@ -86,6 +104,13 @@ package tb_risk_model_pkg;
       stage_a = '0;
       stage_a_active = '0;
       stage_a_inhibit = '0;
+      kill_raised = 0;
+      lapse_raised = 0;
+      parity_rise = 0;
+      parity_due = '0;
+      drops_due = 0;
+      raised_total = 0;
+      dropped_total = 0;
     endfunction
 
     // Every pushed leg kept for the checks loses good ids and drops on a bad one
@@ -137,17 +162,20 @@ package tb_risk_model_pkg;
         pair_period[pair] = wdata[15:0];
         pair_depth[pair] = wdata[23:16];
         pair_count[pair] = 0;
+        parity_rise |= inject_pair_table && !pair_row_bad[pair];
         pair_row_bad[pair] = inject_pair_table;
         inject_pair_table = 0;
       end
       case (addr)
         16'h0000: begin
+          kill_raised = wdata[0] && !kill;
           kill = wdata[0];
           heartbeat_enable = wdata[1];
         end
         16'h000C: begin
           heartbeat_count = 0;
           lapse = 0;
+          lapse_raised = 0;
         end
         16'h0010: heartbeat_window = wdata;
         16'h0014: begin
@@ -157,6 +185,7 @@ package tb_risk_model_pkg;
         16'h0020, 16'h0024: begin
           if (addr == 16'h0020) global_depth = wdata[15:0];
           else global_period = wdata;
+          parity_rise |= inject_global && !global_bad;
           global_bad = inject_global;
           inject_global = 0;
         end
@@ -232,6 +261,7 @@ package tb_risk_model_pkg;
         out.result[lane].dep = act.dep;
         out.result[lane].pass = reason == '0;
         out.result[lane].reason = reason;
+        if (reason != '0) out.fail_event[lane] = fail_event(act, reason);
         if (reason == '0) begin
           used_legs += legs;
           for (int leg = 0; leg < 2; leg++) begin
@@ -299,7 +329,10 @@ package tb_risk_model_pkg;
         heartbeat_count = 0;
         lapse = 0;
       end else begin
-        if (heartbeat_count >= heartbeat_window) lapse = 1;
+        if (heartbeat_count >= heartbeat_window) begin
+          lapse_raised = !lapse;
+          lapse = 1;
+        end
         heartbeat_count++;
       end
 
@@ -322,6 +355,85 @@ package tb_risk_model_pkg;
         if (pair_level[p] > pair_depth[p]) pair_level[p] = pair_depth[p];
       end
       return out;
+    endfunction
+
+    // EVT_RISK_FAIL as the interface section lays it out
+    function automatic tbt_event_t fail_event(tbt_lane_action_t act, tbt_risk_reason_t reason);
+      tbt_event_t event_record;
+      event_record = '0;
+      event_record.code = EVT_RISK_FAIL;
+      event_record.unit = UNIT_RISK;
+      event_record.flags[1:0] = act.action;
+      event_record.id = 16'(act.pair);
+      event_record.aux[31:16] = act.stamp;
+      event_record.aux[9:8] = act.channel;
+      event_record.aux[7:4] = act.dep;
+      event_record.aux[1:0] = act.epoch;
+      event_record.data0 = 64'(reason);
+      event_record.data1[31:0] = act.leg[0].qty;
+      event_record.data1[63:32] = act.leg[1].qty;
+      return event_record;
+    endfunction
+
+    function automatic bit event_valid();
+      foreach (lane_events[lane]) begin
+        if (lane_events[lane].size() != 0) return 1;
+      end
+      return code_events.size() != 0;
+    endfunction
+
+    // The event on evt: the lowest lane's first, the codes last
+    function automatic tbt_event_t event_shown();
+      tbt_event_t event_record;
+      foreach (lane_events[lane]) begin
+        if (lane_events[lane].size() != 0) return lane_events[lane][0];
+      end
+      event_record = '0;
+      event_record.unit = UNIT_RISK;
+      if (code_events.size() != 0) event_record.code = code_events[0];
+      return event_record;
+    endfunction
+
+    // One cycle of the queues, with the results shown and evt_ready of that cycle. An event
+    // enters when its queue had room at the start of the cycle, so the pop of the cycle makes
+    // room only for the next one.
+    function void step_events(bit ready, gate_out_t shown);
+      int taken;
+      taken = -1;
+      if (ready) begin
+        foreach (lane_events[lane]) begin
+          if (taken < 0 && lane_events[lane].size() != 0) taken = lane;
+        end
+        if (taken < 0 && code_events.size() != 0) taken = NUM_LANES;
+      end
+      drops_due = 0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (shown.result[lane].valid && !shown.result[lane].pass) begin
+          raised_total++;
+          if (lane_events[lane].size() < EVENT_QUEUE_DEPTH) lane_events[lane].push_back(shown.fail_event[lane]);
+          else drops_due++;
+        end
+      end
+      foreach (raised[i]) begin
+        if (code_events.size() < EVENT_QUEUE_DEPTH) code_events.push_back(raised[i]);
+        else drops_due++;
+      end
+      if (taken == NUM_LANES) void'(code_events.pop_front());
+      else if (taken >= 0) void'(lane_events[taken].pop_front());
+      dropped_total += drops_due;
+    endfunction
+
+    // After the step and the host write of a cycle: the codes raised in it
+    function void close_events();
+      raised = {};
+      if (parity_due[1]) raised.push_back(EVT_PARITY);
+      if (lapse_raised) raised.push_back(EVT_HEARTBEAT_LAPSE);
+      if (kill_raised) raised.push_back(EVT_KILL);
+      raised_total += raised.size();
+      parity_due = {parity_due[0], parity_rise};
+      kill_raised = 0;
+      lapse_raised = 0;
+      parity_rise = 0;
     endfunction
 
     // Position of a lane row's leg
