@@ -157,9 +157,14 @@ Weaknesses found by reasoning
   must not enable channel entries at or above NUM_CHANNELS.
 - TIME_ERR_STALE can count a marking a few cycles late, because the line arbiter reports
   simultaneous stale markings one a cycle.
-- The risk gate queues one of EVT_KILL, EVT_HEARTBEAT_LAPSE and EVT_PARITY a cycle, so a kill
-  written in the cycle the heartbeat lapses, or either meeting a parity error, loses an event
-  without ``evt_drop``.
+- The book's ``parity`` and ``foreign`` pulses to time and statistics, and PARITY_COUNT with them,
+  carry one event a cycle and keep the rest in a backlog of 255. Both paths can raise such an event
+  for every quote, and with both lines live on two channels at full rate that is more than one a
+  cycle (about 0.95 with 16-byte messages, 0.62 with 24-byte ones, a price and a size token each).
+  Instruments whose parity is bad on both paths, or whose channel differs from the one their feed
+  carries, then fill the backlog, and the pulses past it are lost, so PARITY_COUNT,
+  TIME_ERR_PARITY and TIME_ERR_CHANNEL_MISMATCH count low. The events themselves are queued
+  or counted in CTRL_EVT_OVERFLOW.
 - Lint is run at the default sizes and at the proof sizes (4 instruments, 2 pairs, 2 sessions,
   2 replay frames), where every shipped build is clean. At two lanes or two channels the top gives
   width warnings on ports of the lanes, the risk gate and time and statistics, which take their
@@ -169,6 +174,11 @@ Weaknesses found by reasoning
 Listed failing tests
 --------------------
 
+- ``tbt_risk_event_held``: with ``evt_ready`` low, a lane's fail event that arrives while an event
+  of the kill, lapse and parity queue is shown takes its place on ``evt``, because the risk gate
+  drains the lowest queue that holds an event in every cycle. The risk checker's ``event_held``
+  assertion fails. No event is lost, because the control unit takes whatever is shown when it
+  grants the gate, but the shown event does not hold until it is taken.
 - ``top_live_buffer_full``: a lost frame with both lines busy until the buffers run out. The design
   reads LINE_OVERFLOW_A = 2 where the model expects 3. The line arbiter section now gives the room
   of the buffer context cycle by cycle (Replay timing), but the model still drains a replay at a

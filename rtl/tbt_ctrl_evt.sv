@@ -135,6 +135,7 @@ module tbt_ctrl_evt
   logic [EVT_DROP_SUM_W-1:0] drops_now;
   logic overflow_now;
   logic [OVERFLOW_W-1:0] overflow_q;
+  logic [OVERFLOW_W-1:0] overflow_base;
   logic [OVERFLOW_W:0] overflow_sum;
 
   always_comb begin
@@ -146,14 +147,15 @@ module tbt_ctrl_evt
 
   assign overflow_now = (drops_now != '0);
   assign evt_overflow_pulse = overflow_now;
-  assign overflow_sum = {1'b0, overflow_q} + (OVERFLOW_W + 1)'(drops_now);
+
+  // A clear keeps the drops of its own cycle, so none goes uncounted
+  assign overflow_base = overflow_clear ? '0 : overflow_q;
+  assign overflow_sum = {1'b0, overflow_base} + (OVERFLOW_W + 1)'(drops_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= '0;
-    end else if (overflow_clear) begin
-      overflow_q <= '0;
-    end else if (overflow_now) begin
+    end else if (overflow_clear || overflow_now) begin
       overflow_q <= overflow_sum[OVERFLOW_W] ? '1 : overflow_sum[OVERFLOW_W-1:0];
     end
   end

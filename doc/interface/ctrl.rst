@@ -115,7 +115,8 @@ Its own window holds identification, the interrupt and the event queue status.
      - CTRL_EVT_CTRL
      - WO
      - 0x00000000
-     - Writing 1 to bit 0 clears CTRL_EVT_OVERFLOW.
+     - Writing 1 to bit 0 clears CTRL_EVT_OVERFLOW, which then holds the events dropped in the
+       cycle of the write.
 
 .. list-table:: Interrupt causes
    :header-rows: 1

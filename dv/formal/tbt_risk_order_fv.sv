@@ -46,7 +46,7 @@ module tbt_risk_order_fv
   tbt_host_rsp_t ord_host_rsp;
   tbt_event_t ord_evt;
   logic ord_evt_valid;
-  logic ord_evt_drop;
+  tbt_unit_drop_t ord_evt_drop;
   logic s_axis_host_tready;
   logic [XGMII_DATA_W-1:0] ord_txd;
   logic [XGMII_CTRL_W-1:0] ord_txc;

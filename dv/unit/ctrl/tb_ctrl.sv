@@ -572,7 +572,7 @@ module tb_ctrl #(
           window_of(s_axil_awaddr) == WIN_CTRL && {s_axil_awaddr[15:2], 2'b00} == CTRL_EVT_CTRL &&
           s_axil_wstrb == 4'hF && s_axil_wdata[0];
       if (clear) model_overflow = 0;
-      else if (model_overflow + longint'(drops) >= overflow_limit())
+      if (model_overflow + longint'(drops) >= overflow_limit())
         model_overflow = overflow_limit();
       else model_overflow += longint'(drops);
       if (model_overflow == overflow_limit()) model_saturated = 1'b1;
@@ -1172,6 +1172,17 @@ module tb_ctrl #(
     unit_ctrl_evt_drop = '0;
     wait_cycles(3);
     read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'd18);
+
+    // Drops in every cycle of a clear, the clear's own included, are counted after it
+    counts = '0;
+    counts[EVT_SRC_RISK] = 4'd2;
+    @(negedge clk);
+    unit_ctrl_evt_drop = counts;
+    write_ok(address(WIN_CTRL, CTRL_EVT_CTRL), 32'h1);
+    @(negedge clk);
+    unit_ctrl_evt_drop = '0;
+    wait_cycles(3);
+    overflow_check("CTRL_EVT_OVERFLOW after drops beside its clear");
   endtask
 
   // A PARITY event dropped at a full queue never entered it
