@@ -208,20 +208,34 @@ def compare_events(report, expected, seen, case):
                 got.remove(found[0])
         report.check(len(got) == len(want),
                      f"unit {unit:#x}: {len(want)} events (seen {len(got)})")
+
+        # Two events the model may not order are taken in the order they came
+        for index, (w, g) in enumerate(zip(want[:-1], got[:-1])):
+            nxt = want[index + 1]
+            if getattr(w, "either_order", False) and not w.matches(g) and \
+                    w.matches(got[index + 1]) and nxt.matches(g):
+                got[index], got[index + 1] = got[index + 1], g
+                print(f"NOTE unit {unit:#x} events {index} and {index + 1} came the other way "
+                      "round, which the specification leaves open")
         for index, (w, g) in enumerate(zip(want, got)):
             ok = w.matches(g)
             report.check(ok, f"unit {unit:#x} event {index}: {w.describe()}"
                          + ("" if ok else f", seen {g.describe()}"))
 
 
-def reference(case, frames, landings):
+def reference(case, frames, landings, parity_cycles=None):
     """The risk cases carry host actions at fixed cycles, which the risk model follows. The
     register port's latency is not specified, so the cycles in which the risk window took the
     CONTROL and HEARTBEAT writes come from the run. Without them an order start that meets the
-    landing of a kill write may go either way, and the starts seen on the port settle it."""
+    landing of a kill write may go either way, and the starts seen on the port settle it. Where
+    a case asks for it, the gate's EVT_PARITY events are also placed in the cycles the run shows
+    them queued, since the specification does not give that cycle."""
     if case.config.get("model") == "risk":
         from tbt_model import risk
-        return risk.run(case, observed={f["cycle"] for f in frames}, landings=landings)
+        if not case.config.get("parity_measured"):
+            parity_cycles = None
+        return risk.run(case, observed={f["cycle"] for f in frames}, landings=landings,
+                        parity_cycles=parity_cycles)
     return engine.run(case)
 
 
@@ -238,7 +252,9 @@ def register_writes(run_dir):
 RISK_CONTROL = 0x70000
 RESPONSE_NAMES = {0: "OKAY", 2: "SLVERR"}
 RISK_HEARTBEAT = 0x7000C
-RISK_WINDOW_OFFSET = {"control": RISK_CONTROL & 0xFFFF, "heartbeat": RISK_HEARTBEAT & 0xFFFF}
+RISK_GLOBAL_DEPTH = 0x70020
+RISK_WINDOW_OFFSET = {"control": RISK_CONTROL & 0xFFFF, "heartbeat": RISK_HEARTBEAT & 0xFFFF,
+                      "depth_write": RISK_GLOBAL_DEPTH & 0xFFFF}
 
 # The risk gate section's bounds on the last new /S/ word: w+3 after a kill written in cycle w,
 # and h+W+4 after a heartbeat lapse, h being the cycle of the last beat and W the window
@@ -257,6 +273,14 @@ def read_risk_host(run_dir):
         if int(write):
             writes.append((int(cycle), int(address, 16), int(data, 16)))
     return writes
+
+
+def read_risk_parity(run_dir):
+    """Cycles in which the risk gate queued an EVT_PARITY."""
+    path = run_dir / "risk_parity.txt"
+    if not path.exists():
+        return None
+    return [int(line) for line in path.read_text().split()]
 
 
 def window_landings(report, run_dir, case):
@@ -340,6 +364,74 @@ def stop_bound(report, run_dir, case, frames, landings, start_log):
     if figures:
         print(f"MEASURED latest /S/ after a stop: {max(figures):+d} cycles from its base, "
               f"{reached} placings at the bound and {passed} one past it")
+
+
+def stop_meetings(report, case, landings, parity_cycles):
+    """Placings in which a kill, a lapse and a parity error of the gate are meant to meet.
+
+    Each placing must have its writes taken by the risk window in exactly the cycles it was
+    built for. A parity placing is matched with the first EVT_PARITY queued from its write on,
+    and the placings together must put one EVT_PARITY in each of the two cycles in which the kill
+    or the lapse may be raised: the cycle before it shows (w or h+W+1) and the cycle it shows."""
+    meetings = case.config.get("meetings", [])
+    if not meetings:
+        return
+    window = case.config.get("risk", {}).get("heartbeat_window")
+    if case.config.get("parity_measured"):
+        if report.check(parity_cycles is not None, "risk gate parity log risk_parity.txt "
+                        "written"):
+            print(f"MEASURED EVT_PARITY queued by the risk gate in {parity_cycles}")
+    reached = {}
+    for meeting in meetings:
+        what = meeting["what"]
+        reached.setdefault(what, set())
+        beat = landings.get(("heartbeat", meeting["beat"])) if "beat" in meeting else None
+        kill = landings.get(("control", meeting["kill"])) if "kill" in meeting else None
+        write = landings.get(("depth_write", meeting["write"])) if "write" in meeting else None
+        if what == "kill at lapse":
+            if not report.check(beat is not None and kill is not None,
+                                f"{what}: beat of cycle {meeting['beat']} and kill of cycle "
+                                f"{meeting['kill']} taken"):
+                continue
+            print(f"MEASURED {what}: h = {beat}, kill taken in w = h+W{kill - beat - window:+d}")
+            report.check(kill == beat + window + 1, f"{what}: kill taken by the risk window in "
+                         f"h+W+1 = {beat + window + 1} (seen {kill})")
+            continue
+        if not report.check(write is not None and parity_cycles is not None,
+                            f"{what}: GLOBAL_DEPTH write of cycle {meeting['write']} taken and "
+                            "its EVT_PARITY logged"):
+            continue
+        found = [c for c in parity_cycles if c >= write]
+        if not report.check(found, f"{what}: EVT_PARITY queued after the GLOBAL_DEPTH write "
+                            f"taken in {write}"):
+            continue
+        parity = found[0]
+        if what == "parity at lapse":
+            if not report.check(beat is not None, f"{what}: beat of cycle {meeting['beat']} "
+                                "taken"):
+                continue
+            base = beat + window
+            print(f"MEASURED {what}: h = {beat}, GLOBAL_DEPTH taken in h+W{write - base:+d}, "
+                  f"EVT_PARITY queued in h+W{parity - base:+d}")
+            report.check(write == base + 1 - meeting["offset"], f"{what}: GLOBAL_DEPTH taken in "
+                         f"h+W{1 - meeting['offset']:+d} = {base + 1 - meeting['offset']} "
+                         f"(seen {write})")
+            reached[what].add(parity - base - 1)
+        else:
+            if not report.check(kill is not None, f"{what}: kill of cycle {meeting['kill']} "
+                                "taken"):
+                continue
+            print(f"MEASURED {what}: GLOBAL_DEPTH taken in {write}, kill in w = {write}"
+                  f"{kill - write:+d}, EVT_PARITY queued in w{parity - kill:+d}")
+            report.check(kill == write + meeting["spacing"], f"{what}: kill taken "
+                         f"{meeting['spacing']} cycles after GLOBAL_DEPTH (seen {kill - write})")
+            reached[what].add(parity - kill)
+    for what, offsets in reached.items():
+        if what == "kill at lapse":
+            continue
+        report.check({0, 1} <= offsets, f"{what}: placings have EVT_PARITY queued in the cycle "
+                     f"before the stop shows and in the cycle it shows (seen {sorted(offsets)} "
+                     "cycles from w or h+W+1)")
 
 
 def register_answers(run_dir):
@@ -457,7 +549,12 @@ def main():
         frame["error"] = frame["error"] or bool(frame["faults"])
 
     landings = window_landings(report, run_dir, case)
-    expected = reference(case, frames, landings)
+    parity_cycles = read_risk_parity(run_dir)
+    expected = reference(case, frames, landings, parity_cycles)
+    measure = getattr(expected, "parity_measure", None)
+    if measure is not None:
+        report.check(measure[0] == measure[1], f"one EVT_PARITY queued by the risk gate for "
+                     f"each of the model's {measure[0]} (seen {measure[1]})")
     fcs_check(report, frames)
     tshark_check(report, run_dir / "orders.pcap", frames)
     covers = set()
@@ -466,6 +563,7 @@ def main():
     stop_bound(report, run_dir, case, frames, landings, getattr(expected, "start_log", []))
     answer_bounds(report, run_dir, case)
     port_kill_bound(report, run_dir, case, frames, landings)
+    stop_meetings(report, case, landings, parity_cycles)
     for note in expected.model_notes:
         print(f"NOTE {note}")
 

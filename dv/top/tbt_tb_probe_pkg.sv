@@ -3,6 +3,7 @@
 package tbt_tb_probe_pkg;
 
   int risk_host_file;
+  int risk_parity_file;
   int book_host_file;
 
 endpackage

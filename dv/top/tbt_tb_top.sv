@@ -374,14 +374,20 @@ module tbt_tb_top;
     end
   end
 
-  // Risk window requests and the book's host port, written by the monitors bound into the design
+  // Risk window requests, the risk gate's parity events and the book's host port, written by the
+  // monitors bound into the design
   initial begin
     tbt_tb_probe_pkg::risk_host_file = 0;
+    tbt_tb_probe_pkg::risk_parity_file = 0;
     tbt_tb_probe_pkg::book_host_file = 0;
     wait (run_dir != "");
     tbt_tb_probe_pkg::risk_host_file = $fopen({run_dir, "/risk_host.txt"}, "w");
     if (tbt_tb_probe_pkg::risk_host_file == 0) begin
       $fatal(1, "FAIL cannot write %s/risk_host.txt", run_dir);
+    end
+    tbt_tb_probe_pkg::risk_parity_file = $fopen({run_dir, "/risk_parity.txt"}, "w");
+    if (tbt_tb_probe_pkg::risk_parity_file == 0) begin
+      $fatal(1, "FAIL cannot write %s/risk_parity.txt", run_dir);
     end
     tbt_tb_probe_pkg::book_host_file = $fopen({run_dir, "/book_host.txt"}, "w");
     if (tbt_tb_probe_pkg::book_host_file == 0) begin
@@ -394,6 +400,9 @@ module tbt_tb_top;
     int file;
     file = tbt_tb_probe_pkg::risk_host_file;
     tbt_tb_probe_pkg::risk_host_file = 0;
+    if (file != 0) $fclose(file);
+    file = tbt_tb_probe_pkg::risk_parity_file;
+    tbt_tb_probe_pkg::risk_parity_file = 0;
     if (file != 0) $fclose(file);
     file = tbt_tb_probe_pkg::book_host_file;
     tbt_tb_probe_pkg::book_host_file = 0;

@@ -37,6 +37,13 @@ STATUS_LAPSED = 1 << 1
 
 ModelError = engine.ModelError
 
+# The gate's shared event queue takes the kill, lapse and parity events of one cycle in this order
+STOP_EVENT_RANK = {"risk_fault_event": 0, "lapse": 1, "kill_event": 2}
+
+
+def timeline_order(action):
+    return action["cycle"], STOP_EVENT_RANK.get(action["op"], 0)
+
 
 def near(cycle, low, high):
     return low <= cycle <= high
@@ -48,12 +55,13 @@ class Stop:
     A tolerant stop answers None for an order start inside the uncertainty of its beginning,
     which the run itself then settles. An exact stop begins in one known cycle."""
 
-    def __init__(self, reason, begin, end=None, tolerant=False, exact=False):
+    def __init__(self, reason, begin, end=None, tolerant=False, exact=False, raised=None):
         self.reason = reason
         self.begin = begin
         self.end = end
         self.tolerant = tolerant
         self.exact = exact
+        self.raised = begin[1] if raised is None else raised
 
     def holds(self, cycle, what, settle=False):
         low, high = self.begin
@@ -74,21 +82,24 @@ class Stop:
 
 
 class RiskModel(engine.Model):
-    def __init__(self, scenario, observed=None, landings=None):
+    def __init__(self, scenario, observed=None, landings=None, parity_cycles=None):
         self.observed = observed
         self.landings = landings or {}
         self.start_log = []
         self.uncertain = []
         self.config = scenario.config
-        self.timeline = sorted(scenario.config.get("timeline", []), key=lambda a: a["cycle"])
+        self.timeline = sorted(scenario.config.get("timeline", []), key=timeline_order)
         self.stops = self.stop_schedule()
-        lapses = [{"cycle": stop.begin[1], "op": "lapse"} for stop in self.stops
-                  if stop.reason == "heartbeat"]
-        self.timeline = sorted(self.timeline + lapses, key=lambda a: a["cycle"])
+        raised = [{"cycle": stop.raised, "op": "lapse" if stop.reason == "heartbeat" else
+                   "kill_event", "exact": stop.exact} for stop in self.stops]
+        self.timeline = sorted(self.timeline + raised, key=timeline_order)
         self.slot_faults = self.slot_row_faults()
         self.timeline = sorted(self.timeline + [op for fault in self.slot_faults
                                                 for op in fault["ops"]],
-                               key=lambda a: a["cycle"])
+                               key=timeline_order)
+        self.parity_measure = None
+        if parity_cycles is not None:
+            self.timeline = self.measured_parity(parity_cycles)
         self.snapshots = {}
         super().__init__(scenario)
 
@@ -157,7 +168,8 @@ class RiskModel(engine.Model):
                 value = action["value"]
                 if value & CONTROL_KILL and kill is None:
                     if taken is None:
-                        kill = Stop("kill", landing, tolerant=action.get("tolerant", False))
+                        kill = Stop("kill", landing, tolerant=action.get("tolerant", False),
+                                    raised=cycle)
                     else:
                         kill = Stop("kill", (taken + 1, taken + 1), exact=True)
                     stops.append(kill)
@@ -177,6 +189,15 @@ class RiskModel(engine.Model):
         if lapse is None and heartbeat_on and last_beat is not None:
             stops.append(self.lapse(last_beat, beat_taken, window, False))
         return stops
+
+    def measured_parity(self, cycles):
+        """The gate's EVT_PARITY events at the cycles the run shows them queued, in order."""
+        ops = [a for a in self.timeline if a["op"] == "risk_fault_event"]
+        self.parity_measure = (len(ops), len(cycles))
+        if len(ops) != len(cycles):
+            return self.timeline
+        moved = {id(op): dict(op, cycle=cycle, exact=True) for op, cycle in zip(ops, cycles)}
+        return sorted([moved.get(id(a), a) for a in self.timeline], key=timeline_order)
 
     @staticmethod
     def lapse(last_beat, taken, window, tolerant):
@@ -201,14 +222,17 @@ class RiskModel(engine.Model):
     def pair_copies(self, pair):
         return self.market.trigger_copies(pair)
 
-    def host_control(self, action):
-        was = getattr(self, "control", 0)
-        if action["value"] & CONTROL_KILL and not was & CONTROL_KILL:
-            self.event("KILL", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
-        self.control = action["value"]
+    def host_kill_event(self, action):
+        self.stop_event("KILL", action)
 
     def host_lapse(self, action):
-        self.event("HEARTBEAT_LAPSE", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+        self.stop_event("HEARTBEAT_LAPSE", action)
+
+    def stop_event(self, name, action):
+        self.event(name, "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+        if action.get("exact"):
+            self.expected.events[-1].raised = action["cycle"]
+            self.expected.events[-1].rank = STOP_EVENT_RANK[action["op"]]
 
     def host_global_period(self, action):
         self.set_period(action, None)
@@ -853,7 +877,7 @@ class RiskModel(engine.Model):
         return value
 
     def host_risk_fault_event(self, action):
-        self.event("PARITY", "RISK", 0, flags=0, aux=0, data0=0, data1=0)
+        self.stop_event("PARITY", action)
 
     def collar_fails(self, orders):
         """Both legs are measured from their committed tops, which the book's committed rows hold
@@ -915,12 +939,29 @@ class RiskModel(engine.Model):
     def run(self):
         expected = super().run()
         self.advance(self.scenario.end_cycle)
+        self.mark_either_order(expected.events)
+        expected.parity_measure = self.parity_measure
         deadlines = sorted(deadline for _, deadline in self.fired_timeouts)
         for first, second in zip(deadlines, deadlines[1:]):
             if second - first <= SCAN + SCAN_SLACK + HOST_LANDING:
                 raise ModelError(f"timeouts at {first} and {second} may fire in either order")
         expected.start_log = self.start_log
         return expected
+
+    @staticmethod
+    def mark_either_order(events):
+        """The model raises EVT_KILL and EVT_HEARTBEAT_LAPSE in the cycle from which the switch
+        or the lapse shows. The specification does not say whether they are raised then or in
+        the cycle before, when the window takes the write or finds the heartbeat late, so an
+        EVT_PARITY queued in the cycle they show may go on either side of them."""
+        def earlier(event):
+            early = event.code != engine.CODE["PARITY"]
+            return event.raised - early, event.rank
+
+        timed = [e for e in events if e.unit == engine.UNIT["RISK"] and hasattr(e, "raised")]
+        for first, second in zip(timed, timed[1:]):
+            if first.segment == second.segment and earlier(first) > earlier(second):
+                first.either_order = True
 
     # Order builder: kill and lapse stop pushes and starts, parity cancels a start
     def push_allowed(self, entry):
@@ -1044,11 +1085,12 @@ class RiskModel(engine.Model):
         return value
 
 
-def run(scenario, observed=None, landings=None):
+def run(scenario, observed=None, landings=None, parity_cycles=None):
     """`observed` holds the start cycles seen on the order port, which settle the starts that
     meet a kill write's landing. `landings` maps (op, script cycle) of a CONTROL or HEARTBEAT
-    write to the cycle the risk window took it, which makes the stop it begins exact."""
-    return RiskModel(scenario, observed, landings).run()
+    write to the cycle the risk window took it, which makes the stop it begins exact.
+    `parity_cycles` lists the cycles in which the gate queued its EVT_PARITY events."""
+    return RiskModel(scenario, observed, landings, parity_cycles).run()
 
 
 def model(scenario):
