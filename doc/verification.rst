@@ -44,7 +44,8 @@ compiled in, so the units' assertions run in every top-level test as well as in 
        fourth beat and logs every record.
    * - ``tbt_tb_risk_host_mon``
      - Bound into the risk gate. Logs every request on its ``host_req`` in the cycle the window
-       takes it, for the kill and heartbeat bounds.
+       takes it, for the kill and heartbeat bounds, and every cycle in which
+       ``risk_time_stat.parity`` pulses, that is in which the gate queues an EVT_PARITY.
    * - ``check_run.py``
      - Runs the model on the case, then compares orders (bytes, order, abort, start cycle) and
        events with it, checks each FCS with zlib and the emitted pcap with tshark (IPv4 and TCP
@@ -194,6 +195,22 @@ held read, each HEARTBEAT response must come three cycles after its handshake an
 taken in the cycle it is offered. The kill must reach the gate's port in the cycle after its
 handshake and by o+266, and no new /S/ word may come after o+269. The host that waits for each
 response must offer the kill only after the held write's response.
+
+The cases in which a kill, a heartbeat lapse and a parity error of the risk gate meet are written
+by ``dv/top/gen_stop_cases.py`` and checked by ``check_run.py``. Each of these events must leave
+on the event stream, and the gate's shared queue takes those raised in one cycle in the order
+EVT_PARITY, EVT_HEARTBEAT_LAPSE, EVT_KILL. The model raises EVT_KILL in w+1 and
+EVT_HEARTBEAT_LAPSE in h+W+2, the cycles from which the switch and the lapse show. The risk gate
+section does not say whether they are raised then or a cycle earlier, when the risk window takes
+the write or the heartbeat is found late. Nor does it give the cycle of the EVT_PARITY that a
+GLOBAL_DEPTH write with a bad parity raises, so the model places each such EVT_PARITY in a cycle in
+which the run shows ``risk_time_stat.parity`` pulsing, and the post-check requires one pulse for
+each. An EVT_PARITY queued in exactly the cycle in which the kill or the lapse shows may come on either
+side of it, and the post-check accepts both orders for that pair alone. The placings are spread so
+that one puts the EVT_PARITY in the cycle before the stop shows and another in the cycle it shows,
+for any parity latency of 1 to 6 cycles after the write for the lapse and of 3 to 5 for the kill,
+and the post-check requires both. It also requires that the risk window took every write of a
+placing in exactly the cycle the placing was built for.
 
 The testbench closes every port from reset assertion until the release has taken effect: with
 ``rst_n`` high from cycle r, no ready or valid may be high on the AXI ports before cycle r+3, and the
@@ -680,6 +697,25 @@ Tests
      - No new /S/ word after w+3 (h+W+4), counted from the cycle the risk window took the write,
        an /S/ word at the bound in one placing and the next order dropped in another, and every
        start cycle against the model, which is given the same w and h
+   * - risk_kill_at_lapse
+     - A HEARTBEAT_WINDOW of 100, and a write of 3 to CONTROL (kill set, heartbeat kept on) that
+       the risk window takes in h+W+1, so the switch is set in the cycle the lapse shows. Eight
+       orders are queued so that the fourth has its /S/ word in h+W+4.
+     - EVT_HEARTBEAT_LAPSE and then EVT_KILL, CTRL_EVT_OVERFLOW still 0, STATUS 3, the kill
+       taken in exactly h+W+1, the /S/ word in h+W+4 and none after it, a trigger failing with the
+       kill and heartbeat bits, trading after the release
+   * - risk_parity_at_lapse
+     - GLOBAL_DEPTH written after PARITY_INJECT bit 4 before each of seven lapses, taken from
+       h+W+1 down to h+W-5, a cycle earlier each time.
+     - Every EVT_PARITY and EVT_HEARTBEAT_LAPSE, EVT_PARITY first when it is queued before the
+       cycle the lapse shows, each write taken in its cycle, placings with the EVT_PARITY queued
+       in h+W+1 and in h+W+2, CTRL_EVT_OVERFLOW still 0
+   * - risk_parity_at_kill
+     - The same write and then the kill, both offered beside a HEADER_COMMIT that the order
+       builder holds for 23 cycles, so the risk window takes them 2 to 5 cycles apart.
+     - Every EVT_PARITY and EVT_KILL, EVT_PARITY first when it is queued before the cycle the
+       switch is set, each spacing exact, placings with the EVT_PARITY queued in w and in w+1,
+       CTRL_EVT_OVERFLOW still 0
    * - risk_limits
      - Quantity, notional, collar and position failures, review R-2 (60 + 60 against a limit of
        100 from messages three cycles apart) and two lanes of one message on one instrument.
@@ -1069,6 +1105,13 @@ the test runner and from Verilator 5.052 with the same options and random initia
      - The last new /S/ word came in exactly w+3 after a kill and h+W+4 after a lapse, in one
        placing each, and the order due a cycle later was dropped. The Verilator build with the
        risk window monitor did not finish within the test runner's 20 minutes
+   * - risk_kill_at_lapse, risk_parity_at_lapse, risk_parity_at_kill
+     - fail
+     - not run
+     - One event of each meeting is missing from the event stream and CTRL_EVT_OVERFLOW stays 0.
+       EVT_KILL is lost when the kill is taken in h+W+1, EVT_HEARTBEAT_LAPSE when the EVT_PARITY
+       is queued in h+W+2, and EVT_KILL when the EVT_PARITY is queued in w+1. Every other
+       placing gives both events
    * - risk_parity_book, risk_parity_risk
      - pass
      - pass
