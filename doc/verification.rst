@@ -45,7 +45,7 @@ compiled in, so the units' assertions run in every top-level test as well as in 
    * - ``tbt_tb_risk_host_mon``
      - Bound into the risk gate. Logs every request on its ``host_req`` in the cycle the window
        takes it, for the kill and heartbeat bounds, and every cycle in which
-       ``risk_time_stat.parity`` pulses, that is in which the gate queues an EVT_PARITY.
+       ``risk_time_stat.parity`` pulses, that is in which the gate pushes an EVT_PARITY.
    * - ``check_run.py``
      - Runs the model on the case, then compares orders (bytes, order, abort, start cycle) and
        events with it, checks each FCS with zlib and the emitted pcap with tshark (IPv4 and TCP
@@ -198,19 +198,21 @@ response must offer the kill only after the held write's response.
 
 The cases in which a kill, a heartbeat lapse and a parity error of the risk gate meet are written
 by ``dv/top/gen_stop_cases.py`` and checked by ``check_run.py``. Each of these events must leave
-on the event stream, and the gate's shared queue takes those raised in one cycle in the order
-EVT_PARITY, EVT_HEARTBEAT_LAPSE, EVT_KILL. The model raises EVT_KILL in w+1 and
-EVT_HEARTBEAT_LAPSE in h+W+2, the cycles from which the switch and the lapse show. The risk gate
-section does not say whether they are raised then or a cycle earlier, when the risk window takes
-the write or the heartbeat is found late. Nor does it give the cycle of the EVT_PARITY that a
-GLOBAL_DEPTH write with a bad parity raises, so the model places each such EVT_PARITY in a cycle in
-which the run shows ``risk_time_stat.parity`` pulsing, and the post-check requires one pulse for
-each. An EVT_PARITY queued in exactly the cycle in which the kill or the lapse shows may come on either
-side of it, and the post-check accepts both orders for that pair alone. The placings are spread so
-that one puts the EVT_PARITY in the cycle before the stop shows and another in the cycle it shows,
-for any parity latency of 1 to 6 cycles after the write for the lapse and of 3 to 5 for the kill,
-and the post-check requires both. It also requires that the risk window took every write of a
-placing in exactly the cycle the placing was built for.
+on the event stream, in the order the model gives. The cycles come from the risk gate section
+(Events and error counts). EVT_KILL is raised in w, EVT_HEARTBEAT_LAPSE in h+W+1 and the
+EVT_PARITY of a GLOBAL_DEPTH write stored with bad parity in g+2, g being the cycle in which the
+risk window takes that write. Each is pushed into the gate's shared queue in the next cycle, and
+the events pushed in one cycle enter in the order EVT_PARITY, EVT_HEARTBEAT_LAPSE, EVT_KILL. The
+model takes w, h and g from the risk window log and predicts every push from them, so the
+post-check requires exactly that order. The cycles in which the run shows
+``risk_time_stat.parity`` pulsing serve only as a cross-check. They must be exactly the model's
+EVT_PARITY pushes in g+3, and any difference fails the case.
+
+The placings push the EVT_PARITY from four cycles before the lapse to two cycles after it, and from
+three cycles before the kill to the kill's own cycle. The post-check requires one placing that
+pushes it in the same cycle as the stop event and one that pushes it a cycle earlier. It also
+requires that the risk window took every write of a placing in exactly the cycle the placing was
+built for.
 
 The testbench closes every port from reset assertion until the release has taken effect: with
 ``rst_n`` high from cycle r, no ready or valid may be high on the AXI ports before cycle r+3, and the
@@ -707,15 +709,17 @@ Tests
    * - risk_parity_at_lapse
      - GLOBAL_DEPTH written after PARITY_INJECT bit 4 before each of seven lapses, taken from
        h+W+1 down to h+W-5, a cycle earlier each time.
-     - Every EVT_PARITY and EVT_HEARTBEAT_LAPSE, EVT_PARITY first when it is queued before the
-       cycle the lapse shows, each write taken in its cycle, placings with the EVT_PARITY queued
-       in h+W+1 and in h+W+2, CTRL_EVT_OVERFLOW still 0
+     - Every EVT_PARITY and EVT_HEARTBEAT_LAPSE in the model's order, each EVT_PARITY pushed in
+       g+3 (h+W+4 down to h+W-2) and ahead of the lapse when both are pushed in h+W+2,
+       ``risk_time_stat.parity`` in exactly those cycles, each write taken in its cycle,
+       CTRL_EVT_OVERFLOW still 0
    * - risk_parity_at_kill
      - The same write and then the kill, both offered beside a HEADER_COMMIT that the order
        builder holds for 23 cycles, so the risk window takes them 2 to 5 cycles apart.
-     - Every EVT_PARITY and EVT_KILL, EVT_PARITY first when it is queued before the cycle the
-       switch is set, each spacing exact, placings with the EVT_PARITY queued in w and in w+1,
-       CTRL_EVT_OVERFLOW still 0
+     - Every EVT_PARITY and EVT_KILL in the model's order, each EVT_PARITY pushed in g+3 (w+1 at a
+       spacing of 2, then w down to w-2) and ahead of the kill when both are pushed in w+1,
+       ``risk_time_stat.parity`` in exactly those cycles, each spacing exact, CTRL_EVT_OVERFLOW
+       still 0
    * - risk_limits
      - Quantity, notional, collar and position failures, review R-2 (60 + 60 against a limit of
        100 from messages three cycles apart) and two lanes of one message on one instrument.
@@ -1106,12 +1110,11 @@ the test runner and from Verilator 5.052 with the same options and random initia
        placing each, and the order due a cycle later was dropped. The Verilator build with the
        risk window monitor did not finish within the test runner's 20 minutes
    * - risk_kill_at_lapse, risk_parity_at_lapse, risk_parity_at_kill
-     - fail
+     - pass
      - not run
-     - One event of each meeting is missing from the event stream and CTRL_EVT_OVERFLOW stays 0.
-       EVT_KILL is lost when the kill is taken in h+W+1, EVT_HEARTBEAT_LAPSE when the EVT_PARITY
-       is queued in h+W+2, and EVT_KILL when the EVT_PARITY is queued in w+1. Every other
-       placing gives both events
+     - Every event of the 12 placings leaves in the model's order, EVT_PARITY ahead of the lapse
+       in h+W+2 and of the kill in w+1, and ``risk_time_stat.parity`` pulses in exactly the 11
+       predicted g+3 cycles
    * - risk_parity_book, risk_parity_risk
      - pass
      - pass

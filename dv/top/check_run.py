@@ -208,34 +208,21 @@ def compare_events(report, expected, seen, case):
                 got.remove(found[0])
         report.check(len(got) == len(want),
                      f"unit {unit:#x}: {len(want)} events (seen {len(got)})")
-
-        # Two events the model may not order are taken in the order they came
-        for index, (w, g) in enumerate(zip(want[:-1], got[:-1])):
-            nxt = want[index + 1]
-            if getattr(w, "either_order", False) and not w.matches(g) and \
-                    w.matches(got[index + 1]) and nxt.matches(g):
-                got[index], got[index + 1] = got[index + 1], g
-                print(f"NOTE unit {unit:#x} events {index} and {index + 1} came the other way "
-                      "round, which the specification leaves open")
         for index, (w, g) in enumerate(zip(want, got)):
             ok = w.matches(g)
             report.check(ok, f"unit {unit:#x} event {index}: {w.describe()}"
                          + ("" if ok else f", seen {g.describe()}"))
 
 
-def reference(case, frames, landings, parity_cycles=None):
+def reference(case, frames, landings):
     """The risk cases carry host actions at fixed cycles, which the risk model follows. The
     register port's latency is not specified, so the cycles in which the risk window took the
-    CONTROL and HEARTBEAT writes come from the run. Without them an order start that meets the
-    landing of a kill write may go either way, and the starts seen on the port settle it. Where
-    a case asks for it, the gate's EVT_PARITY events are also placed in the cycles the run shows
-    them queued, since the specification does not give that cycle."""
+    CONTROL, HEARTBEAT and GLOBAL_DEPTH writes come from the run. Without them an order start
+    that meets the landing of a kill write may go either way, and the starts seen on the port
+    settle it."""
     if case.config.get("model") == "risk":
         from tbt_model import risk
-        if not case.config.get("parity_measured"):
-            parity_cycles = None
-        return risk.run(case, observed={f["cycle"] for f in frames}, landings=landings,
-                        parity_cycles=parity_cycles)
+        return risk.run(case, observed={f["cycle"] for f in frames}, landings=landings)
     return engine.run(case)
 
 
@@ -276,7 +263,8 @@ def read_risk_host(run_dir):
 
 
 def read_risk_parity(run_dir):
-    """Cycles in which the risk gate queued an EVT_PARITY."""
+    """Cycles in which risk_time_stat.parity pulsed, which are those the gate pushed an
+    EVT_PARITY in."""
     path = run_dir / "risk_parity.txt"
     if not path.exists():
         return None
@@ -284,7 +272,8 @@ def read_risk_parity(run_dir):
 
 
 def window_landings(report, run_dir, case):
-    """Cycle in which the risk window took each CONTROL and HEARTBEAT write of the timeline."""
+    """Cycle in which the risk window took each CONTROL, HEARTBEAT and GLOBAL_DEPTH write of the
+    timeline."""
     actions = [a for a in case.config.get("timeline", []) if a["op"] in RISK_WINDOW_OFFSET]
     if not actions:
         return {}
@@ -366,21 +355,32 @@ def stop_bound(report, run_dir, case, frames, landings, start_log):
               f"{reached} placings at the bound and {passed} one past it")
 
 
-def stop_meetings(report, case, landings, parity_cycles):
+def parity_pulses(report, run_dir, pushes):
+    """The model's EVT_PARITY push cycles against the run's risk_time_stat.parity pulses."""
+    if pushes is None:
+        return
+    pulses = read_risk_parity(run_dir)
+    if not report.check(pulses is not None, "risk gate parity log risk_parity.txt written"):
+        return
+    print(f"MEASURED risk_time_stat.parity pulses in {pulses}")
+    missing = sorted(set(pushes) - set(pulses))
+    extra = sorted(set(pulses) - set(pushes))
+    report.check(sorted(pulses) == sorted(set(pushes)), f"risk_time_stat.parity pulses in the "
+                 f"{len(set(pushes))} cycles the model pushes EVT_PARITY"
+                 + (f" (missing {missing}, extra {extra})" if missing or extra else ""))
+
+
+def stop_meetings(report, case, landings, pushes):
     """Placings in which a kill, a lapse and a parity error of the gate are meant to meet.
 
     Each placing must have its writes taken by the risk window in exactly the cycles it was
-    built for. A parity placing is matched with the first EVT_PARITY queued from its write on,
-    and the placings together must put one EVT_PARITY in each of the two cycles in which the kill
-    or the lapse may be raised: the cycle before it shows (w or h+W+1) and the cycle it shows."""
+    built for. Its EVT_PARITY is pushed in the model's cycle, g+3 after the GLOBAL_DEPTH write
+    taken in g, the lapse in h+W+2 and the kill in w+1. The placings together must push one
+    EVT_PARITY in the cycle of the stop event and another in the cycle before it."""
     meetings = case.config.get("meetings", [])
     if not meetings:
         return
     window = case.config.get("risk", {}).get("heartbeat_window")
-    if case.config.get("parity_measured"):
-        if report.check(parity_cycles is not None, "risk gate parity log risk_parity.txt "
-                        "written"):
-            print(f"MEASURED EVT_PARITY queued by the risk gate in {parity_cycles}")
     reached = {}
     for meeting in meetings:
         what = meeting["what"]
@@ -397,12 +397,12 @@ def stop_meetings(report, case, landings, parity_cycles):
             report.check(kill == beat + window + 1, f"{what}: kill taken by the risk window in "
                          f"h+W+1 = {beat + window + 1} (seen {kill})")
             continue
-        if not report.check(write is not None and parity_cycles is not None,
+        if not report.check(write is not None and pushes is not None,
                             f"{what}: GLOBAL_DEPTH write of cycle {meeting['write']} taken and "
-                            "its EVT_PARITY logged"):
+                            "its EVT_PARITY placed by the model"):
             continue
-        found = [c for c in parity_cycles if c >= write]
-        if not report.check(found, f"{what}: EVT_PARITY queued after the GLOBAL_DEPTH write "
+        found = [c for c in pushes if c > write]
+        if not report.check(found, f"{what}: EVT_PARITY pushed after the GLOBAL_DEPTH write "
                             f"taken in {write}"):
             continue
         parity = found[0]
@@ -412,26 +412,26 @@ def stop_meetings(report, case, landings, parity_cycles):
                 continue
             base = beat + window
             print(f"MEASURED {what}: h = {beat}, GLOBAL_DEPTH taken in h+W{write - base:+d}, "
-                  f"EVT_PARITY queued in h+W{parity - base:+d}")
+                  f"EVT_PARITY pushed in h+W{parity - base:+d}, EVT_HEARTBEAT_LAPSE in h+W+2")
             report.check(write == base + 1 - meeting["offset"], f"{what}: GLOBAL_DEPTH taken in "
                          f"h+W{1 - meeting['offset']:+d} = {base + 1 - meeting['offset']} "
                          f"(seen {write})")
-            reached[what].add(parity - base - 1)
+            reached[what].add(parity - (base + 2))
         else:
             if not report.check(kill is not None, f"{what}: kill of cycle {meeting['kill']} "
                                 "taken"):
                 continue
             print(f"MEASURED {what}: GLOBAL_DEPTH taken in {write}, kill in w = {write}"
-                  f"{kill - write:+d}, EVT_PARITY queued in w{parity - kill:+d}")
+                  f"{kill - write:+d}, EVT_PARITY pushed in w{parity - kill:+d}, EVT_KILL in w+1")
             report.check(kill == write + meeting["spacing"], f"{what}: kill taken "
                          f"{meeting['spacing']} cycles after GLOBAL_DEPTH (seen {kill - write})")
-            reached[what].add(parity - kill)
+            reached[what].add(parity - (kill + 1))
     for what, offsets in reached.items():
         if what == "kill at lapse":
             continue
-        report.check({0, 1} <= offsets, f"{what}: placings have EVT_PARITY queued in the cycle "
-                     f"before the stop shows and in the cycle it shows (seen {sorted(offsets)} "
-                     "cycles from w or h+W+1)")
+        report.check({-1, 0} <= offsets, f"{what}: placings push EVT_PARITY in the cycle of the "
+                     f"stop event and in the cycle before it (seen {sorted(offsets)} cycles from "
+                     "the stop event's push)")
 
 
 def register_answers(run_dir):
@@ -549,12 +549,9 @@ def main():
         frame["error"] = frame["error"] or bool(frame["faults"])
 
     landings = window_landings(report, run_dir, case)
-    parity_cycles = read_risk_parity(run_dir)
-    expected = reference(case, frames, landings, parity_cycles)
-    measure = getattr(expected, "parity_measure", None)
-    if measure is not None:
-        report.check(measure[0] == measure[1], f"one EVT_PARITY queued by the risk gate for "
-                     f"each of the model's {measure[0]} (seen {measure[1]})")
+    expected = reference(case, frames, landings)
+    pushes = getattr(expected, "parity_pushes", None)
+    parity_pulses(report, run_dir, pushes)
     fcs_check(report, frames)
     tshark_check(report, run_dir / "orders.pcap", frames)
     covers = set()
@@ -563,7 +560,7 @@ def main():
     stop_bound(report, run_dir, case, frames, landings, getattr(expected, "start_log", []))
     answer_bounds(report, run_dir, case)
     port_kill_bound(report, run_dir, case, frames, landings)
-    stop_meetings(report, case, landings, parity_cycles)
+    stop_meetings(report, case, landings, pushes)
     for note in expected.model_notes:
         print(f"NOTE {note}")
 

@@ -28,9 +28,10 @@ DEPTH = 0xFFFF
 # The orders of one datagram start 18 cycles apart, the fourth 80 cycles after its price
 FOURTH_START = 80
 
-# The window takes the GLOBAL_DEPTH write in h+W+1-offset before a lapse, and the kill `spacing`
-# cycles after the write. The specification gives no cycle for the EVT_PARITY of a bucket write,
-# so the placings cover parity latencies of 1 to 6 cycles for the lapse and 3 to 5 for the kill.
+# The window takes the GLOBAL_DEPTH write in g = h+W+1-offset before a lapse, and the kill
+# `spacing` cycles after the write. EVT_PARITY is raised in g+2, so offset 2 raises it with the
+# lapse and spacing 2 with the kill. The other placings raise it up to two cycles after the stop
+# event and up to four cycles before it.
 LAPSE_OFFSETS = range(7)
 KILL_SPACINGS = (2, 3, 4, 5)
 
@@ -47,10 +48,13 @@ def stop_config(name, num_pairs, **risk_settings):
 
 
 def bucket_fault(case, cycle, repair):
-    """A GLOBAL_DEPTH write stored with bad parity stops every pair until it is written again."""
+    """A GLOBAL_DEPTH write stored with bad parity stops every pair until it is written again.
+    Its EVT_PARITY is tied to the write, so the model pushes it three cycles after the window
+    takes the write."""
     case.config["timeline"].append({"cycle": cycle, "op": "risk_fault", "end": repair,
                                     "pairs": "all", "exact": False})
-    case.config["timeline"].append({"cycle": cycle, "op": "risk_fault_event"})
+    case.config["timeline"].append({"cycle": cycle, "op": "risk_fault_event",
+                                    "write": "depth_write"})
 
 
 def case_kill_at_lapse():
@@ -100,11 +104,11 @@ def case_kill_at_lapse():
 
 def case_parity_at_lapse():
     """GLOBAL_DEPTH written with bad parity a little before each of seven heartbeat lapses, one
-    cycle earlier each time, so that its EVT_PARITY comes in both cycles in which the lapse can be
-    raised. Every EVT_PARITY and every EVT_HEARTBEAT_LAPSE must leave, EVT_PARITY first when they
-    meet. Each lapse ends with the next beat, and the bucket is written again after it."""
+    cycle earlier each time, so that its EVT_PARITY is raised from two cycles after the lapse to
+    four cycles before it. Every EVT_PARITY and every EVT_HEARTBEAT_LAPSE must leave, EVT_PARITY
+    first when they are raised together. Each lapse ends with the next beat, and the bucket is
+    written again after it."""
     case = stop_config("risk_parity_at_lapse", 2, heartbeat_window=WINDOW)
-    case.config["parity_measured"] = True
     host = risk_cases.Host(case)
     base.book_for(case, 1000, TRAFFIC_START, range(2))
 
@@ -141,13 +145,11 @@ def case_parity_at_lapse():
 
 def case_parity_at_kill():
     """GLOBAL_DEPTH written with bad parity and then the kill, both beside a HEADER_COMMIT that
-    the order builder holds, so the risk window takes them 2 to 5 cycles apart. For a parity
-    latency of 3 to 5 cycles one spacing puts the EVT_PARITY in the cycle the window takes the
-    kill and another in the next cycle. Every EVT_PARITY and every EVT_KILL must leave, EVT_PARITY
-    first when they meet. Each kill is taken back and the bucket written again before the next
-    placing."""
+    the order builder holds, so the risk window takes them 2 to 5 cycles apart. At a spacing of 2
+    the EVT_PARITY is raised in the cycle the window takes the kill, and at 3 in the cycle before.
+    Every EVT_PARITY and every EVT_KILL must leave, EVT_PARITY first when they are raised together.
+    Each kill is taken back and the bucket written again before the next placing."""
     case = stop_config("risk_parity_at_kill", 2)
-    case.config["parity_measured"] = True
     host = OfferingHost(case)
     base.book_for(case, 1000, TRAFFIC_START, range(2))
 

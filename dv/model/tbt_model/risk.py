@@ -40,6 +40,11 @@ ModelError = engine.ModelError
 # The gate's shared event queue takes the kill, lapse and parity events of one cycle in this order
 STOP_EVENT_RANK = {"risk_fault_event": 0, "lapse": 1, "kill_event": 2}
 
+# A pair table or global bucket write with bad parity raises EVT_PARITY two cycles after the
+# window takes it, and every gate event is pushed into its queue the cycle after it is raised
+TABLE_PARITY_RAISE = 2
+EVENT_PUSH = 1
+
 
 def timeline_order(action):
     return action["cycle"], STOP_EVENT_RANK.get(action["op"], 0)
@@ -55,13 +60,13 @@ class Stop:
     A tolerant stop answers None for an order start inside the uncertainty of its beginning,
     which the run itself then settles. An exact stop begins in one known cycle."""
 
-    def __init__(self, reason, begin, end=None, tolerant=False, exact=False, raised=None):
+    def __init__(self, reason, begin, end=None, tolerant=False, exact=False, pushed=None):
         self.reason = reason
         self.begin = begin
         self.end = end
         self.tolerant = tolerant
         self.exact = exact
-        self.raised = begin[1] if raised is None else raised
+        self.pushed = begin[1] if pushed is None else pushed
 
     def holds(self, cycle, what, settle=False):
         low, high = self.begin
@@ -82,7 +87,7 @@ class Stop:
 
 
 class RiskModel(engine.Model):
-    def __init__(self, scenario, observed=None, landings=None, parity_cycles=None):
+    def __init__(self, scenario, observed=None, landings=None):
         self.observed = observed
         self.landings = landings or {}
         self.start_log = []
@@ -90,16 +95,18 @@ class RiskModel(engine.Model):
         self.config = scenario.config
         self.timeline = sorted(scenario.config.get("timeline", []), key=timeline_order)
         self.stops = self.stop_schedule()
-        raised = [{"cycle": stop.raised, "op": "lapse" if stop.reason == "heartbeat" else
-                   "kill_event", "exact": stop.exact} for stop in self.stops]
-        self.timeline = sorted(self.timeline + raised, key=timeline_order)
+
+        # Stop events go in at the cycle they are pushed, w+1 for a kill and h+W+2 for a lapse
+        pushed = [{"cycle": stop.pushed, "op": "lapse" if stop.reason == "heartbeat" else
+                   "kill_event"} for stop in self.stops]
+        self.timeline = sorted(self.timeline + pushed, key=timeline_order)
         self.slot_faults = self.slot_row_faults()
         self.timeline = sorted(self.timeline + [op for fault in self.slot_faults
                                                 for op in fault["ops"]],
                                key=timeline_order)
-        self.parity_measure = None
-        if parity_cycles is not None:
-            self.timeline = self.measured_parity(parity_cycles)
+        self.parity_pushes = None
+        if landings is not None:
+            self.timeline = self.placed_parity()
         self.snapshots = {}
         super().__init__(scenario)
 
@@ -169,7 +176,7 @@ class RiskModel(engine.Model):
                 if value & CONTROL_KILL and kill is None:
                     if taken is None:
                         kill = Stop("kill", landing, tolerant=action.get("tolerant", False),
-                                    raised=cycle)
+                                    pushed=cycle)
                     else:
                         kill = Stop("kill", (taken + 1, taken + 1), exact=True)
                     stops.append(kill)
@@ -190,13 +197,25 @@ class RiskModel(engine.Model):
             stops.append(self.lapse(last_beat, beat_taken, window, False))
         return stops
 
-    def measured_parity(self, cycles):
-        """The gate's EVT_PARITY events at the cycles the run shows them queued, in order."""
+    def placed_parity(self):
+        """An EVT_PARITY tied to a host write of the pair table or the global bucket is pushed
+        in g+3, g being the cycle the risk window took the write. The cases that tie them tie
+        every EVT_PARITY of the gate, so the run's parity pulses can be checked against the list.
+        The generator has no landings and leaves these events at their script cycles."""
         ops = [a for a in self.timeline if a["op"] == "risk_fault_event"]
-        self.parity_measure = (len(ops), len(cycles))
-        if len(ops) != len(cycles):
+        tied = [a for a in ops if "write" in a]
+        if not tied:
             return self.timeline
-        moved = {id(op): dict(op, cycle=cycle, exact=True) for op, cycle in zip(ops, cycles)}
+        if len(tied) != len(ops):
+            raise ModelError("a case ties either every EVT_PARITY of the gate to its write or none")
+        moved = {}
+        for op in tied:
+            taken = self.landings.get((op["write"], op["cycle"]))
+            if taken is None:
+                raise ModelError(f"EVT_PARITY of the {op['write']} write of cycle {op['cycle']}: "
+                                 "the run does not show the write taken")
+            moved[id(op)] = dict(op, cycle=taken + TABLE_PARITY_RAISE + EVENT_PUSH)
+        self.parity_pushes = sorted(op["cycle"] for op in moved.values())
         return sorted([moved.get(id(a), a) for a in self.timeline], key=timeline_order)
 
     @staticmethod
@@ -223,16 +242,13 @@ class RiskModel(engine.Model):
         return self.market.trigger_copies(pair)
 
     def host_kill_event(self, action):
-        self.stop_event("KILL", action)
+        self.stop_event("KILL")
 
     def host_lapse(self, action):
-        self.stop_event("HEARTBEAT_LAPSE", action)
+        self.stop_event("HEARTBEAT_LAPSE")
 
-    def stop_event(self, name, action):
+    def stop_event(self, name):
         self.event(name, "RISK", 0, flags=0, aux=0, data0=0, data1=0)
-        if action.get("exact"):
-            self.expected.events[-1].raised = action["cycle"]
-            self.expected.events[-1].rank = STOP_EVENT_RANK[action["op"]]
 
     def host_global_period(self, action):
         self.set_period(action, None)
@@ -877,7 +893,7 @@ class RiskModel(engine.Model):
         return value
 
     def host_risk_fault_event(self, action):
-        self.stop_event("PARITY", action)
+        self.stop_event("PARITY")
 
     def collar_fails(self, orders):
         """Both legs are measured from their committed tops, which the book's committed rows hold
@@ -939,29 +955,13 @@ class RiskModel(engine.Model):
     def run(self):
         expected = super().run()
         self.advance(self.scenario.end_cycle)
-        self.mark_either_order(expected.events)
-        expected.parity_measure = self.parity_measure
+        expected.parity_pushes = self.parity_pushes
         deadlines = sorted(deadline for _, deadline in self.fired_timeouts)
         for first, second in zip(deadlines, deadlines[1:]):
             if second - first <= SCAN + SCAN_SLACK + HOST_LANDING:
                 raise ModelError(f"timeouts at {first} and {second} may fire in either order")
         expected.start_log = self.start_log
         return expected
-
-    @staticmethod
-    def mark_either_order(events):
-        """The model raises EVT_KILL and EVT_HEARTBEAT_LAPSE in the cycle from which the switch
-        or the lapse shows. The specification does not say whether they are raised then or in
-        the cycle before, when the window takes the write or finds the heartbeat late, so an
-        EVT_PARITY queued in the cycle they show may go on either side of them."""
-        def earlier(event):
-            early = event.code != engine.CODE["PARITY"]
-            return event.raised - early, event.rank
-
-        timed = [e for e in events if e.unit == engine.UNIT["RISK"] and hasattr(e, "raised")]
-        for first, second in zip(timed, timed[1:]):
-            if first.segment == second.segment and earlier(first) > earlier(second):
-                first.either_order = True
 
     # Order builder: kill and lapse stop pushes and starts, parity cancels a start
     def push_allowed(self, entry):
@@ -1085,12 +1085,12 @@ class RiskModel(engine.Model):
         return value
 
 
-def run(scenario, observed=None, landings=None, parity_cycles=None):
+def run(scenario, observed=None, landings=None):
     """`observed` holds the start cycles seen on the order port, which settle the starts that
     meet a kill write's landing. `landings` maps (op, script cycle) of a CONTROL or HEARTBEAT
-    write to the cycle the risk window took it, which makes the stop it begins exact.
-    `parity_cycles` lists the cycles in which the gate queued its EVT_PARITY events."""
-    return RiskModel(scenario, observed, landings, parity_cycles).run()
+    write to the cycle the risk window took it, which makes the stop it begins exact, and the
+    same for a table write whose EVT_PARITY is tied to it."""
+    return RiskModel(scenario, observed, landings).run()
 
 
 def model(scenario):
