@@ -20,7 +20,7 @@ module tbt_book
     output tbt_event_t                      evt,
     output logic                            evt_valid,
     input  logic                            evt_ready,
-    output logic                            evt_drop,
+    output tbt_unit_drop_t                  evt_drop,
     input  tbt_msg_token_t                  ext_book_token,
     input  tbt_size_token_t                 ext_book_size,
     output logic                            book_ext_hold,

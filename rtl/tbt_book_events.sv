@@ -1,6 +1,7 @@
 // Event output of the book. The price path and the size path each queue
-// their own events, and the error pulses to the statistics unit go through
-// small backlogs, because both paths can raise one in the same cycle.
+// their own events, and evt_drop gives the number that found their queue full
+// in a cycle. The error pulses to the statistics unit go through small
+// backlogs, because both paths can raise one in the same cycle.
 module tbt_book_events
   import tbt_pkg::*;
 (
@@ -13,7 +14,7 @@ module tbt_book_events
     output tbt_event_t     evt,
     output logic           evt_valid,
     input  logic           evt_ready,
-    output logic           evt_drop,
+    output tbt_unit_drop_t evt_drop,
     output logic           count_band,
     output logic           count_crossed,
     output logic           count_parity,
@@ -104,7 +105,6 @@ module tbt_book_events
   logic                           size_drop;
   logic           [BACKLOG_W-1:0] parity_backlog;
   logic           [BACKLOG_W-1:0] foreign_backlog;
-  logic           [BACKLOG_W-1:0] drop_backlog;
   tbt_book_stat_t                 stat_next;
 
   assign price_parity = s2_event_valid && s2_event.code == EVT_PARITY;
@@ -127,14 +127,12 @@ module tbt_book_events
     if (!rst_n) begin
       parity_backlog  <= '0;
       foreign_backlog <= '0;
-      drop_backlog    <= '0;
-      evt_drop        <= 1'b0;
+      evt_drop        <= '0;
       book_time_stat  <= '0;
     end else begin
       parity_backlog  <= backlog_next(parity_backlog, price_parity, size_parity);
       foreign_backlog <= backlog_next(foreign_backlog, price_foreign, size_foreign);
-      drop_backlog    <= backlog_next(drop_backlog, price_drop, size_drop);
-      evt_drop        <= price_drop || size_drop || (drop_backlog != '0);
+      evt_drop        <= tbt_unit_drop_t'(price_drop) + tbt_unit_drop_t'(size_drop);
       book_time_stat  <= stat_next;
     end
   end

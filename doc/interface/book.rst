@@ -487,7 +487,10 @@ parity.
 
 Each path queues its own events, four for prices and two for sizes, and the price queue goes first
 on ``evt`` unless a size event is already shown. An event that finds its queue full is dropped, and
-``evt_drop`` pulses for one cycle per dropped event.
+a pop in the same cycle (cycle 8 of its token) does not make room for it. ``evt_drop``
+(``tbt_unit_drop_t``) gives the number of events dropped in a cycle, 0 to 2, in cycle 9 of the
+tokens or refresh that raised them. For example, when the events of a price token and a size token
+shown in cycle 6 both find their queues full, ``evt_drop`` is 2 in cycle 9.
 
 ``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``, ``foreign``). Each
 bit pulses exactly once for every event of its code, whether or not the queue takes the event, and
@@ -498,8 +501,7 @@ Such a bit is set in a cycle when an event of its code is raised in that cycle (
 or refresh) or its backlog is not empty, and the events not yet pulsed wait in the backlog. A price
 token and a size token dropped for another channel in the same cycle therefore pulse ``foreign`` in
 two consecutive cycles, and a counter fed by the bit adds two. The backlog holds 255 pulses per bit,
-which sustained faults on both ports in every cycle would be needed to exceed. ``evt_drop`` uses the
-same kind of backlog.
+which sustained faults on both ports in every cycle would be needed to exceed.
 
 Reset
 ^^^^^

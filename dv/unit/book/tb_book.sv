@@ -41,7 +41,7 @@ module tb_book #(
   tbt_event_t                     evt;
   logic                           evt_valid;
   logic                           evt_ready;
-  logic                           evt_drop;
+  tbt_unit_drop_t                 evt_drop;
   tbt_msg_token_t                 ext_book_token;
   tbt_size_token_t                ext_book_size;
   logic                           book_ext_hold;
@@ -166,6 +166,18 @@ module tb_book #(
 
   // Error counts from the statistics output: parity, crossed, band, foreign
   model_counts_t stat_count;
+
+  // Event queues of the price path (0) and the size path (1): events held at
+  // the start of the cycle, model events already seen, drops due on evt_drop
+  // in the next cycle, and totals
+  localparam int unsigned EVENT_QUEUE_DEPTH[2] = '{4, 2};
+  int            queued[2];
+  int            raised_seen[2];
+  int            drops_due;
+  int            drops_expected;
+  int            drops_seen;
+  int            double_drops;
+  int            events_taken;
 
   function automatic void seq_reset();
     seq_queue = {};
@@ -330,11 +342,42 @@ module tb_book #(
         void'(model.msgs.pop_front());
       end
 
+      // Drops of last cycle's events
+      checks++;
+      if (evt_drop !== tbt_unit_drop_t'(drops_due)) begin
+        fail($sformatf("evt_drop %0d, expected %0d", evt_drop, drops_due));
+      end
+      drops_seen += int'(evt_drop);
+
+      // An event the model raised last cycle meets its queue in this one. A
+      // pop in the same cycle makes no room for it, because the queue's ready
+      // comes from a flop.
+      drops_due = 0;
+      for (int path = 0; path < 2; path++) begin
+        int raised_now;
+        raised_now = model.raised[path] - raised_seen[path];
+        raised_seen[path] = model.raised[path];
+        if (raised_now > 1) begin
+          fail($sformatf("%0d events raised on path %0d in one cycle", raised_now, path));
+        end
+        if (raised_now != 0 && queued[path] == int'(EVENT_QUEUE_DEPTH[path])) begin
+          drops_due++;
+          if (path == 0) void'(model.evts.pop_back());
+          else void'(model.size_evts.pop_back());
+        end else begin
+          queued[path] += raised_now;
+        end
+      end
+      drops_expected += drops_due;
+      if (drops_due == 2) double_drops++;
+
       // Events: the price path's and the size path's each keep their order
       if (evt_valid && evt_ready) begin
         expected_evt_t e;
         bit            size_path;
         size_path = evt.flags[3];
+        events_taken++;
+        if (queued[size_path] > 0) queued[size_path]--;
         if ((size_path ? model.size_evts.size() : model.evts.size()) == 0) begin
           fail($sformatf("unexpected event %s id %0d flags %b", evt.code.name(), evt.id, evt.flags));
         end else begin
@@ -347,9 +390,6 @@ module tb_book #(
                            e.flags, e.data0, e.data1));
           end
         end
-      end
-      if (evt_drop) begin
-        fail("event dropped");
       end
 
       if (book_time_stat.parity) stat_count[0]++;
@@ -490,6 +530,10 @@ module tb_book #(
       end
       pending_size = ext_book_size;
       model.finish_cycle(arb_all_verdict);
+    end else begin
+      queued = '{0, 0};
+      raised_seen = model.raised;
+      drops_due = 0;
     end
   end
 
@@ -2779,6 +2823,94 @@ module tb_book #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Dropped events
+
+  // Instruments 1 (channel 0) and 2 (channel 1), each committed with
+  // PARITY_INJECT bit 1, so every price token on them raises EVT_PARITY and
+  // every size token with their channel does too
+  task automatic setup_parity_pair();
+    for (int i = 1; i <= 2; i++) begin
+      model_inst_t entry;
+      entry = random_entry();
+      entry.channel = CHANNEL_W'(i - 1);
+      host_write(PARITY_INJECT, 32'd2);
+      commit_instrument(i, entry, 1'b0, 9);
+    end
+  endtask
+
+  // Raised, taken and dropped events must add up once the queues are empty
+  task automatic check_event_totals();
+    int raised;
+    raised = model.raised[0] + model.raised[1];
+    checks++;
+    if (drops_seen != drops_expected || raised != events_taken + drops_expected) begin
+      fail($sformatf("%0d events raised, %0d taken, %0d dropped, evt_drop total %0d", raised,
+                     events_taken, drops_expected, drops_seen));
+    end
+    $display("%0d events raised, %0d taken, %0d dropped, evt_drop total %0d, %0d cycles of two drops",
+             raised, events_taken, drops_expected, drops_seen, double_drops);
+  endtask
+
+  // With evt_ready low both queues fill, and from then on the price event
+  // and the size event of a cycle are both dropped
+  task automatic test_drop_both_paths();
+    localparam int STEPS = 12;
+    setup_parity_pair();
+    @(negedge clk);
+    evt_ready = 1'b0;
+    for (int step = 0; step < STEPS; step++) begin
+      ext_book_token = make_token(1 + step % 2, EPOCH_W'(step % 2), 1, TOK_ONE_SIDED, SIDE_BID,
+                                  2000 + step, 0);
+      ext_book_size = make_size(2 - step % 2, EPOCH_W'(1 - step % 2), 1, 1, 10 + step, 0, 0);
+      @(negedge clk);
+    end
+    ext_book_token = '0;
+    ext_book_size = '0;
+    idle(4);
+
+    // Four price and two size events wait, the rest are gone
+    checks++;
+    if (drops_expected != 2 * STEPS - 6 || double_drops != STEPS - 4) begin
+      fail($sformatf("%0d drops in %0d cycles of two, expected %0d in %0d", drops_expected,
+                     double_drops, 2 * STEPS - 6, STEPS - 4));
+    end
+    evt_ready = 1'b1;
+    idle(10);
+    verdict_masks(tbt_emask_t'(3), '0);
+    idle(3);
+    check_event_totals();
+  endtask
+
+  // More than 255 cycles of two drops, with the book served one pop in five.
+  // Size tokens carry the other instrument's channel, so the size path raises
+  // EVT_CHANNEL_MISMATCH. Each statistics bit then gets one event a cycle at
+  // most and its backlog stays empty.
+  task automatic test_drop_sustained();
+    localparam int STEPS = 1000;
+    setup_parity_pair();
+    @(negedge clk);
+    for (int step = 0; step < STEPS; step++) begin
+      tbt_size_token_t size;
+      ext_book_token = make_token(1 + step % 2, EPOCH_W'(step % 2), 1, TOK_ONE_SIDED, SIDE_BID,
+                                  2000 + step % 500, 0);
+      size = make_size(2 - step % 2, EPOCH_W'(1 - step % 2), 1, 1, step, 0, 0);
+      size.channel = CHANNEL_W'(step % 2);
+      ext_book_size = size;
+      evt_ready = step % 5 == 0;
+      @(negedge clk);
+    end
+    ext_book_token = '0;
+    ext_book_size = '0;
+    evt_ready = 1'b1;
+    idle(12);
+    verdict_masks(tbt_emask_t'(3), '0);
+    idle(3);
+    checks++;
+    if (double_drops <= 255) fail($sformatf("only %0d cycles of two drops", double_drops));
+    check_event_totals();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -2799,6 +2931,13 @@ module tb_book #(
     host_unheld_wait_max = 0;
     seq_reset();
     stat_count = '{0, 0, 0, 0};
+    queued = '{0, 0};
+    raised_seen = '{0, 0};
+    drops_due = 0;
+    drops_expected = 0;
+    drops_seen = 0;
+    double_drops = 0;
+    events_taken = 0;
     cycle = 0;
     pending_token = '0;
     pending_size = '0;
@@ -2846,6 +2985,8 @@ module tb_book #(
       "commit_refresh_owed": test_commit_refresh_owed();
       "give_up_budget": test_give_up_budget();
       "clear_timing": test_clear_timing();
+      "drop_both_paths": test_drop_both_paths();
+      "drop_sustained": test_drop_sustained();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -2856,6 +2997,9 @@ module tb_book #(
     if (seq_queue.size() != 0 || seq_active) fail("slot commit never finished");
     if (model.size_evts.size() != 0) begin
       fail($sformatf("%0d size events never came", model.size_evts.size()));
+    end
+    if (drops_seen != drops_expected) begin
+      fail($sformatf("evt_drop total %0d, expected %0d", drops_seen, drops_expected));
     end
     if (stat_count != model.counts) begin
       fail($sformatf("statistics parity %0d crossed %0d band %0d foreign %0d, events %0d %0d %0d %0d",

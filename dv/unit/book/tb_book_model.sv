@@ -124,12 +124,15 @@ package tb_book_model_pkg;
     expected_evt_t evts[$];
     expected_evt_t size_evts[$];
     model_counts_t counts;
+    // Events raised on the price path (0) and the size path (1)
+    int            raised[2];
 
     function new();
       prices = new();
       sizes = new();
       last_verdict = '0;
       counts = '{0, 0, 0, 0};
+      raised = '{0, 0};
     endfunction
 
     // Both copies of the route part fail, so nothing names the pairs
@@ -195,6 +198,7 @@ package tb_book_model_pkg;
       if (e.code == EVT_CROSSED) counts[1]++;
       if (e.code == EVT_BAND) counts[2]++;
       if (e.code == EVT_CHANNEL_MISMATCH) counts[3]++;
+      raised[size_path]++;
       if (size_path) size_evts.push_back(e);
       else evts.push_back(e);
     endfunction
