@@ -306,7 +306,6 @@ module tbt_top
 
   // Speculative top of book
   tbt_host_rsp_t book_ctrl_rsp;
-  logic book_evt_drop;
 
   tbt_book #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS_P),
@@ -319,7 +318,7 @@ module tbt_top
       .evt                (unit_ctrl_evt[EVT_SRC_BOOK]),
       .evt_valid          (unit_ctrl_evt_valid[EVT_SRC_BOOK]),
       .evt_ready          (ctrl_unit_evt_ready[EVT_SRC_BOOK]),
-      .evt_drop           (book_evt_drop),
+      .evt_drop           (unit_ctrl_evt_drop[EVT_SRC_BOOK]),
       .ext_book_token     (ext_book_token_c6),
       .ext_book_size      (ext_book_size),
       .book_ext_hold      (book_ext_hold),
@@ -331,8 +330,6 @@ module tbt_top
       .risk_book_slot_done(risk_book_slot_done),
       .book_time_stat     (book_time_stat)
   );
-
-  assign unit_ctrl_evt_drop[EVT_SRC_BOOK] = tbt_unit_drop_t'(book_evt_drop);
 
   // Pair lanes
   logic [NUM_LANES_P-1:0] lane_evt_drop;

@@ -156,6 +156,6 @@ queue-full drop of that cycle to CTRL_EVT_OVERFLOW.
 
 The number of events dropped in each cycle, that is everything CTRL_EVT_OVERFLOW counts in that
 cycle, is also shown on ``ctrl_time_evt_drop`` one cycle later for the error counters of time and
-statistics. Clearing CTRL_EVT_OVERFLOW does not affect it. At the default sizes a cycle drops at most
-25 events: one at the full queue, eight at the line arbiter, seven at the risk gate, three at the
-order builder, and one each at the message extractor, the book and the four lanes.
+statistics. Clearing CTRL_EVT_OVERFLOW does not affect it. At the default sizes a cycle drops at
+most 26 events: one at the full queue, eight at the line arbiter, seven at the risk gate, three at
+the order builder, two at the book, and one each at the message extractor and the four lanes.

@@ -1106,18 +1106,18 @@ module tb_ctrl #(
     read_check(address(WIN_CTRL, CTRL_EVT_LEVEL), EVT_CAPACITY);
     read_check(address(WIN_CTRL, CTRL_EVT_OVERFLOW), 32'h0);
 
-    // The largest count of each unit at the default sizes, 25 with the queue-full drop
+    // The largest count of each unit at the default sizes, 26 with the queue-full drop
     counts = '0;
     counts[EVT_SRC_ARB] = 4'd8;
     counts[EVT_SRC_EXTRACT] = 4'd1;
-    counts[EVT_SRC_BOOK] = 4'd1;
+    counts[EVT_SRC_BOOK] = 4'd2;
     for (int lane = 0; lane < NUM_LANES; lane++) counts[EVT_SRC_LANE0+lane] = 4'd1;
     counts[EVT_SRC_RISK] = 4'd7;
     counts[EVT_SRC_ORDER] = 4'd3;
     reported = drops_reported;
     drop_at_full_queue(EVT_SRC_BOOK, counts);
     wait_cycles(3);
-    expect_eq("drops reported for the default sizes", drops_reported - reported, 25);
+    expect_eq("drops reported for the default sizes", drops_reported - reported, 26);
     overflow_check("CTRL_EVT_OVERFLOW after the default sizes' largest cycle");
     read_check(address(WIN_CTRL, CTRL_IRQ_STATUS), 32'h3);
 
