@@ -199,6 +199,9 @@ Verification gaps
   writer, so CHAN_REPLAYS is read as a range and the start cycles of about 39 orders are not
   checked. The line arbiter section now gives that end exactly (Replay timing), and the model has
   not been brought to it.
+- The reference model ends a heartbeat lapse only at a HEARTBEAT write, not from c+2 after a CONTROL
+  write in c that clears bit 1, as the risk gate section gives. The top-level cases send a HEARTBEAT
+  before clearing bit 1, so none depends on it, and no test checks that end of a lapse.
 - The kill and heartbeat sweeps (``make test TESTS='top_risk_(kill|heartbeat)'``) take w and h
   from the risk gate's own ``host_req``, through a monitor bound into the gate, and check that no
   new /S/ word comes after w+3 (h+W+4), with one placing at the bound and one a cycle past it. The
