@@ -537,6 +537,9 @@ the order is free. The table lists the meetings and the section that settles eac
        two bodies.
    * - Position adjust and passing orders
      - Risk gate.
+   * - Events of one unit raised in one cycle
+     - Each unit's Events section gives the order in which they enter its queues. An event that
+       finds no room is dropped and counted on ``evt_drop``, so all of them are queued or counted.
 
 Unit sections
 -------------
