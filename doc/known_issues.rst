@@ -37,14 +37,15 @@ Targets not yet met or measured
 -------------------------------
 
 - Timing at 2.56 ns is not met for the full-size block (``make synth``, figures in the README).
-  The worst slack is -817 ps and the layout estimate of the period 3,064 ps, against -782 ps and
-  3,072 ps before the risk gate's cycle 21 was split and -968 ps and 3,103 ps before the sums and
-  products were written as operators. The latest path runs from the line arbiter's descriptors
-  through the verdict masks into the risk gate's cycle 21 sums of recent pushes, because cycle
-  21's bad mask still picks their terms. The next run through a lane's z sum of chunk products
-  and from the risk gate's position table through ``risk_lane_pos`` into a lane's cycle 12
-  position total. Registering the verdict masks ahead of the risk gate, or taking them off cycle
-  21's sums, and registering ``risk_lane_pos`` before the lane's total are the next steps.
+  The worst slack is -910 ps and the layout estimate of the period 3,003 ps, against -817 ps and
+  3,064 ps before the events dropped in one cycle were counted, -782 ps and 3,072 ps before the
+  risk gate's cycle 21 was split and -968 ps and 3,103 ps before the sums and products were
+  written as operators. The latest paths now run from the risk gate's position update stage
+  through ``risk_lane_pos`` into a lane's cycle 12 position total, which the run before had third
+  at -794 ps. That run's latest path came from the line arbiter's descriptors through the verdict
+  masks into the risk gate's cycle 21 sums of recent pushes, because cycle 21's bad mask still
+  picks their terms. Registering ``risk_lane_pos`` before the lane's total, and registering the
+  verdict masks ahead of the risk gate or taking them off cycle 21's sums, are the next steps.
   Synthesis relaxes the whole clock when one path is out of reach, so the other figures are not
   final.
 - The risk gate alone meets 2.56 ns (``make synth SYNTH_TOP=tbt_risk SYNTH_LIST=rtl/tbt_risk.f``):
@@ -58,7 +59,7 @@ Targets not yet met or measured
   inputs carry the SDC's input budget of 30% of the period, although ``lane_risk_action`` leaves a
   lane register. The +2.2 ps of the position update stage rests on one net with a fanout of 27 and
   is well inside the 0.4 ns that results varied by between runs of nearly the same RTL.
-- The book's margin alone is +162.1 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
+- The book's margin alone is +232.5 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
   from the token's instrument to the instrument RAM's read address, through a select that the port's
   valid bit alone drives). The size path's band copy takes a write address register of its own,
   because on the instrument RAM's it cost 367 ps through a fanout of 58. The margin is well inside
