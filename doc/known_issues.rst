@@ -49,16 +49,16 @@ Targets not yet met or measured
   Synthesis relaxes the whole clock when one path is out of reach, so the other figures are not
   final.
 - The risk gate alone meets 2.56 ns (``make synth SYNTH_TOP=tbt_risk SYNTH_LIST=rtl/tbt_risk.f``):
-  worst slack +2.2 ps, from ``ord_risk_done`` into the position update stage, and +156.9 ps into the
-  cycle 21 room registers, with 273,597 cells. It missed by 223 ps in cycle 21 while each leg's room
+  worst slack +3.8 ps, from ``ord_risk_done`` into the position update stage, and +204.8 ps into the
+  sums of recent pushes, with 280,668 cells. It missed by 223 ps in cycle 21 while each leg's room
   took the recent pushes and then each set of lower lanes as two sums in a row. Now each set's room
   is one sum of up to eight terms, and the pushes of cycles 19 to 21 are summed apart in two halves
   of 12 slots, which cycle 22 adds to what the actions ahead take. Cycle 21's bad mask still picks
   the terms of those halves and of the token and slot counts, so in the block the verdict's own
   arrival still counts on that path, through a sum half as deep as before. At the unit level the
   inputs carry the SDC's input budget of 30% of the period, although ``lane_risk_action`` leaves a
-  lane register. The +2.2 ps of the position update stage rests on one net with a fanout of 27 and
-  is well inside the 0.4 ns that results varied by between runs of nearly the same RTL.
+  lane register. The +3.8 ps of the position update stage is well inside the 0.4 ns that results
+  varied by between runs of nearly the same RTL.
 - The book's margin alone is +232.5 ps (``make synth SYNTH_TOP=tbt_book SYNTH_LIST=rtl/tbt_book.f``,
   from the token's instrument to the instrument RAM's read address, through a select that the port's
   valid bit alone drives). The size path's band copy takes a write address register of its own,
