@@ -538,8 +538,8 @@ the order is free. The table lists the meetings and the section that settles eac
    * - Position adjust and passing orders
      - Risk gate.
    * - Events of one unit raised in one cycle
-     - Each unit's Events section gives the order in which they enter its queues. An event that
-       finds no room is dropped and counted on ``evt_drop``, so all of them are queued or counted.
+     - Each unit's section on its events (the risk gate's Events and error counts) gives the order
+       in which they enter its queues and how its drops are reported.
 
 Unit sections
 -------------

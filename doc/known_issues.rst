@@ -160,8 +160,9 @@ Weaknesses found by reasoning
   simultaneous stale markings one a cycle.
 - The book's ``parity`` and ``foreign`` pulses to time and statistics, and PARITY_COUNT with them,
   carry one event a cycle and keep the rest in a backlog of 255. Both paths can raise such an event
-  for every quote, and with both lines live on two channels at full rate that is more than one a
-  cycle (about 0.95 with 16-byte messages, 0.62 with 24-byte ones, a price and a size token each).
+  for every quote, and both lines live on two channels at full rate carry about 0.95 quotes a cycle
+  with 16-byte messages and 0.62 with 24-byte ones, each a price and a size token, so about 1.9 and
+  1.2 such events a cycle.
   Instruments whose parity is bad on both paths, or whose channel differs from the one their feed
   carries, then fill the backlog, and the pulses past it are lost, so PARITY_COUNT,
   TIME_ERR_PARITY and TIME_ERR_CHANNEL_MISMATCH count low. The events themselves are queued
@@ -175,9 +176,9 @@ Weaknesses found by reasoning
 Listed failing tests
 --------------------
 
-- ``tbt_risk_event_held``: with ``evt_ready`` low, a lane's fail event that arrives while an event
-  of the kill, lapse and parity queue is shown takes its place on ``evt``, because the risk gate
-  drains the lowest queue that holds an event in every cycle. The risk checker's ``event_held``
+- ``tbt_risk_event_held``: with ``evt_ready`` low, an event that arrives in a lower queue while
+  another is shown takes its place on ``evt``, because the risk gate drains the lowest queue that
+  holds an event in every cycle. The risk checker's ``event_held``
   assertion fails. No event is lost, because the control unit takes whatever is shown when it
   grants the gate, but the shown event does not hold until it is taken.
 - ``top_live_buffer_full``: a lost frame with both lines busy until the buffers run out. The design

@@ -205,8 +205,8 @@ risk window takes that write. Each is pushed into the gate's shared queue in the
 the events pushed in one cycle enter in the order EVT_PARITY, EVT_HEARTBEAT_LAPSE, EVT_KILL. The
 model takes w, h and g from the risk window log and predicts every push from them, so the
 post-check requires exactly that order. The cycles in which the run shows
-``risk_time_stat.parity`` pulsing serve only as a cross-check. They must be exactly the model's
-EVT_PARITY pushes in g+3, and any difference fails the case.
+``risk_time_stat.parity`` pulsing are checked as well, and they must equal the model's EVT_PARITY
+pushes in g+3.
 
 The placings push the EVT_PARITY from four cycles before the lapse to two cycles after it, and from
 three cycles before the kill to the kill's own cycle. The post-check requires one placing that
@@ -1051,6 +1051,19 @@ result is on that side, so a test that misses its boundary fails.
      - The global bucket (depths 0 to 65,535), a pair bucket (with none or 16 of its entries
        listed) and the queue swept through exactly empty and one left for each lane, and below
        empty, with legs pushed in cycles 21 and 22.
+   * - tbt_risk_kill_at_lapse, tbt_risk_parity_beside
+     - A kill written in h+W+1, the cycle the heartbeat lapses, and in the cycles either side, and
+       an EVT_PARITY of the global bucket or the pair table raised beside a kill, a lapse and both.
+       Every event leaves, in the order the section gives for one cycle.
+   * - tbt_risk_event_drops
+     - With ``evt_ready`` low, a cycle in which four lane queues and the code queue refuse seven
+       events, one drop with one entry free, two with the queue full, and a push refused beside a
+       pop of the full queue, each counted on ``evt_drop`` in the cycle the section gives.
+   * - tbt_risk_kill_at_lapse_small, tbt_risk_parity_beside_small, tbt_risk_event_drops_small
+     - The same at 4 instruments and 2 pairs, where five events can drop in one cycle.
+   * - tbt_risk_event_held
+     - With ``evt_ready`` low, an event that arrives in a lower queue while another is shown. The
+       shown event must hold until it is taken. This test fails and is listed in the known issues.
 
 Results
 -------

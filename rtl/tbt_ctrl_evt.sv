@@ -148,7 +148,7 @@ module tbt_ctrl_evt
   assign overflow_now = (drops_now != '0);
   assign evt_overflow_pulse = overflow_now;
 
-  // A clear keeps the drops of its own cycle, so none goes uncounted
+  // Clear keeps this cycle's drops
   assign overflow_base = overflow_clear ? '0 : overflow_q;
   assign overflow_sum = {1'b0, overflow_base} + (OVERFLOW_W + 1)'(drops_now);
 

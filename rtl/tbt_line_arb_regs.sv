@@ -58,7 +58,7 @@ module tbt_line_arb_regs
     output tbt_arb_stat_t arb_time_stat
 );
 
-  // Every kind can drop in one cycle, so the count must reach NUM_EVT_KINDS
+  // Drop count width
   if (NUM_EVT_KINDS > (1 << UNIT_DROP_W) - 1) begin : g_drop_width_check
     $error("tbt_line_arb_regs: NUM_EVT_KINDS exceeds the largest count of tbt_unit_drop_t");
   end

@@ -241,8 +241,8 @@ module tbt_msg_extract
     end
   end
 
-  // The control unit counts one drop a pulse, so the drops of one cycle pulse in turn. Drops
-  // need a held event port, and the count saturates far above any burst the contexts can make.
+  // We report one drop a pulse, and the drops of one cycle pulse in turn. Drops need a held
+  // event port, and the count saturates far above any burst the contexts can make.
   logic [4:0] drop_sum;
 
   assign drop_sum = {1'b0, drop_pulses_q} + 5'(evt_lost_count_q);

@@ -3,8 +3,8 @@
 // the order is kept by its pair instead: each pair has a mask of the ids its spilled orders still
 // wait for, so nothing ever waits for room. Good verdicts clear bits and retire the entries that
 // empty, and a bad one halts the pair and reports an unverified send, one pair a cycle. Every
-// event source has a one-entry holding register in front of the output register, and an event
-// that finds its register full is dropped and counted on evt_drop.
+// event source has a one-entry holding register in front of the output register. An event that
+// finds its register full is dropped and counted on evt_drop, and an unverified send waits.
 module tbt_order_events
   import tbt_pkg::*;
   import tbt_order_pkg::*;
@@ -306,7 +306,7 @@ module tbt_order_events
     end
   end
 
-  // Events lost this cycle, any number of sources at once
+  // Events lost this cycle
   assign lost = arrive & held_valid_q & ~take;
   assign lost_count = tbt_unit_drop_t'(lost[SRC_END]) + tbt_unit_drop_t'(lost[SRC_PARITY])
       + tbt_unit_drop_t'(lost[SRC_DROP]) + tbt_unit_drop_t'(lost[SRC_UNVERIFIED]);

@@ -99,7 +99,7 @@ module tbt_risk_evt
     );
   end
 
-  // Code queue. Room is counted at the start of the cycle, so a pop in the
+  // Code queue. Room is counted at the start of the cycle, and a pop in the
   // same cycle frees its entry only for the next one, as in the lane queues.
   logic       [      CODE_W-1:0]                 code_slots     [CODE_DEPTH];
   logic       [  CODE_PTR_W-1:0]                 code_write_ptr;
@@ -141,7 +141,7 @@ module tbt_risk_evt
   always_ff @(posedge clk) begin
     for (int code = 0; code < NUM_CODES; code++) begin
       if (code_push[code]) begin
-        code_slots[code_write_ptr+code_ahead[code]] <= CODE_W'(code);
+        code_slots[CODE_PTR_W'(code_write_ptr+code_ahead[code])] <= CODE_W'(code);
       end
     end
   end

@@ -124,9 +124,9 @@ module tbt_time_stats_err
   end
 
   // Saturating counters. A clear keeps the increment of its own cycle, so a snapshot taken
-  // with the clear and the counts after it add up to every error seen. The sum takes the width of
-  // the wider of counter and increment, because a narrow counter can see a drop count above its
-  // own limit in one cycle.
+  // with the clear and the counts after it add up to every error seen. The sum is one bit wider
+  // than the wider of counter and increment, because a narrow counter can see a drop count above
+  // its own limit in one cycle.
   localparam int unsigned SUM_W = ((COUNT_W > INC_W) ? COUNT_W : INC_W) + 1;
 
   logic [NUM_ERR_COUNTERS-1:0][COUNT_W-1:0] count_q;

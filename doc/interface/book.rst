@@ -493,7 +493,8 @@ tokens or refresh that raised them. For example, when the events of a price toke
 shown in cycle 6 both find their queues full, ``evt_drop`` is 2 in cycle 9.
 
 ``book_time_stat`` has one bit per event code (``parity``, ``crossed``, ``band``, ``foreign``). Each
-bit pulses exactly once for every event of its code, whether or not the queue takes the event, and
+bit pulses once for every event of its code while its backlog has room, whether or not the queue
+takes the event, and
 BAND_COUNT, CROSSED_COUNT and PARITY_COUNT count the same pulses. A band or crossed event comes only
 from the price path, and its bit pulses in cycle 9 of its token. Parity errors and channel
 mismatches can come from both paths in one cycle, so ``parity`` and ``foreign`` each have a backlog.
@@ -501,7 +502,9 @@ Such a bit is set in a cycle when an event of its code is raised in that cycle (
 or refresh) or its backlog is not empty, and the events not yet pulsed wait in the backlog. A price
 token and a size token dropped for another channel in the same cycle therefore pulse ``foreign`` in
 two consecutive cycles, and a counter fed by the bit adds two. The backlog holds 255 pulses per bit,
-which sustained faults on both ports in every cycle would be needed to exceed.
+and pulses past it are lost. Both lines live at full rate, with instruments whose parity or channel
+is bad on both paths, raise more than one such event a cycle and fill it, as the known issues
+describe.
 
 Reset
 ^^^^^

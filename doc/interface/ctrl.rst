@@ -116,7 +116,7 @@ Its own window holds identification, the interrupt and the event queue status.
      - WO
      - 0x00000000
      - Writing 1 to bit 0 clears CTRL_EVT_OVERFLOW, which then holds the events dropped in the
-       cycle of the write.
+       cycle in which the write is taken.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -156,6 +156,7 @@ queue-full drop of that cycle to CTRL_EVT_OVERFLOW.
 
 The number of events dropped in each cycle, that is everything CTRL_EVT_OVERFLOW counts in that
 cycle, is also shown on ``ctrl_time_evt_drop`` one cycle later for the error counters of time and
-statistics. Clearing CTRL_EVT_OVERFLOW does not affect it. At the default sizes a cycle drops at
-most 26 events: one at the full queue, eight at the line arbiter, seven at the risk gate, three at
-the order builder, two at the book, and one each at the message extractor and the four lanes.
+statistics. Clearing CTRL_EVT_OVERFLOW does not affect it. At the default sizes the count of one
+cycle is at most 26: one at the full queue, eight from the line arbiter, seven from the risk gate,
+three from the order builder, two from the book, and one each from the message extractor and the
+four lanes, which report one drop a cycle and signal the rest in later cycles.
