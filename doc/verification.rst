@@ -374,7 +374,7 @@ that hit each point in the last measured run, with the top-level tests first.
 
 The top-level cases risk_fail_price, queue_full and abort_no_header reach ``risk_fail_price``,
 ``risk_fail_queue_full`` with ``order_queue_full``, and ``abort_no_header`` at the top level, as
-the coverage run over 508 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
+the coverage run over 538 passing runs counted them there as well as in the unit tests. The cases standing_full and remap_hold reach
 ``standing_table_near_full`` and ``pair_remap_held`` at the top level, because the last four orders
 of standing_full find the table full and remap_hold reads REMAP_WAIT without REMAP_A after the
 refresh, and that run counted both there. ``hold_passes_early`` and ``unit_event_queue_full`` (a
@@ -500,9 +500,9 @@ file now holds the constant functions of the RAM tiling (``tbt_ram_1rw_tiles``,
 ``tbt_ram_1r1w_tiles``), which pick the macro kind while the design is elaborated, so no simulation
 runs them. The cover points that must be hit are listed in ``dv/coverage/cover_points.txt``.
 
-The figures below are of the coverage step of ``.ci/run`` on this tree, over 508 passing runs
-of every test listed, unit and top level, with the exclusions above. The listed failing test was
-run and not counted.
+The figures below are of the coverage step of ``.ci/run`` on this tree, over 538 passing runs
+of every test listed, unit and top level, with the exclusions above. The two listed failing tests
+were run and not counted.
 
 .. list-table::
    :header-rows: 1
@@ -512,23 +512,23 @@ run and not counted.
      - Lines hit
      - Branches hit
    * - ``tbt_book``
-     - 696 of 696 (100.0%)
+     - 694 of 694 (100.0%)
      - 244 of 246 (99.2%)
    * - ``tbt_ctrl``
-     - 284 of 286 (99.3%)
-     - 93 of 94 (98.9%)
+     - 283 of 285 (99.3%)
+     - 96 of 96 (100.0%)
    * - ``tbt_fifo``
      - 63 of 63 (100.0%)
      - 32 of 32 (100.0%)
    * - ``tbt_line_arb``
-     - 989 of 1,004 (98.5%)
+     - 991 of 1,006 (98.5%)
      - 280 of 284 (98.6%)
    * - ``tbt_msg_extract``
      - 609 of 609 (100.0%)
      - 143 of 146 (97.9%)
    * - ``tbt_order``
-     - 918 of 928 (98.9%)
-     - 278 of 282 (98.6%)
+     - 917 of 925 (99.1%)
+     - 277 of 280 (98.9%)
    * - ``tbt_pair_lane``
      - 967 of 984 (98.3%)
      - 236 of 240 (98.3%)
@@ -542,20 +542,20 @@ run and not counted.
      - 5 of 5 (100.0%)
      - 2 of 2 (100.0%)
    * - ``tbt_risk``
-     - 721 of 725 (99.4%)
-     - 161 of 164 (98.2%)
+     - 741 of 745 (99.5%)
+     - 167 of 170 (98.2%)
    * - ``tbt_rx_mac``
      - 453 of 479 (94.6%)
      - 103 of 108 (95.4%)
    * - ``tbt_time_stats``
-     - 177 of 177 (100.0%)
-     - 34 of 36 (94.4%)
+     - 176 of 176 (100.0%)
+     - 38 of 40 (95.0%)
    * - ``tbt_top``
      - 14 of 14 (100.0%)
      - 0 of 0 (100.0%)
    * - Block
-     - 6,052 of 6,126 (98.8%)
-     - 1,676 of 1,704 (98.4%)
+     - 6,069 of 6,141 (98.8%)
+     - 1,688 of 1,714 (98.5%)
 
 The runner starts the runs of a compile as soon as that compile ends, so the unit tests run while
 the top testbench compiles. The top testbench's C++ is split (``--output-split``,
@@ -1124,7 +1124,7 @@ the test runner and from Verilator 5.052 with the same options and random initia
        risk window monitor did not finish within the test runner's 20 minutes
    * - risk_kill_at_lapse, risk_parity_at_lapse, risk_parity_at_kill
      - pass
-     - not run
+     - pass
      - Every event of the 12 placings leaves in the model's order, EVT_PARITY ahead of the lapse
        in h+W+2 and of the kill in w+1, and ``risk_time_stat.parity`` pulses in exactly the 11
        predicted g+3 cycles
@@ -1416,12 +1416,15 @@ the proof covers, so a proof with cut points also holds for the real design.
      - 4 steps
      - 55 s (smtbmc, bitwuzla)
 
-The run times are those of the formal step of ``.ci/run`` on this tree, on eight cores with
-nothing else running, where all 22 runs passed, the longest (``line_arb_gap``) in 194 s. The cover
+The run times are those of the formal step of ``.ci/run`` on the tree before the events dropped
+in one cycle were counted, on eight cores with nothing else running, where all 22 runs passed, the
+longest (``line_arb_gap``) in 194 s. On this tree all 22 passed again in ``.ci/run``, the longest
+(``line_arb_gap``) in 296 s. The cover
 runs took 1 s (``book_rollback_cover``), 53 s (``lane_one_pending_cover``, smtbmc with boolector),
 8 s (``lane_rollback_cover``), 27 s (``order_rollback_cover``), 104 s (``order_fcs_cover``) and
 1 s (``risk_rollback_cover``). Much of each run is the elaboration through ``read_slang``. Each run
-takes one core, so the step runs one proof a core and needs about 20 minutes of one core in all.
+takes one core, so the step runs one proof a core and needs about 20 minutes of one core in all
+(about 30 on this tree).
 ``risk_order_pass`` has one output for all its assertions (ABC's ``orpos`` ahead of ``pdr``), which
 makes its search take the same path on every run. With one output per assertion, ``pdr`` gives each
 output a time limit and retries it in a later pass, so its run time followed the machine's load, and
